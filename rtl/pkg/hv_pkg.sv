@@ -1,0 +1,493 @@
+// constants here are shared by every unit, so a unit sees many it does not use
+/* verilator lint_off UNUSEDPARAM */
+package hv_pkg;
+
+  // sizes
+  localparam int unsigned NUM_STREAMS = 16;
+  localparam int unsigned STREAM_W = 4;
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned DATA_W = 128;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned LEN_W = 8;
+  localparam int unsigned AXI_ID_W = 4;
+
+  localparam int unsigned MB_X_W = 8;
+  localparam int unsigned MB_Y_W = 8;
+  localparam int unsigned MB_DIM_W = 9;
+  localparam int unsigned MB_ADDR_W = 17;
+  localparam int unsigned PIX_DIM_W = 13;
+  localparam int unsigned SLICE_NUM_W = 17;
+  localparam int unsigned NUM_DPB = 17;
+  localparam int unsigned DPB_IDX_W = 5;
+  localparam int unsigned NUM_SLOTS = 4;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned QP_W = 6;
+  localparam int unsigned SEQ_W = 32;
+
+  localparam int unsigned COEF_W = 16;
+  localparam int unsigned RES_W = 9;
+  localparam int unsigned PIX_W = 8;
+  localparam int unsigned BLK_IDX_W = 5;
+
+  // ring descriptors and slice entries
+  localparam int unsigned DESC_BYTES = 256;
+  localparam int unsigned DESC_BEATS = DESC_BYTES / BEAT_BYTES;
+  localparam int unsigned SLICE_ENTRY_BYTES = 32;
+  localparam int unsigned SCALING_TABLE_BYTES = 256;
+
+  // upper-row record sizes in bits, each an exact number of beats
+  localparam int unsigned NBR_SYN_BITS = 512;
+  localparam int unsigned NBR_UNF_BITS = 1024;
+  localparam int unsigned NBR_FLT_BITS = 2048;
+  localparam int unsigned NBR_MOT_BITS = 512;
+
+  // row scratch byte offsets per macroblock column, scaled by the width in macroblocks
+  localparam int unsigned SCRATCH_FLT_BYTES = NBR_FLT_BITS / 8;
+  localparam int unsigned SCRATCH_UNF_BYTES = NBR_UNF_BITS / 8;
+  localparam int unsigned SCRATCH_SYN_BYTES = NBR_SYN_BITS / 8;
+  localparam int unsigned SCRATCH_MOT_BYTES = NBR_MOT_BITS / 8;
+  localparam int unsigned SCRATCH_COL_BYTES = 512;
+
+  // dpb buffer plane offsets per macroblock
+  localparam int unsigned DPB_LUMA_MB_BYTES = 256;
+  localparam int unsigned DPB_CHROMA_MB_BYTES = 128;
+  localparam int unsigned DPB_MOTION_MB_BYTES = 256;
+  localparam int unsigned DPB_MB_BYTES = DPB_LUMA_MB_BYTES + DPB_CHROMA_MB_BYTES + DPB_MOTION_MB_BYTES;
+
+  // limits given by the specification
+  localparam int unsigned PARSE_MB_CYCLE_LIMIT = 4096;
+  localparam int unsigned H264_MAX_BYTES_PER_MB = 512;
+  localparam int unsigned MPEG_MAX_BYTES_PER_MB = 512;
+  localparam int unsigned JPEG_MAX_BYTES_PER_MB = 2048;
+  localparam int unsigned MAX_BYTES_SLACK = 1024;
+
+  // memory clients
+  localparam int unsigned NUM_RD_CLIENTS = 5;
+  localparam int unsigned NUM_WR_CLIENTS = 3;
+  localparam int unsigned RD_CMD = 0;
+  localparam int unsigned RD_BSF = 1;
+  localparam int unsigned RD_NBR = 2;
+  localparam int unsigned RD_COL = 3;
+  localparam int unsigned RD_MCF = 4;
+  localparam int unsigned WR_NBR = 0;
+  localparam int unsigned WR_MOT = 1;
+  localparam int unsigned WR_OUT = 2;
+  localparam int unsigned MAX_BURST_BEATS = 16;
+
+  typedef enum logic [1:0] {
+    STD_H264  = 2'd0,
+    STD_MPEG2 = 2'd1,
+    STD_MPEG4 = 2'd2,
+    STD_JPEG  = 2'd3
+  } std_e;
+
+  typedef enum logic [1:0] {
+    PIC_FRAME  = 2'd0,
+    PIC_TOP    = 2'd1,
+    PIC_BOTTOM = 2'd2,
+    PIC_MBAFF  = 2'd3
+  } pic_struct_e;
+
+  typedef enum logic [1:0] {
+    CHROMA_MONO = 2'd0,
+    CHROMA_420  = 2'd1,
+    CHROMA_422  = 2'd2,
+    CHROMA_444  = 2'd3
+  } chroma_fmt_e;
+
+  typedef enum logic {
+    OUT_TILED = 1'b0,
+    OUT_NV12  = 1'b1
+  } out_fmt_e;
+
+  typedef enum logic [3:0] {
+    STATUS_OK          = 4'd0,
+    STATUS_CONCEALED   = 4'd1,
+    STATUS_ABORTED     = 4'd2,
+    STATUS_DESC_ERROR  = 4'd3,
+    STATUS_AXI_ERROR   = 4'd4,
+    STATUS_UNSUPPORTED = 4'd5,
+    STATUS_FENCE_ERROR = 4'd6
+  } status_e;
+
+  typedef enum logic [1:0] {
+    SLICE_P = 2'd0,
+    SLICE_B = 2'd1,
+    SLICE_I = 2'd2
+  } slice_type_e;
+
+  typedef enum logic [3:0] {
+    MB_I4X4    = 4'd0,
+    MB_I8X8    = 4'd1,
+    MB_I16X16  = 4'd2,
+    MB_IPCM    = 4'd3,
+    MB_P       = 4'd4,
+    MB_B       = 4'd5,
+    MB_P_SKIP  = 4'd6,
+    MB_B_SKIP  = 4'd7,
+    MB_CONCEAL = 4'd8
+  } mb_kind_e;
+
+  typedef enum logic [1:0] {
+    BSF_MODE_H264 = 2'd0,
+    BSF_MODE_JPEG = 2'd1,
+    BSF_MODE_RAW  = 2'd2
+  } bsf_mode_e;
+
+  typedef enum logic [3:0] {
+    TBL_SCALING = 4'd0,
+    TBL_QUANT   = 4'd1,
+    TBL_HUFF    = 4'd2,
+    TBL_REF     = 4'd3
+  } tbl_id_e;
+
+  // coefficient block indices
+  localparam int unsigned BLK_LUMA_DC = 16;
+  localparam int unsigned BLK_CB_DC = 17;
+  localparam int unsigned BLK_CR_DC = 18;
+  localparam int unsigned BLK_CB_AC = 19;
+  localparam int unsigned BLK_CR_AC = 23;
+  localparam int unsigned NUM_COEF_BLKS = 27;
+
+  // residual and pixel block indices
+  localparam int unsigned BLK_CB = 16;
+  localparam int unsigned BLK_CR = 20;
+  localparam int unsigned NUM_PIX_BLKS = 24;
+
+  // picture and slice configuration
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] luma;
+    logic [ADDR_W-1:0] chroma;
+    logic [ADDR_W-1:0] motion;
+    logic [ADDR_W-1:0] scratch;
+  } dpb_addr_t;
+
+  typedef struct packed {
+    logic [STREAM_W-1:0]  stream;
+    logic [SEQ_W-1:0]     seq;
+    std_e                 standard;
+    pic_struct_e          structure;
+    chroma_fmt_e          chroma;
+    logic                 interlaced;
+    logic                 is_reference;
+    logic                 cabac;
+    logic                 transform_8x8_mode;
+    logic                 constrained_intra_pred;
+    logic                 weighted_pred;
+    logic [1:0]           weighted_bipred_idc;
+    logic                 direct_8x8_inference;
+    logic signed [4:0]    cb_qp_offset;
+    logic signed [4:0]    cr_qp_offset;
+    logic [MB_DIM_W-1:0]  width_mbs;
+    logic [MB_DIM_W-1:0]  height_mbs;
+    logic [MB_ADDR_W-1:0] pic_mbs;
+    logic [DPB_IDX_W-1:0] target_dpb;
+    dpb_addr_t            target;
+    logic                 conceal_ref_valid;
+    logic [DPB_IDX_W-1:0] conceal_ref_dpb;
+    out_fmt_e             out_fmt;
+    logic [ADDR_W-1:0]    out_luma;
+    logic [ADDR_W-1:0]    out_chroma;
+    logic [15:0]          out_pitch;
+    logic [PIX_DIM_W-1:0] crop_x;
+    logic [PIX_DIM_W-1:0] crop_y;
+    logic [PIX_DIM_W-1:0] crop_width;
+    logic [PIX_DIM_W-1:0] crop_height;
+  } pic_cfg_t;
+
+  // write fence ranges of the current stream, ends exclusive
+  typedef struct packed {
+    logic [NUM_DPB-1:0]               dpb_valid;
+    logic [NUM_DPB-1:0][ADDR_W-1:0]   dpb_base;
+    logic [ADDR_W-1:0]                dpb_size;
+    logic                             out_valid;
+    logic [ADDR_W-1:0]                out_luma_base;
+    logic [ADDR_W-1:0]                out_luma_end;
+    logic [ADDR_W-1:0]                out_chroma_base;
+    logic [ADDR_W-1:0]                out_chroma_end;
+  } fence_cfg_t;
+
+  typedef struct packed {
+    logic [SLICE_NUM_W-1:0] slice_num;
+    logic                   last;
+    logic                   entry_error;
+    logic [MB_ADDR_W-1:0]   first_mb;
+    logic [ADDR_W-1:0]      data_addr;
+    logic [2:0]             data_bit;
+    logic [ADDR_W-1:0]      end_addr;
+    slice_type_e            slice_type;
+    logic [QP_W-1:0]        slice_qp;
+    logic [1:0]             cabac_init_idc;
+    logic [4:0]             num_ref_l0_minus1;
+    logic [4:0]             num_ref_l1_minus1;
+    logic                   direct_spatial;
+    logic [1:0]             deblock_idc;
+    logic signed [3:0]      alpha_offset_div2;
+    logic signed [3:0]      beta_offset_div2;
+    logic [ADDR_W-1:0]      ref_table;
+  } slice_cfg_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    slice_cfg_t        cfg;
+  } slice_cmd_t;
+
+  typedef struct packed {
+    tbl_id_e     table_id;
+    logic [9:0]  addr;
+    logic [31:0] data;
+  } tbl_wr_t;
+
+  // memory client port
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]  len;
+  } mem_req_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic              last;
+    logic              error;
+  } mem_rdata_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              last;
+  } mem_wdata_t;
+
+  // bitstream fetch
+
+  typedef struct packed {
+    bsf_mode_e         mode;
+    logic [ADDR_W-1:0] addr;
+    logic [2:0]        bit_offset;
+    logic [ADDR_W-1:0] end_addr;
+  } bsf_start_t;
+
+  typedef struct packed {
+    logic [63:0] window;
+    logic [2:0]  bit_pos;
+    logic [15:0] bits_left;
+    logic        bits_left_exact;
+    logic        trailing;
+    logic        overrun;
+    logic [5:0]  ue_len;
+    logic        ue_valid;
+    logic [31:0] ue_value;
+    logic signed [31:0] se_value;
+  } bsf_view_t;
+
+  // macroblock records
+
+  typedef struct packed {
+    logic [1:0]        deblock_idc;
+    logic signed [3:0] alpha_offset_div2;
+    logic signed [3:0] beta_offset_div2;
+  } deblock_ctrl_t;
+
+  typedef struct packed {
+    logic [MB_X_W-1:0]      mb_x;
+    logic [MB_Y_W-1:0]      mb_y;
+    logic                   bottom;
+    logic                   field;
+    logic [SLOT_W-1:0]      slot;
+    logic [SLICE_NUM_W-1:0] slice_num;
+    logic                   first_in_slice;
+    logic                   last_in_slice;
+    logic                   last_in_pic;
+    mb_kind_e               kind;
+    logic                   transform_8x8;
+    logic [1:0]             i16_mode;
+    logic [15:0][3:0]       intra_modes;
+    logic [1:0]             chroma_mode;
+    logic [5:0]             cbp;
+    logic [QP_W-1:0]        qp_y;
+    logic [15:0]            luma_nz;
+    logic                   luma_dc_nz;
+    logic [1:0]             chroma_dc_nz;
+    logic [3:0]             cb_ac_nz;
+    logic [3:0]             cr_ac_nz;
+    deblock_ctrl_t          deblock;
+  } mb_info_t;
+
+  typedef struct packed {
+    logic [1:0]             partition;
+    logic [3:0][3:0]        sub_type;
+    logic [3:0][4:0]        ref_idx_l0;
+    logic [3:0][4:0]        ref_idx_l1;
+    logic [15:0][1:0][15:0] mvd_l0;
+    logic [15:0][1:0][15:0] mvd_l1;
+  } mb_inter_syn_t;
+
+  typedef struct packed {
+    mb_info_t                 info;
+    logic [NUM_COEF_BLKS-1:0] coef_sent;
+    mb_inter_syn_t            inter;
+  } mb_syn_t;
+
+  typedef struct packed {
+    mb_info_t                info;
+    logic [NUM_PIX_BLKS-1:0] res_sent;
+  } mb_res_t;
+
+  typedef struct packed {
+    logic [DPB_IDX_W-1:0]  ref_pic;
+    logic signed [13:0]    mv_x;
+    logic signed [13:0]    mv_y;
+  } blk_motion_t;
+
+  typedef struct packed {
+    logic [15:0] valid_l0;
+    logic [15:0] valid_l1;
+    logic [15:0] [1:0] [$bits(blk_motion_t)-1:0] motion;
+  } mb_motion_t;
+
+  typedef struct packed {
+    mb_info_t   info;
+    mb_motion_t motion;
+  } mb_rec_t;
+
+  typedef struct packed {
+    logic [BLK_IDX_W-1:0]          blk;
+    logic [15:0][COEF_W-1:0]       coef;
+  } coef_blk_t;
+
+  typedef struct packed {
+    logic [BLK_IDX_W-1:0]          blk;
+    logic [15:0][RES_W-1:0]        res;
+  } res_blk_t;
+
+  typedef struct packed {
+    logic [BLK_IDX_W-1:0]          blk;
+    logic [15:0][PIX_W-1:0]        pix;
+  } pix_blk_t;
+
+  // upper-row context records, stored in the row scratch bit for bit
+
+  localparam int unsigned NBR_SYN_USED = 146;
+  localparam int unsigned NBR_UNF_USED = 534;
+  localparam int unsigned BLK_MOTION_BITS = DPB_IDX_W + 28;
+  localparam int unsigned NBR_FLT_USED = 1536 + 4 + 17 + 1 + 1 + QP_W + 4 + 31 + 8 + 8 * BLK_MOTION_BITS;
+
+  typedef struct packed {
+    logic [NBR_SYN_BITS-NBR_SYN_USED-1:0] cabac;
+    mb_kind_e                    kind;
+    logic [SLICE_NUM_W-1:0]      slice_num;
+    logic                        field;
+    logic                        transform_8x8;
+    logic [5:0]                  cbp;
+    logic [1:0]                  chroma_mode;
+    logic [3:0][4:0]             luma_total;
+    logic [1:0][4:0]             cb_total;
+    logic [1:0][4:0]             cr_total;
+    logic [3:0][3:0]             intra_modes;
+    logic [2:0]                  dc_coded;
+    logic [3:0]                  luma_coded;
+    logic [1:0]                  cb_coded;
+    logic [1:0]                  cr_coded;
+    logic [47:0]                 reserved;
+  } nbr_syn_t;
+
+  typedef struct packed {
+    logic [NBR_UNF_BITS-NBR_UNF_USED-1:0] reserved;
+    mb_kind_e                    kind;
+    logic [SLICE_NUM_W-1:0]      slice_num;
+    logic                        field;
+    logic [15:0][PIX_W-1:0]      luma_prev;
+    logic [15:0][PIX_W-1:0]      luma_last;
+    logic [15:0][PIX_W-1:0]      chroma_prev;
+    logic [15:0][PIX_W-1:0]      chroma_last;
+  } nbr_unf_t;
+
+  typedef struct packed {
+    logic [NBR_FLT_BITS-NBR_FLT_USED-1:0] reserved;
+    logic [3:0][1:0][$bits(blk_motion_t)-1:0] motion;
+    logic [3:0]                  valid_l0;
+    logic [3:0]                  valid_l1;
+    mb_kind_e                    kind;
+    logic [SLICE_NUM_W-1:0]      slice_num;
+    logic                        field;
+    logic                        transform_8x8;
+    logic [QP_W-1:0]             qp_y;
+    logic [3:0]                  luma_nz;
+    logic [30:0]                 spare;
+    logic [7:0][15:0][PIX_W-1:0] luma;
+    logic [3:0][15:0][PIX_W-1:0] chroma;
+  } nbr_flt_t;
+
+  typedef struct packed {
+    logic     above_avail;
+    logic     above_right_avail;
+    nbr_syn_t above;
+    nbr_syn_t above_right;
+  } nbr_syn_up_t;
+
+  typedef struct packed {
+    logic     above_avail;
+    logic     above_right_avail;
+    nbr_unf_t above;
+    nbr_unf_t above_right;
+  } nbr_unf_up_t;
+
+  typedef struct packed {
+    logic     above_avail;
+    nbr_flt_t above;
+  } nbr_flt_up_t;
+
+  // inter path, toward hv_mvp, hv_mcf and hv_interp
+
+  typedef struct packed {
+    logic [DPB_IDX_W-1:0] dpb;
+    logic                 chroma;
+    logic                 bottom_field;
+    logic signed [14:0]   x;
+    logic signed [14:0]   y;
+    logic [4:0]           width;
+    logic [4:0]           height;
+    logic                 last_in_mb;
+  } fetch_cmd_t;
+
+  typedef struct packed {
+    logic [4:0][PIX_W-1:0] pix;
+    logic                  last;
+  } ref_row_t;
+
+  typedef struct packed {
+    logic [BLK_IDX_W-1:0] blk;
+    logic [4:0]           width;
+    logic [4:0]           height;
+    logic [1:0]           frac_x;
+    logic [1:0]           frac_y;
+    logic [2:0]           chroma_frac_x;
+    logic [2:0]           chroma_frac_y;
+    logic                 use_l0;
+    logic                 use_l1;
+    logic                 weighted;
+    logic [2:0]           log_wd;
+    logic signed [8:0]    weight_l0;
+    logic signed [8:0]    weight_l1;
+    logic signed [7:0]    offset_l0;
+    logic signed [7:0]    offset_l1;
+    logic                 last_in_mb;
+  } pred_cmd_t;
+
+  // per-picture results reported to hv_cmd
+
+  typedef struct packed {
+    logic [MB_ADDR_W-1:0] mbs;
+    logic [MB_ADDR_W-1:0] concealed;
+    logic                 parse_error;
+  } parse_result_t;
+
+  // buffer sizes of one DPB entry in bytes
+  function automatic logic [ADDR_W-1:0] dpb_bytes(input logic [MB_DIM_W-1:0] width_mbs,
+                                                  input logic [MB_ADDR_W-1:0] pic_mbs);
+    return ADDR_W'(pic_mbs) * DPB_MB_BYTES + ADDR_W'(width_mbs) * SCRATCH_COL_BYTES;
+  endfunction
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */
