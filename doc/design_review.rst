@@ -1,0 +1,178 @@
+Design Review
+=============
+
+The architecture was reviewed before design work by reviewers who had
+only the requirements and the plan. Each finding below was shown with a
+failing case and changed the plan. The table gives the fix and the test
+or run that covers it in this repository. Where no test exists yet, the
+row says so.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-1
+     - critical
+     - Slots freed when a slice's last macroblock left the writer, which
+       waits a macroblock row for the edge below. 720p with 20-macroblock
+       slices, or a 64-wide picture with one-macroblock slices, fills all
+       four slots and parsing stops.
+     - A slot is freed when the loop filter has filtered the slice's last
+       macroblock. Data that later slices need travels in records and the
+       upper-row context. The writer reads no slice state.
+     - TBD
+   * - DR-2
+     - critical
+     - Two writers of the context RAM. A close and reopen with new DPB
+       buffers during a picture was overwritten by the hardware's
+       write-back, so the next picture wrote into buffers now owned by
+       another stream. A doorbell could be lost the same way.
+     - One writer per field. APB writes configuration, DPB addresses,
+       ring and tail. Hardware writes head, sequence and counters. Close
+       sets a closing flag and reopen is refused until the stream is idle.
+     - TBD
+   * - DR-3
+     - critical
+     - The engine reset posted ABORTED for the picture in flight while
+       the head still pointed at it, so it was decoded and completed a
+       second time.
+     - The head moves only in the step that posts a completion. Prefetch
+       never moves a head, and the reset discards prefetched descriptors.
+       The drain completes presented AR/AW and started write bursts.
+     - TBD
+   * - DR-4
+     - critical
+     - An AXI error on the descriptor read was decoded on, so the output
+       buffer and DPB index came from garbage and the fence allowed stray
+       writes.
+     - Errors on ring, descriptor, slice-list or table reads complete the
+       picture at once with AXI_ERROR and no writes. Slice-entry and
+       reference-table errors conceal the slice. Only data reads continue.
+     - TBD
+   * - DR-5
+     - major
+     - Backward slice entries were decoded again, putting two records per
+       macroblock through the pipeline. A corrupt MPEG-2 slice with a
+       64 MB length made the start-code search run for millions of cycles
+       on a 48x48 picture.
+     - Entries, start codes and markers whose first macroblock is not
+       after the current one are errors and are skipped. Validation
+       limits the slice count to the macroblock count and the length to
+       the macroblock count times a per-standard maximum.
+     - TBD
+   * - DR-6
+     - major
+     - Read-ahead of upper-row context two macroblocks ahead fetched
+       records that did not exist yet in a 48-wide picture.
+     - A per-class scoreboard of the producer's last finished macroblock.
+       Reads wait for their newest source and are served from the
+       write-behind buffer or the stage output.
+     - TBD
+   * - DR-7
+     - major
+     - In MBAFF a field pair below a frame pair needs pair rows 24 to 31,
+       but only each macroblock's bottom rows were kept.
+     - Pixel classes store the pair's last rows in frame order with the
+       field flag. The left pair's 32-row column is kept for the whole
+       current pair.
+     - None yet. The record layout has the room (``nbr_unf_t``,
+       ``nbr_flt_t``), MBAFF decoding is not built.
+   * - DR-8
+     - critical
+     - MPEG-4 had no row scratch, so vector prediction and AC/DC
+       prediction had no upper neighbours.
+     - MPEG-4 pictures use the row scratch with a motion class and an
+       AC/DC class.
+     - None yet. MPEG-4 is not built.
+   * - DR-9
+     - major
+     - A data-partitioned MPEG-4 packet has three sections but the plan
+       ran two cursors.
+     - Three passes, the last with three cursors in step.
+     - None yet. MPEG-4 is not built.
+   * - DR-10
+     - major
+     - CABAC contexts in a macro behind a two-stage loop halve the bin
+       rate, giving about 530 cycles per macroblock at 4K30.
+     - Contexts in flops, both candidate next contexts read every cycle,
+       range minus rLPS formed for all four quarters.
+     - None yet. CABAC is not built.
+   * - DR-11
+     - major
+     - Whole 16x4 line fills put bi-predicted macroblocks at about 4.5
+       reference bytes per luma sample.
+     - A valid bit per 16-byte row of each line. Misses fetch only the
+       needed rows, merged into runs.
+     - None yet. The reference cache is not built.
+   * - DR-12
+     - major
+     - Field lines in a frame-tiled macroblock are every other beat, so
+       field accesses read twice the bytes or use one-beat bursts.
+     - Interlaced streams store macroblock rows field-separated.
+     - The layout is specified in the Interface Specification and the
+       writer's address mapping has it. Field decoding is not built.
+
+Second review
+-------------
+
+A second reading of the plan and the requirements found the following
+cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-13
+     - critical
+     - Nothing returned a ring head to a known value at reopen or reset.
+       A stream reopened with a new ring kept its old head and took stale
+       entries as submitted work, and after ``rst_n`` the open flags sat
+       in a RAM without reset.
+     - OPEN sets the head and the sequence number to zero and empties the
+       completion FIFO. Open and closing flags and heads are reset flops.
+     - TBD
+   * - DR-14
+     - critical
+     - An error found on a prefetched descriptor completed "at once",
+       moving the head past the picture still in flight, so records were
+       taken for the wrong pictures.
+     - An error found during prefetch stays with the prefetched picture
+       and is posted at its turn, after the picture in flight.
+     - TBD
+   * - DR-15
+     - major
+     - A write response other than OKAY had no outcome, so a picture whose
+       writes failed completed as good.
+     - Any write error marks the picture AXI_ERROR. Decoding continues
+       and the status is posted after the last write response.
+     - TBD
+   * - DR-16
+     - major
+     - JPEG and MPEG-2 concealment by DC prediction needed upper pixels
+       that are stored nowhere, because those streams have no row
+       scratch.
+     - JPEG and MPEG-2 conceal from the left neighbour only, with gray
+       where there is none.
+     - None yet. JPEG and MPEG-2 are not built. The rule is in the
+       Interface Specification.
+   * - DR-17
+     - major
+     - Concealment copied from list 0 index 0, which does not exist in an
+       I slice, and after a reference-table error came from a stale slot.
+     - Every concealed macroblock uses the descriptor's concealment
+       reference, or DC prediction when the descriptor marks none. The
+       concealment reference index is validated with the descriptor.
+     - Intra DC concealment: TBD. Copy concealment is not built.
