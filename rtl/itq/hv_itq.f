@@ -1,0 +1,8 @@
+rtl/itq/hv_itq_pkg.sv
+rtl/itq/hv_itq_tr1d.sv
+rtl/itq/hv_itq_deq.sv
+rtl/itq/hv_itq_dcs.sv
+rtl/itq/hv_itq_seq.sv
+rtl/itq/hv_itq_tp.sv
+rtl/itq/hv_itq_out.sv
+rtl/itq/hv_itq.sv
