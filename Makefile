@@ -35,9 +35,9 @@ unit: $(addprefix unit_,$(UNITS))
 
 test: unit test_top
 
-include $(foreach u,$(UNITS),dv/unit/$(u)/Makefile.inc)
-include dv/tb/Makefile.inc
-include dv/tests/Makefile.inc
+-include $(foreach u,$(UNITS),dv/unit/$(u)/Makefile.inc)
+-include dv/tb/Makefile.inc
+-include dv/tests/Makefile.inc
 
 mutants:
 	bash scripts/mutants.sh run

@@ -159,8 +159,9 @@ macroblock pair) as the consumer needs it:
   each component's 2x2 array), the
   prediction modes of the bottom luma blocks, and room for the CABAC
   fields. For an I_PCM macroblock the counts are 16.
-* unfiltered: the last luma row and last interleaved Cb/Cr row
-  (``luma_last``, ``chroma_last``), the rows above them in MBAFF pairs
+* unfiltered: the last luma row and the last chroma row
+  (``luma_last``, ``chroma_last``, with Cb sample i in byte 2i and Cr
+  sample i in byte 2i+1), the rows above them in MBAFF pairs
   (``luma_prev``, ``chroma_prev``), kind, slice number and field flag.
 * filtered: luma rows 24 to 31 and chroma rows 12 to 15 of a pair, or in
   other pictures luma rows 12 to 15 in entries 4 to 7 and chroma rows 4

@@ -1,0 +1,112 @@
+#pragma once
+#include <array>
+#include <cstdint>
+#include <vector>
+
+namespace ipred_golden {
+
+enum Kind {
+  KIND_I4X4 = 0,
+  KIND_I8X8 = 1,
+  KIND_I16X16 = 2,
+  KIND_IPCM = 3,
+  KIND_P = 4,
+  KIND_B = 5,
+  KIND_P_SKIP = 6,
+  KIND_B_SKIP = 7,
+  KIND_CONCEAL = 8
+};
+
+// unfiltered-row record as stored by the neighbour unit
+struct Record {
+  int kind = 0;
+  int slice = 0;
+  bool field = false;
+  uint8_t luma_last[16] = {};
+  uint8_t luma_prev[16] = {};
+  uint8_t chroma_last[16] = {};  // Cb and Cr interleaved
+  uint8_t chroma_prev[16] = {};
+};
+
+struct Macroblock {
+  int x = 0;
+  int y = 0;
+  int kind = KIND_I4X4;
+  int slice = 0;
+  bool field = false;
+  int i16_mode = 0;
+  int chroma_mode = 0;
+  int modes[16] = {};  // Intra4x4PredMode, or Intra8x8PredMode repeated per 8x8 block
+  uint32_t res_sent = 0;
+  int res[24][16] = {};
+};
+
+using Block = std::array<uint8_t, 16>;
+
+// neighbour availability of one macroblock (A left, B above, C above right, D above left)
+struct Avail {
+  bool a = false;
+  bool b = false;
+  bool c = false;
+  bool d = false;
+};
+
+class Picture {
+ public:
+  Picture(int width_mbs, int height_mbs, bool mono, bool cip);
+
+  // availability of the macroblock at (x, y) given its kind and slice; the
+  // rows above come from the stored records, the left from the decoded one
+  Avail avail(int x, int y, int kind, int slice) const;
+
+  // for choosing legal modes: availability of the top, left and top-left
+  // samples of a 4x4 or 8x8 block of a macroblock with availability av
+  void block_avail(const Avail& av, int blk, bool size8, bool* top, bool* left, bool* corner) const;
+
+  // decodes one macroblock in raster order; returns the 24 blocks it sends
+  std::array<Block, 24> decode(const Macroblock& mb);
+
+  // record written for the macroblock at index, and the one served to the
+  // row below (which a test may alter)
+  const Record& written(int index) const { return written_[index]; }
+  Record& stored(int index) { return stored_[index]; }
+  const Record& stored(int index) const { return stored_[index]; }
+
+  int width() const { return w_; }
+  int height() const { return h_; }
+
+ private:
+  struct Sample {
+    bool avail;
+    int value;
+  };
+  enum Source { SRC_A, SRC_B, SRC_C, SRC_D, SRC_CURR, SRC_NONE };
+
+  Sample luma_nb(int xN, int yN) const;
+  Sample chroma_nb(int comp, int xN, int yN) const;
+
+  void intra4x4(int blk, int mode);
+  void intra8x8(int blk, int mode);
+  void intra16x16(int mode);
+  void chroma(int comp, int mode);
+
+  int w_, h_;
+  bool mono_, cip_;
+  std::vector<uint8_t> luma_;    // whole picture
+  std::vector<uint8_t> chroma_[2];
+  std::vector<int> kind_;
+  std::vector<int> slice_;
+  std::vector<Record> written_;
+  std::vector<Record> stored_;
+
+  // current macroblock
+  const Macroblock* mb_ = nullptr;
+  Avail av_;
+  int pred_luma_[16][16];
+  int pred_chroma_[2][8][8];
+  uint8_t rec_luma_[16][16];
+  uint8_t rec_chroma_[2][8][8];
+  bool decoded_[16][16];
+};
+
+}  // namespace ipred_golden

@@ -1,0 +1,654 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_hv_ipred.h"
+#include "ipred_golden.h"
+#include "verilated.h"
+
+using namespace ipred_golden;
+
+namespace {
+
+constexpr int kInfoWords = (sizeof(Vtb_hv_ipred::mb_info_bits) / sizeof(uint32_t));
+
+struct Job {
+  Macroblock mb;
+  uint64_t misc = 0;
+  std::array<Block, 24> expect{};
+  std::vector<uint32_t> info_bits;  // captured when the record was taken
+};
+
+struct Options {
+  int width = 1;
+  int height = 1;
+  bool mono = false;
+  bool cip = false;
+  bool alter_above = false;
+  bool worst_case = false;  // every 4x4 block in a mode using the top right, chroma plane
+  int profile = 0;
+  int valid_pct = 80;  // input valid probability per cycle
+  int ready_pct = 70;  // output ready probability per cycle
+  int clear_after = -1;  // cycles before an engine clear, or -1
+};
+
+struct Coverage {
+  int mode4[9] = {};
+  int mode8[9] = {};
+  int mode16[4] = {};
+  int chroma_mode[4] = {};
+  int kind[9] = {};
+  int right_used = 0;  // 4x4 or 8x8 blocks predicted from top-right samples of C
+  int mono_pics = 0;
+  int cip_pics = 0;
+  int checked_blocks = 0;
+  int checked_records = 0;
+  int checked_writes = 0;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vtb_hv_ipred>(ctx_.get());
+    reset();
+  }
+
+  int errors() const { return errors_; }
+  const Coverage& coverage() const { return cov_; }
+  uint64_t cycles() const { return cycle_; }
+
+  void reset() {
+    idle_inputs();
+    top_->rst_n = 0;
+    for (int i = 0; i < 4; i++) step();
+    top_->rst_n = 1;
+    for (int i = 0; i < 2; i++) step();
+  }
+
+  // one picture from stimulus to the last check; returns the worst record
+  // interval seen for interior macroblocks when asked to measure
+  int run_picture(const Options& opt) {
+    opt_ = opt;
+    build(opt);
+    if (opt.mono) cov_.mono_pics++;
+    if (opt.cip) cov_.cip_pics++;
+
+    // picture start pulse with the configuration
+    top_->cfg_mono = opt.mono;
+    top_->cfg_cip = opt.cip;
+    top_->pic_start = 1;
+    step();
+    top_->pic_start = 0;
+
+    reset_queues();
+    int total = static_cast<int>(jobs_.size());
+    uint64_t limit = cycle_ + 3000ull * static_cast<uint64_t>(total) + 2000;
+    uint64_t start = cycle_;
+    int worst = 0;
+    uint64_t last_rec_cycle = 0;
+    while (recs_done_ < total || writes_done_ < total) {
+      if (opt.clear_after >= 0 && cycle_ - start == static_cast<uint64_t>(opt.clear_after)) {
+        engine_clear();
+        return 0;
+      }
+      drive();
+      top_->clk = 0;
+      top_->eval();
+      sample();
+      top_->clk = 1;
+      top_->eval();
+      cycle_++;
+      if (ctx_->gotError()) {
+        error("assertion failed in the design");
+        return worst;
+      }
+      if (rec_fired_) {
+        const Macroblock& mb = jobs_[static_cast<size_t>(recs_done_ - 1)].mb;
+        if (opt.worst_case && mb.x > 0 && mb.y > 0 && last_rec_cycle != 0)
+          worst = std::max(worst, static_cast<int>(cycle_ - last_rec_cycle));
+        last_rec_cycle = cycle_;
+      }
+      if (errors_ > 20) return worst;
+      if (cycle_ > limit) {
+        error("timeout: " + std::to_string(recs_done_) + " of " + std::to_string(total) + " records, " +
+              std::to_string(writes_done_) + " writes");
+        return worst;
+      }
+    }
+
+    // nothing more may come out, and the unit must report idle
+    idle_inputs();
+    bool idle_seen = false;
+    for (int i = 0; i < 20; i++) {
+      top_->pix_ready = 1;
+      top_->rec_ready = 1;
+      top_->wr_ready = 1;
+      top_->clk = 0;
+      top_->eval();
+      if (top_->pix_valid || top_->rec_valid || top_->wr_valid) error("output after the last record");
+      if (top_->idle) idle_seen = true;
+      top_->clk = 1;
+      top_->eval();
+      cycle_++;
+    }
+    if (!idle_seen) error("idle not reported after the picture");
+    return worst;
+  }
+
+ private:
+  void error(const std::string& what) {
+    errors_++;
+    if (errors_ <= 20) std::fprintf(stderr, "ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what.c_str());
+  }
+
+  void step() {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+  }
+
+  void idle_inputs() {
+    top_->pic_start = 0;
+    top_->eng_clear = 0;
+    top_->res_valid = 0;
+    top_->mb_valid = 0;
+    top_->up_valid = 0;
+    top_->wr_ready = 0;
+    top_->pix_ready = 0;
+    top_->rec_ready = 0;
+  }
+
+  void engine_clear() {
+    idle_inputs();
+    top_->eng_clear = 1;
+    step();
+    top_->eng_clear = 0;
+    step();
+    reset_queues();
+  }
+
+  int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  bool chance(int pct) { return rand_int(0, 99) < pct; }
+
+  // stimulus
+
+  int pick_kind(int profile) {
+    int r = rand_int(0, 99);
+    switch (profile) {
+      case 1:  // mostly 4x4
+        return r < 85 ? KIND_I4X4 : (r < 92 ? KIND_I16X16 : KIND_CONCEAL);
+      case 2:  // mostly 8x8
+        return r < 85 ? KIND_I8X8 : (r < 95 ? KIND_I4X4 : KIND_P);
+      case 3:  // mostly 16x16
+        return r < 80 ? KIND_I16X16 : (r < 90 ? KIND_IPCM : KIND_I8X8);
+      case 4:  // errors and inter neighbours
+        if (r < 30) return KIND_CONCEAL;
+        if (r < 50) return rand_int(KIND_P, KIND_B_SKIP);
+        return rand_int(KIND_I4X4, KIND_IPCM);
+      default:
+        if (r < 30) return KIND_I4X4;
+        if (r < 50) return KIND_I8X8;
+        if (r < 70) return KIND_I16X16;
+        if (r < 76) return KIND_IPCM;
+        if (r < 85) return KIND_CONCEAL;
+        return rand_int(KIND_P, KIND_B_SKIP);
+    }
+  }
+
+  int residual_value() {
+    int r = rand_int(0, 99);
+    if (r < 70) return rand_int(-12, 12);
+    if (r < 95) return rand_int(-80, 80);
+    return rand_int(-256, 255);
+  }
+
+  int pick_mode(bool top, bool left, bool corner, bool want_right) {
+    std::vector<int> legal = {2};
+    if (top) {
+      legal.push_back(0);
+      legal.push_back(3);
+      legal.push_back(7);
+    }
+    if (left) {
+      legal.push_back(1);
+      legal.push_back(8);
+    }
+    if (top && left && corner) {
+      legal.push_back(4);
+      legal.push_back(5);
+      legal.push_back(6);
+    }
+    if (want_right && top) return chance(50) ? 3 : 7;
+    return legal[static_cast<size_t>(rand_int(0, static_cast<int>(legal.size()) - 1))];
+  }
+
+  void build(const Options& opt) {
+    golden_ = std::make_unique<Picture>(opt.width, opt.height, opt.mono, opt.cip);
+    jobs_.clear();
+    int slice = rand_int(0, 1000);
+    for (int y = 0; y < opt.height; y++) {
+      for (int x = 0; x < opt.width; x++) {
+        Job job;
+        Macroblock& mb = job.mb;
+        mb.x = x;
+        mb.y = y;
+        if (!opt.worst_case && (x + y) > 0 && chance(12)) slice++;
+        mb.slice = slice;
+        mb.kind = opt.worst_case ? KIND_I4X4 : pick_kind(opt.profile);
+        job.misc = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+        mb.field = job.misc & 1;
+        Avail av = golden_->avail(x, y, mb.kind, mb.slice);
+        cov_.kind[mb.kind]++;
+
+        switch (mb.kind) {
+          case KIND_I4X4:
+            for (int blk = 0; blk < 16; blk++) {
+              bool t, l, c;
+              golden_->block_avail(av, blk, false, &t, &l, &c);
+              mb.modes[blk] = pick_mode(t, l, c, opt.worst_case);
+              cov_.mode4[mb.modes[blk]]++;
+              if (blk == 5 && av.c && (mb.modes[blk] == 3 || mb.modes[blk] == 7)) cov_.right_used++;
+            }
+            break;
+          case KIND_I8X8:
+            for (int b8 = 0; b8 < 4; b8++) {
+              bool t, l, c;
+              golden_->block_avail(av, b8, true, &t, &l, &c);
+              int mode = pick_mode(t, l, c, false);
+              for (int q = 0; q < 4; q++) mb.modes[4 * b8 + q] = mode;
+              cov_.mode8[mode]++;
+              if (b8 == 1 && av.c && mode != 1 && mode != 8 && t) cov_.right_used++;
+            }
+            break;
+          case KIND_I16X16: {
+            std::vector<int> legal = {2};
+            if (av.b) legal.push_back(0);
+            if (av.a) legal.push_back(1);
+            if (av.a && av.b && av.d) {
+              legal.push_back(3);
+              legal.push_back(3);
+            }
+            mb.i16_mode = legal[static_cast<size_t>(rand_int(0, static_cast<int>(legal.size()) - 1))];
+            cov_.mode16[mb.i16_mode]++;
+            break;
+          }
+          default:
+            break;
+        }
+        if (mb.kind <= KIND_I16X16) {
+          std::vector<int> legal = {0};
+          if (av.a) legal.push_back(1);
+          if (av.b) legal.push_back(2);
+          if (av.a && av.b && av.d) {
+            legal.push_back(3);
+            legal.push_back(3);
+          }
+          mb.chroma_mode = legal[static_cast<size_t>(rand_int(0, static_cast<int>(legal.size()) - 1))];
+          if (opt.worst_case) mb.chroma_mode = (av.a && av.b && av.d) ? 3 : 0;
+          if (!opt.mono) cov_.chroma_mode[mb.chroma_mode]++;
+        } else {
+          mb.chroma_mode = rand_int(0, 3);  // ignored by the unit
+          mb.i16_mode = rand_int(0, 3);
+          for (int blk = 0; blk < 16; blk++) mb.modes[blk] = rand_int(0, 8);
+        }
+
+        // residuals
+        int blocks = opt.mono ? 16 : 24;
+        mb.res_sent = 0;
+        if (mb.kind == KIND_IPCM) {
+          for (int blk = 0; blk < blocks; blk++) {
+            mb.res_sent |= 1u << blk;
+            for (int k = 0; k < 16; k++) mb.res[blk][k] = rand_int(0, 255);
+          }
+        } else if (mb.kind != KIND_CONCEAL) {
+          int pct = (mb.kind == KIND_P_SKIP || mb.kind == KIND_B_SKIP) ? 0 : 65;
+          for (int blk = 0; blk < blocks; blk++) {
+            if (!chance(pct)) continue;
+            mb.res_sent |= 1u << blk;
+            for (int k = 0; k < 16; k++) mb.res[blk][k] = residual_value();
+          }
+        }
+
+        job.expect = golden_->decode(mb);
+
+        // the neighbour unit may serve a record unlike the decoded one
+        if (opt.alter_above && chance(30)) {
+          Record& rec = golden_->stored(y * opt.width + x);
+          rec.kind = rand_int(0, 8);
+          rec.slice = slice + rand_int(-1, 1);
+          if (chance(50))
+            for (int k = 0; k < 16; k++) {
+              rec.luma_last[k] = static_cast<uint8_t>(rand_int(0, 255));
+              rec.chroma_last[k] = static_cast<uint8_t>(rand_int(0, 255));
+            }
+        }
+        jobs_.push_back(job);
+      }
+    }
+  }
+
+  // driving
+
+  void reset_queues() {
+    res_queue_.clear();
+    res_loaded_ = false;
+    next_mb_ = 0;
+    next_up_ = 0;
+    recs_done_ = 0;
+    writes_done_ = 0;
+    blocks_out_ = 0;
+    mb_in_valid_ = false;
+    res_in_valid_ = false;
+    up_in_valid_ = false;
+    rec_fired_ = false;
+  }
+
+  static void set_wide(uint32_t* words, int nwords, const std::vector<uint32_t>& value) {
+    for (int i = 0; i < nwords; i++) words[i] = (i < static_cast<int>(value.size())) ? value[static_cast<size_t>(i)] : 0;
+  }
+
+  static std::vector<uint32_t> pack(const int* values, int count, int width) {
+    std::vector<uint32_t> words(static_cast<size_t>((count * width + 31) / 32), 0);
+    for (int i = 0; i < count; i++) {
+      uint32_t v = static_cast<uint32_t>(values[i]) & ((1u << width) - 1);
+      for (int b = 0; b < width; b++) {
+        int bit = i * width + b;
+        if ((v >> b) & 1u) words[static_cast<size_t>(bit / 32)] |= 1u << (bit % 32);
+      }
+    }
+    return words;
+  }
+
+  static std::vector<uint32_t> pack_bytes(const uint8_t* bytes, int count) {
+    int values[16];
+    for (int i = 0; i < count; i++) values[i] = bytes[i];
+    return pack(values, count, 8);
+  }
+
+  static uint8_t byte_of(const uint32_t* words, int index) {
+    return static_cast<uint8_t>(words[index / 4] >> (8 * (index % 4)));
+  }
+
+  void drive() {
+    int total = static_cast<int>(jobs_.size());
+
+    // residual blocks, then the record
+    if (!res_in_valid_ && !mb_in_valid_ && next_mb_ < total && chance(opt_.valid_pct)) {
+      if (res_queue_.empty() && !res_loaded_) {
+        const Macroblock& mb = jobs_[static_cast<size_t>(next_mb_)].mb;
+        for (int blk = 0; blk < 24; blk++)
+          if ((mb.res_sent >> blk) & 1u) res_queue_.push_back(blk);
+        std::shuffle(res_queue_.begin(), res_queue_.end(), rng_);
+        res_loaded_ = true;
+      }
+      if (!res_queue_.empty()) {
+        int blk = res_queue_.front();
+        const Macroblock& mb = jobs_[static_cast<size_t>(next_mb_)].mb;
+        top_->res_blk = static_cast<uint8_t>(blk);
+        set_wide(top_->res_data.data(), 5, pack(mb.res[blk], 16, 9));
+        res_in_valid_ = true;
+      } else {
+        const Job& job = jobs_[static_cast<size_t>(next_mb_)];
+        const Macroblock& mb = job.mb;
+        top_->mb_x = static_cast<uint8_t>(mb.x);
+        top_->mb_y = static_cast<uint8_t>(mb.y);
+        top_->mb_slice = static_cast<uint32_t>(mb.slice) & 0x1ffff;
+        top_->mb_kind = static_cast<uint8_t>(mb.kind);
+        top_->mb_i16_mode = static_cast<uint8_t>(mb.i16_mode);
+        uint64_t modes = 0;
+        for (int blk = 0; blk < 16; blk++) modes |= static_cast<uint64_t>(mb.modes[blk]) << (4 * blk);
+        top_->mb_modes = modes;
+        top_->mb_chroma_mode = static_cast<uint8_t>(mb.chroma_mode);
+        top_->mb_res_sent = mb.res_sent;
+        top_->mb_misc = job.misc & ((1ull << 55) - 1);
+        mb_in_valid_ = true;
+      }
+    }
+    top_->res_valid = res_in_valid_;
+    top_->mb_valid = mb_in_valid_;
+
+    // neighbour bundles, once the records they hold have been written
+    if (!up_in_valid_ && next_up_ < total && chance(opt_.valid_pct)) {
+      int x = next_up_ % opt_.width;
+      int y = next_up_ / opt_.width;
+      int need = -1;
+      if (y > 0) need = (y - 1) * opt_.width + std::min(x + 1, opt_.width - 1);
+      if (writes_done_ > need) {
+        load_bundle(x, y);
+        up_in_valid_ = true;
+      }
+    }
+    top_->up_valid = up_in_valid_;
+
+    top_->pix_ready = chance(opt_.ready_pct);
+    top_->rec_ready = chance(opt_.ready_pct);
+    top_->wr_ready = chance(opt_.ready_pct);
+  }
+
+  void load_bundle(int x, int y) {
+    bool above = y > 0;
+    bool right = y > 0 && x + 1 < opt_.width;
+    Record junk;
+    junk.kind = rand_int(0, 8);
+    junk.slice = rand_int(0, 0x1ffff);
+    for (int k = 0; k < 16; k++) {
+      junk.luma_last[k] = static_cast<uint8_t>(rand_int(0, 255));
+      junk.chroma_last[k] = static_cast<uint8_t>(rand_int(0, 255));
+    }
+    const Record& a = above ? golden_->stored((y - 1) * opt_.width + x) : junk;
+    const Record& r = right ? golden_->stored((y - 1) * opt_.width + x + 1) : junk;
+    top_->up_above_avail = above;
+    top_->up_right_avail = right;
+    top_->up_above_kind = static_cast<uint8_t>(a.kind);
+    top_->up_right_kind = static_cast<uint8_t>(r.kind);
+    top_->up_above_slice = static_cast<uint32_t>(a.slice) & 0x1ffff;
+    top_->up_right_slice = static_cast<uint32_t>(r.slice) & 0x1ffff;
+    set_wide(top_->up_above_luma.data(), 4, pack_bytes(a.luma_last, 16));
+    set_wide(top_->up_right_luma.data(), 4, pack_bytes(r.luma_last, 16));
+    set_wide(top_->up_above_chroma.data(), 4, pack_bytes(a.chroma_last, 16));
+    set_wide(top_->up_right_chroma.data(), 4, pack_bytes(r.chroma_last, 16));
+    for (int i = 0; i < 4; i++) top_->up_fill[i] = rng_();
+  }
+
+  void sample() {
+    int total = static_cast<int>(jobs_.size());
+    rec_fired_ = false;
+
+    if (top_->res_valid && top_->res_ready) {
+      res_queue_.pop_front();
+      res_in_valid_ = false;
+    }
+    if (top_->mb_valid && top_->mb_ready) {
+      Job& job = jobs_[static_cast<size_t>(next_mb_)];
+      job.info_bits.assign(top_->mb_info_bits.data(), top_->mb_info_bits.data() + kInfoWords);
+      mb_in_valid_ = false;
+      res_loaded_ = false;
+      next_mb_++;
+    }
+    if (top_->up_valid && top_->up_ready) {
+      up_in_valid_ = false;
+      next_up_++;
+    }
+
+    if (top_->pix_valid && top_->pix_ready) {
+      if (recs_done_ >= total) {
+        error("pixel block beyond the picture");
+      } else {
+        const Job& job = jobs_[static_cast<size_t>(recs_done_)];
+        int blk = top_->pix_blk;
+        if (blk != blocks_out_) error("block " + std::to_string(blk) + " where " + std::to_string(blocks_out_) + " was due");
+        if (blocks_out_ < 24) {
+          const Block& want = job.expect[static_cast<size_t>(blocks_out_)];
+          for (int k = 0; k < 16; k++) {
+            int got = byte_of(top_->pix_data.data(), k);
+            if (got != want[static_cast<size_t>(k)]) {
+              error("macroblock " + std::to_string(job.mb.x) + "," + std::to_string(job.mb.y) + " kind " +
+                    std::to_string(job.mb.kind) + " block " + std::to_string(blocks_out_) + " sample " +
+                    std::to_string(k) + ": got " + std::to_string(got) + " want " +
+                    std::to_string(want[static_cast<size_t>(k)]));
+              break;
+            }
+          }
+        }
+        cov_.checked_blocks++;
+        blocks_out_++;
+      }
+    }
+
+    if (top_->rec_valid && top_->rec_ready) {
+      if (recs_done_ >= total) {
+        error("record beyond the picture");
+      } else {
+        const Job& job = jobs_[static_cast<size_t>(recs_done_)];
+        if (blocks_out_ != 24) error("record after " + std::to_string(blocks_out_) + " blocks");
+        if (static_cast<int>(job.info_bits.size()) != kInfoWords) {
+          error("record out before its input was taken");
+        } else {
+          for (int i = 0; i < kInfoWords; i++)
+            if (top_->rec_info[i] != job.info_bits[static_cast<size_t>(i)]) {
+              error("record info differs for macroblock " + std::to_string(recs_done_));
+              break;
+            }
+        }
+        if (!top_->rec_motion_zero) error("record motion not zero");
+        cov_.checked_records++;
+        recs_done_++;
+        blocks_out_ = 0;
+        rec_fired_ = true;
+      }
+    }
+
+    if (top_->wr_valid && top_->wr_ready) {
+      if (writes_done_ >= total) {
+        error("neighbour record beyond the picture");
+      } else {
+        const Record& want = golden_->written(writes_done_);
+        bool ok = top_->wr_kind == want.kind && static_cast<int>(top_->wr_slice) == (want.slice & 0x1ffff) &&
+                  top_->wr_field == want.field && top_->wr_reserved_zero;
+        for (int k = 0; k < 16 && ok; k++) {
+          ok = byte_of(top_->wr_luma_last.data(), k) == want.luma_last[k] &&
+               byte_of(top_->wr_luma_prev.data(), k) == want.luma_prev[k] &&
+               byte_of(top_->wr_chroma_last.data(), k) == want.chroma_last[k] &&
+               byte_of(top_->wr_chroma_prev.data(), k) == want.chroma_prev[k];
+        }
+        if (!ok) error("neighbour record differs for macroblock " + std::to_string(writes_done_));
+        cov_.checked_writes++;
+        writes_done_++;
+      }
+    }
+  }
+
+  std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vtb_hv_ipred> top_;
+  std::unique_ptr<Picture> golden_;
+  std::vector<Job> jobs_;
+  Options opt_;
+  Coverage cov_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+
+  std::deque<int> res_queue_;
+  bool res_loaded_ = false;
+  int next_mb_ = 0;
+  int next_up_ = 0;
+  int recs_done_ = 0;
+  int writes_done_ = 0;
+  int blocks_out_ = 0;
+  bool mb_in_valid_ = false;
+  bool res_in_valid_ = false;
+  bool up_in_valid_ = false;
+  bool rec_fired_ = false;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  int pictures = 120;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(arg.substr(6)));
+    if (arg.rfind("+pictures=", 0) == 0) pictures = std::stoi(arg.substr(10));
+  }
+  std::printf("seed %u, %d pictures\n", seed, pictures);
+
+  Bench bench(seed);
+  std::mt19937 rng(seed ^ 0x5eedu);
+  auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
+
+  // random pictures
+  for (int p = 0; p < pictures && bench.errors() == 0; p++) {
+    Options opt;
+    opt.width = pick(1, 6);
+    opt.height = pick(1, 4);
+    opt.mono = pick(0, 99) < 20;
+    opt.cip = pick(0, 99) < 50;
+    opt.alter_above = pick(0, 99) < 30;
+    opt.profile = p % 5;
+    opt.valid_pct = pick(30, 100);
+    opt.ready_pct = pick(20, 100);
+    bench.run_picture(opt);
+
+    // an engine clear in the middle of a picture, then a clean picture
+    if (p % 25 == 12) {
+      Options cut = opt;
+      cut.clear_after = pick(20, 400);
+      bench.run_picture(cut);
+    }
+  }
+
+  // throughput: interior macroblocks with every 4x4 block needing the top right
+  // and chroma plane, no backpressure
+  Options worst;
+  worst.width = 5;
+  worst.height = 4;
+  worst.worst_case = true;
+  worst.valid_pct = 100;
+  worst.ready_pct = 100;
+  int cycles = bench.errors() == 0 ? bench.run_picture(worst) : 0;
+  std::printf("worst-case intra 4x4 macroblock: %d cycles\n", cycles);
+
+  const Coverage& cov = bench.coverage();
+  int errors = bench.errors();
+  auto need = [&](bool ok, const char* what) {
+    if (!ok) {
+      std::fprintf(stderr, "ERROR coverage: %s\n", what);
+      errors++;
+    }
+  };
+  for (int m = 0; m < 9; m++) {
+    need(cov.mode4[m] > 0, "a 4x4 mode was never used");
+    need(cov.mode8[m] > 0, "an 8x8 mode was never used");
+    need(cov.kind[m] > 0, "a macroblock kind was never used");
+  }
+  for (int m = 0; m < 4; m++) {
+    need(cov.mode16[m] > 0, "a 16x16 mode was never used");
+    need(cov.chroma_mode[m] > 0, "a chroma mode was never used");
+  }
+  need(cov.right_used > 0, "no block predicted from the above-right macroblock");
+  need(cov.mono_pics > 0, "no monochrome picture");
+  need(cov.cip_pics > 0, "no constrained intra picture");
+  need(cov.checked_blocks > 0 && cov.checked_records > 0 && cov.checked_writes > 0, "nothing was checked");
+  need(cycles > 0 && cycles <= 300, "worst-case macroblock over 300 cycles or not measured");
+
+  std::printf("checked %d blocks, %d records, %d neighbour records in %llu cycles\n", cov.checked_blocks,
+              cov.checked_records, cov.checked_writes, static_cast<unsigned long long>(bench.cycles()));
+  if (errors != 0) {
+    std::printf("FAIL (%d errors)\n", errors);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

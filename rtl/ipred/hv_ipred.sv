@@ -1,0 +1,398 @@
+module hv_ipred
+  import hv_pkg::*;
+  import hv_ipred_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        cmd_pic_start,
+    // only the chroma format and constrained_intra_pred are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pic_cfg_t    cmd_pic_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        cmd_eng_clear,
+    output logic        ipred_cmd_idle,
+    input  logic        itq_ipred_res_valid,
+    output logic        ipred_itq_res_ready,
+    input  res_blk_t    itq_ipred_res,
+    input  logic        itq_ipred_mb_valid,
+    output logic        ipred_itq_mb_ready,
+    input  mb_res_t     itq_ipred_mb,
+    output logic        ipred_nbr_unf_wr_valid,
+    input  logic        nbr_ipred_unf_wr_ready,
+    output nbr_unf_t    ipred_nbr_unf_wr,
+    input  logic        nbr_ipred_unf_up_valid,
+    output logic        ipred_nbr_unf_up_ready,
+    // the MBAFF rows and the far half of the above-right row are not read yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  nbr_unf_up_t nbr_ipred_unf_up,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        ipred_dbf_pix_valid,
+    input  logic        dbf_ipred_pix_ready,
+    output pix_blk_t    ipred_dbf_pix,
+    output logic        ipred_dbf_mb_valid,
+    input  logic        dbf_ipred_mb_ready,
+    output mb_rec_t     ipred_dbf_mb
+);
+
+  localparam int unsigned PIX_DEPTH = 8;
+  localparam int unsigned PIX_COUNT_W = $clog2(PIX_DEPTH + 1);
+  localparam int unsigned REC_DEPTH = 2;
+  localparam int unsigned RES_BANK_BLKS = NUM_PIX_BLKS;
+  localparam int unsigned RES_DEPTH = 2 * RES_BANK_BLKS;
+  localparam int unsigned RES_ADDR_W = $clog2(RES_DEPTH);
+  localparam int unsigned RES_ROW_W = 16 * RES_W;
+
+  logic clear;
+
+  assign clear = cmd_eng_clear;
+
+  // picture configuration
+  logic cfg_mono;
+  logic cfg_cip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_mono <= 1'b0;
+      cfg_cip  <= 1'b0;
+    end else if (clear) begin
+      cfg_mono <= 1'b0;
+      cfg_cip  <= 1'b0;
+    end else if (cmd_pic_start) begin
+      cfg_mono <= (cmd_pic_cfg.chroma == CHROMA_MONO);
+      cfg_cip  <= cmd_pic_cfg.constrained_intra_pred;
+    end
+  end
+
+  // sequencer
+  logic seq_ram_wr_bank;
+  logic seq_ram_rd_bank;
+  logic seq_ctx_load;
+  logic seq_ctx_bottom;
+  logic seq_plane_valid;
+  comp_e seq_plane_comp;
+  logic seq_mbdc_valid;
+  logic seq_mbdc_top_avail;
+  logic seq_mbdc_left_avail;
+  logic seq_pred_valid;
+  job_t seq_pred_job;
+  logic seq_out_done;
+  mb_info_t seq_out_info;
+  logic seq_cmd_idle;
+
+  logic plane_pred_valid;
+  comp_e plane_pred_comp;
+  logic signed [PLANE_W-1:0] plane_pred_base;
+  logic signed [PLANE_W-1:0] plane_pred_b;
+  logic signed [PLANE_W-1:0] plane_pred_c;
+  logic plane_seq_busy;
+
+  logic mbdc_seq_valid;
+  logic [PIX_W-1:0] mbdc_seq_value;
+  logic mbdc_seq_busy;
+
+  logic [3:0] pred_seq_busy;
+  logic pred_ram_read;
+  logic [BLK_IDX_W-1:0] pred_ram_blk;
+  logic pred_add_valid;
+  job_t pred_add_job;
+  pix16_t pred_add_pix;
+
+  logic [PIX_COUNT_W-1:0] pix_count;
+  logic rec_in_ready;
+  logic nbr_in_ready;
+
+  hv_ipred_seq #(
+      .PIX_DEPTH(PIX_DEPTH)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .cfg_seq_mono(cfg_mono),
+      .cfg_seq_cip(cfg_cip),
+      .itq_seq_mb_valid(itq_ipred_mb_valid),
+      .seq_itq_mb_ready(ipred_itq_mb_ready),
+      .itq_seq_mb(itq_ipred_mb),
+      .itq_seq_res_valid(itq_ipred_res_valid),
+      .seq_itq_res_ready(ipred_itq_res_ready),
+      .seq_ram_wr_bank(seq_ram_wr_bank),
+      .seq_ram_rd_bank(seq_ram_rd_bank),
+      .nbr_seq_up_valid(nbr_ipred_unf_up_valid),
+      .seq_nbr_up_ready(ipred_nbr_unf_up_ready),
+      .nbr_seq_above_avail(nbr_ipred_unf_up.above_avail),
+      .nbr_seq_above_kind(nbr_ipred_unf_up.above.kind),
+      .nbr_seq_above_slice(nbr_ipred_unf_up.above.slice_num),
+      .nbr_seq_right_avail(nbr_ipred_unf_up.above_right_avail),
+      .nbr_seq_right_kind(nbr_ipred_unf_up.above_right.kind),
+      .nbr_seq_right_slice(nbr_ipred_unf_up.above_right.slice_num),
+      .seq_ctx_load(seq_ctx_load),
+      .seq_ctx_bottom(seq_ctx_bottom),
+      .seq_plane_valid(seq_plane_valid),
+      .seq_plane_comp(seq_plane_comp),
+      .plane_seq_valid(plane_pred_valid),
+      .plane_seq_comp(plane_pred_comp),
+      .plane_seq_busy(plane_seq_busy),
+      .seq_mbdc_valid(seq_mbdc_valid),
+      .seq_mbdc_top_avail(seq_mbdc_top_avail),
+      .seq_mbdc_left_avail(seq_mbdc_left_avail),
+      .mbdc_seq_valid(mbdc_seq_valid),
+      .mbdc_seq_value(mbdc_seq_value),
+      .mbdc_seq_busy(mbdc_seq_busy),
+      .seq_pred_valid(seq_pred_valid),
+      .seq_pred_job(seq_pred_job),
+      .pred_seq_busy(pred_seq_busy),
+      .out_seq_pix_count(pix_count),
+      .out_seq_rec_space(rec_in_ready),
+      .out_seq_nbr_space(nbr_in_ready),
+      .seq_out_done(seq_out_done),
+      .seq_out_info(seq_out_info),
+      .seq_cmd_idle(seq_cmd_idle)
+  );
+
+  // residual banks
+  logic res_wr_en;
+  logic [RES_ADDR_W-1:0] res_wr_addr;
+  logic [RES_ADDR_W-1:0] res_rd_addr;
+  logic [RES_ROW_W-1:0] res_rd_data;
+
+  assign res_wr_en = itq_ipred_res_valid && ipred_itq_res_ready;
+  assign res_wr_addr = RES_ADDR_W'(itq_ipred_res.blk)
+      + (seq_ram_wr_bank ? RES_ADDR_W'(RES_BANK_BLKS) : '0);
+  assign res_rd_addr = RES_ADDR_W'(pred_ram_blk)
+      + (seq_ram_rd_bank ? RES_ADDR_W'(RES_BANK_BLKS) : '0);
+
+  hv_ram_1r1w #(
+      .WIDTH(RES_ROW_W),
+      .DEPTH(RES_DEPTH)
+  ) u_res_ram (
+      .clk(clk),
+      .wr_en(res_wr_en),
+      .wr_addr(res_wr_addr),
+      .wr_data(itq_ipred_res.res),
+      .rd_en(pred_ram_read),
+      .rd_addr(res_rd_addr),
+      .rd_data(res_rd_data)
+  );
+
+  // neighbour context
+  edge_t ctx_pred_edge;
+  pix16_t add_out_pix;
+  logic [16:0][PIX_W-1:0] ctx_param_luma_top;
+  logic [16:0][PIX_W-1:0] ctx_param_luma_left;
+  logic [1:0][8:0][PIX_W-1:0] ctx_param_chroma_top;
+  logic [1:0][8:0][PIX_W-1:0] ctx_param_chroma_left;
+  logic [15:0][PIX_W-1:0] ctx_out_luma_last;
+  logic [15:0][PIX_W-1:0] ctx_out_luma_prev;
+  logic [15:0][PIX_W-1:0] ctx_out_chroma_last;
+  logic [15:0][PIX_W-1:0] ctx_out_chroma_prev;
+
+  hv_ipred_ctx u_ctx (
+      .clk(clk),
+      .seq_ctx_load(seq_ctx_load),
+      .seq_ctx_bottom(seq_ctx_bottom),
+      .nbr_ctx_above_luma(nbr_ipred_unf_up.above.luma_last),
+      .nbr_ctx_right_luma(nbr_ipred_unf_up.above_right.luma_last[7:0]),
+      .nbr_ctx_above_chroma(nbr_ipred_unf_up.above.chroma_last),
+      .seq_ctx_job(seq_pred_job),
+      .ctx_pred_edge(ctx_pred_edge),
+      .add_ctx_valid(pred_add_valid),
+      .add_ctx_job(pred_add_job),
+      .add_ctx_pix(add_out_pix),
+      .ctx_param_luma_top(ctx_param_luma_top),
+      .ctx_param_luma_left(ctx_param_luma_left),
+      .ctx_param_chroma_top(ctx_param_chroma_top),
+      .ctx_param_chroma_left(ctx_param_chroma_left),
+      .ctx_out_luma_last(ctx_out_luma_last),
+      .ctx_out_luma_prev(ctx_out_luma_prev),
+      .ctx_out_chroma_last(ctx_out_chroma_last),
+      .ctx_out_chroma_prev(ctx_out_chroma_prev)
+  );
+
+  // plane parameters
+  logic [16:0][PIX_W-1:0] plane_top;
+  logic [16:0][PIX_W-1:0] plane_left;
+
+  always_comb begin
+    unique case (seq_plane_comp)
+      COMP_Y: begin
+        plane_top  = ctx_param_luma_top;
+        plane_left = ctx_param_luma_left;
+      end
+      COMP_CB: begin
+        plane_top  = $bits(plane_top)'(ctx_param_chroma_top[0]);
+        plane_left = $bits(plane_left)'(ctx_param_chroma_left[0]);
+      end
+      default: begin
+        plane_top  = $bits(plane_top)'(ctx_param_chroma_top[1]);
+        plane_left = $bits(plane_left)'(ctx_param_chroma_left[1]);
+      end
+    endcase
+  end
+
+  hv_ipred_plane u_plane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .seq_plane_valid(seq_plane_valid),
+      .seq_plane_comp(seq_plane_comp),
+      .ctx_plane_top(plane_top),
+      .ctx_plane_left(plane_left),
+      .plane_pred_valid(plane_pred_valid),
+      .plane_pred_comp(plane_pred_comp),
+      .plane_pred_base(plane_pred_base),
+      .plane_pred_b(plane_pred_b),
+      .plane_pred_c(plane_pred_c),
+      .plane_seq_busy(plane_seq_busy)
+  );
+
+  hv_ipred_mbdc u_mbdc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .seq_mbdc_valid(seq_mbdc_valid),
+      .seq_mbdc_top_avail(seq_mbdc_top_avail),
+      .seq_mbdc_left_avail(seq_mbdc_left_avail),
+      .ctx_mbdc_top(ctx_param_luma_top[16:1]),
+      .ctx_mbdc_left(ctx_param_luma_left[16:1]),
+      .mbdc_seq_valid(mbdc_seq_valid),
+      .mbdc_seq_value(mbdc_seq_value),
+      .mbdc_seq_busy(mbdc_seq_busy)
+  );
+
+  // prediction pipeline and reconstruction
+  hv_ipred_pred u_pred (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .seq_pred_valid(seq_pred_valid),
+      .seq_pred_job(seq_pred_job),
+      .ctx_pred_edge(ctx_pred_edge),
+      .plane_pred_valid(plane_pred_valid),
+      .plane_pred_comp(plane_pred_comp),
+      .plane_pred_base(plane_pred_base),
+      .plane_pred_b(plane_pred_b),
+      .plane_pred_c(plane_pred_c),
+      .pred_seq_busy(pred_seq_busy),
+      .pred_ram_read(pred_ram_read),
+      .pred_ram_blk(pred_ram_blk),
+      .pred_add_valid(pred_add_valid),
+      .pred_add_job(pred_add_job),
+      .pred_add_pix(pred_add_pix)
+  );
+
+  hv_ipred_add u_add (
+      .pred_add_pix(pred_add_pix),
+      .ram_add_res(res_rd_data),
+      .pred_add_res_en(pred_add_job.res_en),
+      .add_out_pix(add_out_pix)
+  );
+
+  // pixel blocks out, held back until the previous record has gone
+  pix_blk_t pix_in;
+  // the issue credit keeps the fifo from filling, the checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pix_in_ready;
+  logic [$clog2(REC_DEPTH + 1)-1:0] rec_count;
+  logic [$clog2(REC_DEPTH + 1)-1:0] nbr_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pix_blk_t pix_out;
+  logic pix_out_valid;
+  logic pix_out_ready;
+  logic blocks_done;
+
+  assign pix_in.blk = pred_add_job.blk;
+  assign pix_in.pix = add_out_pix;
+
+  hv_fifo #(
+      .WIDTH($bits(pix_blk_t)),
+      .DEPTH(PIX_DEPTH)
+  ) u_pix_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(pred_add_valid),
+      .in_ready(pix_in_ready),
+      .in_data(pix_in),
+      .out_valid(pix_out_valid),
+      .out_ready(pix_out_ready),
+      .out_data(pix_out),
+      .count(pix_count)
+  );
+
+  assign ipred_dbf_pix_valid = pix_out_valid && !blocks_done;
+  assign pix_out_ready = dbf_ipred_pix_ready && !blocks_done;
+  assign ipred_dbf_pix = pix_out;
+
+  // macroblock records out
+  mb_info_t rec_out;
+  logic rec_out_valid;
+
+  hv_fifo #(
+      .WIDTH($bits(mb_info_t)),
+      .DEPTH(REC_DEPTH)
+  ) u_rec_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(seq_out_done),
+      .in_ready(rec_in_ready),
+      .in_data(seq_out_info),
+      .out_valid(rec_out_valid),
+      .out_ready(dbf_ipred_mb_ready && blocks_done),
+      .out_data(rec_out),
+      .count(rec_count)
+  );
+
+  assign ipred_dbf_mb_valid  = rec_out_valid && blocks_done;
+  assign ipred_dbf_mb.info   = rec_out;
+  assign ipred_dbf_mb.motion = '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocks_done <= 1'b0;
+    end else if (clear) begin
+      blocks_done <= 1'b0;
+    end else if (ipred_dbf_mb_valid && dbf_ipred_mb_ready) begin
+      blocks_done <= 1'b0;
+    end else if (ipred_dbf_pix_valid && dbf_ipred_pix_ready
+                 && pix_out.blk == BLK_IDX_W'(NUM_PIX_BLKS - 1)) begin
+      blocks_done <= 1'b1;
+    end
+  end
+
+  // unfiltered bottom rows for the row below
+  logic [NBR_UNF_USED-1:0] nbr_in;
+  logic [NBR_UNF_USED-1:0] nbr_out;
+  logic nbr_out_valid;
+
+  assign nbr_in = {
+    seq_out_info.kind,
+    seq_out_info.slice_num,
+    seq_out_info.field,
+    ctx_out_luma_prev,
+    ctx_out_luma_last,
+    ctx_out_chroma_prev,
+    ctx_out_chroma_last
+  };
+
+  hv_fifo #(
+      .WIDTH(NBR_UNF_USED),
+      .DEPTH(REC_DEPTH)
+  ) u_nbr_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(seq_out_done),
+      .in_ready(nbr_in_ready),
+      .in_data(nbr_in),
+      .out_valid(nbr_out_valid),
+      .out_ready(nbr_ipred_unf_wr_ready),
+      .out_data(nbr_out),
+      .count(nbr_count)
+  );
+
+  assign ipred_nbr_unf_wr_valid = nbr_out_valid;
+  assign ipred_nbr_unf_wr = nbr_unf_t'({(NBR_UNF_BITS - NBR_UNF_USED)'(0), nbr_out});
+
+  assign ipred_cmd_idle = seq_cmd_idle && !pix_out_valid && !rec_out_valid && !nbr_out_valid;
+
+endmodule

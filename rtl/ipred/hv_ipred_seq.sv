@@ -1,0 +1,438 @@
+module hv_ipred_seq
+  import hv_pkg::*;
+  import hv_ipred_pkg::*;
+#(
+    parameter  int unsigned PIX_DEPTH   = 8,
+    localparam int unsigned PIX_COUNT_W = $clog2(PIX_DEPTH + 1)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       clear,
+    input  logic                       cfg_seq_mono,
+    input  logic                       cfg_seq_cip,
+    input  logic                       itq_seq_mb_valid,
+    output logic                       seq_itq_mb_ready,
+    input  mb_res_t                    itq_seq_mb,
+    input  logic                       itq_seq_res_valid,
+    output logic                       seq_itq_res_ready,
+    output logic                       seq_ram_wr_bank,
+    output logic                       seq_ram_rd_bank,
+    input  logic                       nbr_seq_up_valid,
+    output logic                       seq_nbr_up_ready,
+    input  logic                       nbr_seq_above_avail,
+    input  mb_kind_e                   nbr_seq_above_kind,
+    input  logic     [SLICE_NUM_W-1:0] nbr_seq_above_slice,
+    input  logic                       nbr_seq_right_avail,
+    input  mb_kind_e                   nbr_seq_right_kind,
+    input  logic     [SLICE_NUM_W-1:0] nbr_seq_right_slice,
+    output logic                       seq_ctx_load,
+    output logic                       seq_ctx_bottom,
+    output logic                       seq_plane_valid,
+    output comp_e                      seq_plane_comp,
+    input  logic                       plane_seq_valid,
+    input  comp_e                      plane_seq_comp,
+    input  logic                       plane_seq_busy,
+    output logic                       seq_mbdc_valid,
+    output logic                       seq_mbdc_top_avail,
+    output logic                       seq_mbdc_left_avail,
+    input  logic                       mbdc_seq_valid,
+    input  logic     [      PIX_W-1:0] mbdc_seq_value,
+    input  logic                       mbdc_seq_busy,
+    output logic                       seq_pred_valid,
+    output job_t                       seq_pred_job,
+    input  logic     [            3:0] pred_seq_busy,
+    input  logic     [PIX_COUNT_W-1:0] out_seq_pix_count,
+    input  logic                       out_seq_rec_space,
+    input  logic                       out_seq_nbr_space,
+    output logic                       seq_out_done,
+    output mb_info_t                   seq_out_info,
+    output logic                       seq_cmd_idle
+);
+
+  typedef enum logic [1:0] {
+    SEQ_IDLE  = 2'd0,
+    SEQ_RUN   = 2'd1,
+    SEQ_DRAIN = 2'd2
+  } seq_state_e;
+
+  localparam int unsigned LAST_BLK = NUM_PIX_BLKS - 1;
+  localparam int unsigned INFLIGHT_W = 3;
+
+  seq_state_e state;
+
+  // residual banks and their records
+  logic [1:0] bank_full;
+  logic wr_bank;
+  logic rd_bank;
+  logic res_pending;
+  mb_res_t bank_rec[2];
+  logic rec_take;
+  logic mb_done;
+
+  assign seq_itq_mb_ready = !bank_full[wr_bank];
+  assign seq_itq_res_ready = !bank_full[wr_bank];
+  assign rec_take = itq_seq_mb_valid && seq_itq_mb_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_full <= '0;
+      wr_bank <= 1'b0;
+      rd_bank <= 1'b0;
+      res_pending <= 1'b0;
+    end else if (clear) begin
+      bank_full <= '0;
+      wr_bank <= 1'b0;
+      rd_bank <= 1'b0;
+      res_pending <= 1'b0;
+    end else begin
+      if (rec_take) begin
+        bank_full[wr_bank] <= 1'b1;
+        wr_bank <= !wr_bank;
+        res_pending <= 1'b0;
+      end else if (itq_seq_res_valid && seq_itq_res_ready) begin
+        res_pending <= 1'b1;
+      end
+      if (mb_done) begin
+        bank_full[rd_bank] <= 1'b0;
+        rd_bank <= !rd_bank;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_take) begin
+      bank_rec[wr_bank] <= itq_seq_mb;
+    end
+  end
+
+  assign seq_ram_wr_bank = wr_bank;
+  assign seq_ram_rd_bank = rd_bank;
+
+  mb_info_t info;
+  logic [NUM_PIX_BLKS-1:0] res_sent;
+
+  assign info = bank_rec[rd_bank].info;
+  assign res_sent = bank_rec[rd_bank].res_sent;
+  assign seq_ctx_bottom = info.bottom;
+  assign seq_out_info = info;
+
+  // neighbour availability, ITU-T H.264 clause 6.4.8 with constrained_intra_pred
+  logic load;
+  logic left_in_pic;
+  logic conceal;
+  mb_kind_e left_kind;
+  logic [SLICE_NUM_W-1:0] left_slice;
+  logic corner_in_pic;
+  mb_kind_e corner_kind;
+  logic [SLICE_NUM_W-1:0] corner_slice;
+  logic avail_a;
+  logic avail_b;
+  logic avail_c;
+  logic avail_d;
+
+  function automatic logic usable(input mb_kind_e kind, input logic [SLICE_NUM_W-1:0] slice,
+                                  input logic [SLICE_NUM_W-1:0] cur_slice, input logic cip);
+    logic inter;
+    inter = (kind == MB_P) || (kind == MB_B) || (kind == MB_P_SKIP) || (kind == MB_B_SKIP);
+    return (slice == cur_slice) && (kind != MB_CONCEAL) && !(cip && inter);
+  endfunction
+
+  assign left_in_pic = (info.mb_x != '0);
+  assign conceal = (info.kind == MB_CONCEAL);
+
+  // a concealed macroblock takes every decoded neighbour inside the picture
+  always_ff @(posedge clk) begin
+    if (load) begin
+      avail_a <= left_in_pic && (conceal || usable(
+          left_kind, left_slice, info.slice_num, cfg_seq_cip
+      ));
+      avail_b <= nbr_seq_above_avail && (conceal || usable(
+          nbr_seq_above_kind, nbr_seq_above_slice, info.slice_num, cfg_seq_cip
+      ));
+      avail_c <= nbr_seq_right_avail && usable(
+          nbr_seq_right_kind, nbr_seq_right_slice, info.slice_num, cfg_seq_cip
+      );
+      avail_d <= left_in_pic && corner_in_pic && usable(
+          corner_kind, corner_slice, info.slice_num, cfg_seq_cip
+      );
+      left_kind <= info.kind;
+      left_slice <= info.slice_num;
+      corner_kind <= nbr_seq_above_kind;
+      corner_slice <= nbr_seq_above_slice;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corner_in_pic <= 1'b0;
+    end else if (clear) begin
+      corner_in_pic <= 1'b0;
+    end else if (load) begin
+      corner_in_pic <= nbr_seq_above_avail;
+    end
+  end
+
+  // macroblock state
+  logic [BLK_IDX_W-1:0] blk;
+  logic [1:0] param_step;
+  logic [NUM_COMPS-1:0] plane_ready;
+  logic dc_ready;
+  logic [PIX_W-1:0] dc_value;
+  logic issue;
+  logic pipe_empty;
+
+  assign load = (state == SEQ_IDLE) && bank_full[rd_bank] && nbr_seq_up_valid && out_seq_rec_space
+      && out_seq_nbr_space;
+  assign seq_nbr_up_ready = load;
+  assign seq_ctx_load = load;
+  assign pipe_empty = !seq_pred_valid && (pred_seq_busy == '0);
+  assign mb_done = (state == SEQ_DRAIN) && pipe_empty && !plane_seq_busy && !mbdc_seq_busy
+      && (param_step == 2'd3);
+  assign seq_out_done = mb_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= SEQ_IDLE;
+      blk   <= '0;
+    end else if (clear) begin
+      state <= SEQ_IDLE;
+      blk   <= '0;
+    end else begin
+      unique case (state)
+        SEQ_IDLE: begin
+          if (load) begin
+            state <= SEQ_RUN;
+            blk   <= '0;
+          end
+        end
+        SEQ_RUN: begin
+          if (issue) begin
+            blk <= blk + 1'b1;
+            if (blk == BLK_IDX_W'(LAST_BLK)) begin
+              state <= SEQ_DRAIN;
+            end
+          end
+        end
+        default: begin
+          if (mb_done) begin
+            state <= SEQ_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // macroblock parameters: luma plane with the 16x16 dc, then Cb and Cr planes
+  assign seq_plane_valid = (state != SEQ_IDLE) && (param_step != 2'd3);
+  assign seq_mbdc_valid = (state != SEQ_IDLE) && (param_step == 2'd0);
+  assign seq_mbdc_top_avail = avail_b;
+  assign seq_mbdc_left_avail = avail_a;
+
+  always_comb begin
+    unique case (param_step)
+      2'd0: seq_plane_comp = COMP_Y;
+      2'd1: seq_plane_comp = COMP_CB;
+      default: seq_plane_comp = COMP_CR;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      param_step <= 2'd3;
+      plane_ready <= '0;
+      dc_ready <= 1'b0;
+    end else if (clear) begin
+      param_step <= 2'd3;
+      plane_ready <= '0;
+      dc_ready <= 1'b0;
+    end else if (load) begin
+      param_step <= 2'd0;
+      plane_ready <= '0;
+      dc_ready <= 1'b0;
+    end else begin
+      if (seq_plane_valid) begin
+        param_step <= param_step + 1'b1;
+      end
+      if (plane_seq_valid) begin
+        plane_ready[plane_seq_comp] <= 1'b1;
+      end
+      if (mbdc_seq_valid) begin
+        dc_ready <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mbdc_seq_valid) begin
+      dc_value <= mbdc_seq_value;
+    end
+  end
+
+  // block jobs in decoding order
+  job_t job;
+  logic needs_dc;
+  logic [1:0] bx;
+  logic [1:0] by;
+
+  always_comb begin
+    job = '0;
+    needs_dc = 1'b0;
+    job.blk = blk;
+    job.res_en = res_sent[blk] && !conceal;
+    job.dc_rule = DC_BOTH;
+    job.src = SRC_FIXED;
+    if (blk < BLK_IDX_W'(BLK_CB)) begin
+      bx = {blk[2], blk[0]};
+      by = {blk[3], blk[1]};
+      job.comp = COMP_Y;
+    end else begin
+      bx = {1'b0, blk[0]};
+      by = {1'b0, blk[1]};
+      job.comp = (blk < BLK_IDX_W'(BLK_CR)) ? COMP_CB : COMP_CR;
+    end
+    job.bx = bx;
+    job.by = by;
+
+    if (job.comp == COMP_Y) begin
+      unique case (info.kind)
+        MB_I4X4: begin
+          job.inner = 1'b1;
+          job.mode = info.intra_modes[blk[3:0]];
+          job.src = (job.mode == MODE_DC) ? SRC_DC : SRC_DIR;
+          job.top_avail = (by != 2'd0) || avail_b;
+          job.left_avail = (bx != 2'd0) || avail_a;
+          if (bx == 2'd0 && by == 2'd0) begin
+            job.corner_avail = avail_d;
+          end else if (bx == 2'd0) begin
+            job.corner_avail = avail_a;
+          end else if (by == 2'd0) begin
+            job.corner_avail = avail_b;
+          end else begin
+            job.corner_avail = 1'b1;
+          end
+          // top-right of a 4x4 block, ITU-T H.264 clause 6.4.11.4
+          unique case (blk[3:0])
+            4'd0, 4'd1, 4'd4: job.right_avail = avail_b;
+            4'd5: job.right_avail = avail_c;
+            4'd3, 4'd7, 4'd11, 4'd13, 4'd15: job.right_avail = 1'b0;
+            default: job.right_avail = 1'b1;
+          endcase
+        end
+        MB_I8X8: begin
+          job.inner = 1'b1;
+          job.size8 = 1'b1;
+          job.quad = blk[1:0];
+          job.mode = info.intra_modes[blk[3:0]];
+          job.src = (job.mode == MODE_DC) ? SRC_DC : SRC_DIR;
+          job.top_avail = blk[3] || avail_b;
+          job.left_avail = blk[2] || avail_a;
+          unique case (blk[3:2])
+            2'd0: begin
+              job.corner_avail = avail_d;
+              job.right_avail  = avail_b;
+            end
+            2'd1: begin
+              job.corner_avail = avail_b;
+              job.right_avail  = avail_c;
+            end
+            2'd2: begin
+              job.corner_avail = avail_a;
+              job.right_avail  = 1'b1;
+            end
+            default: begin
+              job.corner_avail = 1'b1;
+              job.right_avail  = 1'b0;
+            end
+          endcase
+        end
+        MB_I16X16: begin
+          unique case (info.i16_mode)
+            I16_VERT: begin
+              job.src  = SRC_DIR;
+              job.mode = MODE_VERT;
+            end
+            I16_HORZ: begin
+              job.src  = SRC_DIR;
+              job.mode = MODE_HORZ;
+            end
+            I16_DC: needs_dc = 1'b1;
+            I16_PLANE: job.src = SRC_PLANE;
+          endcase
+        end
+        MB_CONCEAL: needs_dc = 1'b1;
+        // inter prediction arrives with the inter path, zero until then
+        default: job.fixed = '0;
+      endcase
+    end else if (cfg_seq_mono) begin
+      job.fixed  = PIX_W'(128);
+      job.res_en = 1'b0;
+    end else begin
+      job.top_avail  = avail_b;
+      job.left_avail = avail_a;
+      if (bx != by) begin
+        job.dc_rule = bx[0] ? DC_TOP_FIRST : DC_LEFT_FIRST;
+      end
+      unique case (info.kind)
+        MB_I4X4, MB_I8X8, MB_I16X16: begin
+          unique case (info.chroma_mode)
+            CHROMA_DC: job.src = SRC_DC;
+            CHROMA_HORZ: begin
+              job.src  = SRC_DIR;
+              job.mode = MODE_HORZ;
+            end
+            CHROMA_VERT: begin
+              job.src  = SRC_DIR;
+              job.mode = MODE_VERT;
+            end
+            CHROMA_PLANE: job.src = SRC_PLANE;
+          endcase
+        end
+        MB_CONCEAL: job.src = SRC_DC;
+        default: job.fixed = '0;
+      endcase
+    end
+    if (needs_dc) begin
+      job.fixed = dc_value;
+    end
+  end
+
+  // issue: output credit, feedback of the previous block, macroblock parameters
+  logic [INFLIGHT_W-1:0] inflight;
+  logic credit_ok;
+  logic feedback_ok;
+  logic param_ok;
+
+  always_comb begin
+    inflight = INFLIGHT_W'(seq_pred_valid);
+    for (int s = 0; s < 4; s++) begin
+      inflight = inflight + INFLIGHT_W'(pred_seq_busy[s]);
+    end
+  end
+
+  assign credit_ok = (PIX_COUNT_W + 1)'(out_seq_pix_count) + (PIX_COUNT_W + 1)'(inflight)
+      < (PIX_COUNT_W + 1)'(PIX_DEPTH);
+  // the write-back of the block in s4 lands before the fetch of the next block
+  assign feedback_ok = !job.inner || (job.size8 && job.quad != 2'd0)
+      || (!seq_pred_valid && (pred_seq_busy[2:0] == '0));
+  assign param_ok = (job.src == SRC_PLANE) ? plane_ready[job.comp] : (!needs_dc || dc_ready);
+  assign issue = (state == SEQ_RUN) && credit_ok && feedback_ok && param_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_pred_valid <= 1'b0;
+    end else if (clear) begin
+      seq_pred_valid <= 1'b0;
+    end else begin
+      seq_pred_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      seq_pred_job <= job;
+    end
+  end
+
+  assign seq_cmd_idle = (state == SEQ_IDLE) && (bank_full == '0) && !res_pending;
+
+endmodule
