@@ -4,16 +4,16 @@ module hv_rst_sync (
     output logic rst_n_sync
 );
 
-  logic [1:0] stages;
+  logic rst_n_meta;
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
-      stages <= '0;
+      rst_n_meta <= 1'b0;
+      rst_n_sync <= 1'b0;
     end else begin
-      stages <= {stages[0], 1'b1};
+      rst_n_meta <= 1'b1;
+      rst_n_sync <= rst_n_meta;
     end
   end
-
-  assign rst_n_sync = stages[1];
 
 endmodule

@@ -67,7 +67,10 @@ module hv_top
   fence_cfg_t cmd_fence_cfg;
   logic cmd_eng_clear;
   logic cmd_mif_drain;
+  // the reference cache takes the invalidate strobe once it is built
+  /* verilator lint_off UNUSEDSIGNAL */
   logic cmd_mcf_invalidate;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cmd_tbl_wr_valid;
   tbl_wr_t cmd_tbl_wr;
 

@@ -1,0 +1,11 @@
+chk/hv_apb_chk.sv
+chk/hv_axi_chk.sv
+chk/hv_bsf_chk.sv
+chk/hv_cmd_chk.sv
+chk/hv_dbf_chk.sv
+chk/hv_fifo_chk.sv
+chk/hv_ipred_chk.sv
+chk/hv_itq_chk.sv
+chk/hv_mif_chk.sv
+chk/hv_nbr_chk.sv
+chk/hv_vld_chk.sv

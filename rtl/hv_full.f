@@ -1,0 +1,61 @@
+pkg/hv_pkg.sv
+cmd/hv_cmd_pkg.sv
+ipred/hv_ipred_pkg.sv
+itq/hv_itq_pkg.sv
+vld/hv_vld_pkg.sv
+common/hv_fifo.sv
+common/hv_ram_1r1w.sv
+common/hv_ram_sp.sv
+common/hv_rst_sync.sv
+bsf/hv_bsf.sv
+bsf/hv_bsf_fetch.sv
+bsf/hv_bsf_unstuff.sv
+bsf/hv_bsf_window.sv
+vld/hv_vld.sv
+vld/hv_vld_coef.sv
+vld/hv_vld_coeff_token.sv
+vld/hv_vld_ctx.sv
+vld/hv_vld_mb.sv
+vld/hv_vld_out.sv
+vld/hv_vld_res.sv
+vld/hv_vld_run_before.sv
+vld/hv_vld_total_zeros.sv
+itq/hv_itq.sv
+itq/hv_itq_dcs.sv
+itq/hv_itq_deq.sv
+itq/hv_itq_out.sv
+itq/hv_itq_seq.sv
+itq/hv_itq_tp.sv
+itq/hv_itq_tr1d.sv
+ipred/hv_ipred.sv
+ipred/hv_ipred_add.sv
+ipred/hv_ipred_ctx.sv
+ipred/hv_ipred_mbdc.sv
+ipred/hv_ipred_plane.sv
+ipred/hv_ipred_pred.sv
+ipred/hv_ipred_seq.sv
+dbf/hv_dbf.sv
+dbf/hv_dbf_bs.sv
+dbf/hv_dbf_edge.sv
+dbf/hv_dbf_filt.sv
+dbf/hv_dbf_nv12.sv
+dbf/hv_dbf_out.sv
+dbf/hv_dbf_param.sv
+dbf/hv_dbf_tbl.sv
+dbf/hv_dbf_wr.sv
+nbr/hv_nbr.sv
+nbr/hv_nbr_ctx.sv
+mif/hv_mif.sv
+mif/hv_mif_arb.sv
+mif/hv_mif_fence.sv
+mif/hv_mif_rd.sv
+mif/hv_mif_wr.sv
+cmd/hv_cmd.sv
+cmd/hv_cmd_ctx.sv
+cmd/hv_cmd_desc.sv
+cmd/hv_cmd_fetch.sv
+cmd/hv_cmd_pic.sv
+cmd/hv_cmd_regs.sv
+cmd/hv_cmd_sched.sv
+cmd/hv_cmd_slice.sv
+top/hv_top.sv
