@@ -77,7 +77,9 @@ itq to ipred   ``mb_res_t``         ``res_blk_t``, 16 residuals    0-15 luma, 16
 ipred to dbf   ``mb_rec_t``         ``pix_blk_t``, 16 samples      0-15 luma, 16-19 Cb, 20-23 Cr
 ============== ==================== ============================== ===========================
 
-Luma 4x4 blocks use the standard's ``luma4x4BlkIdx`` order. Values in a
+Luma 4x4 blocks use the standard's ``luma4x4BlkIdx`` order, and so do
+the per-block fields of the records (``luma_nz``, ``intra_modes`` and the
+blocks of ``mb_motion_t``). Values in a
 block are in raster order, index ``4*row + column``. An 8x8 transform
 block ``b8`` travels as blocks ``4*b8`` to ``4*b8+3``, each holding one
 4x4 quadrant of the 8x8 raster in the same order as ``luma4x4BlkIdx``
@@ -90,7 +92,9 @@ Levels are 16-bit signed (``COEF_W``). Residuals are 9-bit signed and
 saturated to [-256, 255], which gives the same clipped reconstruction as
 the unsaturated value. I_PCM samples travel as levels and pass hv_itq
 unchanged as residuals, and hv_ipred reconstructs them with a zero
-prediction. A concealed macroblock (``MB_CONCEAL``) sends no blocks.
+prediction. A concealed macroblock (``MB_CONCEAL``) sends no coefficient or residual
+blocks. hv_ipred sends all 24 pixel blocks of every macroblock, so
+``mb_rec_t`` has no mask.
 
 ``mb_info_t`` travels with every record. The parse stage fills it:
 ``intra_modes`` holds the derived ``Intra4x4PredMode`` per 4x4 block, or
@@ -166,8 +170,8 @@ macroblock pair) as the consumer needs it:
 * filtered: luma rows 24 to 31 and chroma rows 12 to 15 of a pair, or in
   other pictures luma rows 12 to 15 in entries 4 to 7 and chroma rows 4
   to 7 in entries 0 to 3, together with QPY, kind, slice number, 8x8
-  transform flag, the non-zero flags of the bottom 4x4 blocks and the
-  motion of the bottom blocks. hv_dbf writes the record of a macroblock
+  transform flag, and the non-zero flags and motion of the bottom 4x4
+  blocks from left to right (``luma4x4BlkIdx`` 10, 11, 14, 15). hv_dbf writes the record of a macroblock
   after the left edge of its right neighbour has been filtered, so it is
   final except for the rows that the top edge of the macroblock below
   changes.

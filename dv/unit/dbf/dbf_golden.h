@@ -1,0 +1,52 @@
+// Loop filter reference written from ITU-T H.264, clause 8.7.
+#pragma once
+#include <cstdint>
+#include <vector>
+
+namespace dbf {
+
+// One line of samples across an edge, p[0] = p0 ... p[3] = p3, q likewise.
+// Returns true when filterSamplesFlag was set.
+bool filter_line(int* p, int* q, bool chroma, int bs, int index_a, int index_b);
+
+// Block motion of one 4x4 block (luma4x4BlkIdx order in MbInfo).
+struct BlockMotion {
+  bool valid[2] = {false, false};
+  int ref[2] = {0, 0};
+  int mv_x[2] = {0, 0}, mv_y[2] = {0, 0};
+};
+
+enum MbKind { I4X4 = 0, I8X8 = 1, I16X16 = 2, IPCM = 3, P = 4, B = 5, P_SKIP = 6, B_SKIP = 7, CONCEAL = 8 };
+
+struct MbInfo {
+  int kind = I4X4;
+  int qp = 26;
+  bool transform_8x8 = false;
+  bool nz[16] = {};  // luma4x4BlkIdx order
+  BlockMotion motion[16];
+  int slice_num = 0;
+  int idc = 0;
+  int alpha_offset_div2 = 0, beta_offset_div2 = 0;
+};
+
+struct Picture {
+  int width_mbs = 0, height_mbs = 0;
+  bool mono = false;
+  int cb_qp_offset = 0, cr_qp_offset = 0;
+  std::vector<uint8_t> luma;  // width_mbs*16 x height_mbs*16, raster
+  std::vector<uint8_t> cb, cr;
+  std::vector<MbInfo> mbs;
+  int luma_stride() const { return width_mbs * 16; }
+  int chroma_stride() const { return width_mbs * 8; }
+};
+
+bool is_intra(int kind);
+int blk_index(int bx, int by);  // 4x4 block coordinates -> luma4x4BlkIdx
+
+// Count of luma and chroma lines filtered per bS, for coverage reports.
+extern long bs_lines[5];
+
+// Deblocks a whole frame picture in place (frame macroblocks, no MBAFF).
+void filter_picture(Picture& pic);
+
+}  // namespace dbf

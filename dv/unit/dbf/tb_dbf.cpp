@@ -1,0 +1,869 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_hv_dbf.h"
+#include "dbf_golden.h"
+#include "verilated.h"
+
+namespace {
+
+std::mt19937 rng(2024);
+int rnd(int n) { return n <= 1 ? 0 : static_cast<int>(rng() % static_cast<unsigned>(n)); }
+bool chance(int percent) { return rnd(100) < percent; }
+
+long g_errors = 0;
+#define CHECK(cond, ...)                 \
+  do {                                   \
+    if (!(cond)) {                       \
+      if (g_errors < 40) {               \
+        std::printf("ERROR: " __VA_ARGS__); \
+        std::printf("\n");               \
+      }                                  \
+      g_errors++;                        \
+    }                                    \
+  } while (0)
+
+// bit access into Verilator wide ports
+template <typename W>
+void put_bits(W& w, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    const int b = lsb + i;
+    const uint32_t m = 1u << (b % 32);
+    if ((v >> i) & 1) w[b / 32] |= m;
+    else w[b / 32] &= ~m;
+  }
+}
+template <typename W>
+uint64_t get_bits(const W& w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) {
+    const int b = lsb + i;
+    if ((w[b / 32] >> (b % 32)) & 1) v |= uint64_t(1) << i;
+  }
+  return v;
+}
+
+uint64_t pack_motion(const dbf::BlockMotion& m, int list) {
+  const uint64_t ref = static_cast<uint64_t>(m.ref[list]) & 0x1f;
+  const uint64_t mx = static_cast<uint64_t>(m.mv_x[list]) & 0x3fff;
+  const uint64_t my = static_cast<uint64_t>(m.mv_y[list]) & 0x3fff;
+  return (ref << 28) | (mx << 14) | my;
+}
+
+struct Config {
+  std::string name;
+  int w = 3, h = 3;
+  bool mono = false;
+  bool interlaced = false;
+  bool nv12 = false;
+  bool reference = false;
+  bool inter = false;
+  bool smooth = true;
+  int crop_x = 0, crop_y = 0, crop_w = -1, crop_h = -1;
+  int pitch = 0;
+  uint64_t target_luma = 0x10000, target_chroma = 0x30000;
+  uint64_t out_luma = 0x50000, out_chroma = 0x70000;
+  int stall = 30;         // percent of cycles a model holds back
+  int max_latency = 40;   // write response latency
+  int cb_off = 0, cr_off = 0;
+  bool measure = false;
+  int abort_at = -1;      // records taken before an engine clear ends the picture
+};
+
+constexpr size_t kMemBytes = 0x100000;
+constexpr uint8_t kFill = 0xa5;
+
+enum Region : uint8_t { R_NONE = 0, R_TILE = 1, R_NV12 = 2 };
+
+struct Burst {
+  uint64_t addr;
+  int beats;
+  int done = 0;
+  uint64_t accepted_cycle;
+};
+
+struct Item {
+  bool record;
+  int blk;
+  uint8_t pix[16];
+  int mb;
+};
+
+class Bench {
+ public:
+  explicit Bench(Vtb_hv_dbf* top) : top_(top) {}
+
+  void reset() {
+    top_->rst_n = 0;
+    top_->clk = 0;
+    clear_inputs();
+    for (int i = 0; i < 4; i++) tick_raw();
+    top_->rst_n = 1;
+    for (int i = 0; i < 2; i++) tick_raw();
+  }
+
+  void eng_clear() {
+    top_->eng_clear = 1;
+    tick_raw();
+    top_->eng_clear = 0;
+    tick_raw();
+    CHECK(top_->idle, "unit not idle after the engine clear");
+  }
+
+  // Returns cycles from the start pulse to pic_done.
+  long run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden);
+
+ private:
+  void clear_inputs() {
+    top_->pic_start = 0;
+    top_->eng_clear = 0;
+    top_->pix_valid = 0;
+    top_->mb_valid = 0;
+    top_->flt_wr_ready = 0;
+    top_->flt_up_valid = 0;
+    top_->req_ready = 0;
+    top_->data_ready = 0;
+    top_->rsp_valid = 0;
+    top_->rsp_error = 0;
+  }
+  void tick_raw() {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+  }
+
+  Vtb_hv_dbf* top_;
+  uint64_t cycle_ = 0;
+};
+
+void make_picture(const Config& cfg, dbf::Picture& pic) {
+  pic.width_mbs = cfg.w;
+  pic.height_mbs = cfg.h;
+  pic.mono = cfg.mono;
+  pic.cb_qp_offset = cfg.cb_off;
+  pic.cr_qp_offset = cfg.cr_off;
+  const int n = cfg.w * cfg.h;
+  pic.mbs.assign(n, dbf::MbInfo());
+  pic.luma.assign(n * 256, 0);
+  pic.cb.assign(n * 64, 128);
+  pic.cr.assign(n * 64, 128);
+
+  // slices
+  int slice = 0;
+  int idc = rnd(3), aoff = rnd(13) - 6, boff = rnd(13) - 6;
+  for (int m = 0; m < n; m++) {
+    if (m > 0 && chance(100 * 3 / std::max(n, 4))) {
+      slice++;
+      idc = rnd(3);
+      aoff = rnd(13) - 6;
+      boff = rnd(13) - 6;
+    }
+    dbf::MbInfo& mb = pic.mbs[m];
+    mb.slice_num = slice;
+    mb.idc = idc;
+    mb.alpha_offset_div2 = aoff;
+    mb.beta_offset_div2 = boff;
+    mb.qp = chance(15) ? rnd(52) : 20 + rnd(32);
+    static const int intra_kinds[] = {dbf::I4X4, dbf::I8X8, dbf::I16X16, dbf::IPCM, dbf::CONCEAL};
+    static const int inter_kinds[] = {dbf::P, dbf::B, dbf::P_SKIP, dbf::B_SKIP};
+    if (cfg.inter && chance(80)) mb.kind = inter_kinds[rnd(4)];
+    else mb.kind = chance(10) ? intra_kinds[3 + rnd(2)] : intra_kinds[rnd(3)];
+    mb.transform_8x8 = mb.kind == dbf::I8X8 || ((mb.kind == dbf::P || mb.kind == dbf::B) && chance(40));
+    const bool skip = mb.kind == dbf::P_SKIP || mb.kind == dbf::B_SKIP;
+    for (int b8 = 0; b8 < 4; b8++) {
+      bool any = false;
+      for (int k = 0; k < 4; k++) {
+        mb.nz[4 * b8 + k] = !skip && chance(dbf::is_intra(mb.kind) ? 35 : 12);
+        any |= mb.nz[4 * b8 + k];
+      }
+      if (mb.transform_8x8)
+        for (int k = 0; k < 4; k++) mb.nz[4 * b8 + k] = any;
+    }
+    if (!dbf::is_intra(mb.kind)) {
+      // motion per 8x8 partition with occasional 4x4 differences
+      for (int b8 = 0; b8 < 4; b8++) {
+        dbf::BlockMotion base;
+        const bool bi = mb.kind == dbf::B || mb.kind == dbf::B_SKIP;
+        const int use = bi ? 1 + rnd(3) : 1;
+        base.valid[0] = use & 1;
+        base.valid[1] = (use >> 1) & 1;
+        for (int l = 0; l < 2; l++) {
+          base.ref[l] = base.valid[l] ? rnd(3) : 0;
+          base.mv_x[l] = base.valid[l] ? rnd(13) - 6 : 0;
+          base.mv_y[l] = base.valid[l] ? rnd(13) - 6 : 0;
+        }
+        // both lists on one picture with nearby vectors reach the crossed comparison
+        if (base.valid[0] && base.valid[1] && chance(50)) {
+          base.ref[1] = base.ref[0];
+          base.mv_x[1] = base.mv_x[0] + rnd(9) - 4;
+          base.mv_y[1] = base.mv_y[0] + rnd(9) - 4;
+        }
+        for (int k = 0; k < 4; k++) {
+          dbf::BlockMotion bm = base;
+          if (chance(30))
+            for (int l = 0; l < 2; l++)
+              if (bm.valid[l]) {
+                bm.mv_x[l] += rnd(9) - 4;
+                bm.mv_y[l] += rnd(9) - 4;
+              }
+          if (chance(10) && bm.valid[0]) bm.mv_x[0] = rnd(2000) - 1000;
+          mb.motion[4 * b8 + k] = bm;
+        }
+      }
+    }
+  }
+
+  // samples: flat 4x4 blocks with small noise give edges the filter acts on
+  const int ls = pic.luma_stride(), cs = pic.chroma_stride();
+  for (int by = 0; by < cfg.h * 4; by++)
+    for (int bx = 0; bx < cfg.w * 4; bx++) {
+      const int base = 30 + rnd(196);
+      for (int y = 0; y < 4; y++)
+        for (int x = 0; x < 4; x++) {
+          const int v = cfg.smooth ? std::clamp(base + rnd(7) - 3, 0, 255) : rnd(256);
+          pic.luma[(4 * by + y) * ls + 4 * bx + x] = static_cast<uint8_t>(v);
+        }
+    }
+  if (!cfg.mono) {
+    for (int by = 0; by < cfg.h * 2; by++)
+      for (int bx = 0; bx < cfg.w * 2; bx++) {
+        const int base_cb = 60 + rnd(136), base_cr = 60 + rnd(136);
+        for (int y = 0; y < 4; y++)
+          for (int x = 0; x < 4; x++) {
+            const int i = (4 * by + y) * cs + 4 * bx + x;
+            pic.cb[i] = static_cast<uint8_t>(cfg.smooth ? std::clamp(base_cb + rnd(5) - 2, 0, 255) : rnd(256));
+            pic.cr[i] = static_cast<uint8_t>(cfg.smooth ? std::clamp(base_cr + rnd(5) - 2, 0, 255) : rnd(256));
+          }
+      }
+  }
+}
+
+long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
+  const int w = cfg.w, h = cfg.h, n = w * h;
+  const int crop_w = cfg.crop_w < 0 ? 16 * w - cfg.crop_x : cfg.crop_w;
+  const int crop_h = cfg.crop_h < 0 ? 16 * h - cfg.crop_y : cfg.crop_h;
+  const int pitch = cfg.pitch ? cfg.pitch : ((crop_w + 15) / 16) * 16;
+  const bool tiled = !cfg.nv12 || cfg.reference;
+  const int chroma_rows = (crop_h + 1) / 2;
+  const int chroma_bytes = 2 * ((crop_w + 1) / 2);
+
+  // memory with the regions a write may touch
+  std::vector<uint8_t> mem(kMemBytes, kFill), region(kMemBytes, R_NONE), writes(kMemBytes, 0);
+  if (tiled) {
+    for (int i = 0; i < n * 256; i++) region[cfg.target_luma + i] = R_TILE;
+    for (int i = 0; i < n * 128; i++) region[cfg.target_chroma + i] = R_TILE;
+  }
+  if (cfg.nv12) {
+    for (int y = 0; y < crop_h; y++)
+      for (int x = 0; x < crop_w; x++) region[cfg.out_luma + uint64_t(y) * pitch + x] = R_NV12;
+    for (int y = 0; y < chroma_rows; y++)
+      for (int x = 0; x < chroma_bytes; x++) region[cfg.out_chroma + uint64_t(y) * pitch + x] = R_NV12;
+  }
+
+  // configuration
+  top_->cfg_structure = 0;
+  top_->cfg_chroma = cfg.mono ? 0 : 1;
+  top_->cfg_interlaced = cfg.interlaced;
+  top_->cfg_is_reference = cfg.reference;
+  top_->cfg_cb_qp_offset = cfg.cb_off & 0x1f;
+  top_->cfg_cr_qp_offset = cfg.cr_off & 0x1f;
+  top_->cfg_width_mbs = w;
+  top_->cfg_height_mbs = h;
+  top_->cfg_pic_mbs = n;
+  top_->cfg_target_luma = cfg.target_luma;
+  top_->cfg_target_chroma = cfg.target_chroma;
+  top_->cfg_out_nv12 = cfg.nv12;
+  top_->cfg_out_luma = cfg.out_luma;
+  top_->cfg_out_chroma = cfg.out_chroma;
+  top_->cfg_out_pitch = pitch;
+  top_->cfg_crop_x = cfg.crop_x;
+  top_->cfg_crop_y = cfg.crop_y;
+  top_->cfg_crop_width = crop_w;
+  top_->cfg_crop_height = crop_h;
+
+  // hv_ipred stream: 24 blocks in a shuffled order, then the record
+  std::deque<Item> items;
+  std::vector<int> expected_slots;
+  for (int m = 0; m < n; m++) {
+    const int mx = m % w, my = m / w;
+    std::vector<int> order(24);
+    for (int i = 0; i < 24; i++) order[i] = i;
+    std::shuffle(order.begin(), order.end(), rng);
+    for (int b : order) {
+      Item it{};
+      it.record = false;
+      it.blk = b;
+      it.mb = m;
+      for (int k = 0; k < 16; k++) {
+        const int r = k / 4, c = k % 4;
+        if (b < 16) {
+          const int bx = ((b >> 2) & 1) * 2 + (b & 1), by = (b >> 3) * 2 + ((b >> 1) & 1);
+          it.pix[k] = pic.luma[(16 * my + 4 * by + r) * pic.luma_stride() + 16 * mx + 4 * bx + c];
+        } else {
+          const int j = (b - 16) & 3;
+          const std::vector<uint8_t>& plane = b < 20 ? pic.cb : pic.cr;
+          it.pix[k] = plane[(8 * my + 4 * (j >> 1) + r) * pic.chroma_stride() + 8 * mx + 4 * (j & 1) + c];
+        }
+      }
+      items.push_back(it);
+    }
+    Item rec{};
+    rec.record = true;
+    rec.mb = m;
+    items.push_back(rec);
+    const bool last_in_slice = m == n - 1 || pic.mbs[m + 1].slice_num != pic.mbs[m].slice_num;
+    if (last_in_slice) expected_slots.push_back(pic.mbs[m].slice_num & 3);
+  }
+
+  // golden
+  golden = pic;
+  dbf::filter_picture(golden);
+
+  // start
+  top_->pic_start = 1;
+  tick_raw();
+  top_->pic_start = 0;
+  const uint64_t start_cycle = cycle_;
+
+  bool item_offered = false;
+  std::vector<std::vector<uint32_t>> records(n);
+  std::vector<uint64_t> record_cycle(n, 0);
+  int records_written = 0;
+  int bundle_next = 0;
+  bool bundle_offered = false;
+  std::vector<uint32_t> garbage(64);
+  std::deque<Burst> bursts;       // accepted, data not complete
+  std::deque<uint64_t> responses; // due cycles
+  uint64_t last_response_due = 0;
+  long requests = 0, responses_sent = 0;
+  size_t slot_index = 0;
+  int pic_done_count = 0;
+  uint64_t done_cycle = 0;
+  std::vector<uint64_t> record_accept_cycles;
+  const uint64_t limit = start_cycle + 4000ull * n + 20000;
+  const int stall = cfg.stall;
+  bool aborting = false;
+  uint64_t abort_cycle = 0;
+  bool cleared = false;
+
+  while (cycle_ < limit) {
+    // an engine clear follows once the memory port has drained, as after hv_mif's drain
+    if (!aborting && cfg.abort_at >= 0 && static_cast<int>(record_accept_cycles.size()) >= cfg.abort_at) {
+      aborting = true;
+      abort_cycle = cycle_;
+    }
+    top_->eng_clear = aborting && bursts.empty() && responses.empty() && cycle_ > abort_cycle + 30;
+    if (aborting) {
+      item_offered = false;
+      bundle_offered = false;
+    }
+    // drive inputs for this cycle
+    if (!aborting && !item_offered && !items.empty() && !chance(stall)) item_offered = true;
+    top_->pix_valid = 0;
+    top_->mb_valid = 0;
+    if (item_offered) {
+      const Item& it = items.front();
+      const dbf::MbInfo& mb = pic.mbs[it.mb];
+      if (!it.record) {
+        top_->pix_valid = 1;
+        top_->pix_blk = it.blk;
+        for (int k = 0; k < 16; k++) put_bits(top_->pix_data, 8 * k, 8, it.pix[k]);
+      } else {
+        const int m = it.mb;
+        top_->mb_valid = 1;
+        top_->mb_x = m % w;
+        top_->mb_y = m / w;
+        top_->mb_slot = mb.slice_num & 3;
+        top_->mb_slice_num = mb.slice_num;
+        top_->mb_last_in_slice = m == n - 1 || pic.mbs[m + 1].slice_num != mb.slice_num;
+        top_->mb_last_in_pic = m == n - 1;
+        top_->mb_kind = mb.kind;
+        top_->mb_transform_8x8 = mb.transform_8x8;
+        top_->mb_qp_y = mb.qp;
+        uint32_t nz = 0, v0 = 0, v1 = 0;
+        for (int b = 0; b < 16; b++) {
+          nz |= uint32_t(mb.nz[b]) << b;
+          v0 |= uint32_t(mb.motion[b].valid[0]) << b;
+          v1 |= uint32_t(mb.motion[b].valid[1]) << b;
+          for (int l = 0; l < 2; l++) put_bits(top_->mb_motion, (2 * b + l) * 33, 33, pack_motion(mb.motion[b], l));
+        }
+        top_->mb_luma_nz = nz;
+        top_->mb_valid_l0 = v0;
+        top_->mb_valid_l1 = v1;
+        top_->mb_deblock_idc = mb.idc;
+        top_->mb_alpha_offset_div2 = mb.alpha_offset_div2 & 0xf;
+        top_->mb_beta_offset_div2 = mb.beta_offset_div2 & 0xf;
+      }
+    }
+
+    // hv_nbr: a bundle is served once its record has been written, after a delay
+    if (!aborting && !bundle_offered && bundle_next < n) {
+      const int above = bundle_next - w;
+      if (above < 0) {
+        bundle_offered = !chance(stall);
+      } else if (above < records_written && cycle_ >= record_cycle[above] + 3 + (stall ? rnd(20) : 0)) {
+        bundle_offered = true;
+      }
+    }
+    top_->flt_up_valid = bundle_offered;
+    if (bundle_offered) {
+      const int above = bundle_next - w;
+      top_->flt_up_avail = above >= 0;
+      if (above >= 0) {
+        for (int i = 0; i < 64; i++) top_->flt_up_raw[i] = records[above][i];
+      } else {
+        for (int i = 0; i < 64; i++) top_->flt_up_raw[i] = garbage[i] = static_cast<uint32_t>(rng());
+      }
+    }
+    top_->flt_wr_ready = !chance(stall);
+
+    // memory port
+    top_->req_ready = !aborting && !chance(stall);
+    top_->data_ready = !chance(stall);
+    top_->rsp_valid = !responses.empty() && responses.front() <= cycle_;
+    top_->rsp_error = 0;
+
+    top_->clk = 0;
+    top_->eval();
+
+    // handshakes at this edge
+    const bool pix_fire = top_->pix_valid && top_->pix_ready;
+    const bool mb_fire = top_->mb_valid && top_->mb_ready;
+    const bool up_fire = top_->flt_up_valid && top_->flt_up_ready;
+    const bool wr_fire = top_->flt_wr_valid && top_->flt_wr_ready;
+    const bool req_fire = top_->req_valid && top_->req_ready;
+    const bool data_fire = top_->data_valid && top_->data_ready;
+    const bool rsp_fire = top_->rsp_valid;
+
+    if (pix_fire || mb_fire) {
+      items.pop_front();
+      item_offered = false;
+      if (mb_fire) record_accept_cycles.push_back(cycle_);
+    }
+    if (up_fire) {
+      bundle_offered = false;
+      bundle_next++;
+    }
+    if (wr_fire) {
+      CHECK(records_written < n, "%s: more filtered-row records than macroblocks", cfg.name.c_str());
+      if (records_written < n) {
+        const int m = records_written;
+        const dbf::MbInfo& mb = pic.mbs[m];
+        records[m].assign(64, 0);
+        for (int i = 0; i < 64; i++) records[m][i] = top_->flt_wr_raw[i];
+        record_cycle[m] = cycle_;
+        CHECK(top_->flt_wr_kind == mb.kind, "%s: record %d kind %d", cfg.name.c_str(), m, top_->flt_wr_kind);
+        CHECK(top_->flt_wr_qp_y == mb.qp, "%s: record %d qp %d", cfg.name.c_str(), m, top_->flt_wr_qp_y);
+        CHECK(top_->flt_wr_slice_num == static_cast<uint32_t>(mb.slice_num), "%s: record %d slice", cfg.name.c_str(),
+              m);
+        CHECK(top_->flt_wr_transform_8x8 == mb.transform_8x8, "%s: record %d transform flag", cfg.name.c_str(), m);
+        CHECK(!top_->flt_wr_spare_nonzero, "%s: record %d spare bits set", cfg.name.c_str(), m);
+        for (int c = 0; c < 4; c++) {
+          const int b = dbf::blk_index(c, 3);
+          CHECK(((top_->flt_wr_luma_nz >> c) & 1) == mb.nz[b], "%s: record %d nz %d", cfg.name.c_str(), m, c);
+          CHECK(((top_->flt_wr_valid_l0 >> c) & 1) == mb.motion[b].valid[0], "%s: record %d valid_l0", cfg.name.c_str(),
+                m);
+          CHECK(((top_->flt_wr_valid_l1 >> c) & 1) == mb.motion[b].valid[1], "%s: record %d valid_l1", cfg.name.c_str(),
+                m);
+          for (int l = 0; l < 2; l++)
+            CHECK(get_bits(top_->flt_wr_motion, (2 * c + l) * 33, 33) == pack_motion(mb.motion[b], l),
+                  "%s: record %d motion %d", cfg.name.c_str(), m, c);
+        }
+        // the last macroblock row is final in the record
+        if (m / w == h - 1) {
+          for (int r = 0; r < 4; r++)
+            for (int c = 0; c < 16; c++) {
+              const int got = static_cast<int>(get_bits(top_->flt_wr_luma, ((4 + r) * 16 + c) * 8, 8));
+              const int exp = golden.luma[(16 * (m / w) + 12 + r) * golden.luma_stride() + 16 * (m % w) + c];
+              CHECK(got == exp, "%s: record %d luma row %d col %d got %d expected %d", cfg.name.c_str(), m, 12 + r, c,
+                    got, exp);
+            }
+        }
+        records_written++;
+      }
+    }
+    if (req_fire) {
+      const uint64_t a = top_->req_addr;
+      const int beats = top_->req_len + 1;
+      requests++;
+      CHECK((a & 15) == 0, "%s: request address %llx not aligned", cfg.name.c_str(), (unsigned long long)a);
+      CHECK(beats <= 16, "%s: request of %d beats", cfg.name.c_str(), beats);
+      CHECK((a >> 12) == ((a + 16 * beats - 1) >> 12), "%s: request %llx+%d crosses 4 KB", cfg.name.c_str(),
+            (unsigned long long)a, beats);
+      bursts.push_back(Burst{a, beats, 0, cycle_});
+    }
+    // write data stays valid from the cycle after the request is taken to its last beat
+    if (!bursts.empty() && bursts.front().accepted_cycle < cycle_)
+      CHECK(top_->data_valid, "%s: write data not valid inside a burst at cycle %llu", cfg.name.c_str(),
+            (unsigned long long)cycle_);
+    if (data_fire) {
+      CHECK(!bursts.empty(), "%s: write data with no request", cfg.name.c_str());
+      if (!bursts.empty()) {
+        Burst& b = bursts.front();
+        const uint64_t a = b.addr + 16 * b.done;
+        const uint32_t strb = top_->data_strb;
+        for (int k = 0; k < 16; k++) {
+          if (!((strb >> k) & 1)) continue;
+          const uint64_t addr = a + k;
+          CHECK(addr < kMemBytes && region[addr] != R_NONE, "%s: write outside the buffers at %llx",
+                cfg.name.c_str(), (unsigned long long)addr);
+          if (addr < kMemBytes) {
+            mem[addr] = static_cast<uint8_t>(get_bits(top_->data, 8 * k, 8));
+            writes[addr]++;
+          }
+        }
+        b.done++;
+        CHECK(top_->data_last == (b.done == b.beats), "%s: last flag wrong on beat %d of %d", cfg.name.c_str(), b.done,
+              b.beats);
+        if (b.done == b.beats) {
+          const uint64_t due = std::max(last_response_due + 1, cycle_ + 1 + rnd(cfg.max_latency + 1));
+          last_response_due = due;
+          responses.push_back(due);
+          bursts.pop_front();
+        }
+      }
+    }
+    if (rsp_fire) {
+      responses.pop_front();
+      responses_sent++;
+    }
+    if (top_->slot_free_valid) {
+      CHECK(slot_index < expected_slots.size(), "%s: extra slot release", cfg.name.c_str());
+      if (slot_index < expected_slots.size())
+        CHECK(top_->slot_free == static_cast<uint32_t>(expected_slots[slot_index]), "%s: slot %d released, expected %d",
+              cfg.name.c_str(), top_->slot_free, expected_slots[slot_index]);
+      slot_index++;
+    }
+    if (top_->pic_done) {
+      pic_done_count++;
+      done_cycle = cycle_;
+      CHECK(bursts.empty() && responses.empty() && requests == responses_sent,
+            "%s: picture done with writes outstanding", cfg.name.c_str());
+    }
+
+    const bool clear_now = top_->eng_clear;
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+    if (clear_now) {
+      cleared = true;
+      break;
+    }
+    if (pic_done_count && cycle_ > done_cycle + 50) break;
+  }
+
+  if (cfg.abort_at >= 0) {
+    // after the clear the unit is idle and stays quiet
+    top_->eng_clear = 0;
+    CHECK(cleared, "%s: the port never drained for the engine clear", cfg.name.c_str());
+    CHECK(pic_done_count == 0, "%s: picture completed before the clear", cfg.name.c_str());
+    for (int i = 0; i < 100; i++) {
+      top_->clk = 0;
+      top_->eval();
+      CHECK(top_->idle && !top_->req_valid && !top_->data_valid && !top_->flt_wr_valid && !top_->pic_done &&
+                !top_->slot_free_valid,
+            "%s: activity after the engine clear", cfg.name.c_str());
+      top_->clk = 1;
+      top_->eval();
+      cycle_++;
+    }
+    std::printf("%-22s %2dx%-2d MBs: cleared after %d records\n", cfg.name.c_str(), w, h, cfg.abort_at);
+    return 0;
+  }
+
+  CHECK(pic_done_count == 1, "%s: pic_done pulsed %d times", cfg.name.c_str(), pic_done_count);
+  CHECK(items.empty(), "%s: %zu input items never taken", cfg.name.c_str(), items.size());
+  CHECK(records_written == n, "%s: %d records written for %d macroblocks", cfg.name.c_str(), records_written, n);
+  CHECK(bundle_next == n, "%s: %d bundles taken", cfg.name.c_str(), bundle_next);
+  CHECK(slot_index == expected_slots.size(), "%s: %zu slot releases, expected %zu", cfg.name.c_str(), slot_index,
+        expected_slots.size());
+  CHECK(top_->idle, "%s: unit not idle at the end", cfg.name.c_str());
+  CHECK(requests == responses_sent, "%s: responses missing", cfg.name.c_str());
+
+  // every byte written once
+  long multi = 0;
+  for (size_t i = 0; i < kMemBytes; i++) multi += writes[i] > 1;
+  CHECK(multi == 0, "%s: %ld bytes written more than once", cfg.name.c_str(), multi);
+
+  // tiled buffer
+  long tile_bad = 0, nv_bad = 0;
+  if (tiled) {
+    for (int m = 0; m < n; m++) {
+      const int mx = m % w, my = m / w;
+      for (int k = 0; k < 16; k++) {
+        const int r = cfg.interlaced ? (k < 8 ? 2 * k : 2 * (k - 8) + 1) : k;
+        for (int c = 0; c < 16; c++) {
+          const uint64_t a = cfg.target_luma + 256ull * m + 16 * k + c;
+          const int exp = golden.luma[(16 * my + r) * golden.luma_stride() + 16 * mx + c];
+          if (mem[a] != exp || writes[a] != 1) {
+            if (tile_bad < 10)
+              std::printf("ERROR: %s: tile luma mb %d row %d col %d got %d expected %d (writes %d)\n", cfg.name.c_str(),
+                          m, r, c, mem[a], exp, writes[a]);
+            tile_bad++;
+          }
+        }
+      }
+      for (int k = 0; k < 8; k++) {
+        const int r = cfg.interlaced ? (k < 4 ? 2 * k : 2 * (k - 4) + 1) : k;
+        for (int c = 0; c < 16; c++) {
+          const uint64_t a = cfg.target_chroma + 128ull * m + 16 * k + c;
+          const std::vector<uint8_t>& plane = (c & 1) ? golden.cr : golden.cb;
+          const int exp = plane[(8 * my + r) * golden.chroma_stride() + 8 * mx + c / 2];
+          if (mem[a] != exp || writes[a] != 1) {
+            if (tile_bad < 10)
+              std::printf("ERROR: %s: tile chroma mb %d row %d byte %d got %d expected %d (writes %d)\n",
+                          cfg.name.c_str(), m, r, c, mem[a], exp, writes[a]);
+            tile_bad++;
+          }
+        }
+      }
+    }
+  }
+  if (cfg.nv12) {
+    for (int y = 0; y < crop_h; y++)
+      for (int x = 0; x < crop_w; x++) {
+        const uint64_t a = cfg.out_luma + uint64_t(y) * pitch + x;
+        const int exp = golden.luma[(cfg.crop_y + y) * golden.luma_stride() + cfg.crop_x + x];
+        if (mem[a] != exp || writes[a] != 1) {
+          if (nv_bad < 10)
+            std::printf("ERROR: %s: nv12 luma (%d,%d) got %d expected %d (writes %d)\n", cfg.name.c_str(), x, y,
+                        mem[a], exp, writes[a]);
+          nv_bad++;
+        }
+      }
+    for (int y = 0; y < chroma_rows; y++)
+      for (int x = 0; x < chroma_bytes; x++) {
+        const uint64_t a = cfg.out_chroma + uint64_t(y) * pitch + x;
+        const int cx = cfg.crop_x / 2 + x / 2, cy = cfg.crop_y / 2 + y;
+        const std::vector<uint8_t>& plane = (x & 1) ? golden.cr : golden.cb;
+        const int exp = plane[cy * golden.chroma_stride() + cx];
+        if (mem[a] != exp || writes[a] != 1) {
+          if (nv_bad < 10)
+            std::printf("ERROR: %s: nv12 chroma (%d,%d) got %d expected %d (writes %d)\n", cfg.name.c_str(), x, y,
+                        mem[a], exp, writes[a]);
+          nv_bad++;
+        }
+      }
+  }
+  g_errors += tile_bad + nv_bad;
+
+  // the reference must differ from the input, or the comparison proves little
+  long changed = 0;
+  for (size_t i = 0; i < pic.luma.size(); i++) changed += pic.luma[i] != golden.luma[i];
+  long changed_c = 0;
+  for (size_t i = 0; i < pic.cb.size(); i++) changed_c += (pic.cb[i] != golden.cb[i]) + (pic.cr[i] != golden.cr[i]);
+
+  const long cycles = static_cast<long>(done_cycle - start_cycle);
+  double interval = 0;
+  if (record_accept_cycles.size() > 4) {
+    const size_t a = record_accept_cycles.size() / 4, b = record_accept_cycles.size() - 1;
+    interval = double(record_accept_cycles[b] - record_accept_cycles[a]) / double(b - a);
+  }
+  std::printf("%-22s %2dx%-2d MBs: %6ld cycles, %6.1f cycles/MB total, %6.1f cycles/MB steady, %ld luma %ld chroma "
+              "samples changed by the filter, %ld bursts%s\n",
+              cfg.name.c_str(), w, h, cycles, double(cycles) / n, interval, changed, changed_c, requests,
+              (tile_bad || nv_bad) ? " MISMATCH" : "");
+  return cycles;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Vtb_hv_dbf* top = new Vtb_hv_dbf;
+  Bench bench(top);
+  bench.reset();
+
+  std::vector<Config> cfgs;
+  {
+    Config c;
+    c.name = "tiled_3x3";
+    c.w = 3;
+    c.h = 3;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "nv12_4x2";
+    c.w = 4;
+    c.h = 2;
+    c.nv12 = true;
+    c.pitch = 80;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "nv12_ref_crop_5x3";
+    c.w = 5;
+    c.h = 3;
+    c.nv12 = true;
+    c.reference = true;
+    c.crop_x = 6;
+    c.crop_y = 2;
+    c.crop_w = 64;
+    c.crop_h = 40;
+    c.pitch = 0x1f0;
+    c.out_luma = 0x50fc0;
+    c.out_chroma = 0x71f80;
+    c.cb_off = -3;
+    c.cr_off = 4;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "interlaced_crop_9x4";
+    c.w = 9;
+    c.h = 4;
+    c.nv12 = true;
+    c.reference = true;
+    c.interlaced = true;
+    c.crop_x = 18;
+    c.crop_y = 4;
+    c.crop_w = 117;
+    c.crop_h = 55;
+    c.pitch = 0x90;
+    c.out_luma = 0x5ff00;
+    c.target_luma = 0x10f00;
+    c.cb_off = 7;
+    c.cr_off = -12;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "nv12_width1_1x3";
+    c.w = 1;
+    c.h = 3;
+    c.nv12 = true;
+    c.crop_x = 2;
+    c.crop_w = 12;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "mono_4x3";
+    c.w = 4;
+    c.h = 3;
+    c.mono = true;
+    c.nv12 = true;
+    c.reference = true;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "inter_6x4";
+    c.w = 6;
+    c.h = 4;
+    c.inter = true;
+    c.nv12 = true;
+    c.reference = true;
+    c.crop_x = 14;
+    c.crop_w = 80;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "random_samples_4x2";
+    c.w = 4;
+    c.h = 2;
+    c.smooth = false;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "engine_clear_5x4";
+    c.w = 5;
+    c.h = 4;
+    c.nv12 = true;
+    c.reference = true;
+    c.abort_at = 9;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "after_clear_5x4";
+    c.w = 5;
+    c.h = 4;
+    c.nv12 = true;
+    c.reference = true;
+    c.crop_x = 4;
+    cfgs.push_back(c);
+  }
+  for (int i = 0; i < 30; i++) {
+    Config c;
+    c.name = "random_" + std::to_string(i);
+    c.w = 1 + rnd(12);
+    c.h = 1 + rnd(5);
+    c.inter = chance(50);
+    c.mono = chance(15);
+    c.interlaced = chance(30);
+    c.nv12 = chance(70);
+    c.reference = chance(50);
+    c.crop_x = 2 * rnd(8 * c.w);
+    c.crop_y = 2 * rnd(8 * c.h);
+    c.crop_w = 1 + rnd(16 * c.w - c.crop_x);
+    c.crop_h = 1 + rnd(16 * c.h - c.crop_y);
+    c.pitch = 16 * ((c.crop_w + 15) / 16 + rnd(3));
+    c.out_luma = 0x50000 + 16 * rnd(512);
+    c.out_chroma = 0x78000 + 16 * rnd(512);
+    c.cb_off = rnd(25) - 12;
+    c.cr_off = rnd(25) - 12;
+    c.stall = rnd(60);
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "perf_tiled_8x4";
+    c.w = 8;
+    c.h = 4;
+    c.stall = 0;
+    c.max_latency = 20;
+    c.measure = true;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "perf_nv12_ref_8x4";
+    c.w = 8;
+    c.h = 4;
+    c.nv12 = true;
+    c.reference = true;
+    c.stall = 0;
+    c.max_latency = 20;
+    c.measure = true;
+    cfgs.push_back(c);
+  }
+
+  std::vector<std::string> perf;
+  for (size_t i = 0; i < cfgs.size(); i++) {
+    dbf::Picture pic, golden;
+    make_picture(cfgs[i], pic);
+    const long cycles = bench.run(cfgs[i], pic, golden);
+    if (cfgs[i].measure) {
+      char line[160];
+      std::snprintf(line, sizeof line, "performance %s: %.1f cycles per macroblock over the picture",
+                    cfgs[i].name.c_str(), double(cycles) / (cfgs[i].w * cfgs[i].h));
+      perf.push_back(line);
+    }
+    if (i == 2) bench.eng_clear();
+  }
+  for (const std::string& line : perf) std::printf("%s\n", line.c_str());
+  std::printf("edge lines per bS in the reference: %ld %ld %ld %ld %ld\n", dbf::bs_lines[0], dbf::bs_lines[1],
+              dbf::bs_lines[2], dbf::bs_lines[3], dbf::bs_lines[4]);
+  for (int b = 0; b < 5; b++) CHECK(dbf::bs_lines[b] > 100, "bS %d barely exercised", b);
+
+  delete top;
+  if (g_errors) {
+    std::printf("unit_dbf: FAIL (%ld errors)\n", g_errors);
+    return 1;
+  }
+  std::printf("unit_dbf: PASS\n");
+  return 0;
+}

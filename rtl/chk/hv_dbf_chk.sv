@@ -1,0 +1,108 @@
+// assertions sample the reset synchronously through disable iff, which is harmless
+/* verilator lint_off SYNCASYNCNET */
+module hv_dbf_chk
+  import hv_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       cmd_eng_clear,
+    input logic       dbf_nbr_flt_wr_valid,
+    input logic       nbr_dbf_flt_wr_ready,
+    input nbr_flt_t   dbf_nbr_flt_wr,
+    input logic       dbf_mif_wr_req_valid,
+    input logic       mif_dbf_wr_req_ready,
+    input mem_req_t   dbf_mif_wr_req,
+    input logic       dbf_mif_wr_data_valid,
+    input logic       mif_dbf_wr_data_ready,
+    input mem_wdata_t dbf_mif_wr_data,
+    input logic       dbf_cmd_pic_done,
+    input logic       patch_valid,
+    input logic       snap_ready
+);
+
+  localparam int unsigned OWED_W = 12;
+
+  logic [OWED_W-1:0] beats_owed;
+  logic req_fire;
+  logic data_fire;
+  logic [8:0] req_end_beat;
+
+  assign req_fire = dbf_mif_wr_req_valid && mif_dbf_wr_req_ready;
+  assign data_fire = dbf_mif_wr_data_valid && mif_dbf_wr_data_ready;
+  assign req_end_beat = {1'b0, dbf_mif_wr_req.addr[11:4]} + {1'b0, dbf_mif_wr_req.len};
+
+  // beats of accepted requests not yet sent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_owed <= '0;
+    end else if (cmd_eng_clear) begin
+      beats_owed <= '0;
+    end else begin
+      beats_owed <= beats_owed + (req_fire ? OWED_W'(dbf_mif_wr_req.len) + OWED_W'(1) : '0) - OWED_W'(data_fire);
+    end
+  end
+
+  // handshakes hold their payload until taken
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      dbf_mif_wr_req_valid && !mif_dbf_wr_req_ready |=> dbf_mif_wr_req_valid && $stable(
+      dbf_mif_wr_req
+  ));
+  a_data_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      dbf_mif_wr_data_valid && !mif_dbf_wr_data_ready |=> dbf_mif_wr_data_valid && $stable(
+      dbf_mif_wr_data
+  ));
+  a_record_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      dbf_nbr_flt_wr_valid && !nbr_dbf_flt_wr_ready |=> dbf_nbr_flt_wr_valid && $stable(
+      dbf_nbr_flt_wr
+  ));
+
+  // write client rules
+  a_req_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dbf_mif_wr_req_valid |-> dbf_mif_wr_req.addr[3:0] == 4'd0);
+  a_req_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dbf_mif_wr_req_valid |-> dbf_mif_wr_req.len < LEN_W'(MAX_BURST_BEATS));
+  a_req_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dbf_mif_wr_req_valid |-> req_end_beat < 9'd256);
+  a_data_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      dbf_mif_wr_data_valid |-> beats_owed != '0);
+  a_data_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      beats_owed != '0 |-> dbf_mif_wr_data_valid);
+
+  // pulses
+  a_pic_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dbf_cmd_pic_done |=> !dbf_cmd_pic_done);
+
+  // the left-edge patch only meets a held snapshot
+  a_patch_held :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      patch_valid |-> !snap_ready);
+
+
+endmodule
+
+bind hv_dbf hv_dbf_chk u_hv_dbf_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cmd_eng_clear        (cmd_eng_clear),
+    .dbf_nbr_flt_wr_valid (dbf_nbr_flt_wr_valid),
+    .nbr_dbf_flt_wr_ready (nbr_dbf_flt_wr_ready),
+    .dbf_nbr_flt_wr       (dbf_nbr_flt_wr),
+    .dbf_mif_wr_req_valid (dbf_mif_wr_req_valid),
+    .mif_dbf_wr_req_ready (mif_dbf_wr_req_ready),
+    .dbf_mif_wr_req       (dbf_mif_wr_req),
+    .dbf_mif_wr_data_valid(dbf_mif_wr_data_valid),
+    .mif_dbf_wr_data_ready(mif_dbf_wr_data_ready),
+    .dbf_mif_wr_data      (dbf_mif_wr_data),
+    .dbf_cmd_pic_done     (dbf_cmd_pic_done),
+    .patch_valid          (patch_valid),
+    .snap_ready           (snap_ready)
+);
+/* verilator lint_on SYNCASYNCNET */

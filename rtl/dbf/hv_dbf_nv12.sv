@@ -1,0 +1,420 @@
+module hv_dbf_nv12
+  import hv_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  clear,
+    input  logic                  pic_start,
+    // only some fields of the shared configuration are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pic_cfg_t              pic_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                  col_ready,
+    input  logic                  fill_valid,
+    input  logic     [       4:0] fill_entry,
+    input  logic     [DATA_W-1:0] fill_data,
+    input  logic                  col_done,
+    input  logic     [MB_X_W-1:0] col_mb_x,
+    input  logic     [MB_Y_W-1:0] col_mb_y,
+    input  logic                  col_above,
+    input  logic                  col_row_end,
+    input  logic                  col_last_row,
+    output logic                  nv_valid,
+    input  logic                  nv_ready,
+    output logic     [ADDR_W-1:0] nv_addr,
+    output logic     [DATA_W-1:0] nv_data,
+    output logic     [STRB_W-1:0] nv_strb,
+    output logic                  nv_last,
+    output logic                  idle
+);
+
+  localparam int unsigned NUM_COLS = 8;
+  localparam int unsigned COL_PTR_W = 4;
+  localparam int unsigned ENTRIES = 32;
+  localparam int unsigned LUMA_ENTRIES = 20;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned MUL_STEPS = PIX_DIM_W + 1;
+  localparam int unsigned POS_W = 12;
+  localparam int unsigned ROW_W = 16;
+
+  typedef struct packed {
+    logic [COL_PTR_W-1:0] first_ptr;
+    logic [2:0]           cols;
+    logic [MB_X_W-1:0]    first_col;
+    logic [MB_Y_W-1:0]    mb_y;
+    logic                 above;
+    logic                 row_end;
+    logic                 last_row;
+  } group_t;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              last;
+  } beat_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_RANGE,
+    ST_CLAMP,
+    ST_ROW,
+    ST_READ,
+    ST_ADVANCE,
+    ST_FINISH
+  } state_e;
+
+  // picture setup
+  logic setup_busy;
+  logic [3:0] setup_count;
+  logic [PIX_DIM_W:0] mul_luma;
+  logic [PIX_DIM_W:0] mul_chroma;
+  logic [ADDR_W-1:0] mul_addend;
+  logic [ADDR_W-1:0] prod_luma;
+  logic [ADDR_W-1:0] prod_chroma;
+  logic [ADDR_W-1:0] luma_row_base;
+  logic [ADDR_W-1:0] chroma_row_base;
+  logic [ADDR_W-1:0] pitch;
+  logic signed [POS_W-1:0] crop_col;
+  logic shift_any;
+  logic [3:0] shift;
+  logic signed [POS_W-1:0] row_beats;
+  logic [3:0] luma_tail;
+  logic [3:0] chroma_tail;
+  logic signed [ROW_W-1:0] luma_top;
+  logic signed [ROW_W-1:0] luma_bottom;
+  logic signed [ROW_W-1:0] chroma_top;
+  logic signed [ROW_W-1:0] chroma_bottom;
+
+  // columns of the gather buffer
+  logic [COL_PTR_W-1:0] fill_ptr;
+  logic [COL_PTR_W-1:0] free_ptr;
+  logic [COL_PTR_W-1:0] used_cols;
+  logic group_push;
+  logic group_ready;
+  logic group_valid;
+  logic group_pop;
+  group_t group_in;
+  group_t group_out;
+  group_t group;
+  // the ready flag already reports a full group queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] group_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // emission
+  state_e state;
+  logic signed [POS_W-1:0] beat_first;
+  logic signed [POS_W-1:0] beat_end;
+  logic chroma_phase;
+  logic [4:0] entry;
+  logic signed [ROW_W-1:0] row_y;
+  logic [ADDR_W-1:0] row_addr;
+  logic row_use;
+  logic [3:0] reads_left;
+  logic [2:0] read_col;
+  logic first_read;
+  logic signed [POS_W-1:0] beat_index;
+  logic [ADDR_W-1:0] beat_addr;
+  logic read_issue;
+  logic read_space;
+
+  logic meta_valid;
+  logic meta_beat;
+  beat_t meta;
+  logic [DATA_W-1:0] ram_rd_data;
+  logic [DATA_W-1:0] prev_data;
+  logic [DATA_W-1:0] joined;
+  beat_t out_in;
+  beat_t out_data;
+  logic out_push;
+  // reads are issued only with room for their beat, so the fifo never refuses one
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic out_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] out_count;
+
+  assign pitch = ADDR_W'(pic_cfg.out_pitch);
+
+  // crop geometry, and row bases of the first macroblock row (out_luma - (crop_y + 4) * pitch)
+  // formed by shift and add over 14 cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_busy  <= 1'b0;
+      setup_count <= '0;
+    end else if (clear) begin
+      setup_busy  <= 1'b0;
+      setup_count <= '0;
+    end else if (pic_start) begin
+      setup_busy  <= 1'b1;
+      setup_count <= '0;
+    end else if (setup_busy) begin
+      setup_count <= setup_count + 4'd1;
+      if (setup_count == 4'(MUL_STEPS)) begin
+        setup_busy <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pic_start) begin
+      mul_luma <= (PIX_DIM_W + 1)'(pic_cfg.crop_y) + (PIX_DIM_W + 1)'(4);
+      mul_chroma <= (PIX_DIM_W + 1)'(pic_cfg.crop_y >> 1) + (PIX_DIM_W + 1)'(4);
+      mul_addend <= pitch;
+      prod_luma <= '0;
+      prod_chroma <= '0;
+      crop_col <= POS_W'(pic_cfg.crop_x >> 4);
+      shift <= pic_cfg.crop_x[3:0];
+      shift_any <= (pic_cfg.crop_x[3:0] != 4'd0);
+      row_beats <= POS_W'(((PIX_DIM_W + 1)'(pic_cfg.crop_width) + (PIX_DIM_W + 1)'(15)) >> 4);
+      luma_tail <= pic_cfg.crop_width[3:0];
+      chroma_tail <= pic_cfg.crop_width[3:0] + 4'(pic_cfg.crop_width[0]);
+      luma_top <= ROW_W'(pic_cfg.crop_y);
+      luma_bottom <= ROW_W'(pic_cfg.crop_y) + ROW_W'(pic_cfg.crop_height);
+      chroma_top <= ROW_W'(pic_cfg.crop_y >> 1);
+      chroma_bottom <= ROW_W'(pic_cfg.crop_y >> 1) + ROW_W'((ROW_W'(pic_cfg.crop_height) + ROW_W'(1)) >> 1);
+    end else if (setup_busy && (setup_count < 4'(MUL_STEPS))) begin
+      if (mul_luma[0]) begin
+        prod_luma <= prod_luma + mul_addend;
+      end
+      if (mul_chroma[0]) begin
+        prod_chroma <= prod_chroma + mul_addend;
+      end
+      mul_luma   <= mul_luma >> 1;
+      mul_chroma <= mul_chroma >> 1;
+      mul_addend <= mul_addend << 1;
+    end
+  end
+
+  // gather buffer, one 32-entry column per macroblock
+  hv_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(NUM_COLS * ENTRIES)
+  ) u_gather_ram (
+      .clk    (clk),
+      .wr_en  (fill_valid),
+      .wr_addr({fill_ptr[2:0], fill_entry}),
+      .wr_data(fill_data),
+      .rd_en  (read_issue),
+      .rd_addr({read_col, entry}),
+      .rd_data(ram_rd_data)
+  );
+
+  assign used_cols = fill_ptr - free_ptr;
+  assign col_ready = (used_cols != COL_PTR_W'(NUM_COLS)) && group_ready;
+
+  // a group is up to four columns, closed at the fourth column or at the row end
+  assign group_push = col_done && ((col_mb_x[1:0] == 2'd3) || col_row_end);
+  assign group_in.first_ptr = fill_ptr - COL_PTR_W'(col_mb_x[1:0]);
+  assign group_in.cols = 3'(col_mb_x[1:0]) + 3'd1;
+  assign group_in.first_col = {col_mb_x[MB_X_W-1:2], 2'b00};
+  assign group_in.mb_y = col_mb_y;
+  assign group_in.above = col_above;
+  assign group_in.row_end = col_row_end;
+  assign group_in.last_row = col_last_row;
+
+  hv_fifo #(
+      .WIDTH($bits(group_t)),
+      .DEPTH(2)
+  ) u_group_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (group_push),
+      .in_ready (group_ready),
+      .in_data  (group_in),
+      .out_valid(group_valid),
+      .out_ready(group_pop),
+      .out_data (group_out),
+      .count    (group_count)
+  );
+
+  assign group_pop = (state == ST_IDLE) && group_valid && !setup_busy;
+
+  // rows of a group: 20 luma entries from row -4, then 12 chroma entries from row -4
+  always_comb begin
+    logic in_mb;
+    logic in_crop;
+    if (chroma_phase) begin
+      in_mb = (group.above || (entry >= 5'(LUMA_ENTRIES + 4))) && (group.last_row || (entry < 5'(LUMA_ENTRIES + 8)));
+      in_crop = (row_y >= chroma_top) && (row_y < chroma_bottom);
+    end else begin
+      in_mb   = (group.above || (entry >= 5'd4)) && (group.last_row || (entry < 5'd16));
+      in_crop = (row_y >= luma_top) && (row_y < luma_bottom);
+    end
+    row_use = in_mb && in_crop;
+  end
+
+  assign read_space = (3'(out_count) + 3'(meta_valid && meta_beat)) < 3'(OUT_DEPTH);
+  assign read_issue = (state == ST_READ) && read_space;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      fill_ptr <= '0;
+      free_ptr <= '0;
+    end else if (clear) begin
+      state <= ST_IDLE;
+      fill_ptr <= '0;
+      free_ptr <= '0;
+    end else begin
+      if (pic_start) begin
+        fill_ptr <= '0;
+        free_ptr <= '0;
+      end else if (col_done) begin
+        fill_ptr <= fill_ptr + COL_PTR_W'(1);
+      end
+      unique case (state)
+        ST_IDLE: begin
+          if (group_pop) begin
+            state <= ST_RANGE;
+          end
+        end
+        ST_RANGE: begin
+          state <= ST_CLAMP;
+        end
+        ST_CLAMP: begin
+          state <= ((beat_end > beat_first) && (beat_end > 0) && (row_beats > beat_first)) ? ST_ROW : ST_FINISH;
+        end
+        ST_ROW: begin
+          state <= row_use ? ST_READ : ST_ADVANCE;
+        end
+        ST_READ: begin
+          if (read_issue && (reads_left == 4'd1)) begin
+            state <= ST_ADVANCE;
+          end
+        end
+        ST_ADVANCE: begin
+          state <= (entry == 5'(ENTRIES - 1)) ? ST_FINISH : ST_ROW;
+        end
+        default: begin
+          state <= ST_IDLE;
+          free_ptr <= group.first_ptr + COL_PTR_W'(group.cols) - COL_PTR_W'(!group.row_end);
+        end
+      endcase
+    end
+  end
+
+  // beat range of the group: beat b holds crop columns 16b to 16b + 15 and belongs
+  // to the group holding its last byte
+  always_ff @(posedge clk) begin
+    if (group_pop) begin
+      group <= group_out;
+    end
+    if (state == ST_RANGE) begin
+      beat_first <= POS_W'(group.first_col) - crop_col - POS_W'(shift_any);
+      beat_end <= POS_W'(group.first_col) + POS_W'(group.cols) - crop_col - POS_W'(shift_any) +
+          POS_W'(group.row_end && shift_any);
+    end
+    if (state == ST_CLAMP) begin
+      if (beat_first < 0) begin
+        beat_first <= '0;
+      end
+      if (beat_end > row_beats) begin
+        beat_end <= row_beats;
+      end
+      chroma_phase <= 1'b0;
+      entry <= '0;
+      row_y <= $signed({3'b0, group.mb_y, 4'b0000}) - ROW_W'(4);
+      row_addr <= luma_row_base;
+    end
+    if (state == ST_ROW) begin
+      reads_left <= 4'(beat_end - beat_first) + 4'(shift_any);
+      read_col   <= group.first_ptr[2:0] + 3'(crop_col + beat_first - POS_W'(group.first_col));
+      first_read <= 1'b1;
+      beat_index <= beat_first;
+      beat_addr  <= row_addr + ADDR_W'({beat_first, 4'b0000});
+    end
+    if (read_issue) begin
+      reads_left <= reads_left - 4'd1;
+      read_col   <= read_col + 3'd1;
+      first_read <= 1'b0;
+      if (!(first_read && shift_any)) begin
+        beat_index <= beat_index + POS_W'(1);
+        beat_addr  <= beat_addr + ADDR_W'(BEAT_BYTES);
+      end
+    end
+    if (state == ST_ADVANCE) begin
+      row_addr <= row_addr + pitch;
+      row_y <= row_y + ROW_W'(1);
+      entry <= entry + 5'd1;
+      if (!chroma_phase && (entry == 5'(LUMA_ENTRIES - 1))) begin
+        chroma_phase <= 1'b1;
+        row_y <= $signed({4'b0, group.mb_y, 3'b000}) - ROW_W'(4);
+        row_addr <= chroma_row_base;
+      end
+    end
+  end
+
+  // row bases of the current macroblock row
+  always_ff @(posedge clk) begin
+    if (setup_busy && (setup_count == 4'(MUL_STEPS))) begin
+      luma_row_base   <= pic_cfg.out_luma - prod_luma;
+      chroma_row_base <= pic_cfg.out_chroma - prod_chroma;
+    end else if ((state == ST_FINISH) && group.row_end) begin
+      luma_row_base   <= luma_row_base + (pitch << 4);
+      chroma_row_base <= chroma_row_base + (pitch << 3);
+    end
+  end
+
+  // read data to beats, joining two columns when the crop is not column aligned
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_valid <= 1'b0;
+    end else if (clear) begin
+      meta_valid <= 1'b0;
+    end else begin
+      meta_valid <= read_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      logic [3:0] tail;
+      tail = chroma_phase ? chroma_tail : luma_tail;
+      meta_beat <= !(first_read && shift_any);
+      meta.addr <= beat_addr;
+      meta.last <= (beat_index == beat_end - POS_W'(1));
+      meta.data <= '0;
+      for (int k = 0; k < STRB_W; k++) begin
+        meta.strb[k] <= (beat_index != row_beats - POS_W'(1)) || (tail == 4'd0) || (4'(k) < tail);
+      end
+    end
+    if (meta_valid) begin
+      prev_data <= ram_rd_data;
+    end
+  end
+
+  assign joined = DATA_W'({ram_rd_data, prev_data} >> {shift, 3'b000});
+
+  always_comb begin
+    out_in = meta;
+    out_in.data = shift_any ? joined[DATA_W-1:0] : ram_rd_data;
+  end
+
+  assign out_push = meta_valid && meta_beat;
+
+  hv_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (out_push),
+      .in_ready (out_ready),
+      .in_data  (out_in),
+      .out_valid(nv_valid),
+      .out_ready(nv_ready),
+      .out_data (out_data),
+      .count    (out_count)
+  );
+
+  assign nv_addr = out_data.addr;
+  assign nv_data = out_data.data;
+  assign nv_strb = out_data.strb;
+  assign nv_last = out_data.last;
+
+  assign idle = (state == ST_IDLE) && !group_valid && !meta_valid && !nv_valid && !setup_busy;
+
+endmodule

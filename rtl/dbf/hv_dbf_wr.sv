@@ -1,0 +1,342 @@
+module hv_dbf_wr
+  import hv_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   clear,
+    input  logic                                   pic_start,
+    // only some fields of the shared configuration are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pic_cfg_t                               pic_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                   snap_valid,
+    output logic                                   snap_ready,
+    input  logic     [      19:0][15:0][PIX_W-1:0] snap_luma,
+    input  logic     [      11:0][ 7:0][PIX_W-1:0] snap_cb,
+    input  logic     [      11:0][ 7:0][PIX_W-1:0] snap_cr,
+    input  nbr_flt_t                               snap_record,
+    input  logic     [MB_X_W-1:0]                  snap_mb_x,
+    input  logic     [MB_Y_W-1:0]                  snap_mb_y,
+    input  logic                                   snap_above,
+    input  logic                                   snap_row_end,
+    input  logic                                   snap_last_in_pic,
+    input  logic                                   patch_valid,
+    input  logic     [      15:0][ 3:0][PIX_W-1:0] patch_luma,
+    input  logic     [       7:0][ 3:0][PIX_W-1:0] patch_cb,
+    input  logic     [       7:0][ 3:0][PIX_W-1:0] patch_cr,
+    output logic                                   nbr_wr_valid,
+    input  logic                                   nbr_wr_ready,
+    output nbr_flt_t                               nbr_wr,
+    output logic                                   tile_valid,
+    input  logic                                   tile_ready,
+    output logic     [ADDR_W-1:0]                  tile_addr,
+    output logic     [DATA_W-1:0]                  tile_data,
+    output logic                                   tile_last,
+    input  logic                                   col_ready,
+    output logic                                   fill_valid,
+    output logic     [       4:0]                  fill_entry,
+    output logic     [DATA_W-1:0]                  fill_data,
+    output logic                                   col_done,
+    output logic     [MB_X_W-1:0]                  col_mb_x,
+    output logic     [MB_Y_W-1:0]                  col_mb_y,
+    output logic                                   col_above,
+    output logic                                   col_row_end,
+    output logic                                   col_last_row,
+    output logic                                   job_done,
+    output logic                                   job_last_in_pic,
+    output logic                                   idle
+);
+
+  localparam int unsigned LUMA_ROWS = 20;
+  localparam int unsigned CHROMA_ROWS = 12;
+  localparam int unsigned ABOVE_ROWS = 4;
+  localparam int unsigned CHROMA_ENTRY = LUMA_ROWS;
+
+  typedef enum logic [1:0] {
+    ST_EMPTY,
+    ST_WAIT_PATCH,
+    ST_BUSY
+  } state_e;
+
+  // tile parts, each one burst, or two field halves when interlaced
+  localparam logic [1:0] PART_LUMA_ABOVE = 2'd0;
+  localparam logic [1:0] PART_LUMA = 2'd1;
+  localparam logic [1:0] PART_CHROMA_ABOVE = 2'd2;
+  localparam logic [1:0] PART_CHROMA = 2'd3;
+
+  state_e state;
+  logic [LUMA_ROWS-1:0][15:0][PIX_W-1:0] buf_luma;
+  logic [CHROMA_ROWS-1:0][7:0][PIX_W-1:0] buf_cb;
+  logic [CHROMA_ROWS-1:0][7:0][PIX_W-1:0] buf_cr;
+  nbr_flt_t buf_record;
+  logic [MB_X_W-1:0] buf_mb_x;
+  logic [MB_Y_W-1:0] buf_mb_y;
+  logic buf_above;
+  logic buf_row_end;
+  logic buf_last_row;
+  logic buf_last_in_pic;
+
+  logic [ADDR_W-1:0] tile_luma_base;
+  logic [ADDR_W-1:0] tile_chroma_base;
+  logic [ADDR_W-1:0] tile_luma_above;
+  logic [ADDR_W-1:0] tile_chroma_above;
+  logic [ADDR_W-1:0] row_luma_bytes;
+  logic [ADDR_W-1:0] row_chroma_bytes;
+
+  logic job_started;
+  logic nbr_pending;
+  logic [1:0] part;
+  logic half;
+  logic [3:0] beat;
+  logic parts_done;
+  logic part_valid;
+  logic [3:0] part_first_row;
+  logic [4:0] part_rows;
+  logic [3:0] part_last_beat;
+  logic part_chroma;
+  logic part_above;
+  logic [3:0] row;
+  logic [3:0] slot;
+  logic [4:0] buf_row;
+  logic [DATA_W-1:0] row_data;
+  logic tiled_enable;
+  logic nv12_enable;
+  logic step;
+  logic last_beat;
+  logic [MB_DIM_W-1:0] pic_rows;
+  logic interlaced;
+
+  assign tiled_enable = (pic_cfg.out_fmt == OUT_TILED) || pic_cfg.is_reference;
+  assign nv12_enable = (pic_cfg.out_fmt == OUT_NV12);
+  assign interlaced = pic_cfg.interlaced;
+  assign pic_rows = ((pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM)) ?
+      (pic_cfg.height_mbs >> 1) : pic_cfg.height_mbs;
+  assign row_luma_bytes = ADDR_W'(pic_cfg.width_mbs) << $clog2(DPB_LUMA_MB_BYTES);
+  assign row_chroma_bytes = ADDR_W'(pic_cfg.width_mbs) << $clog2(DPB_CHROMA_MB_BYTES);
+
+  assign snap_ready = (state == ST_EMPTY);
+
+  // buffer
+  always_ff @(posedge clk) begin
+    if (snap_valid && snap_ready) begin
+      buf_luma <= snap_luma;
+      buf_cb <= snap_cb;
+      buf_cr <= snap_cr;
+      buf_record <= snap_record;
+      buf_mb_x <= snap_mb_x;
+      buf_mb_y <= snap_mb_y;
+      buf_above <= snap_above;
+      buf_row_end <= snap_row_end;
+      buf_last_row <= (MB_DIM_W'(snap_mb_y) == pic_rows - MB_DIM_W'(1));
+      buf_last_in_pic <= snap_last_in_pic;
+    end else if (patch_valid) begin
+      for (int r = 0; r < 16; r++) begin
+        for (int c = 0; c < 4; c++) begin
+          buf_luma[ABOVE_ROWS+r][12+c] <= patch_luma[r][c];
+        end
+      end
+      for (int r = 0; r < 8; r++) begin
+        for (int c = 0; c < 4; c++) begin
+          buf_cb[ABOVE_ROWS+r][4+c] <= patch_cb[r][c];
+          buf_cr[ABOVE_ROWS+r][4+c] <= patch_cr[r][c];
+        end
+      end
+    end
+  end
+
+  // part geometry
+  always_comb begin
+    part_chroma = part[1];
+    part_above  = (part == PART_LUMA_ABOVE) || (part == PART_CHROMA_ABOVE);
+    part_valid  = !part_above || buf_above;
+    unique case (part)
+      PART_LUMA_ABOVE: begin
+        part_first_row = 4'd12;
+        part_rows = 5'd4;
+      end
+      PART_LUMA: begin
+        part_first_row = 4'd0;
+        part_rows = buf_last_row ? 5'd16 : 5'd12;
+      end
+      PART_CHROMA_ABOVE: begin
+        part_first_row = 4'd4;
+        part_rows = 5'd4;
+      end
+      default: begin
+        part_first_row = 4'd0;
+        part_rows = buf_last_row ? 5'd8 : 5'd4;
+      end
+    endcase
+    part_last_beat = interlaced ? 4'((part_rows >> 1) - 5'd1) : 4'(part_rows - 5'd1);
+  end
+
+  // row of the tile for this beat, and its slot in the tile
+  always_comb begin
+    if (interlaced) begin
+      row  = part_first_row + {3'b0, half} + {beat[2:0], 1'b0};
+      slot = part_chroma ? {1'b0, half, row[2:1]} : {half, row[3:1]};
+    end else begin
+      row  = part_first_row + beat;
+      slot = row;
+    end
+    if (part_above) begin
+      buf_row = part_chroma ? 5'(row - 4'd4) : 5'(row - 4'd12);
+    end else begin
+      buf_row = 5'(ABOVE_ROWS) + 5'(row);
+    end
+    if (part_chroma) begin
+      for (int c = 0; c < 8; c++) begin
+        row_data[16*c+:PIX_W] = buf_cb[4'(buf_row)][c];
+        row_data[16*c+PIX_W+:PIX_W] = buf_cr[4'(buf_row)][c];
+      end
+    end else begin
+      row_data = buf_luma[buf_row];
+    end
+  end
+
+  assign last_beat = (beat == part_last_beat);
+
+  // one beat per cycle, held while the tiled write path is stalled
+  assign tile_valid = (state == ST_BUSY) && job_started && !parts_done && part_valid && tiled_enable;
+  assign step = (state == ST_BUSY) && job_started && !parts_done &&
+      (!part_valid || !tiled_enable || tile_ready);
+  assign tile_data = row_data;
+  assign tile_last = last_beat;
+
+  always_comb begin
+    logic [ADDR_W-1:0] base;
+    if (part_chroma) begin
+      base = part_above ? tile_chroma_above : tile_chroma_base;
+    end else begin
+      base = part_above ? tile_luma_above : tile_luma_base;
+    end
+    tile_addr = base + ADDR_W'({slot, 4'b0000});
+  end
+
+  assign fill_valid = step && part_valid && nv12_enable;
+  assign fill_entry = part_chroma ? 5'(CHROMA_ENTRY) + buf_row : buf_row;
+  assign fill_data  = row_data;
+
+  // sequencing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_EMPTY;
+      job_started <= 1'b0;
+      nbr_pending <= 1'b0;
+      parts_done <= 1'b0;
+      part <= '0;
+      half <= 1'b0;
+      beat <= '0;
+    end else if (clear) begin
+      state <= ST_EMPTY;
+      job_started <= 1'b0;
+      nbr_pending <= 1'b0;
+      parts_done <= 1'b0;
+      part <= '0;
+      half <= 1'b0;
+      beat <= '0;
+    end else begin
+      unique case (state)
+        ST_EMPTY: begin
+          if (snap_valid) begin
+            state <= snap_row_end ? ST_BUSY : ST_WAIT_PATCH;
+          end
+        end
+        ST_WAIT_PATCH: begin
+          if (patch_valid) begin
+            state <= ST_BUSY;
+          end
+        end
+        default: begin
+          // a column of the raster gather buffer must be free before the first fill
+          if (!job_started) begin
+            if (col_ready || !nv12_enable) begin
+              job_started <= 1'b1;
+              nbr_pending <= 1'b1;
+              parts_done <= 1'b0;
+              part <= '0;
+              half <= 1'b0;
+              beat <= '0;
+            end
+          end else begin
+            if (nbr_wr_valid && nbr_wr_ready) begin
+              nbr_pending <= 1'b0;
+            end
+            if (step) begin
+              if (!part_valid || last_beat) begin
+                beat <= '0;
+                if (!part_valid || !interlaced || half) begin
+                  half <= 1'b0;
+                  part <= part + 2'd1;
+                  parts_done <= (part == PART_CHROMA);
+                end else begin
+                  half <= 1'b1;
+                end
+              end else begin
+                beat <= beat + 4'd1;
+              end
+            end
+            if (parts_done && !nbr_pending) begin
+              state <= ST_EMPTY;
+              job_started <= 1'b0;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  assign job_done = (state == ST_BUSY) && job_started && parts_done && !nbr_pending;
+  assign job_last_in_pic = buf_last_in_pic;
+
+  // tile addresses of the macroblock and of the one above, one macroblock further per job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_luma_base    <= '0;
+      tile_chroma_base  <= '0;
+      tile_luma_above   <= '0;
+      tile_chroma_above <= '0;
+    end else if (clear) begin
+      tile_luma_base    <= '0;
+      tile_chroma_base  <= '0;
+      tile_luma_above   <= '0;
+      tile_chroma_above <= '0;
+    end else if (pic_start) begin
+      tile_luma_base    <= pic_cfg.target.luma;
+      tile_chroma_base  <= pic_cfg.target.chroma;
+      tile_luma_above   <= pic_cfg.target.luma - row_luma_bytes;
+      tile_chroma_above <= pic_cfg.target.chroma - row_chroma_bytes;
+    end else if (job_done) begin
+      tile_luma_base    <= tile_luma_base + ADDR_W'(DPB_LUMA_MB_BYTES);
+      tile_chroma_base  <= tile_chroma_base + ADDR_W'(DPB_CHROMA_MB_BYTES);
+      tile_luma_above   <= tile_luma_above + ADDR_W'(DPB_LUMA_MB_BYTES);
+      tile_chroma_above <= tile_chroma_above + ADDR_W'(DPB_CHROMA_MB_BYTES);
+    end
+  end
+
+  // filtered-row record
+  assign nbr_wr_valid = (state == ST_BUSY) && job_started && nbr_pending;
+
+  always_comb begin
+    nbr_wr = buf_record;
+    for (int r = 0; r < 4; r++) begin
+      nbr_wr.luma[r]   = '0;
+      nbr_wr.luma[4+r] = buf_luma[16+r];
+      for (int c = 0; c < 8; c++) begin
+        nbr_wr.chroma[r][2*c]   = buf_cb[8+r][c];
+        nbr_wr.chroma[r][2*c+1] = buf_cr[8+r][c];
+      end
+    end
+  end
+
+  // column complete toward the raster writer
+  assign col_done = job_done && nv12_enable;
+  assign col_mb_x = buf_mb_x;
+  assign col_mb_y = buf_mb_y;
+  assign col_above = buf_above;
+  assign col_row_end = buf_row_end;
+  assign col_last_row = buf_last_row;
+
+  assign idle = (state == ST_EMPTY);
+
+endmodule
