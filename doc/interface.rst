@@ -221,7 +221,8 @@ Word   Name            Fields
                        [7] CONSTRAINED_INTRA, [9:8] CHROMA (0 monochrome, 1 4:2:0,
                        2 4:2:2, 3 4:4:4), [10] WEIGHTED_PRED, [12:11] WEIGHTED_BIPRED_IDC,
                        [13] DIRECT_8X8_INFERENCE, [14] CONCEAL_REF_VALID,
-                       [20:16] TARGET_DPB, [25:21] CONCEAL_REF_DPB
+                       [20:16] TARGET_DPB, [25:21] CONCEAL_REF_DPB,
+                       [26] TRANSFORM_BYPASS (qpprime_y_zero_transform_bypass_flag)
 1      D_SIZE          [8:0] WIDTH_MBS, [24:16] HEIGHT_MBS (of the frame)
 2      D_CROP_XY       [12:0] CROP_X, [28:16] CROP_Y (pixels, even)
 3      D_CROP_WH       [12:0] CROP_WIDTH, [28:16] CROP_HEIGHT (pixels, at least 1)
@@ -372,8 +373,9 @@ only, to D_OUT_LUMA and D_OUT_CHROMA with pitch D_OUT_PITCH, and to its
 DPB buffer as well when D_CTRL.REFERENCE is set. Sample (X, Y) of the
 crop window (relative to its top-left corner) is at
 ``D_OUT_LUMA + Y*pitch + X``, and the chroma pair of chroma sample (X, Y)
-at ``D_OUT_CHROMA + Y*pitch + 2X`` (Cb, then Cr). No byte outside the
-window's rows and columns is written. A monochrome picture writes 128 as
+at ``D_OUT_CHROMA + Y*pitch + 2X`` (Cb, then Cr). The chroma plane has
+``ceil(CROP_HEIGHT/2)`` rows of ``2*ceil(CROP_WIDTH/2)`` bytes. No byte
+outside the window's rows and columns is written. A monochrome picture writes 128 as
 its chroma. JPEG pictures are written in raster form only, semi-planar at
 their own sampling: the chroma rows hold interleaved Cb and Cr, with
 CROP_HEIGHT/2 rows for 4:2:0 and CROP_HEIGHT rows otherwise, and 2X
@@ -381,8 +383,9 @@ bytes per pair column as for NV12 (4:4:4 rows are twice the luma width,
 so D_OUT_PITCH must cover them). Gray JPEG pictures write luma only.
 
 Writes go only to the stream's DPB buffers (entries below N_DPB, each
-S_DPB_BYTES long) and to ``[D_OUT_LUMA, D_OUT_LUMA + pitch*CROP_HEIGHT)``
-and the chroma range of the same form. A write burst outside them is
+S_DPB_BYTES long), to ``[D_OUT_LUMA, D_OUT_LUMA + pitch*CROP_HEIGHT)``
+and to ``[D_OUT_CHROMA, D_OUT_CHROMA + pitch*R)``, where R is the number
+of chroma rows. A write burst outside them is
 suppressed and the picture completes with FENCE_ERROR.
 
 Decoding
@@ -390,13 +393,19 @@ Decoding
 
 The hardware decodes everything from slice data down. H.264 slice data
 is decoded from each entry's data address and bit offset up to the end of
-its NAL unit. A slice entry whose first macroblock is not after the
+its NAL unit. The emulation-prevention state at the data address follows
+from the two bytes before it (the number of zero bytes that immediately
+precede it), which the hardware reads, so a slice may start right after
+zero bytes. For H.264, D_BS_ADDR and D_BS_LEN cover the NAL units of the
+picture's slices, from the first byte of the first one to the last byte
+of the last one, and every slice entry must lie inside that range. A slice entry whose first macroblock is not after the
 current macroblock (the last macroblock decoded or concealed) is skipped
 and counts as an error, so no macroblock is decoded twice.
 
 The build decodes H.264 CAVLC I slices of 4:2:0 and monochrome frame
 pictures today. A descriptor that needs anything else (another standard,
-CABAC, a field or MBAFF structure, 4:2:2 or 4:4:4) completes with
+CABAC, a field or MBAFF structure, 4:2:2 or 4:4:4, TRANSFORM_BYPASS)
+completes with
 UNSUPPORTED without any write. A P or B slice entry is concealed like a
 damaged slice, and its picture completes with UNSUPPORTED.
 
@@ -428,7 +437,9 @@ Errors and concealment
 The parse stage checks every syntax element against its legal range, the
 bits consumed against the end of the slice, and its own cycles per
 macroblock against 4096 (cycles in which its output is held by the next
-stage are not counted). On an error it discards the rest of the slice,
+stage are not counted). A ``pcm_alignment_zero_bit`` of 1 and a
+coefficient level outside [-32768, 32767] are syntax errors. An intra prediction mode that needs samples which
+are not available is also a syntax error. On an error it discards the rest of the slice,
 conceals the macroblocks up to the first macroblock of the next valid
 slice entry, or to the end of the picture, and completes the picture
 with CONCEALED. Macroblocks that no slice covers are concealed the same
@@ -440,7 +451,8 @@ it is a copy of the co-located macroblock of the concealment reference
 (zero motion). Otherwise it is predicted with the Intra16x16 DC rule for
 luma and the DC rule for chroma, where a neighbour is available when it
 is inside the picture and already decoded (regardless of slice or
-macroblock type), and 128 is used where none is. For MPEG-2 and JPEG
+macroblock type, and a concealed macroblock counts as decoded), and 128
+is used where none is. For MPEG-2 and JPEG
 only the left neighbour is used. The loop filter treats a concealed
 macroblock as an intra macroblock with its slice's QP and filter
 controls. For parsing and intra prediction of later macroblocks a

@@ -1,0 +1,150 @@
+// Hahndorf-VDEC reference model: command line decoder.
+//   hv_model [-v] [-j] [--direct] [--epb-fresh] [--mb-dump file] in.264 out.yuv
+// Decodes an Annex B stream (intra pictures for now) to yuv420p, cropped,
+// in output (bumping) order. Monochrome pictures get chroma 128.
+// Each picture job is serialised into descriptor, slice list and tables in
+// memory and decoded from there with the hardware's function
+// (hw_decode_picture). Pictures the hardware reports UNSUPPORTED or
+// DESC_ERROR for are then decoded from the job directly; --direct always
+// decodes from the job.
+#include <cstdio>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "hv_descriptor.h"
+#include "hv_driver.h"
+#include "hv_model.h"
+
+using namespace hv;
+
+static bool read_file(const char* path, std::vector<uint8_t>& out) {
+  FILE* f = fopen(path, "rb");
+  if (!f) return false;
+  uint8_t buf[65536];
+  size_t n;
+  while ((n = fread(buf, 1, sizeof buf, f)) > 0) out.insert(out.end(), buf, buf + n);
+  fclose(f);
+  return true;
+}
+
+int main(int argc, char** argv) {
+  bool verbose = false, jobs = false, direct = false, epb_fresh = false;
+  const char* mb_dump = nullptr;
+  std::vector<const char*> pos;
+  for (int i = 1; i < argc; ++i) {
+    if (!strcmp(argv[i], "-v"))
+      verbose = true;
+    else if (!strcmp(argv[i], "-j"))
+      jobs = true;
+    else if (!strcmp(argv[i], "--direct"))
+      direct = true;
+    else if (!strcmp(argv[i], "--epb-fresh"))
+      epb_fresh = true;
+    else if (!strcmp(argv[i], "--mb-dump") && i + 1 < argc)
+      mb_dump = argv[++i];
+    else
+      pos.push_back(argv[i]);
+  }
+  if (pos.size() != 2) {
+    fprintf(stderr, "usage: hv_model [-v] [-j] [--direct] [--epb-fresh] [--mb-dump file] in.264 out.yuv\n");
+    return 2;
+  }
+  std::vector<uint8_t> data;
+  if (!read_file(pos[0], data)) {
+    fprintf(stderr, "cannot read %s\n", pos[0]);
+    return 1;
+  }
+  FILE* out = fopen(pos[1], "wb");
+  if (!out) {
+    fprintf(stderr, "cannot write %s\n", pos[1]);
+    return 1;
+  }
+  const uint64_t base = 0x10000;  // the stream's memory address
+  SpanMem mem(data.data(), data.size(), base);
+  std::vector<NalUnit> nals = split_annexb(data.data(), data.size(), base);
+  H264Driver drv;
+  H264Model model;
+  // --epb-fresh: start each slice's emulation prevention state at zero
+  // instead of taking it from the bytes before the entry's data address
+  model.options.epb_state_from_memory = !epb_fresh;
+  FILE* dump = nullptr;
+  if (mb_dump) {
+    dump = fopen(mb_dump, "w");
+    if (!dump) {
+      fprintf(stderr, "cannot write %s\n", mb_dump);
+      return 1;
+    }
+    model.on_mb = [&](const MbRecord& m) { fprintf(dump, "%s\n", format_mb(m).c_str()); };
+  }
+  int pictures = 0, frames_out = 0, concealed = 0, errors = 0;
+  size_t log_seen = 0;
+  auto process = [&]() {
+    while (!drv.events.empty()) {
+      DriverEvent ev = drv.events.front();
+      drv.events.pop_front();
+      if (ev.kind == DriverEvent::DECODE) {
+        if (jobs) fprintf(stderr, "%s\n", describe_job(ev.job).c_str());
+        if (dump) fprintf(dump, "picture %u\n", ev.job.seq);
+        ++pictures;
+        PictureResult r;
+        Completion c;
+        // The descriptor cannot express qpprime_y_zero_transform_bypass_flag
+        // (High 4:4:4 Predictive lossless): such pictures decode from the job.
+        bool use_direct = direct || ev.job.transform_bypass;
+        if (!use_direct) {
+          // descriptor path: serialise, then decode from memory as the hardware does
+          MemImage tables;
+          const uint64_t desc_addr = 0x8000000000ull - 0x1000000ull;  // top of the 40-bit space
+          uint64_t end = serialise_job(ev.job, tables, desc_addr, desc_addr + DESC_BYTES);
+          LayeredMem lm(mem, tables, desc_addr, end);
+          StreamConfig sc;
+          sc.interlaced = ev.job.interlaced;
+          c = hw_decode_picture(model, lm, desc_addr, sc);
+          if (c.status == STATUS_UNSUPPORTED || c.status == STATUS_DESC_ERROR) {
+            if (c.status == STATUS_DESC_ERROR || c.concealed == 0) {
+              fprintf(stderr, "picture %u: hardware status %d (%s), decoding the job directly\n", ev.job.seq, c.status,
+                      c.errors.empty() ? "" : c.errors[0].c_str());
+              use_direct = true;
+            }
+          }
+          r.mbs = c.mbs;
+          r.concealed = c.concealed;
+          r.errors = c.errors;
+          r.parse_error = c.status != STATUS_OK;
+        }
+        if (use_direct) r = model.decode_picture(ev.job, mem);
+        concealed += r.concealed;
+        if (r.parse_error) ++errors;
+        if (verbose || r.concealed)
+          fprintf(stderr, "picture %u: %d mbs, %d concealed%s\n", ev.job.seq, r.mbs, r.concealed,
+                  r.parse_error ? ", error" : "");
+        for (auto& e : r.errors) fprintf(stderr, "  %s\n", e.c_str());
+      } else {
+        const OutputPicture& o = ev.out;
+        if (verbose) fprintf(stderr, "output dpb %d poc %d\n", o.dpb, o.poc);
+        const Frame& f = model.dpb(o.dpb);
+        for (int y = 0; y < o.crop_height; ++y) fwrite(&f.y[(o.crop_y + y) * f.width + o.crop_x], 1, o.crop_width, out);
+        for (int c = 0; c < 2; ++c) {
+          const std::vector<uint8_t>& p = c ? f.cr : f.cb;
+          for (int y = 0; y < o.crop_height / 2; ++y)
+            fwrite(&p[(o.crop_y / 2 + y) * f.cwidth + o.crop_x / 2], 1, o.crop_width / 2, out);
+        }
+        ++frames_out;
+      }
+    }
+    while (log_seen < drv.log.size()) fprintf(stderr, "driver: %s\n", drv.log[log_seen++].c_str());
+  };
+  for (const NalUnit& n : nals) {
+    drv.push_nal(mem, n);
+    process();
+  }
+  drv.flush();
+  process();
+  fclose(out);
+  if (dump) fclose(dump);
+  if (verbose)
+    fprintf(stderr, "%d pictures decoded, %d frames written, %d macroblocks concealed, %d pictures with errors\n",
+            pictures, frames_out, concealed, errors);
+  return 0;
+}
