@@ -176,6 +176,12 @@ macroblock pair) as the consumer needs it:
   final except for the rows that the top edge of the macroblock below
   changes.
 
+In MBAFF frames the producers still write one record per macroblock.
+hv_nbr keeps the bottom macroblock's record as the pair's record, and
+both macroblocks of a pair receive the bundle of the pair above. The
+syntax class needs both macroblocks of the pair above and will get a
+second record when MBAFF decoding is built.
+
 The records are stored bit for bit in the row scratch, one row of
 records per class, and a read is issued only after the record it returns
 has been written and its write response received, unless the record is
@@ -198,8 +204,14 @@ A request is at most 16 beats (``len`` is beats minus one), starts on a
 a request only when it can take every beat of the burst in consecutive
 cycles. A write client raises a request only with the whole burst ready,
 and from the request's acceptance keeps ``wr_data_valid`` high until the
-last beat has been taken. Responses of one client return in request
-order.
+last beat has been taken. Write data may be offered before the request
+is accepted. hv_mif counts the beats itself and ignores the client's
+``last`` bit. Responses of one client return in request order. While
+``cmd_mif_drain`` is high a client may withdraw a request that hv_mif has
+not accepted, together with write data offered for it, because the
+engine clear that follows drops it anyway. hv_mif takes a new
+``cmd_fence_cfg`` one cycle after it changes, and hv_cmd changes it only
+at a picture start, when no write of the block is in flight.
 
 ========= ===== ========= ============================================
 Client    Dir.  Priority  Traffic

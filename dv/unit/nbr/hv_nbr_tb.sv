@@ -1,0 +1,266 @@
+module hv_nbr_tb
+  import hv_pkg::*;
+#(
+    parameter  int unsigned AXI_DW = 128,
+    localparam int unsigned AXI_SW = AXI_DW / 8
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    pic_start,
+    input  logic [    MB_DIM_W-1:0] width_mbs,
+    input  logic [    MB_DIM_W-1:0] height_mbs,
+    input  logic [   MB_ADDR_W-1:0] pic_mbs,
+    input  logic                    mbaff,
+    input  logic [      ADDR_W-1:0] scratch,
+    input  logic [      ADDR_W-1:0] fence_base,
+    input  logic [      ADDR_W-1:0] fence_size,
+    input  logic                    eng_clear,
+    input  logic                    drain,
+    output logic                    nbr_idle,
+    output logic                    mif_idle,
+    output logic                    fence_error,
+    input  logic                    syn_wr_valid,
+    output logic                    syn_wr_ready,
+    input  logic [NBR_SYN_BITS-1:0] syn_wr,
+    output logic                    syn_up_valid,
+    input  logic                    syn_up_ready,
+    output logic [             1:0] syn_up_avail,
+    output logic [NBR_SYN_BITS-1:0] syn_up_above,
+    output logic [NBR_SYN_BITS-1:0] syn_up_right,
+    input  logic                    unf_wr_valid,
+    output logic                    unf_wr_ready,
+    input  logic [NBR_UNF_BITS-1:0] unf_wr,
+    output logic                    unf_up_valid,
+    input  logic                    unf_up_ready,
+    output logic [             1:0] unf_up_avail,
+    output logic [NBR_UNF_BITS-1:0] unf_up_above,
+    output logic [NBR_UNF_BITS-1:0] unf_up_right,
+    input  logic                    flt_wr_valid,
+    output logic                    flt_wr_ready,
+    input  logic [NBR_FLT_BITS-1:0] flt_wr,
+    output logic                    flt_up_valid,
+    input  logic                    flt_up_ready,
+    output logic                    flt_up_avail,
+    output logic [NBR_FLT_BITS-1:0] flt_up_above,
+    output logic [    AXI_ID_W-1:0] awid,
+    output logic [      ADDR_W-1:0] awaddr,
+    output logic [       LEN_W-1:0] awlen,
+    output logic [             2:0] awsize,
+    output logic [             1:0] awburst,
+    output logic                    awlock,
+    output logic [             3:0] awcache,
+    output logic [             2:0] awprot,
+    output logic [             3:0] awqos,
+    output logic                    awvalid,
+    input  logic                    awready,
+    output logic [      AXI_DW-1:0] wdata,
+    output logic [      AXI_SW-1:0] wstrb,
+    output logic                    wlast,
+    output logic                    wvalid,
+    input  logic                    wready,
+    input  logic [    AXI_ID_W-1:0] bid,
+    input  logic [             1:0] bresp,
+    input  logic                    bvalid,
+    output logic                    bready,
+    output logic [    AXI_ID_W-1:0] arid,
+    output logic [      ADDR_W-1:0] araddr,
+    output logic [       LEN_W-1:0] arlen,
+    output logic [             2:0] arsize,
+    output logic [             1:0] arburst,
+    output logic                    arlock,
+    output logic [             3:0] arcache,
+    output logic [             2:0] arprot,
+    output logic [             3:0] arqos,
+    output logic                    arvalid,
+    input  logic                    arready,
+    input  logic [    AXI_ID_W-1:0] rid,
+    input  logic [      AXI_DW-1:0] rdata,
+    input  logic [             1:0] rresp,
+    input  logic                    rlast,
+    input  logic                    rvalid,
+    output logic                    rready
+);
+
+  pic_cfg_t                         pic_cfg;
+  fence_cfg_t                       fence_cfg;
+  nbr_syn_up_t                      syn_up;
+  nbr_unf_up_t                      unf_up;
+  nbr_flt_up_t                      flt_up;
+
+  logic        [NUM_RD_CLIENTS-1:0] rd_req_valid;
+  logic        [NUM_RD_CLIENTS-1:0] rd_req_ready;
+  mem_req_t    [NUM_RD_CLIENTS-1:0] rd_req;
+  logic        [NUM_RD_CLIENTS-1:0] rd_rsp_valid;
+  mem_rdata_t  [NUM_RD_CLIENTS-1:0] rd_rsp;
+  logic        [NUM_WR_CLIENTS-1:0] wr_req_valid;
+  logic        [NUM_WR_CLIENTS-1:0] wr_req_ready;
+  mem_req_t    [NUM_WR_CLIENTS-1:0] wr_req;
+  logic        [NUM_WR_CLIENTS-1:0] wr_data_valid;
+  logic        [NUM_WR_CLIENTS-1:0] wr_data_ready;
+  mem_wdata_t  [NUM_WR_CLIENTS-1:0] wr_data;
+  logic        [NUM_WR_CLIENTS-1:0] wr_rsp_valid;
+  logic        [NUM_WR_CLIENTS-1:0] wr_rsp_error;
+  // error pulses and the other clients' responses are not looked at here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [NUM_RD_CLIENTS-1:0] rd_error;
+  logic                             wr_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    pic_cfg = '0;
+    pic_cfg.width_mbs = width_mbs;
+    pic_cfg.height_mbs = height_mbs;
+    pic_cfg.pic_mbs = pic_mbs;
+    pic_cfg.structure = mbaff ? PIC_MBAFF : PIC_FRAME;
+    pic_cfg.target.scratch = scratch;
+    fence_cfg = '0;
+    fence_cfg.dpb_valid[0] = 1'b1;
+    fence_cfg.dpb_base[0] = fence_base;
+    fence_cfg.dpb_size = fence_size;
+  end
+
+  assign syn_up_avail = {syn_up.above_avail, syn_up.above_right_avail};
+  assign syn_up_above = syn_up.above;
+  assign syn_up_right = syn_up.above_right;
+  assign unf_up_avail = {unf_up.above_avail, unf_up.above_right_avail};
+  assign unf_up_above = unf_up.above;
+  assign unf_up_right = unf_up.above_right;
+  assign flt_up_avail = flt_up.above_avail;
+  assign flt_up_above = flt_up.above;
+
+  // only the row scratch clients are active
+  logic       nbr_rd_valid;
+  mem_req_t   nbr_rd_req;
+  logic       nbr_wr_valid;
+  mem_req_t   nbr_wr_req;
+  logic       nbr_wd_valid;
+  mem_wdata_t nbr_wd;
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd
+    if (c == RD_NBR) begin : g_nbr
+      assign rd_req_valid[c] = nbr_rd_valid;
+      assign rd_req[c] = nbr_rd_req;
+    end else begin : g_idle
+      assign rd_req_valid[c] = 1'b0;
+      assign rd_req[c] = '0;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_WR_CLIENTS; c++) begin : g_wr
+    if (c == WR_NBR) begin : g_nbr
+      assign wr_req_valid[c] = nbr_wr_valid;
+      assign wr_req[c] = nbr_wr_req;
+      assign wr_data_valid[c] = nbr_wd_valid;
+      assign wr_data[c] = nbr_wd;
+    end else begin : g_idle
+      assign wr_req_valid[c] = 1'b0;
+      assign wr_req[c] = '0;
+      assign wr_data_valid[c] = 1'b0;
+      assign wr_data[c] = '0;
+    end
+  end
+
+  hv_nbr u_nbr (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cmd_pic_start         (pic_start),
+      .cmd_pic_cfg           (pic_cfg),
+      .cmd_eng_clear         (eng_clear),
+      .nbr_cmd_idle          (nbr_idle),
+      .vld_nbr_syn_wr_valid  (syn_wr_valid),
+      .nbr_vld_syn_wr_ready  (syn_wr_ready),
+      .vld_nbr_syn_wr        (syn_wr),
+      .nbr_vld_syn_up_valid  (syn_up_valid),
+      .vld_nbr_syn_up_ready  (syn_up_ready),
+      .nbr_vld_syn_up        (syn_up),
+      .ipred_nbr_unf_wr_valid(unf_wr_valid),
+      .nbr_ipred_unf_wr_ready(unf_wr_ready),
+      .ipred_nbr_unf_wr      (unf_wr),
+      .nbr_ipred_unf_up_valid(unf_up_valid),
+      .ipred_nbr_unf_up_ready(unf_up_ready),
+      .nbr_ipred_unf_up      (unf_up),
+      .dbf_nbr_flt_wr_valid  (flt_wr_valid),
+      .nbr_dbf_flt_wr_ready  (flt_wr_ready),
+      .dbf_nbr_flt_wr        (flt_wr),
+      .nbr_dbf_flt_up_valid  (flt_up_valid),
+      .dbf_nbr_flt_up_ready  (flt_up_ready),
+      .nbr_dbf_flt_up        (flt_up),
+      .nbr_mif_rd_req_valid  (nbr_rd_valid),
+      .mif_nbr_rd_req_ready  (rd_req_ready[RD_NBR]),
+      .nbr_mif_rd_req        (nbr_rd_req),
+      .mif_nbr_rd_rsp_valid  (rd_rsp_valid[RD_NBR]),
+      .mif_nbr_rd_rsp        (rd_rsp[RD_NBR]),
+      .nbr_mif_wr_req_valid  (nbr_wr_valid),
+      .mif_nbr_wr_req_ready  (wr_req_ready[WR_NBR]),
+      .nbr_mif_wr_req        (nbr_wr_req),
+      .nbr_mif_wr_data_valid (nbr_wd_valid),
+      .mif_nbr_wr_data_ready (wr_data_ready[WR_NBR]),
+      .nbr_mif_wr_data       (nbr_wd),
+      .mif_nbr_wr_rsp_valid  (wr_rsp_valid[WR_NBR]),
+      .mif_nbr_wr_rsp_error  (wr_rsp_error[WR_NBR])
+  );
+
+  hv_mif #(
+      .AXI_DW(AXI_DW)
+  ) u_mif (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_mif_drain        (drain),
+      .cmd_fence_cfg        (fence_cfg),
+      .cli_mif_rd_req_valid (rd_req_valid),
+      .mif_cli_rd_req_ready (rd_req_ready),
+      .cli_mif_rd_req       (rd_req),
+      .mif_cli_rd_rsp_valid (rd_rsp_valid),
+      .mif_cli_rd_rsp       (rd_rsp),
+      .cli_mif_wr_req_valid (wr_req_valid),
+      .mif_cli_wr_req_ready (wr_req_ready),
+      .cli_mif_wr_req       (wr_req),
+      .cli_mif_wr_data_valid(wr_data_valid),
+      .mif_cli_wr_data_ready(wr_data_ready),
+      .cli_mif_wr_data      (wr_data),
+      .mif_cli_wr_rsp_valid (wr_rsp_valid),
+      .mif_cli_wr_rsp_error (wr_rsp_error),
+      .mif_cmd_rd_error     (rd_error),
+      .mif_cmd_wr_error     (wr_error),
+      .mif_cmd_fence_error  (fence_error),
+      .mif_cmd_idle         (mif_idle),
+      .awid                 (awid),
+      .awaddr               (awaddr),
+      .awlen                (awlen),
+      .awsize               (awsize),
+      .awburst              (awburst),
+      .awlock               (awlock),
+      .awcache              (awcache),
+      .awprot               (awprot),
+      .awqos                (awqos),
+      .awvalid              (awvalid),
+      .awready              (awready),
+      .wdata                (wdata),
+      .wstrb                (wstrb),
+      .wlast                (wlast),
+      .wvalid               (wvalid),
+      .wready               (wready),
+      .bid                  (bid),
+      .bresp                (bresp),
+      .bvalid               (bvalid),
+      .bready               (bready),
+      .arid                 (arid),
+      .araddr               (araddr),
+      .arlen                (arlen),
+      .arsize               (arsize),
+      .arburst              (arburst),
+      .arlock               (arlock),
+      .arcache              (arcache),
+      .arprot               (arprot),
+      .arqos                (arqos),
+      .arvalid              (arvalid),
+      .arready              (arready),
+      .rid                  (rid),
+      .rdata                (rdata),
+      .rresp                (rresp),
+      .rlast                (rlast),
+      .rvalid               (rvalid),
+      .rready               (rready)
+  );
+
+endmodule

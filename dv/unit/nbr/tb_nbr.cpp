@@ -1,0 +1,335 @@
+#include <cstdio>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vhv_nbr_tb.h"
+#include "hv_axi_model.h"
+#include "verilated.h"
+
+using hvu::get_bits;
+using hvu::put_bits;
+
+namespace {
+
+std::mt19937_64 rng;
+int rnd(int n) { return static_cast<int>(rng() % static_cast<uint64_t>(n)); }
+bool pct(int p) { return rnd(100) < p; }
+
+using Record = std::vector<uint8_t>;
+
+struct Picture {
+  int width, height;
+  bool mbaff;
+  int lookahead;
+};
+
+// one producer and consumer pair, as the stage that owns the class behaves
+struct ClassAgent {
+  const char* name;
+  int bytes;
+  bool has_right;
+  uint64_t region;  // byte offset of the class's row in the scratch, per macroblock of width
+
+  int width = 0, rows = 0, mbs = 0, lookahead = 0;
+  bool mbaff = false;
+  int consumed = 0, produced = 0;
+  bool prod_valid = false;
+  Record prod_rec;
+  std::vector<Record> unit_rec;  // record that stands for each unit (pair in mbaff)
+  uint64_t bundles = 0;
+
+  void start(const Picture& p) {
+    width = p.width;
+    mbaff = p.mbaff;
+    rows = p.mbaff ? p.height / 2 : p.height;
+    mbs = p.width * p.height;
+    lookahead = p.lookahead;
+    consumed = produced = 0;
+    prod_valid = false;
+    unit_rec.assign(static_cast<size_t>(width * rows), Record(bytes, 0));
+  }
+
+  void unit_of(int mb, int& x, int& y) const {
+    int unit = mbaff ? mb / 2 : mb;
+    x = unit % width;
+    y = unit / width;
+  }
+
+  bool done() const { return consumed == mbs && produced == mbs; }
+
+  // a record of macroblock k may be written once its bundle was taken
+  void make_record() {
+    if (!prod_valid && produced < consumed && pct(60)) {
+      prod_rec.resize(bytes);
+      for (auto& b : prod_rec) b = static_cast<uint8_t>(rng());
+      prod_valid = true;
+    }
+  }
+
+  bool may_take() const { return consumed < mbs && consumed <= produced + lookahead; }
+
+  void record_taken() {
+    int x, y;
+    unit_of(produced, x, y);
+    bool stands = !mbaff || (produced % 2 == 1);
+    if (stands) unit_rec[static_cast<size_t>(y * width + x)] = prod_rec;
+    produced++;
+    prod_valid = false;
+  }
+
+  void check_bundle(bool above_avail, bool right_avail, const uint8_t* above, const uint8_t* right) {
+    int x, y;
+    unit_of(consumed, x, y);
+    bool want_above = y > 0;
+    bool want_right = has_right && y > 0 && x + 1 < width;
+    Record zero(bytes, 0);
+    const Record& exp_above = want_above ? unit_rec[static_cast<size_t>((y - 1) * width + x)] : zero;
+    const Record& exp_right = want_right ? unit_rec[static_cast<size_t>((y - 1) * width + x + 1)] : zero;
+    HVU_CHECK(above_avail == want_above, "%s mb %d above_avail %d", name, consumed, above_avail);
+    HVU_CHECK(std::memcmp(above, exp_above.data(), bytes) == 0, "%s mb %d (x %d, y %d) above record differs", name,
+              consumed, x, y);
+    if (has_right) {
+      HVU_CHECK(right_avail == want_right, "%s mb %d above_right_avail %d", name, consumed, right_avail);
+      HVU_CHECK(std::memcmp(right, exp_right.data(), bytes) == 0, "%s mb %d (x %d, y %d) above-right record differs",
+                name, consumed, x, y);
+    }
+    consumed++;
+    bundles++;
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  uint64_t seed = 1;
+  const char* arg = ctx->commandArgsPlusMatch("seed=");
+  if (arg && *arg) seed = std::strtoull(arg + 6, nullptr, 0);
+  rng.seed(seed);
+
+  auto top = std::make_unique<Vhv_nbr_tb>(ctx.get());
+  const int bus_bytes = static_cast<int>(sizeof(top->rdata) >= 16 ? 16 : 8);
+
+  hvu::AxiSlaveCfg scfg;
+  scfg.bus_bytes = bus_bytes;
+  scfg.num_rd_ids = 5;
+  scfg.num_wr_ids = 3;
+  scfg.rd_error_pct = 2;  // read errors still return data
+  scfg.wr_error_pct = 0;  // a failed write would leave stale context behind
+  hvu::AxiSlave slave(scfg, seed * 13 + 5);
+  hvu::AxiSlave::Pins pins;
+
+  ClassAgent agents[3] = {
+      {"syn", 64, true, 384},
+      {"unf", 128, true, 256},
+      {"flt", 256, false, 0},
+  };
+
+  // pictures: the 48-pixel-wide ones put the above-right record two
+  // macroblocks behind the consumer
+  std::vector<Picture> pics = {
+      {3, 3, false, 1}, {3, 5, false, 0}, {20, 4, false, 3}, {3, 5, false, 1},
+      {1, 3, false, 0}, {2, 4, false, 0}, {3, 4, true, 2},   {20, 4, true, 6},
+      {20, 4, false, 0},
+  };
+  // an engine reset cuts the picture with this index short
+  const size_t cut_pic = 2;
+
+  uint64_t dpb_base = 0x2345600000ull + (static_cast<uint64_t>(rnd(256)) << 12);
+  uint64_t fence_errors = 0;
+  uint64_t cycle_limit = 3000000;
+  uint64_t cuts = 0;
+
+  auto tick = [&](bool in_reset) {
+    top->rst_n = !in_reset;
+    slave.drive(pins);
+    hvu::axi_apply(top.get(), pins, bus_bytes);
+    top->clk = 0;
+    top->eval();
+    hvu::axi_sample(top.get(), pins, bus_bytes);
+    slave.update(pins, in_reset);
+    fence_errors += top->fence_error;
+    top->clk = 1;
+    top->eval();
+    hvu::g_cycle++;
+  };
+
+  top->pic_start = 0;
+  top->eng_clear = 0;
+  top->drain = 0;
+  for (int i = 0; i < 5; i++) tick(true);
+
+  for (size_t pi = 0; pi < pics.size() && !hvu::g_failed; pi++) {
+    const Picture& p = pics[pi];
+    // stream size at least the picture, odd macroblock counts give a
+    // scratch that is only 128-byte aligned
+    int stream_w = p.width + rnd(2);
+    int stream_h = p.height + rnd(3);
+    if ((stream_w * stream_h) % 2 == 0) stream_w++;
+    uint64_t n = static_cast<uint64_t>(stream_w) * stream_h;
+    uint64_t scratch = dpb_base + 640 * n;
+    uint64_t dpb_bytes = 640 * n + 512 * static_cast<uint64_t>(stream_w);
+
+    top->width_mbs = p.width;
+    top->height_mbs = p.height;
+    top->pic_mbs = p.width * p.height;
+    top->mbaff = p.mbaff;
+    top->scratch = scratch;
+    top->fence_base = dpb_base;
+    top->fence_size = dpb_bytes;
+    for (auto& a : agents) a.start(p);
+
+    top->pic_start = 1;
+    tick(false);
+    top->pic_start = 0;
+
+    uint64_t start = hvu::g_cycle;
+    uint64_t cut_at = (pi == cut_pic) ? start + 1500 + rnd(1000) : ~0ull;
+    bool cut = false;
+    while (!hvu::g_failed) {
+      bool all_done = true;
+      for (auto& a : agents) all_done = all_done && a.done();
+      if (all_done) break;
+      if (hvu::g_cycle >= cut_at) {
+        cut = true;
+        break;
+      }
+      HVU_CHECK(hvu::g_cycle - start < cycle_limit, "picture %zu timed out", pi);
+
+      // drive producers and consumers
+      bool ready[3];
+      for (int c = 0; c < 3; c++) {
+        agents[c].make_record();
+        ready[c] = agents[c].may_take() && pct(70);
+      }
+      top->syn_wr_valid = agents[0].prod_valid;
+      top->unf_wr_valid = agents[1].prod_valid;
+      top->flt_wr_valid = agents[2].prod_valid;
+      if (agents[0].prod_valid) hvu::put_bytes(top->syn_wr, 0, agents[0].prod_rec.data(), 64);
+      if (agents[1].prod_valid) hvu::put_bytes(top->unf_wr, 0, agents[1].prod_rec.data(), 128);
+      if (agents[2].prod_valid) hvu::put_bytes(top->flt_wr, 0, agents[2].prod_rec.data(), 256);
+      top->syn_up_ready = ready[0];
+      top->unf_up_ready = ready[1];
+      top->flt_up_ready = ready[2];
+
+      slave.drive(pins);
+      hvu::axi_apply(top.get(), pins, bus_bytes);
+      top->rst_n = 1;
+      top->clk = 0;
+      top->eval();
+      hvu::axi_sample(top.get(), pins, bus_bytes);
+
+      // handshakes
+      uint8_t above[256], right[256];
+      if (top->syn_up_valid) {
+        HVU_CHECK(agents[0].consumed < agents[0].mbs, "syn bundle beyond the picture");
+        if (ready[0]) {
+          hvu::get_bytes(top->syn_up_above, 0, above, 64);
+          hvu::get_bytes(top->syn_up_right, 0, right, 64);
+          agents[0].check_bundle(top->syn_up_avail & 2, top->syn_up_avail & 1, above, right);
+        }
+      }
+      if (top->unf_up_valid) {
+        HVU_CHECK(agents[1].consumed < agents[1].mbs, "unf bundle beyond the picture");
+        if (ready[1]) {
+          hvu::get_bytes(top->unf_up_above, 0, above, 128);
+          hvu::get_bytes(top->unf_up_right, 0, right, 128);
+          agents[1].check_bundle(top->unf_up_avail & 2, top->unf_up_avail & 1, above, right);
+        }
+      }
+      if (top->flt_up_valid) {
+        HVU_CHECK(agents[2].consumed < agents[2].mbs, "flt bundle beyond the picture");
+        if (ready[2]) {
+          hvu::get_bytes(top->flt_up_above, 0, above, 256);
+          agents[2].check_bundle(top->flt_up_avail, false, above, right);
+        }
+      }
+      if (agents[0].prod_valid && top->syn_wr_ready) agents[0].record_taken();
+      if (agents[1].prod_valid && top->unf_wr_ready) agents[1].record_taken();
+      if (agents[2].prod_valid && top->flt_wr_ready) agents[2].record_taken();
+
+      slave.update(pins, false);
+      fence_errors += top->fence_error;
+      top->clk = 1;
+      top->eval();
+      hvu::g_cycle++;
+    }
+
+    top->syn_up_ready = 0;
+    top->unf_up_ready = 0;
+    top->flt_up_ready = 0;
+
+    if (cut) {
+      // engine reset: the memory side drains while the stages hold what they
+      // present, then everything is cleared
+      cuts++;
+      top->drain = 1;
+      uint64_t t0 = hvu::g_cycle;
+      while (!top->mif_idle && !hvu::g_failed) {
+        tick(false);
+        HVU_CHECK(hvu::g_cycle - t0 < 20000, "drain did not reach idle");
+      }
+      top->syn_wr_valid = 0;
+      top->unf_wr_valid = 0;
+      top->flt_wr_valid = 0;
+      top->eng_clear = 1;
+      tick(false);
+      top->eng_clear = 0;
+      top->drain = 0;
+      tick(false);
+      HVU_CHECK(top->nbr_idle, "hv_nbr not idle after the clear");
+      std::printf("picture %zu (%dx%d) cut after %d/%d/%d bundles by an engine reset\n", pi, p.width, p.height,
+                  agents[0].consumed, agents[1].consumed, agents[2].consumed);
+      continue;
+    }
+
+    top->syn_wr_valid = 0;
+    top->unf_wr_valid = 0;
+    top->flt_wr_valid = 0;
+
+    // the picture ends with every write answered
+    uint64_t t0 = hvu::g_cycle;
+    while (!(top->nbr_idle && top->mif_idle) && !hvu::g_failed) {
+      tick(false);
+      HVU_CHECK(hvu::g_cycle - t0 < 20000, "picture %zu: no idle after the last record", pi);
+    }
+    HVU_CHECK(!slave.busy(), "slave busy after idle");
+
+    // layout: the last stored unit row sits in the scratch bit for bit
+    int rows = p.mbaff ? p.height / 2 : p.height;
+    if (rows >= 2) {
+      for (auto& a : agents) {
+        uint64_t region = scratch + a.region * static_cast<uint64_t>(p.width);
+        for (int x = 0; x < p.width; x++) {
+          const Record& r = a.unit_rec[static_cast<size_t>((rows - 2) * p.width + x)];
+          uint64_t addr = region + static_cast<uint64_t>(a.bytes) * x;
+          bool same = true;
+          for (int i = 0; i < a.bytes; i++) same = same && slave.mem.read(addr + i) == r[i];
+          HVU_CHECK(same, "picture %zu: %s record of column %d is not at 0x%llx", pi, a.name, x,
+                    (unsigned long long)addr);
+        }
+      }
+    }
+    std::printf("picture %zu: %dx%d%s scratch 0x%llx, %llu cycles\n", pi, p.width, p.height, p.mbaff ? " mbaff" : "",
+                (unsigned long long)scratch, (unsigned long long)(hvu::g_cycle - start));
+    dpb_base += (dpb_bytes + 0xfff) & ~0xfffull;
+  }
+  top->final();
+
+  HVU_CHECK(fence_errors == 0, "%llu fence errors", (unsigned long long)fence_errors);
+  HVU_CHECK(cuts == 1, "the engine reset case did not run");
+  std::printf("hv_nbr AXI_DW=%d seed=%llu: %llu cycles, %llu/%llu/%llu bundles, %llu AR, %llu AW\n", bus_bytes * 8,
+              (unsigned long long)seed, (unsigned long long)hvu::g_cycle, (unsigned long long)agents[0].bundles,
+              (unsigned long long)agents[1].bundles, (unsigned long long)agents[2].bundles,
+              (unsigned long long)slave.rd_bursts, (unsigned long long)slave.wr_bursts);
+  if (hvu::g_failed) {
+    std::printf("FAIL\n");
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

@@ -1,0 +1,486 @@
+module hv_nbr
+  import hv_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        cmd_pic_start,
+    // only the size, structure and scratch address are needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pic_cfg_t    cmd_pic_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        cmd_eng_clear,
+    output logic        nbr_cmd_idle,
+    // syntax class
+    input  logic        vld_nbr_syn_wr_valid,
+    output logic        nbr_vld_syn_wr_ready,
+    input  nbr_syn_t    vld_nbr_syn_wr,
+    output logic        nbr_vld_syn_up_valid,
+    input  logic        vld_nbr_syn_up_ready,
+    output nbr_syn_up_t nbr_vld_syn_up,
+    // unfiltered class
+    input  logic        ipred_nbr_unf_wr_valid,
+    output logic        nbr_ipred_unf_wr_ready,
+    input  nbr_unf_t    ipred_nbr_unf_wr,
+    output logic        nbr_ipred_unf_up_valid,
+    input  logic        ipred_nbr_unf_up_ready,
+    output nbr_unf_up_t nbr_ipred_unf_up,
+    // filtered class
+    input  logic        dbf_nbr_flt_wr_valid,
+    output logic        nbr_dbf_flt_wr_ready,
+    input  nbr_flt_t    dbf_nbr_flt_wr,
+    output logic        nbr_dbf_flt_up_valid,
+    input  logic        dbf_nbr_flt_up_ready,
+    output nbr_flt_up_t nbr_dbf_flt_up,
+    // row scratch reads
+    output logic        nbr_mif_rd_req_valid,
+    input  logic        mif_nbr_rd_req_ready,
+    output mem_req_t    nbr_mif_rd_req,
+    input  logic        mif_nbr_rd_rsp_valid,
+    // response errors reach hv_cmd from hv_mif, decoding goes on with the data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mem_rdata_t  mif_nbr_rd_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // row scratch writes
+    output logic        nbr_mif_wr_req_valid,
+    input  logic        mif_nbr_wr_req_ready,
+    output mem_req_t    nbr_mif_wr_req,
+    output logic        nbr_mif_wr_data_valid,
+    input  logic        mif_nbr_wr_data_ready,
+    output mem_wdata_t  nbr_mif_wr_data,
+    input  logic        mif_nbr_wr_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        mif_nbr_wr_rsp_error
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned NUM_CLASSES = 3;
+  localparam int unsigned CLS_W = 2;
+  localparam int unsigned CLS_SYN = 0;
+  localparam int unsigned CLS_UNF = 1;
+  localparam int unsigned CLS_FLT = 2;
+  localparam int unsigned MERGE_W = 3;
+  localparam int unsigned TAG_DEPTH = 8;
+  localparam int unsigned OUT_W = 5;
+
+  typedef struct packed {
+    logic [CLS_W-1:0] cls;
+    logic [LEN_W-1:0] len;
+  } worder_t;
+
+  typedef struct packed {
+    logic [CLS_W-1:0]   cls;
+    logic [MERGE_W-1:0] chunks;
+  } btag_t;
+
+  // picture configuration, region bases a cycle after the start
+  logic                start_s1;
+  logic                cfg_valid;
+  logic [MB_DIM_W-1:0] cfg_width;
+  logic [MB_DIM_W-1:0] cfg_rows;
+  logic                cfg_mbaff;
+  logic [  ADDR_W-1:0] cfg_scratch;
+  logic [  ADDR_W-1:0] base_flt;
+  logic [  ADDR_W-1:0] base_unf;
+  logic [  ADDR_W-1:0] base_syn;
+  logic                ctx_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_s1  <= 1'b0;
+      cfg_valid <= 1'b0;
+    end else begin
+      start_s1 <= cmd_pic_start;
+      if (cmd_pic_start || cmd_eng_clear) begin
+        cfg_valid <= 1'b0;
+      end else if (start_s1) begin
+        cfg_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_pic_start) begin
+      cfg_width <= cmd_pic_cfg.width_mbs;
+      cfg_rows <= (cmd_pic_cfg.structure == PIC_MBAFF) ? (cmd_pic_cfg.height_mbs >> 1) : cmd_pic_cfg.height_mbs;
+      cfg_mbaff <= (cmd_pic_cfg.structure == PIC_MBAFF);
+      cfg_scratch <= cmd_pic_cfg.target.scratch;
+    end
+    if (start_s1) begin
+      base_flt <= cfg_scratch;
+      base_unf <= cfg_scratch + (ADDR_W'(cfg_width) << 8);
+      base_syn <= cfg_scratch + (ADDR_W'(cfg_width) << 8) + (ADDR_W'(cfg_width) << 7);
+    end
+  end
+
+  assign ctx_clear = cmd_pic_start || cmd_eng_clear;
+
+  // per class
+  logic     [ NUM_CLASSES-1:0]              rd_valid;
+  logic     [ NUM_CLASSES-1:0]              rd_ready;
+  mem_req_t [ NUM_CLASSES-1:0]              rd_req;
+  logic     [ NUM_CLASSES-1:0]              rd_beat_valid;
+  logic     [ NUM_CLASSES-1:0]              wr_valid;
+  logic     [ NUM_CLASSES-1:0]              wr_ready;
+  mem_req_t [ NUM_CLASSES-1:0]              wr_req;
+  logic     [ NUM_CLASSES-1:0][MERGE_W-1:0] wr_chunks;
+  logic     [ NUM_CLASSES-1:0]              wd_valid;
+  logic     [ NUM_CLASSES-1:0]              wd_ready;
+  logic     [ NUM_CLASSES-1:0][ DATA_W-1:0] wd_data;
+  logic     [ NUM_CLASSES-1:0]              done_valid;
+  logic     [ NUM_CLASSES-1:0]              ctx_idle;
+  logic     [             1:0]              unf_merge;
+  logic     [             1:0]              flt_merge;
+  // the filtered class has no above-right neighbour
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     flt_right_avail;
+  logic     [NBR_FLT_BITS-1:0]              flt_right;
+  /* verilator lint_on UNUSEDSIGNAL */
+  btag_t                                    btag_head;
+
+  hv_nbr_ctx #(
+      .REC_BITS (NBR_SYN_BITS),
+      .HAS_RIGHT(1'b1)
+  ) u_syn (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (ctx_clear),
+      .enable        (cfg_valid),
+      .cfg_width     (cfg_width),
+      .cfg_rows      (cfg_rows),
+      .cfg_mbaff     (cfg_mbaff),
+      .cfg_base      (base_syn),
+      .prod_valid    (vld_nbr_syn_wr_valid),
+      .prod_ready    (nbr_vld_syn_wr_ready),
+      .prod_rec      (vld_nbr_syn_wr),
+      .up_valid      (nbr_vld_syn_up_valid),
+      .up_ready      (vld_nbr_syn_up_ready),
+      .up_above_avail(nbr_vld_syn_up.above_avail),
+      .up_right_avail(nbr_vld_syn_up.above_right_avail),
+      .up_above      (nbr_vld_syn_up.above),
+      .up_right      (nbr_vld_syn_up.above_right),
+      .rd_req_valid  (rd_valid[CLS_SYN]),
+      .rd_req_ready  (rd_ready[CLS_SYN]),
+      .rd_req        (rd_req[CLS_SYN]),
+      .rd_beat_valid (rd_beat_valid[CLS_SYN]),
+      .rd_beat_data  (mif_nbr_rd_rsp.data),
+      .wr_req_valid  (wr_valid[CLS_SYN]),
+      .wr_req_ready  (wr_ready[CLS_SYN]),
+      .wr_req        (wr_req[CLS_SYN]),
+      .wr_req_chunks (wr_chunks[CLS_SYN]),
+      .wr_data_valid (wd_valid[CLS_SYN]),
+      .wr_data_ready (wd_ready[CLS_SYN]),
+      .wr_data       (wd_data[CLS_SYN]),
+      .wr_done_valid (done_valid[CLS_SYN]),
+      .wr_done_chunks(btag_head.chunks),
+      .idle          (ctx_idle[CLS_SYN])
+  );
+
+  hv_nbr_ctx #(
+      .REC_BITS (NBR_UNF_BITS),
+      .HAS_RIGHT(1'b1)
+  ) u_unf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (ctx_clear),
+      .enable        (cfg_valid),
+      .cfg_width     (cfg_width),
+      .cfg_rows      (cfg_rows),
+      .cfg_mbaff     (cfg_mbaff),
+      .cfg_base      (base_unf),
+      .prod_valid    (ipred_nbr_unf_wr_valid),
+      .prod_ready    (nbr_ipred_unf_wr_ready),
+      .prod_rec      (ipred_nbr_unf_wr),
+      .up_valid      (nbr_ipred_unf_up_valid),
+      .up_ready      (ipred_nbr_unf_up_ready),
+      .up_above_avail(nbr_ipred_unf_up.above_avail),
+      .up_right_avail(nbr_ipred_unf_up.above_right_avail),
+      .up_above      (nbr_ipred_unf_up.above),
+      .up_right      (nbr_ipred_unf_up.above_right),
+      .rd_req_valid  (rd_valid[CLS_UNF]),
+      .rd_req_ready  (rd_ready[CLS_UNF]),
+      .rd_req        (rd_req[CLS_UNF]),
+      .rd_beat_valid (rd_beat_valid[CLS_UNF]),
+      .rd_beat_data  (mif_nbr_rd_rsp.data),
+      .wr_req_valid  (wr_valid[CLS_UNF]),
+      .wr_req_ready  (wr_ready[CLS_UNF]),
+      .wr_req        (wr_req[CLS_UNF]),
+      .wr_req_chunks (unf_merge),
+      .wr_data_valid (wd_valid[CLS_UNF]),
+      .wr_data_ready (wd_ready[CLS_UNF]),
+      .wr_data       (wd_data[CLS_UNF]),
+      .wr_done_valid (done_valid[CLS_UNF]),
+      .wr_done_chunks(btag_head.chunks[1:0]),
+      .idle          (ctx_idle[CLS_UNF])
+  );
+
+  hv_nbr_ctx #(
+      .REC_BITS (NBR_FLT_BITS),
+      .HAS_RIGHT(1'b0)
+  ) u_flt (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (ctx_clear),
+      .enable        (cfg_valid),
+      .cfg_width     (cfg_width),
+      .cfg_rows      (cfg_rows),
+      .cfg_mbaff     (cfg_mbaff),
+      .cfg_base      (base_flt),
+      .prod_valid    (dbf_nbr_flt_wr_valid),
+      .prod_ready    (nbr_dbf_flt_wr_ready),
+      .prod_rec      (dbf_nbr_flt_wr),
+      .up_valid      (nbr_dbf_flt_up_valid),
+      .up_ready      (dbf_nbr_flt_up_ready),
+      .up_above_avail(nbr_dbf_flt_up.above_avail),
+      .up_right_avail(flt_right_avail),
+      .up_above      (nbr_dbf_flt_up.above),
+      .up_right      (flt_right),
+      .rd_req_valid  (rd_valid[CLS_FLT]),
+      .rd_req_ready  (rd_ready[CLS_FLT]),
+      .rd_req        (rd_req[CLS_FLT]),
+      .rd_beat_valid (rd_beat_valid[CLS_FLT]),
+      .rd_beat_data  (mif_nbr_rd_rsp.data),
+      .wr_req_valid  (wr_valid[CLS_FLT]),
+      .wr_req_ready  (wr_ready[CLS_FLT]),
+      .wr_req        (wr_req[CLS_FLT]),
+      .wr_req_chunks (flt_merge),
+      .wr_data_valid (wd_valid[CLS_FLT]),
+      .wr_data_ready (wd_ready[CLS_FLT]),
+      .wr_data       (wd_data[CLS_FLT]),
+      .wr_done_valid (done_valid[CLS_FLT]),
+      .wr_done_chunks(btag_head.chunks[1:0]),
+      .idle          (ctx_idle[CLS_FLT])
+  );
+
+  assign wr_chunks[CLS_UNF] = MERGE_W'(unf_merge);
+  assign wr_chunks[CLS_FLT] = MERGE_W'(flt_merge);
+
+  // reads: one request register toward hv_mif and the class of every burst in flight
+  logic [        NUM_CLASSES-1:0] rd_grant;
+  logic [              CLS_W-1:0] rd_grant_idx;
+  logic                           rd_grant_any;
+  logic                           rd_take;
+  logic                           rd_out_valid;
+  logic                           rd_tag_ready;
+  logic                           rd_tag_valid;
+  logic [              CLS_W-1:0] rd_tag_head;
+  logic                           rd_rsp_last;
+  logic                           rd_rsp_live;
+  logic [              OUT_W-1:0] rd_outstanding;
+  // tag occupancy is bounded by the request take condition
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(TAG_DEPTH+1)-1:0] rd_tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hv_mif_arb #(
+      .NUM (NUM_CLASSES),
+      .HIGH('0)
+  ) u_rd_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (rd_valid),
+      .take     (rd_take),
+      .grant    (rd_grant),
+      .grant_idx(rd_grant_idx),
+      .grant_any(rd_grant_any)
+  );
+
+  assign rd_take  = (!rd_out_valid || mif_nbr_rd_req_ready) && rd_tag_ready && !ctx_clear;
+  assign rd_ready = rd_take ? rd_grant : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_out_valid <= 1'b0;
+    end else if (ctx_clear) begin
+      rd_out_valid <= 1'b0;
+    end else if (rd_take) begin
+      rd_out_valid <= rd_grant_any;
+    end else if (mif_nbr_rd_req_ready) begin
+      rd_out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_take && rd_grant_any) begin
+      nbr_mif_rd_req <= rd_req[rd_grant_idx];
+    end
+  end
+
+  assign nbr_mif_rd_req_valid = rd_out_valid;
+
+  hv_fifo #(
+      .WIDTH(CLS_W),
+      .DEPTH(TAG_DEPTH)
+  ) u_rd_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctx_clear),
+      .in_valid (rd_take && rd_grant_any),
+      .in_ready (rd_tag_ready),
+      .in_data  (rd_grant_idx),
+      .out_valid(rd_tag_valid),
+      .out_ready(rd_rsp_live && rd_rsp_last),
+      .out_data (rd_tag_head),
+      .count    (rd_tag_count)
+  );
+
+  // hv_mif drains before a clear, and a response that still came after it
+  // would find no tag and be dropped
+  assign rd_rsp_last = mif_nbr_rd_rsp_valid && mif_nbr_rd_rsp.last;
+  assign rd_rsp_live = mif_nbr_rd_rsp_valid && rd_tag_valid;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rd_beat_valid[c] = rd_rsp_live && (rd_tag_head == CLS_W'(c));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_outstanding <= '0;
+    end else begin
+      rd_outstanding <= rd_outstanding + OUT_W'(nbr_mif_rd_req_valid && mif_nbr_rd_req_ready)
+          - OUT_W'(rd_rsp_last);
+    end
+  end
+
+  // writes: request register, data order and response tags
+  logic    [        NUM_CLASSES-1:0] wr_grant;
+  logic    [              CLS_W-1:0] wr_grant_idx;
+  logic                              wr_grant_any;
+  logic                              wr_take;
+  logic                              wr_out_valid;
+  logic                              worder_ready;
+  logic                              worder_valid;
+  worder_t                           worder_in;
+  worder_t                           worder_head;
+  logic                              btag_ready;
+  logic                              btag_valid;
+  btag_t                             btag_in;
+  logic    [              LEN_W-1:0] wbeat;
+  logic                              wbeat_take;
+  logic                              wbeat_last;
+  logic                              wr_rsp_live;
+  logic    [              OUT_W-1:0] wr_outstanding;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [$clog2(TAG_DEPTH+1)-1:0] worder_count;
+  logic    [$clog2(TAG_DEPTH+1)-1:0] btag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hv_mif_arb #(
+      .NUM (NUM_CLASSES),
+      .HIGH('0)
+  ) u_wr_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (wr_valid),
+      .take     (wr_take),
+      .grant    (wr_grant),
+      .grant_idx(wr_grant_idx),
+      .grant_any(wr_grant_any)
+  );
+
+  assign wr_take = (!wr_out_valid || mif_nbr_wr_req_ready) && worder_ready && btag_ready && !ctx_clear;
+  assign wr_ready = wr_take ? wr_grant : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_out_valid <= 1'b0;
+    end else if (ctx_clear) begin
+      wr_out_valid <= 1'b0;
+    end else if (wr_take) begin
+      wr_out_valid <= wr_grant_any;
+    end else if (mif_nbr_wr_req_ready) begin
+      wr_out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_take && wr_grant_any) begin
+      nbr_mif_wr_req <= wr_req[wr_grant_idx];
+    end
+  end
+
+  assign nbr_mif_wr_req_valid = wr_out_valid;
+
+  assign worder_in.cls = wr_grant_idx;
+  assign worder_in.len = wr_req[wr_grant_idx].len;
+  assign btag_in.cls = wr_grant_idx;
+  assign btag_in.chunks = wr_chunks[wr_grant_idx];
+
+  hv_fifo #(
+      .WIDTH($bits(worder_t)),
+      .DEPTH(TAG_DEPTH)
+  ) u_worder (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctx_clear),
+      .in_valid (wr_take && wr_grant_any),
+      .in_ready (worder_ready),
+      .in_data  (worder_in),
+      .out_valid(worder_valid),
+      .out_ready(wbeat_take && wbeat_last),
+      .out_data (worder_head),
+      .count    (worder_count)
+  );
+
+  hv_fifo #(
+      .WIDTH($bits(btag_t)),
+      .DEPTH(TAG_DEPTH)
+  ) u_btag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctx_clear),
+      .in_valid (wr_take && wr_grant_any),
+      .in_ready (btag_ready),
+      .in_data  (btag_in),
+      .out_valid(btag_valid),
+      .out_ready(wr_rsp_live),
+      .out_data (btag_head),
+      .count    (btag_count)
+  );
+
+  // write data of the oldest burst, from its class
+  assign nbr_mif_wr_data_valid = worder_valid && wd_valid[worder_head.cls];
+  assign nbr_mif_wr_data.data = wd_data[worder_head.cls];
+  assign nbr_mif_wr_data.strb = '1;
+  assign nbr_mif_wr_data.last = wbeat_last;
+  assign wbeat_take = nbr_mif_wr_data_valid && mif_nbr_wr_data_ready;
+  assign wbeat_last = (wbeat == worder_head.len);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      wd_ready[c] = worder_valid && (worder_head.cls == CLS_W'(c)) && mif_nbr_wr_data_ready;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbeat <= '0;
+    end else if (ctx_clear) begin
+      wbeat <= '0;
+    end else if (wbeat_take) begin
+      wbeat <= wbeat_last ? '0 : wbeat + 1'b1;
+    end
+  end
+
+  assign wr_rsp_live = mif_nbr_wr_rsp_valid && btag_valid;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      done_valid[c] = wr_rsp_live && (btag_head.cls == CLS_W'(c));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_outstanding <= '0;
+    end else begin
+      wr_outstanding <= wr_outstanding + OUT_W'(nbr_mif_wr_req_valid && mif_nbr_wr_req_ready)
+          - OUT_W'(mif_nbr_wr_rsp_valid);
+    end
+  end
+
+  assign nbr_cmd_idle = (ctx_idle == '1) && !rd_out_valid && !wr_out_valid && (rd_outstanding == '0)
+      && (wr_outstanding == '0);
+
+endmodule
