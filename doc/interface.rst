@@ -172,7 +172,9 @@ exactly once. Completion pushes one record into the stream's FIFO and
 advances S_HEAD by one in the same cycle, and nothing else moves S_HEAD.
 A record holds the sequence number (0 for the first picture after open,
 counting up by one), the macroblock count of the picture, the number of
-concealed macroblocks and the status code. The FIFO holds 8 records.
+concealed macroblocks and the status code. A picture that never started
+(DESC_ERROR, UNSUPPORTED, an AXI error before its start, or ABORTED by a
+close) reports zero macroblocks. The FIFO holds 8 records.
 Software reads the oldest record in S_CPL_SEQ, S_CPL_MBS and S_CPL_STATUS
 and removes it with a write to S_CPL_POP. A pop of an empty FIFO has no
 effect.
@@ -422,7 +424,8 @@ A descriptor completes with DESC_ERROR, without any write, when:
 * D_SLICE_COUNT is 0 or larger than the picture's macroblock count;
 * D_BS_LEN is larger than the macroblock count times the maximum bytes
   per macroblock plus 1024;
-* the crop window is not inside the picture or CROP_X or CROP_Y is odd;
+* the crop window is empty or not inside the picture, or CROP_X or
+  CROP_Y is odd;
 * NV12 or JPEG output has D_OUT_PITCH below the row bytes or an
   address or pitch that is not 16-byte aligned;
 * a JPEG descriptor has no quantisation or Huffman table.
@@ -465,7 +468,10 @@ An AXI error response (any response other than OKAY):
   while another picture is decoding keeps the error until its own turn,
   so completions stay in ring order;
 * on a slice-entry or reference-table read during decoding conceals that
-  slice;
+  slice. The first four slice entries and the scaling table are read
+  before the picture starts, so an error on them counts as a table
+  error. A slice entry that lies outside D_BS_ADDR and D_BS_LEN, or whose
+  end is not above its data address, is concealed the same way;
 * on a slice-data, row-scratch, co-located or reference-pixel read, and on
   any write, marks the picture AXI_ERROR while decoding continues with the
   returned data.

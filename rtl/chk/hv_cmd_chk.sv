@@ -1,0 +1,136 @@
+// assertions sample the reset synchronously through disable iff, which is harmless
+/* verilator lint_off SYNCASYNCNET */
+module hv_cmd_chk
+  import hv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic       irq,
+    input logic       pready,
+    input logic       cmd_mif_rd_req_valid,
+    input logic       mif_cmd_rd_req_ready,
+    input mem_req_t   cmd_mif_rd_req,
+    input logic       cmd_pic_start,
+    input logic       cmd_eng_clear,
+    input logic       cmd_mif_drain,
+    input logic       mif_cmd_idle,
+    input logic       cmd_tbl_wr_valid,
+    input logic       cmd_vld_slice_valid,
+    input logic       vld_cmd_slice_ready,
+    input slice_cmd_t cmd_vld_slice,
+
+    // internal state
+    input logic [NUM_SLOTS-1:0] slot_busy,
+    input logic                 slot_freed_valid,
+    input logic [NUM_SLOTS-1:0] slot_freed,
+    input logic                 cpl_push,
+    input logic [          3:0] cpl_count,
+    input logic                 picture_active,
+    input logic                 slice_fifo_overflow,
+    input logic                 tag_fifo_overflow
+);
+
+  localparam int unsigned PAGE_W = 12;
+
+  // offset of the last beat inside the first page
+  logic [PAGE_W:0] req_end;
+
+  assign req_end = {1'b0, cmd_mif_rd_req.addr[PAGE_W-1:0]} + (PAGE_W + 1)'({cmd_mif_rd_req.len, 4'h0});
+
+  // reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !pready && !irq && !cmd_mif_rd_req_valid);
+
+  // read requests
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_mif_rd_req_valid && !mif_cmd_rd_req_ready |=> cmd_mif_rd_req_valid &&
+        $stable(
+      cmd_mif_rd_req
+  ));
+  a_req_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_mif_rd_req_valid |-> cmd_mif_rd_req.addr[3:0] == '0 &&
+        cmd_mif_rd_req.len < LEN_W'(MAX_BURST_BEATS));
+  a_req_page :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_mif_rd_req_valid |-> !req_end[PAGE_W]);
+  a_no_tag_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !tag_fifo_overflow);
+  a_no_slice_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !slice_fifo_overflow);
+
+  // slices, a held slice goes away only with an engine clear
+  a_slice_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_vld_slice_valid && !vld_cmd_slice_ready |=> (cmd_vld_slice_valid &&
+        $stable(
+      cmd_vld_slice
+  )) || $past(
+      cmd_eng_clear
+  ) || cmd_eng_clear);
+  a_slice_in_picture :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_vld_slice_valid |-> picture_active);
+  a_slice_slot_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_vld_slice_valid |-> slot_busy[cmd_vld_slice.slot]);
+  a_free_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_freed_valid |-> (slot_freed & ~slot_busy) == '0);
+
+  // picture control
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_pic_start |=> !cmd_pic_start);
+  a_clear_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_eng_clear |-> cmd_mif_drain && mif_cmd_idle);
+  a_table_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_tbl_wr_valid |-> !cmd_pic_start);
+  a_cpl_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> cpl_count < 4'd8);
+
+endmodule
+
+bind hv_cmd hv_cmd_chk u_hv_cmd_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .irq(irq),
+    .pready(pready),
+    .cmd_mif_rd_req_valid(cmd_mif_rd_req_valid),
+    .mif_cmd_rd_req_ready(mif_cmd_rd_req_ready),
+    .cmd_mif_rd_req(cmd_mif_rd_req),
+    .cmd_pic_start(cmd_pic_start),
+    .cmd_eng_clear(cmd_eng_clear),
+    .cmd_mif_drain(cmd_mif_drain),
+    .mif_cmd_idle(mif_cmd_idle),
+    .cmd_tbl_wr_valid(cmd_tbl_wr_valid),
+    .cmd_vld_slice_valid(cmd_vld_slice_valid),
+    .vld_cmd_slice_ready(vld_cmd_slice_ready),
+    .cmd_vld_slice(cmd_vld_slice),
+    .slot_busy(u_slice.busy_q),
+    .slot_freed_valid(vld_cmd_slot_free_valid || dbf_cmd_slot_free_valid),
+    .slot_freed(u_slice.slot_freed),
+    .cpl_push(u_ctx.push_valid),
+    .cpl_count(u_ctx.ctx_cpl_count[u_ctx.push_stream]),
+    .picture_active(u_pic.active_q),
+    .slice_fifo_overflow(|(u_fetch.fifo_push & ~u_fetch.fifo_in_ready)),
+    .tag_fifo_overflow(cmd_mif_rd_req_valid && mif_cmd_rd_req_ready && !u_fetch.tag_in_ready)
+);
+
+bind hv_cmd hv_apb_chk #(
+    .ADDR_W  (16),
+    .MAX_WAIT(8)
+) u_hv_apb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr)
+);
+/* verilator lint_on SYNCASYNCNET */

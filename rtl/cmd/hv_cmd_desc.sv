@@ -1,0 +1,218 @@
+module hv_cmd_desc
+  import hv_pkg::*;
+  import hv_cmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // descriptor words, stable from start until done
+    input logic                                   fetch_desc_start,
+    input logic       [DESC_KEEP_WORDS-1:0][31:0] fetch_desc_words,
+    input logic                                   fetch_desc_axi_error,
+    // only the configuration fields of the stream are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input stream_sw_t                             fetch_desc_stream_sw,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [       STREAM_W-1:0]       fetch_desc_stream,
+    input logic       [     RING_IDX_W-1:0]       fetch_desc_entry,
+
+    output logic      desc_fetch_done,
+    output next_pic_t desc_fetch_pic
+);
+
+  // descriptor word indices
+  localparam int unsigned W_CTRL = 0;
+  localparam int unsigned W_SIZE = 1;
+  localparam int unsigned W_CROP_XY = 2;
+  localparam int unsigned W_CROP_WH = 3;
+  localparam int unsigned W_QP_OFFSET = 4;
+  localparam int unsigned W_BS_ADDR = 6;
+  localparam int unsigned W_BS_LEN = 8;
+  localparam int unsigned W_SLICE_LIST = 10;
+  localparam int unsigned W_SLICE_COUNT = 12;
+  localparam int unsigned W_SCALING = 13;
+  localparam int unsigned W_QUANT = 15;
+  localparam int unsigned W_HUFF = 17;
+  localparam int unsigned W_OUT_LUMA = 19;
+  localparam int unsigned W_OUT_CHROMA = 21;
+  localparam int unsigned W_OUT_PITCH = 23;
+  localparam int unsigned W_STD0 = 24;
+
+  localparam logic [MB_DIM_W-1:0] MIN_DIM_MBS = MB_DIM_W'(3);
+  localparam int unsigned PROD_W = 2 * MB_DIM_W;
+  localparam int unsigned LIMIT_W = 33;
+  localparam logic [1:0] JPEG_SAMPLING_444 = 2'd3;
+
+  // reserved bits of d_ctrl are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] d_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ADDR_W-1:0] d_quant;
+  logic [ADDR_W-1:0] d_huff;
+  logic [ADDR_W-1:0] d_out_luma;
+  logic [ADDR_W-1:0] d_out_chroma;
+  logic [15:0] d_pitch;
+  std_e d_std;
+  pic_struct_e d_structure;
+  chroma_fmt_e d_chroma;
+  logic [MB_DIM_W-1:0] d_width;
+  logic [MB_DIM_W-1:0] d_height;
+  logic [PIX_DIM_W-1:0] d_crop_x;
+  logic [PIX_DIM_W-1:0] d_crop_y;
+  logic [PIX_DIM_W-1:0] d_crop_w;
+  logic [PIX_DIM_W-1:0] d_crop_h;
+  logic raster_out;
+
+  // stage 1
+  logic valid_s1;
+  logic axi_error_s1;
+  logic early_error_s1;
+  logic unsupported_s1;
+  logic raster_out_s1;
+  logic jpeg_s1;
+  logic [PROD_W-1:0] mbs_s1;
+  logic [PIX_DIM_W:0] x_end_s1;
+  logic [PIX_DIM_W:0] y_end_s1;
+  logic [PIX_DIM_W:0] row_bytes_s1;
+  next_pic_t pic_s1;
+
+  // stage 2
+  logic slice_error;
+  logic len_error;
+  logic crop_error;
+  logic pitch_error;
+  logic [LIMIT_W-1:0] len_limit;
+
+  always_comb begin
+    d_ctrl = fetch_desc_words[W_CTRL];
+    d_std = std_e'(d_ctrl[1:0]);
+    d_structure = pic_struct_e'(d_ctrl[3:2]);
+    d_chroma = chroma_fmt_e'(d_ctrl[9:8]);
+    d_width = fetch_desc_words[W_SIZE][8:0];
+    d_height = fetch_desc_words[W_SIZE][24:16];
+    d_crop_x = fetch_desc_words[W_CROP_XY][12:0];
+    d_crop_y = fetch_desc_words[W_CROP_XY][28:16];
+    d_crop_w = fetch_desc_words[W_CROP_WH][12:0];
+    d_crop_h = fetch_desc_words[W_CROP_WH][28:16];
+    d_quant = {fetch_desc_words[W_QUANT+1][7:0], fetch_desc_words[W_QUANT]};
+    d_huff = {fetch_desc_words[W_HUFF+1][7:0], fetch_desc_words[W_HUFF]};
+    d_out_luma = {fetch_desc_words[W_OUT_LUMA+1][7:0], fetch_desc_words[W_OUT_LUMA]};
+    d_out_chroma = {fetch_desc_words[W_OUT_CHROMA+1][7:0], fetch_desc_words[W_OUT_CHROMA]};
+    d_pitch = fetch_desc_words[W_OUT_PITCH][15:0];
+    raster_out = (fetch_desc_stream_sw.out_fmt == OUT_NV12) || (d_std == STD_JPEG);
+  end
+
+  // checks that need no product
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      axi_error_s1 <= 1'b0;
+      early_error_s1 <= 1'b0;
+      unsupported_s1 <= 1'b0;
+      raster_out_s1 <= 1'b0;
+      jpeg_s1 <= 1'b0;
+      mbs_s1 <= '0;
+      x_end_s1 <= '0;
+      y_end_s1 <= '0;
+      row_bytes_s1 <= '0;
+      pic_s1 <= '0;
+    end else begin
+      valid_s1 <= fetch_desc_start;
+      if (fetch_desc_start) begin
+        axi_error_s1 <= fetch_desc_axi_error;
+        early_error_s1 <= (d_std != fetch_desc_stream_sw.standard) ||
+            (d_width < MIN_DIM_MBS) || (d_width > fetch_desc_stream_sw.width_mbs) ||
+            (d_height < MIN_DIM_MBS) || (d_height > fetch_desc_stream_sw.height_mbs) ||
+            (d_std != STD_JPEG && N_DPB_W'(d_ctrl[20:16]) >= fetch_desc_stream_sw.n_dpb) ||
+            (d_ctrl[14] && N_DPB_W'(d_ctrl[25:21]) >= fetch_desc_stream_sw.n_dpb) ||
+            (d_structure != PIC_FRAME && !fetch_desc_stream_sw.interlaced) ||
+            d_crop_x[0] || d_crop_y[0] || (d_crop_w == '0) || (d_crop_h == '0) ||
+            (raster_out && (d_out_luma[3:0] != '0 || d_out_chroma[3:0] != '0 ||
+                            d_pitch[3:0] != '0)) ||
+            (d_std == STD_JPEG && (d_quant == '0 || d_huff == '0));
+        unsupported_s1 <= (d_std != STD_H264) || d_ctrl[5] || (d_structure != PIC_FRAME) ||
+            (d_chroma != CHROMA_MONO && d_chroma != CHROMA_420);
+        raster_out_s1 <= raster_out;
+        jpeg_s1 <= d_std == STD_JPEG;
+        mbs_s1 <= d_width * d_height;
+        x_end_s1 <= {1'b0, d_crop_x} + {1'b0, d_crop_w};
+        y_end_s1 <= {1'b0, d_crop_y} + {1'b0, d_crop_h};
+        row_bytes_s1 <= (d_std == STD_JPEG && fetch_desc_words[W_STD0][3:2] == JPEG_SAMPLING_444) ?
+            {d_crop_w, 1'b0} : {1'b0, d_crop_w};
+        pic_s1 <= '{
+            stream: fetch_desc_stream,
+            entry: fetch_desc_entry,
+            status: STATUS_OK,
+            standard: d_std,
+            structure: d_structure,
+            chroma: d_chroma,
+            interlaced: fetch_desc_stream_sw.interlaced,
+            is_reference: d_ctrl[4],
+            cabac: d_ctrl[5],
+            transform_8x8_mode: d_ctrl[6],
+            constrained_intra_pred: d_ctrl[7],
+            weighted_pred: d_ctrl[10],
+            weighted_bipred_idc: d_ctrl[12:11],
+            direct_8x8_inference: d_ctrl[13],
+            cb_qp_offset: fetch_desc_words[W_QP_OFFSET][4:0],
+            cr_qp_offset: fetch_desc_words[W_QP_OFFSET][12:8],
+            width_mbs: d_width,
+            height_mbs: d_height,
+            pic_mbs: '0,
+            target_dpb: d_ctrl[20:16],
+            conceal_ref_valid: d_ctrl[14],
+            conceal_ref_dpb: d_ctrl[25:21],
+            n_dpb: fetch_desc_stream_sw.n_dpb,
+            out_fmt: fetch_desc_stream_sw.out_fmt,
+            out_luma: d_out_luma,
+            out_chroma: d_out_chroma,
+            out_pitch: d_pitch,
+            crop_x: d_crop_x,
+            crop_y: d_crop_y,
+            crop_width: d_crop_w,
+            crop_height: d_crop_h,
+            bs_addr: {fetch_desc_words[W_BS_ADDR+1][7:0], fetch_desc_words[W_BS_ADDR]},
+            bs_len: fetch_desc_words[W_BS_LEN],
+            slice_list: {fetch_desc_words[W_SLICE_LIST+1][7:0], fetch_desc_words[W_SLICE_LIST]},
+            slice_count: fetch_desc_words[W_SLICE_COUNT][SLICE_NUM_W-1:0],
+            scaling: {fetch_desc_words[W_SCALING+1][7:0], fetch_desc_words[W_SCALING]}
+        };
+      end
+    end
+  end
+
+  // checks against the macroblock count
+  always_comb begin
+    len_limit = jpeg_s1 ? (LIMIT_W'(mbs_s1) << $clog2(JPEG_MAX_BYTES_PER_MB)) :
+        (LIMIT_W'(mbs_s1) << $clog2(H264_MAX_BYTES_PER_MB));
+    len_limit = len_limit + LIMIT_W'(MAX_BYTES_SLACK);
+    slice_error = (pic_s1.slice_count == '0) || (PROD_W'(pic_s1.slice_count) > mbs_s1);
+    len_error = LIMIT_W'(pic_s1.bs_len) > len_limit;
+    crop_error = (x_end_s1 > {1'b0, pic_s1.width_mbs, 4'h0}) ||
+        (y_end_s1 > {1'b0, pic_s1.height_mbs, 4'h0});
+    pitch_error = raster_out_s1 && ({3'b000, pic_s1.out_pitch} < 19'(row_bytes_s1));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_fetch_done <= 1'b0;
+      desc_fetch_pic  <= '0;
+    end else begin
+      desc_fetch_done <= valid_s1;
+      if (valid_s1) begin
+        desc_fetch_pic <= pic_s1;
+        desc_fetch_pic.pic_mbs <= mbs_s1[MB_ADDR_W-1:0];
+        if (axi_error_s1) begin
+          desc_fetch_pic.status <= STATUS_AXI_ERROR;
+        end else if (early_error_s1 || slice_error || len_error || crop_error || pitch_error) begin
+          desc_fetch_pic.status <= STATUS_DESC_ERROR;
+        end else if (unsupported_s1) begin
+          desc_fetch_pic.status <= STATUS_UNSUPPORTED;
+        end else begin
+          desc_fetch_pic.status <= STATUS_OK;
+        end
+      end
+    end
+  end
+
+endmodule

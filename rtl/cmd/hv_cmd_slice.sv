@@ -1,0 +1,153 @@
+module hv_cmd_slice
+  import hv_pkg::*;
+  import hv_cmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // picture control
+    input  logic                   pic_slice_clear,
+    input  logic                   pic_slice_stage_en,
+    input  logic                   pic_slice_offer_en,
+    input  logic [     ADDR_W-1:0] pic_slice_bs_addr,
+    input  logic [     ADDR_W-1:0] pic_slice_bs_end,
+    input  logic [SLICE_NUM_W-1:0] pic_slice_last_num,
+    output logic                   slice_pic_unsupported,
+
+    // entries of the picture in flight
+    input  logic         fetch_pic_slice_valid,
+    input  slice_entry_t fetch_pic_slice,
+    output logic         pic_fetch_slice_pop,
+
+    // parse stage
+    output logic                    cmd_vld_slice_valid,
+    input  logic                    vld_cmd_slice_ready,
+    output slice_cmd_t              cmd_vld_slice,
+    input  logic                    vld_cmd_slot_free_valid,
+    input  logic       [SLOT_W-1:0] vld_cmd_slot_free,
+    input  logic                    dbf_cmd_slot_free_valid,
+    input  logic       [SLOT_W-1:0] dbf_cmd_slot_free
+);
+
+  slice_entry_t entry;
+  logic [30:0] slice_word;
+  slice_type_e entry_type;
+  logic entry_error;
+
+  logic stage_valid_q;
+  slice_cfg_t stage_q;
+  logic stage_move;
+  logic [SLICE_NUM_W-1:0] slice_num_q;
+
+  logic out_valid_q;
+  slice_cmd_t out_q;
+  logic [NUM_SLOTS-1:0] busy_q;
+  logic [NUM_SLOTS-1:0] slot_freed;
+  logic slot_found;
+  logic [SLOT_W-1:0] slot_sel;
+
+  // entry checks
+  always_comb begin
+    entry = fetch_pic_slice;
+    slice_word = entry.slice_word;
+    entry_type = slice_type_e'(slice_word[1:0]);
+    entry_error = entry.axi_error || (entry_type != SLICE_I) ||
+        (entry.data_addr < pic_slice_bs_addr) || (entry.end_addr > pic_slice_bs_end) ||
+        (entry.end_addr <= entry.data_addr);
+  end
+
+  // lowest free slot
+  always_comb begin
+    slot_found = 1'b0;
+    slot_sel   = '0;
+    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
+      if (!busy_q[i]) begin
+        slot_found = 1'b1;
+        slot_sel   = SLOT_W'(i);
+      end
+    end
+  end
+
+  assign stage_move = stage_valid_q && pic_slice_offer_en && slot_found &&
+      (!out_valid_q || vld_cmd_slice_ready);
+  assign pic_fetch_slice_pop = pic_slice_stage_en && !pic_slice_clear && fetch_pic_slice_valid &&
+      (!stage_valid_q || stage_move);
+
+  // staged entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      stage_q <= '0;
+      slice_num_q <= '0;
+      slice_pic_unsupported <= 1'b0;
+    end else if (pic_slice_clear) begin
+      stage_valid_q <= 1'b0;
+      slice_num_q <= '0;
+      slice_pic_unsupported <= 1'b0;
+    end else begin
+      if (pic_fetch_slice_pop) begin
+        stage_valid_q <= 1'b1;
+        slice_num_q <= slice_num_q + 1'b1;
+        stage_q <= '{
+            slice_num: slice_num_q,
+            last: slice_num_q == pic_slice_last_num,
+            entry_error: entry_error,
+            first_mb: entry.first_mb,
+            data_addr: entry.data_addr,
+            data_bit: entry.data_bit,
+            end_addr: entry.end_addr,
+            slice_type: entry_type,
+            slice_qp: slice_word[7:2],
+            cabac_init_idc: slice_word[9:8],
+            num_ref_l0_minus1: slice_word[14:10],
+            num_ref_l1_minus1: slice_word[19:15],
+            direct_spatial: slice_word[20],
+            deblock_idc: slice_word[22:21],
+            alpha_offset_div2: slice_word[26:23],
+            beta_offset_div2: slice_word[30:27],
+            ref_table: entry.ref_table
+        };
+        if (entry_type == SLICE_P || entry_type == SLICE_B) slice_pic_unsupported <= 1'b1;
+      end else if (stage_move) begin
+        stage_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // offered slice
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_q <= '0;
+    end else if (pic_slice_clear) begin
+      out_valid_q <= 1'b0;
+    end else if (stage_move) begin
+      out_valid_q <= 1'b1;
+      out_q <= '{slot: slot_sel, cfg: stage_q};
+    end else if (vld_cmd_slice_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign cmd_vld_slice_valid = out_valid_q;
+  assign cmd_vld_slice = out_q;
+
+  // slot ownership
+  always_comb begin
+    slot_freed = '0;
+    if (vld_cmd_slot_free_valid) slot_freed[vld_cmd_slot_free] = 1'b1;
+    if (dbf_cmd_slot_free_valid) slot_freed[dbf_cmd_slot_free] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else if (pic_slice_clear) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= busy_q & ~slot_freed;
+      if (stage_move) busy_q[slot_sel] <= 1'b1;
+    end
+  end
+
+endmodule
