@@ -395,7 +395,8 @@ Decoding
 
 The hardware decodes everything from slice data down. H.264 slice data
 is decoded from each entry's data address and bit offset up to the end of
-its NAL unit. The emulation-prevention state at the data address follows
+its NAL unit. An entry whose first macroblock is at or beyond the
+picture's macroblock count is skipped as an error as well. The emulation-prevention state at the data address follows
 from the two bytes before it (the number of zero bytes that immediately
 precede it), which the hardware reads, so a slice may start right after
 zero bytes. For H.264, D_BS_ADDR and D_BS_LEN cover the NAL units of the

@@ -1,5 +1,4 @@
 #!/bin/sh
-# Builds the reference model library and CLI into build/model/.
 set -e
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
@@ -7,14 +6,15 @@ out=${HV_MODEL_BUILD:-$root/build/model}
 mkdir -p "$out"
 CXX=${CXX:-g++}
 FLAGS="-std=c++17 -O2 -g -Wall -Wextra -Wno-unused-parameter"
+
 objs=""
 for src in hv_tables hv_syntax hv_driver hv_model hv_descriptor; do
-  [ -f "$here/$src.cpp" ] || continue
   $CXX $FLAGS -c "$here/$src.cpp" -o "$out/$src.o"
   objs="$objs $out/$src.o"
 done
 ar rcs "$out/libhv_model.a" $objs
+
 $CXX $FLAGS "$here/hv_model_main.cpp" -o "$out/hv_model" -L"$out" -lhv_model
-echo "built $out/hv_model and $out/libhv_model.a"
 $CXX $FLAGS "$here/hv_gen_pcm.cpp" -o "$out/hv_gen_pcm" -L"$out" -lhv_model
 $CXX $FLAGS "$here/hv_model_selftest.cpp" -o "$out/hv_model_selftest" -L"$out" -lhv_model
+echo "built $out/hv_model and $out/libhv_model.a"

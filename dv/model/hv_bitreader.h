@@ -1,30 +1,22 @@
-// Hahndorf-VDEC reference model: RBSP bit reader.
-//
-// Reads a NAL unit (or a part of it) from memory, removing emulation
-// prevention bytes (0x00 0x00 0x03 -> 0x00 0x00) on the fly, as ITU-T H.264
-// clause 7.4.1 specifies. Positions are kept in terms of the bytes as stored
-// (with the emulation prevention bytes), so that a parser can report the
-// address of the first bit of slice_data() as the hardware needs it.
 #pragma once
-#include <cstdint>
 #include <cstddef>
+#include <cstdint>
 #include <vector>
 
 namespace hv {
 
-// Byte-addressed memory as the hardware sees it.
 struct MemReader {
   virtual ~MemReader() {}
   virtual uint8_t read8(uint64_t addr) const = 0;
 };
 
-// Memory made of one contiguous buffer placed at address 'base'.
+// one buffer placed at address base, zero elsewhere
 struct SpanMem : MemReader {
   const uint8_t* p = nullptr;
   size_t n = 0;
   uint64_t base = 0;
   SpanMem() {}
-  SpanMem(const uint8_t* p_, size_t n_, uint64_t base_ = 0) : p(p_), n(n_), base(base_) {}
+  SpanMem(const uint8_t* data, size_t size, uint64_t base_addr = 0) : p(data), n(size), base(base_addr) {}
   uint8_t read8(uint64_t a) const override {
     if (a < base) return 0;
     a -= base;
@@ -32,14 +24,13 @@ struct SpanMem : MemReader {
   }
 };
 
+// RBSP reader over the stored bytes [start, end) of a NAL unit. Emulation
+// prevention bytes are dropped on the fly (ITU-T H.264 clause 7.4.1), while
+// positions stay addresses of the stored bytes. zeros_before is the number
+// of 0x00 bytes (0 to 2) directly before start.
 class BitReader {
  public:
   BitReader() {}
-  // Read the bytes [start, end) of memory, starting at bit 'bit' (0 = MSB)
-  // of byte 'start'. 'zeros_before' is the number of 0x00 bytes directly
-  // before 'start' (0..2) that count toward an emulation prevention
-  // sequence. With 'skip_epb_at_start' an 0x03 at 'start' that completes
-  // such a sequence is skipped.
   BitReader(const MemReader* mem, uint64_t start, uint64_t end, int bit = 0, int zeros_before = 0)
       : mem_(mem), start_(start), end_(end) {
     cur_ = start;
@@ -51,7 +42,6 @@ class BitReader {
     }
   }
 
-  // Convenience: a reader over a byte vector at address 0.
   static BitReader over(const SpanMem* m) { return BitReader(m, m->base, m->base + m->n); }
 
   uint32_t u1() {
@@ -78,22 +68,17 @@ class BitReader {
     for (int i = 0; i < n; ++i) v = (v << 1) | u1();
     return v;
   }
-  // Peek 'n' bits (n <= 32) without consuming.
   uint32_t peek(int n) const {
     BitReader c = *this;
     return c.u(n);
   }
-  // ue(v). Sets the error flag when the code has more than 'max_lz'
-  // leading zeros (the hardware allows at most 15 in slice data).
+
+  // exp-golomb codes, an error when longer than max_lz leading zeros
   uint32_t ue(int max_lz = 31) {
     int lz = 0;
     while (u1() == 0) {
       ++lz;
-      if (overrun_) {
-        error_ = true;
-        return 0;
-      }
-      if (lz > max_lz) {
+      if (overrun_ || lz > max_lz) {
         error_ = true;
         return 0;
       }
@@ -111,14 +96,12 @@ class BitReader {
     if (k & 1) return (int32_t)((k + 1) / 2);
     return -(int32_t)(k / 2);
   }
-  // te(v) with the given range (cMax).
   uint32_t te(int range, int max_lz = 31) {
     if (range > 1) return ue(max_lz);
     return 1 - u1();
   }
 
   bool byte_aligned() const { return bit_ == 0; }
-  // more_rbsp_data(): true when there is data before the rbsp_stop_one_bit.
   bool more_rbsp_data() {
     find_stop();
     if (!has_stop_) return false;
@@ -126,19 +109,16 @@ class BitReader {
     if (cur_ == stop_byte_ && bit_ < stop_bit_) return true;
     return false;
   }
-  // RBSP bits left before the end of the NAL unit (including trailing bits).
+  // counts emulation prevention bytes too
   int64_t bits_left_raw() const {
-    // approximate (counts emulation prevention bytes) - for diagnostics only
     if (cur_ >= end_) return 0;
     return (int64_t)(end_ - cur_) * 8 - bit_;
   }
 
-  uint64_t pos_byte() const { return cur_; }  // address of the byte holding the next bit
-  int pos_bit() const { return bit_; }        // 0 = MSB
+  uint64_t pos_byte() const { return cur_; }
+  int pos_bit() const { return bit_; }
   uint64_t end() const { return end_; }
   uint64_t bits_consumed() const { return bits_consumed_; }
-  // Number of 0x00 bytes directly before pos_byte() that count toward an
-  // emulation prevention sequence (meaningful when pos_bit() == 0).
   int zeros_before() const { return zeros_; }
   bool overrun() const { return overrun_; }
   bool error() const { return error_ || overrun_; }
@@ -147,7 +127,6 @@ class BitReader {
 
  private:
   void advance_byte() {
-    // account the byte just left for emulation prevention detection
     if (cur_byte_ == 0x00)
       zeros_ = zeros_ < 2 ? zeros_ + 1 : 2;
     else
@@ -162,12 +141,12 @@ class BitReader {
       cur_byte_ = mem_->read8(cur_);
     }
   }
+
+  // last non-zero byte that is no emulation prevention byte
   void find_stop() {
     if (stop_found_) return;
     stop_found_ = true;
     has_stop_ = false;
-    // scan backwards for the last non-zero byte that is not an emulation
-    // prevention byte
     uint64_t a = end_;
     while (a > start_) {
       --a;

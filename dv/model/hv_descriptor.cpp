@@ -1,4 +1,3 @@
-// Hahndorf-VDEC reference model: memory formats of doc/interface.rst.
 #include "hv_descriptor.h"
 
 #include <cstring>
@@ -16,9 +15,6 @@ bool PictureJob::scaling_flat() const {
       if (scaling8x8[i][k] != 16) return false;
   return true;
 }
-
-// ---------------------------------------------------------------------------
-// MemImage
 
 void MemImage::write(uint64_t addr, const uint8_t* p, size_t n) {
   for (size_t i = 0; i < n; ++i) {
@@ -70,15 +66,13 @@ static int sext(uint32_t v, int bits) {
   return (int)((v ^ m) - m);
 }
 
-// ---------------------------------------------------------------------------
-// Formats
-
 std::vector<uint8_t> descriptor_bytes(const PictureJob& j) {
   std::vector<uint8_t> d(DESC_BYTES, 0);
   uint32_t ctrl = (j.std & 3) | ((j.structure & 3) << 2) | (j.reference << 4) | (j.cabac << 5) |
                   (j.transform_8x8_mode << 6) | (j.constrained_intra_pred << 7) | ((j.chroma & 3) << 8) |
                   (j.weighted_pred << 10) | ((j.weighted_bipred_idc & 3) << 11) | (j.direct_8x8_inference << 13) |
-                  (j.conceal_ref_valid << 14) | ((j.target_dpb & 31) << 16) | ((j.conceal_ref_dpb & 31) << 21);
+                  (j.conceal_ref_valid << 14) | ((j.target_dpb & 31) << 16) | ((j.conceal_ref_dpb & 31) << 21) |
+                  ((uint32_t)j.transform_bypass << 26);
   put32(d, 0, ctrl);
   put32(d, 4, (j.width_mbs & 0x1ff) | ((j.height_mbs & 0x1ff) << 16));
   put32(d, 8, (j.crop_x & 0x1fff) | ((j.crop_y & 0x1fff) << 16));
@@ -127,7 +121,7 @@ std::vector<uint8_t> scaling_table_bytes(const PictureJob& j) {
   return t;
 }
 
-std::vector<uint8_t> ref_table_bytes(const PictureJob& j, const JobSlice& s) {
+std::vector<uint8_t> ref_table_bytes(const PictureJob&, const JobSlice& s) {
   std::vector<uint8_t> t(REF_TABLE_BYTES, 0);
   for (int l = 0; l < 2; ++l)
     for (int i = 0; i < 32; ++i) {
@@ -151,7 +145,7 @@ std::vector<uint8_t> ref_table_bytes(const PictureJob& j, const JobSlice& s) {
       }
     put32(t, 1536, (s.luma_log2_weight_denom & 7) | ((s.chroma_log2_weight_denom & 7) << 8));
   }
-  // co-located picture's references: lowest RefPicList0 index per DPB buffer and field
+  // co-located map
   for (int k = 0; k < 64; ++k) t[1600 + k] = 255;
   int n0 = s.num_ref_l0_minus1 + 1;
   for (int i = n0 - 1; i >= 0; --i) {
@@ -159,7 +153,6 @@ std::vector<uint8_t> ref_table_bytes(const PictureJob& j, const JobSlice& s) {
     if (!e.valid) continue;
     t[1600 + 2 * (e.dpb & 31) + (e.parity == 2 ? 1 : 0)] = (uint8_t)i;
   }
-  (void)j;
   return t;
 }
 
@@ -167,18 +160,21 @@ static uint64_t align16(uint64_t a) { return (a + 15) & ~15ull; }
 
 uint64_t serialise_job(PictureJob& job, MemImage& mem, uint64_t desc_addr, uint64_t area_addr) {
   uint64_t a = align16(area_addr);
-  // bitstream span of the picture
+
+  // D_BS covers the slice NAL units. A job read back from memory has no NAL
+  // address, so the data address stands in for it.
   if (!job.slices.empty()) {
     uint64_t lo = job.slices[0].nal_addr ? job.slices[0].nal_addr : job.slices[0].data_addr, hi = 0;
     for (auto& s : job.slices) {
-      uint64_t st = s.nal_addr ? s.nal_addr : s.data_addr;
-      if (st < lo) lo = st;
+      uint64_t start = s.nal_addr ? s.nal_addr : s.data_addr;
+      if (start < lo) lo = start;
       if (s.end_addr > hi) hi = s.end_addr;
     }
     job.bs_addr = lo;
     job.bs_len = (uint32_t)(hi - lo);
     job.bs_bit = 0;
   }
+
   if (job.scaling_flat()) {
     job.scaling_addr = 0;
   } else {
@@ -186,6 +182,7 @@ uint64_t serialise_job(PictureJob& job, MemImage& mem, uint64_t desc_addr, uint6
     mem.write(a, scaling_table_bytes(job));
     a += SCALING_TABLE_BYTES;
   }
+
   for (auto& s : job.slices) {
     if (s.slice_type == SLICE_I) {
       s.ref_table = 0;
@@ -195,6 +192,7 @@ uint64_t serialise_job(PictureJob& job, MemImage& mem, uint64_t desc_addr, uint6
     mem.write(a, ref_table_bytes(job, s));
     a += REF_TABLE_BYTES;
   }
+
   job.slice_list_addr = a;
   for (auto& s : job.slices) {
     mem.write(a, slice_entry_bytes(s));
@@ -205,6 +203,7 @@ uint64_t serialise_job(PictureJob& job, MemImage& mem, uint64_t desc_addr, uint6
 }
 
 int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob& j, std::string& err) {
+  // descriptor
   j = PictureJob();
   uint32_t w[64];
   for (int i = 0; i < 64; ++i) w[i] = rd32(m, da + 4 * i);
@@ -222,6 +221,7 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
   j.conceal_ref_valid = (ctrl >> 14) & 1;
   j.target_dpb = (ctrl >> 16) & 31;
   j.conceal_ref_dpb = (ctrl >> 21) & 31;
+  j.transform_bypass = (ctrl >> 26) & 1;
   j.width_mbs = w[1] & 0x1ff;
   j.height_mbs = (w[1] >> 16) & 0x1ff;
   j.crop_x = w[2] & 0x1fff;
@@ -243,7 +243,7 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
   j.pic_mbs = j.width_mbs * j.height_mbs / (j.field() ? 2 : 1);
   j.interlaced = j.structure != 0;
 
-  // validation (DESC_ERROR)
+  // validation
   auto bad = [&](const char* why) {
     err = why;
     return STATUS_DESC_ERROR;
@@ -264,7 +264,8 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
     if (j.out_pitch < (uint32_t)j.crop_width || (j.out_pitch & 15) || (j.out_luma & 15) || (j.out_chroma & 15))
       return bad("NV12 output pitch or alignment");
   }
-  // tables
+
+  // tables and slice list
   if (j.scaling_addr) {
     for (int i = 0; i < 6; ++i)
       for (int k = 0; k < 16; ++k) j.scaling4x4[i][k] = m.read8(j.scaling_addr + 16 * i + k);
@@ -296,6 +297,7 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
     s.beta_offset_div2 = sext(e[5] >> 27, 4);
     s.ref_table = e[6] | ((uint64_t)(e[7] & 0xff) << 32);
     s.raw_slice_type = s.slice_type == SLICE_P ? 0 : s.slice_type == SLICE_B ? 1 : 2;
+    s.entry_error = s.data_addr < j.bs_addr || s.end_addr > j.bs_addr + j.bs_len || s.end_addr <= s.data_addr;
     if (s.slice_type != SLICE_I && s.ref_table) {
       for (int l = 0; l < 2; ++l)
         for (int k = 0; k < 32; ++k) {
@@ -330,7 +332,8 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
     }
     j.slices.push_back(s);
   }
-  // features this build does not decode (UNSUPPORTED, nothing written)
+
+  // features this build does not decode
   if (j.std != 0) {
     err = "standard not decoded by this build";
     return STATUS_UNSUPPORTED;
@@ -345,6 +348,10 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
   }
   if (j.chroma == 2 || j.chroma == 3) {
     err = "4:2:2 / 4:4:4";
+    return STATUS_UNSUPPORTED;
+  }
+  if (j.transform_bypass) {
+    err = "TRANSFORM_BYPASS";
     return STATUS_UNSUPPORTED;
   }
   return STATUS_OK;
@@ -378,13 +385,16 @@ void write_tiled(const Frame& f, int width_mbs, int height_mbs, int stream_w, in
 void write_nv12(const Frame& f, int cx, int cy, int cw, int chh, uint32_t pitch, MemImage& mem, uint64_t luma,
                 uint64_t chroma) {
   for (int y = 0; y < chh; ++y) mem.write(luma + (uint64_t)y * pitch, &f.y[(cy + y) * f.width + cx], cw);
-  std::vector<uint8_t> row(cw);
-  for (int y = 0; y < chh / 2; ++y) {
-    for (int x = 0; x < cw / 2; ++x) {
+
+  // odd crop sizes round the chroma plane up
+  int chroma_width = (cw + 1) / 2, chroma_height = (chh + 1) / 2;
+  std::vector<uint8_t> row(2 * chroma_width);
+  for (int y = 0; y < chroma_height; ++y) {
+    for (int x = 0; x < chroma_width; ++x) {
       row[2 * x] = f.cb[(cy / 2 + y) * f.cwidth + cx / 2 + x];
       row[2 * x + 1] = f.cr[(cy / 2 + y) * f.cwidth + cx / 2 + x];
     }
-    mem.write(chroma + (uint64_t)y * pitch, row.data(), (cw / 2) * 2);
+    mem.write(chroma + (uint64_t)y * pitch, row.data(), row.size());
   }
 }
 
@@ -401,11 +411,13 @@ Completion hw_decode_picture(H264Model& model, const MemReader& mem, uint64_t de
     c.errors.push_back(err);
     return c;
   }
+
   PictureResult r = model.decode_picture(job, mem);
   c.mbs = r.mbs;
   c.concealed = r.concealed;
   c.errors = r.errors;
   c.status = r.unsupported ? STATUS_UNSUPPORTED : (r.parse_error || r.concealed) ? STATUS_CONCEALED : STATUS_OK;
+
   if (out) {
     const Frame& f = model.dpb(job.target_dpb);
     if (sc.out_fmt == 1)

@@ -1,6 +1,3 @@
-// Hahndorf-VDEC reference model: the memory formats of doc/interface.rst
-// (descriptor, H.264 slice list, scaling and reference tables, output
-// buffers) and the hardware-level picture function built on them.
 #pragma once
 #include <cstdint>
 #include <map>
@@ -26,7 +23,7 @@ enum Status {
 
 enum { DESC_BYTES = 256, SLICE_ENTRY_BYTES = 32, SCALING_TABLE_BYTES = 256, REF_TABLE_BYTES = 2048 };
 
-// Sparse byte-addressed memory (unwritten bytes read as 0).
+// sparse memory, unwritten bytes read as zero
 class MemImage : public MemReader {
  public:
   void write(uint64_t addr, const uint8_t* p, size_t n);
@@ -43,7 +40,7 @@ class MemImage : public MemReader {
   mutable const std::vector<uint8_t>* last_page_ = nullptr;
 };
 
-// A memory that reads from an overlay first and then from a base memory.
+// top inside [top_lo, top_hi), base elsewhere
 class LayeredMem : public MemReader {
  public:
   LayeredMem(const MemReader& base, const MemImage& top, uint64_t top_lo, uint64_t top_hi)
@@ -56,34 +53,29 @@ class LayeredMem : public MemReader {
   uint64_t lo_, hi_;
 };
 
-// The stream registers that descriptor validation needs.
+// stream registers
 struct StreamConfig {
-  int std = 0;          // S_CFG.STD
-  int out_fmt = 0;      // S_CFG.OUT_FMT: 0 tiled, 1 NV12
+  int std = 0;
+  int out_fmt = 0;  // 0 tiled, 1 NV12
   bool interlaced = false;
-  int n_dpb = 17;       // S_CFG.N_DPB
-  int width_mbs = 256;  // S_SIZE
+  int n_dpb = 17;
+  int width_mbs = 256;
   int height_mbs = 256;
 };
 
-// Byte images of the formats.
 std::vector<uint8_t> descriptor_bytes(const PictureJob& job);
 std::vector<uint8_t> slice_entry_bytes(const JobSlice& s);
 std::vector<uint8_t> scaling_table_bytes(const PictureJob& job);
 std::vector<uint8_t> ref_table_bytes(const PictureJob& job, const JobSlice& s);
 
-// Serialise a job: the descriptor at 'desc_addr' and the slice list,
-// scaling table and reference tables from 'area_addr' on (16-byte aligned
-// blocks). Sets the addresses in 'job'. Returns the first free address
-// after the area.
+// Writes the descriptor at desc_addr and the tables and slice list from
+// area_addr on, sets the addresses in job and returns the first free address.
 uint64_t serialise_job(PictureJob& job, MemImage& mem, uint64_t desc_addr, uint64_t area_addr);
 
-// Read a job back from memory as the hardware does (descriptor, slice list,
-// tables). Returns STATUS_OK, STATUS_DESC_ERROR or STATUS_UNSUPPORTED
-// (with the reason in 'err'); the job is filled as far as it could be read.
+// Returns STATUS_OK, STATUS_DESC_ERROR or STATUS_UNSUPPORTED with the reason
+// in err. The job is filled as far as it could be read.
 int read_job(const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc, PictureJob& job, std::string& err);
 
-// A completion record.
 struct Completion {
   uint32_t seq = 0;
   int mbs = 0;
@@ -92,19 +84,19 @@ struct Completion {
   std::vector<std::string> errors;
 };
 
-// The hardware's function for one H.264 picture: read the descriptor and
-// its tables from 'mem', validate, decode with 'model' and report. With
-// 'out' given, the picture is also written into it as the hardware writes
-// it (tiled DPB buffer at dpb_base[target], NV12 output when configured).
 struct OutputConfig {
   uint64_t dpb_base[17] = {};
   bool write_dpb = false;
 };
+
+// One picture from its descriptor, as the hardware decodes it. With out
+// given, the picture is written there as well (NV12 output and, with
+// oc->write_dpb, the tiled DPB buffer).
 Completion hw_decode_picture(H264Model& model, const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc,
                              MemImage* out = nullptr, const OutputConfig* oc = nullptr, PictureJob* job_out = nullptr);
 
-// Output formats. Tiled: a DPB buffer image of a stream with S_SIZE
-// stream_w x stream_h; the frame's own width gives the macroblock index.
+// The picture's own width gives the macroblock index, the stream size the
+// plane offsets.
 void write_tiled(const struct Frame& f, int width_mbs, int height_mbs, int stream_w, int stream_h, bool interlaced,
                  MemImage& mem, uint64_t base);
 void write_nv12(const struct Frame& f, int crop_x, int crop_y, int crop_w, int crop_h, uint32_t pitch, MemImage& mem,

@@ -1,9 +1,8 @@
-// Hahndorf-VDEC reference model: driver-side H.264 stream handling.
 #include "hv_driver.h"
 
 #include <algorithm>
 #include <cstdio>
-#include <cstring>
+#include <cstdlib>
 
 #include "hv_tables.h"
 
@@ -75,12 +74,14 @@ void H264Driver::push_nal(const MemReader& mem, const NalUnit& nal) {
         log.push_back("PPS: " + err);
       break;
     }
-    case 9:   // access unit delimiter
-    case 10:  // end of sequence
-    case 6:   // SEI (only before the first VCL NAL unit of an access unit)
+    // SEI, access unit delimiter and end of sequence come before the next
+    // picture's first VCL NAL unit
+    case 6:
+    case 9:
+    case 10:
       finish_picture();
       break;
-    case 11:  // end of stream
+    case 11:
       flush();
       break;
     case 2:
@@ -93,7 +94,7 @@ void H264Driver::push_nal(const MemReader& mem, const NalUnit& nal) {
   }
 }
 
-// 7.4.1.2.4: first VCL NAL unit of a new primary coded picture?
+// first VCL NAL unit of a primary coded picture, clause 7.4.1.2.4
 static bool new_picture(const SliceHeader& a, const SliceHeader& b, const Sps& sps) {
   if (a.frame_num != b.frame_num) return true;
   if (a.pic_parameter_set_id != b.pic_parameter_set_id) return true;
@@ -119,7 +120,7 @@ void H264Driver::handle_slice(const MemReader& mem, const NalUnit& nal) {
     log.push_back("slice header: " + err);
     return;
   }
-  if (sh.redundant_pic_cnt > 0) return;  // primary pictures only
+  if (sh.redundant_pic_cnt > 0) return;
   const Pps& pps = pps_[sh.pic_parameter_set_id];
   const Sps& sps = sps_[pps.seq_parameter_set_id];
   if (have_cur_ && new_picture(last_sh_, sh, cur_sps_)) finish_picture();
@@ -131,7 +132,7 @@ void H264Driver::handle_slice(const MemReader& mem, const NalUnit& nal) {
   last_sh_ = sh;
   JobSlice js;
   js.slice_num = (int)cur_job_.slices.size();
-  js.first_mb = sh.first_mb_in_slice * (sh.MbaffFrameFlag ? 2 : 1);  // E_FIRST_MB
+  js.first_mb = sh.first_mb_in_slice * (sh.MbaffFrameFlag ? 2 : 1);
   js.data_addr = sh.data_addr;
   js.data_bit = sh.data_bit;
   js.data_zeros_before = sh.data_zeros_before;
@@ -191,15 +192,12 @@ void H264Driver::start_picture(const SliceHeader& sh) {
 
   if (active_sps_ != pps.seq_parameter_set_id || sh.idr()) {
     int n = sps.dpb_frames();
-    if (n != dpb_size_ && active_sps_ >= 0) {
-      // a new sequence with another DPB size: output what is left
-      if (!sh.idr()) log.push_back("SPS change without IDR");
-    }
+    if (n != dpb_size_ && active_sps_ >= 0 && !sh.idr()) log.push_back("SPS change without IDR");
     dpb_size_ = n;
     active_sps_ = pps.seq_parameter_set_id;
   }
 
-  // second field of a field pair?
+  // second field of a pair
   cur_second_field_ = false;
   if (cur_parity_ != 0 && prev_pic_was_field_ && prev_pic_fs_ >= 0 && fs_[prev_pic_fs_].in_use &&
       prev_pic_parity_ != cur_parity_ && prev_pic_frame_num_ == sh.frame_num &&
@@ -222,7 +220,8 @@ void H264Driver::start_picture(const SliceHeader& sh) {
         break;
       }
     if (slot < 0 || idx < 0) {
-      // cannot happen with a DPB of at most 16 frames; recover by bumping
+      // A DPB of at most 16 frames always leaves a store free. Bump and then
+      // drop the oldest store to recover all the same.
       log.push_back("no free DPB slot");
       bump();
       remove_unused();
@@ -233,7 +232,6 @@ void H264Driver::start_picture(const SliceHeader& sh) {
           break;
         }
       if (slot < 0 || idx < 0) {
-        // drop the oldest
         fs_[0] = FrameStore();
         slot = free_slot();
         idx = 0;
@@ -248,6 +246,7 @@ void H264Driver::start_picture(const SliceHeader& sh) {
     cur_fs_ = idx;
   }
 
+  // picture job
   PictureJob& j = cur_job_;
   j = PictureJob();
   j.seq = seq_++;
@@ -271,11 +270,14 @@ void H264Driver::start_picture(const SliceHeader& sh) {
   j.crop_y = sps.crop_y();
   j.crop_width = sps.crop_width();
   j.crop_height = sps.crop_height();
+
+  // scaling lists to raster order
   ScalingMatrix m = resolve_pic_scaling(sps, pps);
   for (int i = 0; i < 6; ++i)
     for (int k = 0; k < 16; ++k) j.scaling4x4[i][kZigzag4x4[k]] = m.l4[i][k];
   for (int i = 0; i < 2; ++i)
     for (int k = 0; k < 64; ++k) j.scaling8x8[i][kZigzag8x8[k]] = m.l8[i][k];
+
   j.poc_top = cur_poc_[0];
   j.poc_bottom = cur_poc_[1];
   j.poc = cur_parity_ == 1 ? cur_poc_[0] : cur_parity_ == 2 ? cur_poc_[1] : std::min(cur_poc_[0], cur_poc_[1]);
@@ -284,7 +286,8 @@ void H264Driver::start_picture(const SliceHeader& sh) {
   j.bit_depth_luma = 8 + sps.bit_depth_luma_minus8;
   j.bit_depth_chroma = 8 + sps.bit_depth_chroma_minus8;
   j.transform_bypass = sps.qpprime_y_zero_transform_bypass_flag;
-  // concealment reference: the most recent decoded frame (by POC distance)
+
+  // concealment reference, the complete frame nearest in POC
   j.conceal_ref_valid = false;
   {
     int best = -1, bestd = 0;
@@ -341,7 +344,7 @@ void H264Driver::compute_poc(const SliceHeader& sh) {
       bottom = msb + lsb;
     }
     if (sh.nal_ref_idc != 0) {
-      // remembered for the next picture (adjusted for mmco5 in finish_picture)
+      // finish_picture adjusts these after an mmco 5
       prev_poc_msb_ = msb;
       prev_poc_lsb_ = lsb;
     }
@@ -387,7 +390,7 @@ void H264Driver::compute_poc(const SliceHeader& sh) {
   cur_poc_[0] = top;
   cur_poc_[1] = bottom;
   if (sh.field_pic_flag) {
-    // keep the other field's value defined
+    // other field
     if (sh.bottom_field_flag)
       cur_poc_[0] = bottom;
     else
@@ -403,8 +406,7 @@ void H264Driver::handle_frame_num_gap(const SliceHeader& sh) {
   int unused = (prev_ref_frame_num_ + 1) % max;
   int guard = 0;
   while (unused != sh.frame_num && guard++ < max) {
-    // infer a "non-existing" short-term reference frame with frame_num 'unused'
-    // sliding window marking first
+    // non-existing short-term frame, marked by sliding window first
     int saved_fn = cur_sh_.frame_num;
     cur_sh_.frame_num = unused;
     sliding_window();
@@ -440,7 +442,7 @@ void H264Driver::handle_frame_num_gap(const SliceHeader& sh) {
     f.output_needed = false;
     fs_[idx] = f;
     prev_ref_frame_num_ = unused;
-    // POC derivation state of types 1 and 2 follows the inferred frames
+    // POC types 1 and 2 follow the inferred frames
     if (prev_frame_num_ > unused) prev_frame_num_offset_ += max;
     prev_frame_num_ = unused;
     unused = (unused + 1) % max;
@@ -457,7 +459,7 @@ int H264Driver::long_term_pic_num(const FrameStore& f, int parity) const {
   return parity == cur_parity_ ? 2 * f.long_term_frame_idx + 1 : 2 * f.long_term_frame_idx;
 }
 
-// kind: 1 short-term, 2 long-term. parity 0: the whole frame.
+// kind 1 short-term, 2 long-term, parity 0 the whole frame
 bool H264Driver::field_is_ref(const FrameStore& f, int parity, int kind) const {
   if (parity == 0) return f.decoded[0] && f.decoded[1] && f.ref[0] == kind && f.ref[1] == kind;
   return f.decoded[parity - 1] && f.ref[parity - 1] == kind;
@@ -480,7 +482,7 @@ RefEntry H264Driver::make_entry(const PicRef& r) const {
 void H264Driver::build_ref_lists(const SliceHeader& sh, JobSlice& js) {
   const Sps& sps = cur_sps_;
   int max_frame_num = sps.MaxFrameNum();
-  // FrameNumWrap (8.2.4.1)
+  // FrameNumWrap, clause 8.2.4.1
   for (auto& f : fs_) {
     if (!f.in_use) continue;
     f.frame_num_wrap = f.frame_num > sh.frame_num ? f.frame_num - max_frame_num : f.frame_num;
@@ -490,7 +492,7 @@ void H264Driver::build_ref_lists(const SliceHeader& sh, JobSlice& js) {
   auto usable = [&](int i) { return fs_[i].in_use && (i != cur_fs_ || (cur_second_field_ && cur_parity_ != 0)); };
   bool is_b = sh.slice_type == 1;
   if (cur_parity_ == 0) {
-    // frames (8.2.4.2.1 / 8.2.4.2.3)
+    // frames, clauses 8.2.4.2.1 and 8.2.4.2.3
     std::vector<int> st, lt;
     for (int i = 0; i < (int)fs_.size(); ++i) {
       if (!usable(i) || i == cur_fs_) continue;
@@ -523,7 +525,7 @@ void H264Driver::build_ref_lists(const SliceHeader& sh, JobSlice& js) {
       }
     }
   } else {
-    // fields (8.2.4.2.2 / 8.2.4.2.4 / 8.2.4.2.5)
+    // fields, clauses 8.2.4.2.2, 8.2.4.2.4 and 8.2.4.2.5
     int same = cur_parity_, opp = 3 - cur_parity_;
     auto any_ref = [&](int i, int kind) {
       const FrameStore& f = fs_[i];
@@ -555,7 +557,7 @@ void H264Driver::build_ref_lists(const SliceHeader& sh, JobSlice& js) {
     }
     std::sort(lt.begin(), lt.end(), [&](int a, int b) { return fs_[a].long_term_frame_idx < fs_[b].long_term_frame_idx; });
     auto st_poc = [&](int i) {
-      // POC over the fields marked as short-term reference
+      // over the fields marked short-term
       const FrameStore& f = fs_[i];
       bool t = f.decoded[0] && f.ref[0] == 1, b = f.decoded[1] && f.ref[1] == 1;
       if (t && b) return std::min(f.poc[0], f.poc[1]);
@@ -593,14 +595,12 @@ void H264Driver::build_ref_lists(const SliceHeader& sh, JobSlice& js) {
     if (same) std::swap(list[1][0], list[1][1]);
   }
   int nact[2] = {sh.num_ref_idx_l0_active_minus1 + 1, sh.num_ref_idx_l1_active_minus1 + 1};
-  // modification (8.2.4.3)
+  // modification, clause 8.2.4.3
   int max_pic_num = cur_parity_ == 0 ? max_frame_num : 2 * max_frame_num;
   int curr_pic_num = cur_parity_ == 0 ? sh.frame_num : 2 * sh.frame_num + 1;
   for (int l = 0; l < (is_b ? 2 : 1); ++l) {
     std::vector<PicRef>& L = list[l];
-    L.resize(nact[l]);  // truncate, or pad with "no reference picture"
-    for (size_t k = 0; k < L.size(); ++k)
-      if (k >= L.size()) L[k] = PicRef();
+    L.resize(nact[l]);  // pads with "no reference picture"
     if (!sh.ref_pic_list_modification_flag[l]) continue;
     int pred = curr_pic_num;
     int ref_idx = 0;
@@ -677,8 +677,7 @@ void H264Driver::set_field_ref(FrameStore& f, int parity, int val) {
 }
 
 void H264Driver::sliding_window() {
-  // 8.2.5.3 (the current picture is not the second field of a pair with a
-  // short-term first field; the caller checks)
+  // clause 8.2.5.3, the caller excludes a second field of a short-term first field
   int num_st = 0, num_lt = 0;
   for (int i = 0; i < (int)fs_.size(); ++i) {
     const FrameStore& f = fs_[i];
@@ -710,7 +709,7 @@ void H264Driver::sliding_window() {
 }
 
 void H264Driver::mark_current() {
-  // 8.2.5.1 for a reference picture, with the current frame store cur_fs_
+  // clause 8.2.5.1
   const SliceHeader& sh = cur_sh_;
   FrameStore& cur = fs_[cur_fs_];
   int max_frame_num = cur_sps_.MaxFrameNum();
@@ -733,7 +732,7 @@ void H264Driver::mark_current() {
       int m = op.memory_management_control_operation;
       if (m == 1 || m == 3) {
         int pn = curr_pic_num - (op.difference_of_pic_nums_minus1 + 1);
-        // find the short-term picture
+        // short-term picture
         int fi = -1, par = 0;
         for (int i = 0; i < (int)fs_.size() && fi < 0; ++i) {
           if (!fs_[i].in_use) continue;
@@ -755,7 +754,7 @@ void H264Driver::mark_current() {
           set_field_ref(fs_[fi], par, 0);
         } else {
           int idx = op.long_term_frame_idx;
-          // free the index if it belongs to another frame
+          // free the index held by another frame
           for (int i = 0; i < (int)fs_.size(); ++i) {
             FrameStore& f = fs_[i];
             if (!f.in_use || i == fi) continue;
@@ -766,7 +765,7 @@ void H264Driver::mark_current() {
           }
           FrameStore& t = fs_[fi];
           if ((t.ref[0] == 2 || t.ref[1] == 2) && t.long_term_frame_idx != idx) {
-            // the sibling field has another index: unmark it
+            // sibling field with another index
             if (t.ref[0] == 2) t.ref[0] = 0;
             if (t.ref[1] == 2) t.ref[1] = 0;
           }
@@ -817,8 +816,7 @@ void H264Driver::mark_current() {
       }
     }
   } else {
-    // sliding window unless this is the second field of a pair whose first
-    // field is a short-term reference
+    // sliding window, except for the second field of a short-term first field
     bool skip = cur_second_field_ && (cur.ref[2 - cur_parity_] == 1);
     if (!skip) sliding_window();
   }
@@ -869,8 +867,9 @@ void H264Driver::finish_picture() {
   PictureJob& j = cur_job_;
   if (j.slices.empty()) return;
   j.slices.back().last = true;
-  // The concealment reference is used for pictures with P or B slices; an
-  // intra picture conceals by intra DC prediction.
+
+  // An intra picture conceals by intra DC prediction, so only pictures with
+  // P or B slices keep the concealment reference.
   {
     bool inter = false;
     for (auto& sl : j.slices)
@@ -885,7 +884,7 @@ void H264Driver::finish_picture() {
   const SliceHeader& sh = cur_sh_;
   FrameStore& cur = fs_[cur_fs_];
   int par = cur_parity_;
-  // the decoded picture enters its frame store
+  // into the frame store
   if (par == 0) {
     cur.decoded[0] = cur.decoded[1] = true;
     cur.poc[0] = cur_poc_[0];
@@ -899,7 +898,7 @@ void H264Driver::finish_picture() {
 
   if (cur_second_field_) {
     if (is_ref) mark_current();
-    // stored in the same frame buffer; output handling was done with the first field
+    // output was handled with the first field
   } else {
     if (sh.idr() || mmco5) {
       for (int i = 0; i < (int)fs_.size(); ++i)
@@ -923,7 +922,7 @@ void H264Driver::finish_picture() {
     if (is_ref) mark_current();
     remove_unused();
     cur.output_needed = true;
-    // storage (C.4.5.1 / C.4.5.2)
+    // storage, clauses C.4.5.1 and C.4.5.2
     auto fullness = [&]() {
       int n = 0;
       for (int i = 0; i < (int)fs_.size(); ++i)
@@ -953,8 +952,8 @@ void H264Driver::finish_picture() {
 
   // state for the next picture
   if (mmco5) {
-    // 8.2.1: after mmco5 the picture is treated as having frame_num 0 and
-    // POCs relative to the smaller one
+    // After an mmco 5 the picture counts as frame_num 0 with its POCs
+    // relative to the smaller one (clause 8.2.1).
     int temp;
     if (par == 0) {
       temp = std::min(cur_poc_[0], cur_poc_[1]);

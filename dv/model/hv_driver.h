@@ -1,10 +1,3 @@
-// Hahndorf-VDEC reference model: driver-side H.264 stream handling.
-//
-// Turns NAL units into picture jobs: parameter sets, picture boundary
-// detection (7.4.1.2.4), picture order count (8.2.1), decoded picture
-// buffer with DPB index assignment, reference marking (8.2.5, sliding
-// window and MMCO, frame_num gaps), reference list construction (8.2.4)
-// and output in bumping order (C.4.5.3).
 #pragma once
 #include <cstdint>
 #include <deque>
@@ -18,33 +11,32 @@
 namespace hv {
 
 struct OutputPicture {
-  int dpb = 0;  // DPB index holding the frame
+  int dpb = 0;
   int poc = 0;
   int width_mbs = 0, height_mbs = 0;
   int crop_x = 0, crop_y = 0, crop_width = 0, crop_height = 0;
   int chroma = 1;
-  bool fields_missing[2] = {false, false};  // a field never decoded (unpaired field)
+  bool fields_missing[2] = {false, false};  // unpaired field
 };
 
 struct DriverEvent {
   enum Kind { DECODE, OUTPUT } kind = DECODE;
-  PictureJob job;     // DECODE
-  OutputPicture out;  // OUTPUT
+  PictureJob job;
+  OutputPicture out;
 };
 
 class H264Driver {
  public:
   H264Driver();
-  // Feed one NAL unit stored in 'mem'.
   void push_nal(const MemReader& mem, const NalUnit& nal);
-  // End of stream: finishes the current picture and outputs every picture.
+  // finishes the current picture and outputs every stored one
   void flush();
-  // Events in order: a DECODE must be carried out before any later event.
+
+  // A DECODE event must be carried out before any later event.
   std::deque<DriverEvent> events;
-  std::vector<std::string> log;  // warnings and errors
+  std::vector<std::string> log;
   int dpb_frames() const { return dpb_size_; }
 
-  // Access for tests
   const Sps* sps_table() const { return sps_; }
   const Pps* pps_table() const { return pps_; }
 
@@ -55,7 +47,7 @@ class H264Driver {
     int frame_num = 0;
     int frame_num_wrap = 0;
     int long_term_frame_idx = 0;
-    int ref[2] = {0, 0};  // per field: 0 unused, 1 short-term, 2 long-term
+    int ref[2] = {0, 0};  // per field 0 unused, 1 short-term, 2 long-term
     bool decoded[2] = {false, false};
     int poc[2] = {0, 0};
     bool output_needed = false;
@@ -66,7 +58,8 @@ class H264Driver {
       return decoded[0] ? poc[0] : poc[1];
     }
   };
-  struct PicRef {  // a frame or a field of a frame store
+  // a frame or one field of a frame store
+  struct PicRef {
     int fs = -1;
     int parity = 0;  // 0 frame, 1 top, 2 bottom
   };
@@ -97,7 +90,7 @@ class H264Driver {
 
   // current picture
   bool have_cur_ = false;
-  SliceHeader cur_sh_;  // first slice
+  SliceHeader cur_sh_;  // of the first slice
   SliceHeader last_sh_;
   Sps cur_sps_;
   Pps cur_pps_;
@@ -118,10 +111,10 @@ class H264Driver {
   int prev_pic_ref_ = 0;
   bool prev_pic_idr_ = false;
   int prev_pic_frame_num_ = -1;
-  int max_long_term_frame_idx_ = -1;  // -1: "no long-term frame indices"
+  int max_long_term_frame_idx_ = -1;  // -1 for no long-term frame indices
   uint32_t seq_ = 0;
 
-  std::vector<FrameStore> fs_;  // DPB frame stores (size 17 slots max)
+  std::vector<FrameStore> fs_;  // 17 frame stores
 };
 
 }  // namespace hv

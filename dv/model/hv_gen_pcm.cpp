@@ -1,13 +1,3 @@
-// Hahndorf-VDEC reference model test tool: writes an Annex B stream with
-// I_PCM macroblocks (which x264 never produces) mixed with Intra16x16 and
-// Intra4x4 macroblocks, using the SPS and PPS of an existing CAVLC stream.
-//   hv_gen_pcm template.264 out.264 [qp] [seed] [field]
-// PCM samples include 00 00 0x sequences so that emulation prevention bytes
-// occur inside the PCM data. Two slices per picture, two IDR pictures.
-// Intra4x4/8x8 blocks carry one +-1 level at a random scan position, which
-// exercises the zig-zag and field scans. With 'field' (template with
-// frame_mbs_only_flag 0) every picture is a pair of field pictures: an IDR
-// top field and a non-IDR reference bottom field.
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -64,21 +54,23 @@ static std::vector<uint8_t> nal_bytes(int ref_idc, int type, const std::vector<u
   return o;
 }
 
-// coeff_token codes for (TrailingOnes, TotalCoeff) = (0,0) and (1,1)
+// coeff_token of TotalCoeff 0 and of one trailing one
 static const char* ct00(int nC) { return nC < 2 ? "1" : nC < 4 ? "11" : nC < 8 ? "1111" : "000011"; }
 static const char* ct11(int nC) { return nC < 2 ? "01" : nC < 4 ? "10" : nC < 8 ? "1110" : "000001"; }
 
 int main(int argc, char** argv) {
   if (argc < 3) {
-    fprintf(stderr, "usage: hv_gen_pcm template.264 out.264 [qp] [seed]\n");
+    fprintf(stderr, "usage: hv_gen_pcm template.264 out.264 [qp] [seed] [field]\n");
     return 2;
   }
   int qp = argc > 3 ? atoi(argv[3]) : 36;
   unsigned seed = argc > 4 ? (unsigned)atoi(argv[4]) : 1;
   bool field = argc > 5 && !strcmp(argv[5], "field");
-  // total_zeros codes for TotalCoeff 1 (Table 9-7)
+  // total_zeros of TotalCoeff 1, table 9-7
   static const char* tz1[16] = {"1", "011", "010", "0011", "0010", "00011", "00010", "000011", "000010",
                                 "0000011", "0000010", "00000011", "00000010", "000000011", "000000010", "000000001"};
+
+  // parameter sets of the template
   FILE* f = fopen(argv[1], "rb");
   if (!f) return 1;
   std::vector<uint8_t> in;
@@ -116,12 +108,16 @@ int main(int argc, char** argv) {
   int W = sps.PicWidthInMbs(), H = sps.FrameHeightInMbs() / (field ? 2 : 1), N = W * H;
   int split = N / 2 + 1;
   bool mono = sps.chroma_format_idc == 0;
+
+  // Two pictures of two slices each. A field stream makes each picture an
+  // IDR top field and a non-IDR reference bottom field.
   srand(seed);
   for (int pic = 0; pic < (field ? 4 : 2); ++pic) {
-    int par = field ? pic % 2 : 0;  // 0 top / frame, 1 bottom
+    int par = field ? pic % 2 : 0;  // 1 for a bottom field
     bool idr = !field || par == 0;
     std::vector<int> kind(N), total(N * 16, 0), slice(N);
     for (int s = 0; s < 2; ++s) {
+      // slice header
       BitWriter bw;
       int first = s ? split : 0, last = s ? N : split;
       bw.ue(first);
@@ -154,11 +150,13 @@ int main(int argc, char** argv) {
         bw.se(pic ? 2 : 0);
         bw.se(pic ? -1 : 0);
       }
+
+      // macroblocks
       for (int a = first; a < last; ++a) {
         slice[a] = s;
         int x = a % W, y = a / W;
         int r = rand() % 10;
-        int kd = r < 4 ? 0 : r < 7 ? 1 : 2;  // 0 PCM, 1 I16x16 DC, 2 I4x4
+        int kd = r < 4 ? 0 : r < 7 ? 1 : 2;  // 0 I_PCM, 1 Intra16x16 DC, 2 I_NxN
         kind[a] = kd;
         auto nc = [&](int blk) {
           static const int bx[16] = {0, 1, 0, 1, 2, 3, 2, 3, 0, 1, 0, 1, 2, 3, 2, 3};
@@ -186,12 +184,13 @@ int main(int argc, char** argv) {
         if (kd == 0) {
           bw.ue(25);
           while (!bw.aligned()) bw.u(1, 0);
+          // pattern 0 puts emulation prevention bytes into the samples
           int pattern = rand() % 4;
           int nsamp = mono ? 256 : 384;
           for (int i = 0; i < nsamp; ++i) {
             int v;
             if (pattern == 0)
-              v = (i % 7 < 3) ? 0 : (i % 7 == 3 ? rand() % 4 : rand() % 256);  // 00 00 00 0x runs
+              v = (i % 7 < 3) ? 0 : (i % 7 == 3 ? rand() % 4 : rand() % 256);
             else if (pattern == 1)
               v = rand() % 256;
             else if (pattern == 2)
@@ -202,22 +201,22 @@ int main(int argc, char** argv) {
           }
           for (int b = 0; b < 16; ++b) total[a * 16 + b] = 16;
         } else if (kd == 1) {
-          bw.ue(3);  // I_16x16_2_0_0: DC prediction, no AC, no chroma
+          bw.ue(3);  // I_16x16_2_0_0
           if (!mono) bw.ue(0);
           bw.se(0);
-          bw.bits(ct00(nc(0)));  // Intra16x16DCLevel: no coefficients
+          bw.bits(ct00(nc(0)));  // empty Intra16x16DCLevel
         } else {
-          // I_NxN, 4x4 prediction, all modes predicted (DC at edges and
-          // next to non-4x4 macroblocks), 8x8 block 0 coded
+          // I_NxN with every mode predicted and one level at a random scan
+          // position in each 4x4 block of 8x8 block 0
           bw.ue(0);
           bool t8 = pps.transform_8x8_mode_flag && (rand() & 1);
           if (pps.transform_8x8_mode_flag) bw.u(1, t8);
           for (int b = 0; b < (t8 ? 4 : 16); ++b) bw.u(1, 1);
           if (!mono) bw.ue(0);
-          bw.ue(mono ? 10 : 29);  // coded_block_pattern 1 (luma 8x8 block 0)
+          bw.ue(mono ? 10 : 29);  // coded_block_pattern 1
           bw.se((rand() % 5) - 2);
           for (int b = 0; b < 4; ++b) {
-            int pos = rand() % 16;  // one level at scan position pos
+            int pos = rand() % 16;
             bw.bits(ct11(nc(b)));
             bw.u(1, rand() & 1);  // sign
             bw.bits(tz1[pos]);    // total_zeros = pos
@@ -225,6 +224,7 @@ int main(int argc, char** argv) {
           }
         }
       }
+
       bw.trailing();
       std::vector<uint8_t> nb = nal_bytes(3, idr ? 5 : 1, bw.rbsp);
       out.insert(out.end(), nb.begin(), nb.end());

@@ -1,5 +1,3 @@
-// Hahndorf-VDEC reference model: macroblock-level decoding (ITU-T H.264
-// clauses 7.3.4-7.3.5, 8.3, 8.5, 8.7, 9.2).
 #include "hv_model.h"
 
 #include <algorithm>
@@ -16,16 +14,16 @@ namespace {
 inline int clip3(int lo, int hi, int v) { return v < lo ? lo : v > hi ? hi : v; }
 inline int clip1(int v) { return v < 0 ? 0 : v > 255 ? 255 : v; }
 inline int sat_res(int v) { return v < -256 ? -256 : v > 255 ? 255 : v; }
-// Dequantised values of conforming streams fit in 16+ bits; clamping keeps
-// damaged streams from overflowing (their results are not specified).
+// Clamp dequantised values to keep damaged streams from overflowing the
+// transform. Conforming streams never come near the bound.
 inline int dq(int64_t v) { return v < -(1 << 26) ? -(1 << 26) : v > (1 << 26) ? (1 << 26) : (int)v; }
 
-// luma4x4BlkIdx -> upper-left sample inside the macroblock (6.4.3)
+// luma4x4BlkIdx to upper-left sample, clause 6.4.3
 const int kBlkX[16] = {0, 4, 0, 4, 8, 12, 8, 12, 0, 4, 0, 4, 8, 12, 8, 12};
 const int kBlkY[16] = {0, 0, 4, 4, 0, 0, 4, 4, 8, 8, 12, 12, 8, 8, 12, 12};
 inline int blk_index(int x, int y) { return 8 * (y / 8) + 4 * (x / 8) + 2 * ((y % 8) / 4) + ((x % 8) / 4); }
 
-// 8.5.12.2: 4x4 inverse transform, d raster in, r raster out
+// 4x4 inverse transform, clause 8.5.12.2
 void idct4x4(const int* d, int* r) {
   int f[16], g[16];
   for (int i = 0; i < 4; ++i) {
@@ -48,7 +46,7 @@ void idct4x4(const int* d, int* r) {
   for (int k = 0; k < 16; ++k) r[k] = (g[k] + 32) >> 6;
 }
 
-// 8.5.13.2: 8x8 inverse transform (one dimension)
+// 8x8 inverse transform, clause 8.5.13.2
 void idct8_1d(const int* in, int stride, int* out, int ostride) {
   int d0 = in[0], d1 = in[stride], d2 = in[2 * stride], d3 = in[3 * stride];
   int d4 = in[4 * stride], d5 = in[5 * stride], d6 = in[6 * stride], d7 = in[7 * stride];
@@ -71,15 +69,15 @@ void idct8_1d(const int* in, int stride, int* out, int ostride) {
 
 void idct8x8(const int* d, int* r) {
   int g[64], h[64];
-  for (int i = 0; i < 8; ++i) idct8_1d(d + 8 * i, 1, g + 8 * i, 1);  // rows
-  for (int j = 0; j < 8; ++j) idct8_1d(g + j, 8, h + j, 8);          // columns
+  for (int i = 0; i < 8; ++i) idct8_1d(d + 8 * i, 1, g + 8 * i, 1);
+  for (int j = 0; j < 8; ++j) idct8_1d(g + j, 8, h + j, 8);
   for (int k = 0; k < 64; ++k) r[k] = (h[k] + 32) >> 6;
 }
 
-// Intra NxN prediction (8.3.1.2 / 8.3.2.2.x) on reference arrays.
-// top[-1..2N-1] via top[0] = p[-1,-1], top[1+x] = p[x,-1]; left[1+y] = p[-1,y], left[0] = p[-1,-1].
+// Intra 4x4 and 8x8 prediction, clauses 8.3.1.2 and 8.3.2.2. Element 0 of
+// topa and lefta holds p[-1, -1], topa[1 + x] holds p[x, -1] and
+// lefta[1 + y] holds p[-1, y].
 void pred_nxn(int N, int mode, const int* topa, const int* lefta, bool has_top, bool has_left, int* pred) {
-  // P(x,-1) = topa[x+1], P(-1,y) = lefta[y+1], P(-1,-1) = topa[0]
   auto T = [&](int x) { return topa[x + 1]; };
   auto L = [&](int y) { return lefta[y + 1]; };
   int sh = N == 4 ? 2 : 3;
@@ -167,7 +165,7 @@ void pred_nxn(int N, int mode, const int* topa, const int* lefta, bool has_top, 
     }
 }
 
-// modes that need the samples above / to the left / above-left
+// samples a mode needs
 bool mode_needs_top(int m) { return m == 0 || m == 3 || m == 4 || m == 5 || m == 6 || m == 7; }
 bool mode_needs_left(int m) { return m == 1 || m == 4 || m == 5 || m == 6 || m == 8; }
 bool mode_needs_tl(int m) { return m == 4 || m == 5 || m == 6; }
@@ -203,7 +201,7 @@ void Frame::alloc(int w, int h, int cw, int ch) {
 
 H264Model::H264Model() {}
 
-// 6.4.12.1 (non-MBAFF): neighbouring location -> macroblock address or -1.
+// macroblock address of a neighbouring location or -1, clause 6.4.12.1
 int H264Model::mb_neighbour(const MbRecord& cur, int xN, int yN, int maxW, int maxH, int& xW, int& yW,
                             bool for_conceal) const {
   int mx = cur.mb_x, my = cur.mb_y;
@@ -249,16 +247,15 @@ PictureResult H264Model::decode_picture(const PictureJob& job, const MemReader& 
   int pic_mbs = job.pic_mbs;
   H_ = W_ ? pic_mbs / W_ : 0;
   res.mbs = pic_mbs;
-  int cw = job.chroma == 0 ? W_ * 8 : W_ * 8;  // 4:2:0 layout also for monochrome output
-  int ch = H_ * 8;
-  unf_.alloc(W_ * 16, H_ * 16, cw, ch);
+  unf_.alloc(W_ * 16, H_ * 16, W_ * 8, H_ * 8);
   mbs_.assign(pic_mbs, MbRecord());
   for (int a = 0; a < pic_mbs; ++a) {
     mbs_[a].addr = a;
     mbs_[a].mb_x = a % W_;
     mbs_[a].mb_y = a / W_;
   }
-  // LevelScale tables (8.5.9)
+
+  // LevelScale, clause 8.5.9
   for (int l = 0; l < 6; ++l)
     for (int m = 0; m < 6; ++m)
       for (int k = 0; k < 16; ++k) ls4_[l][m][k] = job.scaling4x4[l][k] * norm_adjust4x4(m, k / 4, k % 4);
@@ -266,8 +263,8 @@ PictureResult H264Model::decode_picture(const PictureJob& job, const MemReader& 
     for (int m = 0; m < 6; ++m)
       for (int k = 0; k < 64; ++k) ls8_[l][m][k] = job.scaling8x8[l][k] * norm_adjust8x8(m, k / 8, k % 8);
 
-  int next = 0;           // next macroblock to produce
-  int last_slice = -1;    // index of the last slice that produced records
+  int next = 0;         // next macroblock to produce
+  int last_slice = -1;  // last slice that produced records
   const int n_slices = (int)job.slices.size();
   for (int k = 0; k < n_slices; ++k) {
     const JobSlice& s = job.slices[k];
@@ -278,7 +275,7 @@ PictureResult H264Model::decode_picture(const PictureJob& job, const MemReader& 
       res.errors.push_back(b);
       continue;
     }
-    // macroblocks that no slice covers
+    // gap before the slice
     if (s.first_mb > next) {
       const JobSlice* gs = last_slice >= 0 ? &job.slices[last_slice] : &s;
       for (int a = next; a < s.first_mb; ++a) {
@@ -292,16 +289,15 @@ PictureResult H264Model::decode_picture(const PictureJob& job, const MemReader& 
     last_slice = k;
     next = end;
     if (!ok) {
-      // The rest of the slice is discarded; the macroblocks up to the next
-      // valid slice entry (or the picture end) are concealed as a gap that
-      // takes this slice's controls.
+      // The rest of the slice is discarded, and the gap up to the next valid
+      // entry or the picture end is concealed with this slice's controls.
       res.parse_error = true;
       if (s.slice_type != SLICE_I) res.unsupported = true;
     }
     if (next > s.first_mb) mbs_[next - 1].last_in_slice = true;
   }
   if (next < pic_mbs) {
-    res.parse_error = true;  // the picture ends before its last macroblock
+    res.parse_error = true;  // picture ended early
     const JobSlice* gs = last_slice >= 0 ? &job.slices[last_slice] : (n_slices ? &job.slices[0] : nullptr);
     for (int a = next; a < pic_mbs; ++a) {
       conceal_mb(mbs_[a], gs ? gs->slice_num : 0, gs);
@@ -322,6 +318,7 @@ PictureResult H264Model::decode_picture(const PictureJob& job, const MemReader& 
 
 bool H264Model::decode_slice(const JobSlice& s, int first, int limit, const MemReader& mem, int& next,
                              PictureResult& res) {
+  // emulation prevention state from the two bytes before the data
   int zeros = 0;
   if (options.epb_state_from_memory) {
     if (mem.read8(s.data_addr - 1) == 0) {
@@ -342,6 +339,7 @@ bool H264Model::decode_slice(const JobSlice& s, int first, int limit, const MemR
   if (job_->cabac) return fail("CABAC not supported yet");
   if (job_->mbaff()) return fail("MBAFF not supported yet");
   if (s.slice_type != SLICE_I) return fail("P/B slices not supported yet");
+
   for (;;) {
     MbRecord& mb = mbs_[addr];
     int a = mb.addr, x = mb.mb_x, y = mb.mb_y;
@@ -367,6 +365,7 @@ bool H264Model::decode_slice(const JobSlice& s, int first, int limit, const MemR
       mb.mb_y = y;
       return fail(err);
     }
+
     if (mb.pcm())
       reconstruct_pcm(mb);
     else
@@ -388,24 +387,11 @@ bool H264Model::decode_mb_cavlc(BitReader& br, const JobSlice& s, MbRecord& mb, 
     return false;
   }
   mb.mb_type = (int)mb_type;
-  if (s.slice_type == SLICE_I) {
-    if (mb_type > 25) {
-      err = "mb_type out of range";
-      return false;
-    }
-    return parse_intra_mb(br, s, mb, (int)mb_type, qp_pred, err);
-  }
-  // P and B slices: inter macroblock types are not modelled yet
-  int base = s.slice_type == SLICE_P ? 5 : 23;
-  if ((int)mb_type < base) {
-    err = "inter macroblocks not supported yet";
-    return false;
-  }
-  if ((int)mb_type - base > 25) {
+  if (mb_type > 25) {
     err = "mb_type out of range";
     return false;
   }
-  return parse_intra_mb(br, s, mb, (int)mb_type - base, qp_pred, err);
+  return parse_intra_mb(br, s, mb, (int)mb_type, qp_pred, err);
 }
 
 int H264Model::nc_luma(const MbRecord& mb, int blk) const {
@@ -440,7 +426,7 @@ int H264Model::nc_chroma(const MbRecord& mb, int comp, int blk) const {
   return 0;
 }
 
-// 7.3.5.3.2 residual_block_cavlc. levels[startIdx..endIdx] are written.
+// residual_block_cavlc, clause 7.3.5.3.2
 bool H264Model::read_residual_block(BitReader& br, int nC, int start, int end, int max_coeff, int* levels, int& total,
                                     std::string& err) {
   for (int i = 0; i < max_coeff; ++i) levels[i] = 0;
@@ -462,21 +448,28 @@ bool H264Model::read_residual_block(BitReader& br, int nC, int start, int end, i
       level_val[i] = br.u1() ? -1 : 1;
       continue;
     }
-    int lp = 0;
+
+    // Stop counting at a level_prefix of 20, because from there on every
+    // levelCode gives a level outside [-32768, 32767].
+    int level_prefix = 0;
     while (br.u1() == 0) {
-      ++lp;
-      if (lp > 31 || br.overrun()) {
-        err = "level_prefix out of range";
+      ++level_prefix;
+      if (br.overrun()) {
+        err = "read past the end of the NAL unit";
+        return false;
+      }
+      if (level_prefix >= 20) {
+        err = "coefficient level out of range";
         return false;
       }
     }
-    int level_code = (std::min(15, lp) << suffix_length);
+    int level_code = (std::min(15, level_prefix) << suffix_length);
     int suffix_size = suffix_length;
-    if (lp == 14 && suffix_length == 0) suffix_size = 4;
-    if (lp >= 15) suffix_size = lp - 3;
+    if (level_prefix == 14 && suffix_length == 0) suffix_size = 4;
+    if (level_prefix >= 15) suffix_size = level_prefix - 3;
     if (suffix_size > 0) level_code += (int)br.u(suffix_size);
-    if (lp >= 15 && suffix_length == 0) level_code += 15;
-    if (lp >= 16) level_code += (1 << (lp - 3)) - 4096;
+    if (level_prefix >= 15 && suffix_length == 0) level_code += 15;
+    if (level_prefix >= 16) level_code += (1 << (level_prefix - 3)) - 4096;
     if (i == t1 && t1 < 3) level_code += 2;
     int v = (level_code % 2 == 0) ? (level_code + 2) >> 1 : (-level_code - 1) >> 1;
     if (v > 32767 || v < -32768) {
@@ -528,7 +521,6 @@ bool H264Model::read_residual_block(BitReader& br, int nC, int start, int end, i
 
 bool H264Model::parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, int mb_type, int& qp_pred,
                                std::string& err) {
-  (void)s;
   const PictureJob& job = *job_;
   int lz = options.max_ue_leading_zeros;
   bool field_scan = job.field();
@@ -592,7 +584,8 @@ bool H264Model::parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
       prev_flag[i] = br.u1();
       rem[i] = prev_flag[i] ? 0 : (int)br.u(3);
     }
-    // 8.3.1.1 / 8.3.2.1: derive the prediction modes
+
+    // prediction modes, clauses 8.3.1.1 and 8.3.2.1
     for (int i = 0; i < nblk; ++i) {
       int x = mb.transform_8x8 ? (i % 2) * 8 : kBlkX[i];
       int y = mb.transform_8x8 ? (i / 2) * 8 : kBlkY[i];
@@ -631,6 +624,7 @@ bool H264Model::parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
         mb.intra_modes[i] = mode;
     }
   }
+
   if (job.chroma == 1 || job.chroma == 2) {
     uint32_t m = br.ue(lz);
     if (br.error() || m > 3) {
@@ -652,8 +646,7 @@ bool H264Model::parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
   }
   mb.cbp = cbp_luma + 16 * cbp_chroma;
 
-  // availability checks of the prediction modes (a mode needing samples
-  // that are not available makes the bitstream invalid)
+  // a mode that needs unavailable samples is a syntax error
   {
     auto avail = [&](int xN, int yN) {
       int a = mb_neighbour(mb, xN, yN, 16, 16, xW, yW);
@@ -705,7 +698,7 @@ bool H264Model::parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
     mb.qp_c[c] = kChromaQp[clip3(0, 51, mb.qp_y + off)];
   }
 
-  // residual( 0, 15 )
+  // residual(0, 15)
   int lv[64];
   int tc;
   if (i16) {
@@ -823,21 +816,21 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
   const PictureJob& job = *job_;
   int x0 = mb.mb_x * 16, y0 = mb.mb_y * 16;
   int xW, yW;
-  bool bypass = job.transform_bypass && mb.qp_y == 0;  // QP'Y == 0 for 8-bit
+  bool bypass = job.transform_bypass && mb.qp_y == 0;  // QP'Y is QPY at 8 bits
   auto avail = [&](int xN, int yN, int cur_blk, int blk_size) {
     int a = mb_neighbour(mb, xN, yN, 16, 16, xW, yW);
     if (a < 0 || !mb_available_for_intra(a, mb)) return false;
     if (a == mb.addr) {
-      // inside the current macroblock: only blocks already decoded
+      // earlier blocks of the same macroblock
       if (blk_size == 4) return blk_index(xW, yW) < cur_blk;
       return (2 * (yW / 8) + xW / 8) < cur_blk;
     }
     return true;
   };
-  int qP = mb.qp_y;  // + QpBdOffsetY (0 for 8-bit)
+  int qP = mb.qp_y;
   const int intra_list_y = 0;
-  int resid[16][16];  // luma residual per 4x4 block raster
   int d[64], r[64];
+
   if (mb.kind == MB_I4X4 || mb.kind == MB_I8X8) {
     int N = mb.kind == MB_I4X4 ? 4 : 8;
     int nblk = N == 4 ? 16 : 4;
@@ -860,12 +853,12 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
         for (int k = 0; k < N; ++k) lefta[1 + k] = Y(x0 + bx - 1, y0 + by + k);
       int pred[64];
       if (N == 8) {
-        // 8.3.2.2.1 reference sample filtering
+        // reference sample filtering, clause 8.3.2.2.1
         int ft[17], fl[9];
         for (int k = 0; k < 17; ++k) ft[k] = topa[k];
         for (int k = 0; k < 9; ++k) fl[k] = lefta[k];
-        auto P = [&](int x) { return topa[x + 1]; };    // p[x,-1], x = -1..15
-        auto Lp = [&](int y) { return lefta[y + 1]; };  // p[-1,y], y = -1..7
+        auto P = [&](int x) { return topa[x + 1]; };
+        auto Lp = [&](int y) { return lefta[y + 1]; };
         if (has_top) {
           ft[1] = has_tl ? (P(-1) + 2 * P(0) + P(1) + 2) >> 2 : (3 * P(0) + P(1) + 2) >> 2;
           for (int x = 1; x < 15; ++x) ft[1 + x] = (P(x - 1) + 2 * P(x) + P(x + 1) + 2) >> 2;
@@ -892,6 +885,7 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
       } else {
         pred_nxn(4, mode, topa, lefta, has_top, has_left, pred);
       }
+
       // residual
       if (N == 4) {
         const int16_t* c = mb.coef[i];
@@ -969,7 +963,7 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
       }
     }
   } else {
-    // Intra_16x16 (8.3.3)
+    // Intra_16x16, clause 8.3.3
     bool has_top = avail(0, -1, 0, 16), has_left = avail(-1, 0, 0, 16), has_tl = avail(-1, -1, 0, 16);
     int top[16], left[16], tl = 128;
     for (int k = 0; k < 16; ++k) {
@@ -1009,7 +1003,8 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
       for (int y = 0; y < 16; ++y)
         for (int x = 0; x < 16; ++x) pred[y * 16 + x] = clip1((a + b * (x - 7) + c * (y - 7) + 16) >> 5);
     }
-    // luma DC (8.5.10)
+
+    // luma DC, clause 8.5.10
     int dcY[16];
     {
       const int16_t* c = mb.coef[BLK_LUMA_DC];
@@ -1017,7 +1012,7 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
         for (int k = 0; k < 16; ++k) dcY[k] = c[k];
       } else {
         int f[16], t[16];
-        // rows then columns with the 4x4 Hadamard matrix
+        // hadamard rows, then columns
         for (int i = 0; i < 4; ++i) {
           int c0 = c[4 * i], c1 = c[4 * i + 1], c2 = c[4 * i + 2], c3 = c[4 * i + 3];
           t[4 * i + 0] = c0 + c1 + c2 + c3;
@@ -1086,9 +1081,8 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
         mb.pix[b][k] = (uint8_t)v;
       }
   }
-  (void)resid;
 
-  // chroma (8.3.4 and 8.5.11)
+  // chroma, clauses 8.3.4 and 8.5.11
   if (job.chroma == 0) {
     for (int b = 16; b < 24; ++b)
       for (int k = 0; k < 16; ++k) mb.pix[b][k] = 128;
@@ -1160,8 +1154,8 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
       for (int y = 0; y < 8; ++y)
         for (int x = 0; x < 8; ++x) pred[y * 8 + x] = clip1((a + b * (x - 3) + cc * (y - 3) + 16) >> 5);
     }
-    int qPc = mb.qp_c[c];  // + QpBdOffsetC (0)
-    int list = 1 + c;      // Intra Cb / Intra Cr
+    int qPc = mb.qp_c[c];
+    int list = 1 + c;  // Intra Cb or Intra Cr
     int dcC[4];
     {
       const int16_t* dc = mb.coef[BLK_CB_DC + c];
@@ -1224,8 +1218,7 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
   }
 }
 
-// Concealment of an intra picture: DC prediction from the available
-// neighbours (Intra_16x16 DC for luma, chroma DC), zero residual.
+// Interface Specification, Errors and concealment
 void H264Model::conceal_mb(MbRecord& mb, int slice_num, const JobSlice* s) {
   int a = mb.addr, x = mb.mb_x, y = mb.mb_y;
   mb = MbRecord();
@@ -1248,9 +1241,11 @@ void H264Model::conceal_mb(MbRecord& mb, int slice_num, const JobSlice* s) {
   for (int b = 0; b < 16; ++b) mb.intra_modes[b] = 2;
   int xW, yW;
   int x0 = x * 16, y0 = y * 16;
+
+  // Copy the co-located macroblock of the reference. A DPB frame of another
+  // size was never decoded by this model, so DC prediction is used instead.
   if (job_->conceal_ref_valid && dpb_[job_->conceal_ref_dpb].width == job_->width_mbs * 16 &&
       dpb_[job_->conceal_ref_dpb].height == job_->height_mbs * 16) {
-    // copy of the co-located macroblock of the concealment reference
     const Frame& rf = dpb_[job_->conceal_ref_dpb];
     int fs = job_->field() ? 2 : 1, fo = job_->bottom() ? 1 : 0;
     for (int yy = 0; yy < 16; ++yy)
@@ -1270,6 +1265,8 @@ void H264Model::conceal_mb(MbRecord& mb, int slice_num, const JobSlice* s) {
     mb.decoded = true;
     return;
   }
+
+  // DC prediction, a concealed neighbour counts as decoded
   int ta = mb_neighbour(mb, 0, -1, 16, 16, xW, yW, true);
   int la = mb_neighbour(mb, -1, 0, 16, 16, xW, yW, true);
   bool has_top = ta >= 0 && ta != mb.addr, has_left = la >= 0 && la != mb.addr;
@@ -1319,7 +1316,7 @@ void H264Model::conceal_mb(MbRecord& mb, int slice_num, const JobSlice* s) {
   mb.decoded = true;
 }
 
-// 8.7 deblocking filter (frame and field pictures, not MBAFF)
+// loop filter without MBAFF, clause 8.7
 void H264Model::deblock_picture() {
   const PictureJob& job = *job_;
   int n = (int)mbs_.size();
@@ -1377,11 +1374,11 @@ void H264Model::deblock_picture() {
       }
     }
   };
-  // bS (8.7.2.1) for the edge between p and q
+  // bS, clause 8.7.2.1
   auto bs_of = [&](const MbRecord& p, const MbRecord& q, bool mb_edge, bool vertical) {
     if (mb_edge && (p.intra() || q.intra())) return (job.field() && !vertical) ? 3 : 4;
     if (p.intra() || q.intra()) return 3;
-    return 0;  // inter: not modelled yet
+    return 0;
   };
   for (int addr = 0; addr < n; ++addr) {
     const MbRecord& q = mbs_[addr];
@@ -1405,7 +1402,7 @@ void H264Model::deblock_picture() {
           filter(&pic_.y[y * Wp + x], vertical ? 1 : Wp, bS, qPav, fa, fb, false);
         }
       }
-      // chroma (4:2:0: edges 0 and 4 of the 8x8 block)
+      // chroma edges 0 and 4
       if (job.chroma == 1) {
         for (int e = 0; e < 2; ++e) {
           if (e == 0 && !(vertical ? left : top)) continue;

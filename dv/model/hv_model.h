@@ -1,10 +1,3 @@
-// Hahndorf-VDEC reference model: macroblock-level H.264 decoding of one
-// picture job, exactly as ITU-T H.264 specifies (currently I slices with
-// CAVLC in frame and field pictures; the structure leaves room for P/B,
-// CABAC and MBAFF).
-//
-// The core sees only the picture job (what the hardware is given) and the
-// memory holding the bitstream; it never parses headers.
 #pragma once
 #include <cstdint>
 #include <functional>
@@ -29,109 +22,101 @@ enum MbKind {
   MB_CONCEAL = 8
 };
 
-// Coefficient block indices (mb_syn_t data blocks)
+// coefficient blocks of mb_syn_t
 enum { BLK_LUMA_DC = 16, BLK_CB_DC = 17, BLK_CR_DC = 18, BLK_CB_AC = 19, BLK_CR_AC = 23, NUM_COEF_BLKS = 27 };
-// Residual / pixel block indices
+// residual and pixel blocks
 enum { BLK_CB = 16, BLK_CR = 20, NUM_PIX_BLKS = 24 };
 
-// Everything the model knows about one macroblock.
 struct MbRecord {
   int addr = 0, mb_x = 0, mb_y = 0;
   int slice_num = -1;
   bool first_in_slice = false, last_in_slice = false, last_in_pic = false;
-  bool decoded = false;  // reconstructed (decoded or concealed)
+  bool decoded = false;  // decoded or concealed
   int kind = MB_CONCEAL;
-  int mb_type = -1;  // as coded in the slice (P/B slices: raw value)
+  int mb_type = -1;  // as coded
   bool transform_8x8 = false;
   int i16_mode = 0;
-  int intra_modes[16] = {};  // Intra4x4PredMode per luma4x4BlkIdx, or Intra8x8PredMode repeated
-  int chroma_mode = 0;       // intra_chroma_pred_mode
-  int cbp = 0;               // CodedBlockPatternLuma + 16 * CodedBlockPatternChroma
+  int intra_modes[16] = {};  // per luma4x4BlkIdx, 8x8 modes repeated
+  int chroma_mode = 0;
+  int cbp = 0;  // CodedBlockPatternLuma + 16 * CodedBlockPatternChroma
   int mb_qp_delta = 0;
-  int qp_y = 0;              // QPY (for I_PCM the running QPY)
-  int qp_c[2] = {0, 0};      // QPC of Cb and Cr
-  // TotalCoeff(coeff_token) per block; I_PCM: 16
-  uint8_t total_luma[16] = {};  // luma4x4BlkIdx (Intra16x16: AC blocks)
+  int qp_y = 0;  // running QPY for I_PCM
+  int qp_c[2] = {0, 0};
+
+  // TotalCoeff, 16 for I_PCM
+  uint8_t total_luma[16] = {};
   uint8_t total_luma_dc = 0;
   uint8_t total_cdc[2] = {};
-  uint8_t total_cac[2][4] = {};  // chroma AC per chroma4x4BlkIdx
-  // mb_info_t non-zero flags
+  uint8_t total_cac[2][4] = {};
+
+  // non-zero flags
   uint16_t luma_nz = 0;
   bool luma_dc_nz = false;
-  uint8_t chroma_dc_nz = 0;   // bit 0 Cb, bit 1 Cr
+  uint8_t chroma_dc_nz = 0;  // bit 0 Cb, bit 1 Cr
   uint8_t cb_ac_nz = 0, cr_ac_nz = 0;
   int deblock_idc = 0, alpha_offset_div2 = 0, beta_offset_div2 = 0;
-  // levels in hardware layout (raster order inside each block)
+
+  // data blocks, raster order within a block
   uint32_t coef_sent = 0;
   int16_t coef[NUM_COEF_BLKS][16] = {};
-  // residual samples saturated to [-256, 255]
   uint32_t res_sent = 0;
-  int16_t res[NUM_PIX_BLKS][16] = {};
-  // reconstruction before the loop filter
-  uint8_t pix[NUM_PIX_BLKS][16] = {};
+  int16_t res[NUM_PIX_BLKS][16] = {};  // saturated to [-256, 255]
+  uint8_t pix[NUM_PIX_BLKS][16] = {};  // before the loop filter
+
   bool concealed = false;
   bool pcm() const { return kind == MB_IPCM; }
   bool intra() const { return kind <= MB_IPCM || kind == MB_CONCEAL; }
 };
 
-// A frame buffer (8-bit samples). Chroma planes exist for 4:2:0 (and hold
-// 128 for monochrome pictures).
+// 4:2:0 planes, chroma 128 for monochrome
 struct Frame {
-  int width = 0, height = 0;    // luma samples
-  int cwidth = 0, cheight = 0;  // chroma samples
+  int width = 0, height = 0;
+  int cwidth = 0, cheight = 0;
   std::vector<uint8_t> y, cb, cr;
   void alloc(int w, int h, int cw, int ch);
 };
 
 struct PictureResult {
-  int mbs = 0;        // macroblocks in the picture
-  int concealed = 0;  // concealed macroblocks
-  bool parse_error = false;   // status CONCEALED (unless a higher status applies)
-  bool unsupported = false;   // a P or B slice entry was met (status UNSUPPORTED)
+  int mbs = 0;
+  int concealed = 0;
+  bool parse_error = false;  // CONCEALED unless a higher status applies
+  bool unsupported = false;  // a P or B slice entry was met
   int skipped_slices = 0;
-  std::vector<std::string> errors;  // one line per detected error
+  std::vector<std::string> errors;
 };
 
+// The defaults are the hardware's rules. The other settings are diagnostics.
 struct ModelOptions {
-  // Largest number of leading zeros of an Exp-Golomb code in slice data
-  // (the hardware's ue_valid is low from 16 on).
+  // longest exp-golomb prefix in slice data
   int max_ue_leading_zeros = 15;
-  // Conceal with neighbours from any slice (true) or the same slice only.
+  // false conceals from neighbours of the same slice only
   bool conceal_any_slice = true;
-  // Zero-run count before the first slice-data byte: take it from the bytes
-  // before data_addr (true, as a reader of the whole NAL unit sees it), or
-  // start at zero as a fresh fetch does (false).
+  // false starts every slice with no zero bytes counted toward an emulation
+  // prevention byte instead of reading the two bytes before data_addr
   bool epb_state_from_memory = true;
 };
 
-// One line per macroblock: the syntax record (kind, mb_type, modes, cbp,
-// QP, TotalCoeff counts, non-zero flags).
+// one line of syntax fields
 std::string format_mb(const MbRecord& m);
 
 class H264Model {
  public:
   H264Model();
   ModelOptions options;
-  // Called once per macroblock in decoding order, after reconstruction
-  // (before the loop filter).
+  // every macroblock in decoding order, before the loop filter
   std::function<void(const MbRecord&)> on_mb;
 
-  // Decode one picture job. The result picture is written (after the loop
-  // filter) into DPB frame job.target_dpb.
+  // The filtered picture is stored in DPB frame job.target_dpb.
   PictureResult decode_picture(const PictureJob& job, const MemReader& mem);
 
-  // The last picture's per-macroblock records (index = mbAddr).
+  // last picture, a field picture alone at half height
   const std::vector<MbRecord>& records() const { return mbs_; }
-  // The last picture before / after the loop filter (field pictures: the
-  // field alone, height / 2).
   const Frame& unfiltered() const { return unf_; }
   const Frame& filtered() const { return pic_; }
-  // DPB frames (index 0..16).
   Frame& dpb(int i) { return dpb_[i]; }
   const Frame& dpb(int i) const { return dpb_[i]; }
 
  private:
-  struct SliceCtx;
   bool decode_slice(const JobSlice& s, int first, int limit, const MemReader& mem, int& next, PictureResult& res);
   bool decode_mb_cavlc(BitReader& br, const JobSlice& s, MbRecord& mb, int& qp_pred, std::string& err);
   bool parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, int mb_type, int& qp_pred, std::string& err);
@@ -145,20 +130,20 @@ class H264Model {
   void deblock_picture();
   void store_to_dpb();
 
-  // neighbour access (6.4.12, non-MBAFF)
+  // clause 6.4.12 without MBAFF
   int mb_neighbour(const MbRecord& cur, int xN, int yN, int maxW, int maxH, int& xW, int& yW, bool for_conceal = false) const;
   bool mb_available_for_intra(int addr, const MbRecord& cur) const;
 
-  // planes of the picture being decoded
+  // picture being decoded
   uint8_t& Y(int x, int y) { return unf_.y[y * unf_.width + x]; }
   uint8_t& C(int c, int x, int y) { return (c ? unf_.cr : unf_.cb)[y * unf_.cwidth + x]; }
 
   const PictureJob* job_ = nullptr;
-  int W_ = 0, H_ = 0;  // picture size in macroblocks
+  int W_ = 0, H_ = 0;  // macroblocks
   std::vector<MbRecord> mbs_;
   Frame unf_, pic_;
   Frame dpb_[17];
-  // per picture level scale tables [list][qP%6][raster]
+  // LevelScale by list, qP % 6 and raster position
   int ls4_[6][6][16];
   int ls8_[2][6][64];
 };

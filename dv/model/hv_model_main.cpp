@@ -1,12 +1,3 @@
-// Hahndorf-VDEC reference model: command line decoder.
-//   hv_model [-v] [-j] [--direct] [--epb-fresh] [--mb-dump file] in.264 out.yuv
-// Decodes an Annex B stream (intra pictures for now) to yuv420p, cropped,
-// in output (bumping) order. Monochrome pictures get chroma 128.
-// Each picture job is serialised into descriptor, slice list and tables in
-// memory and decoded from there with the hardware's function
-// (hw_decode_picture). Pictures the hardware reports UNSUPPORTED or
-// DESC_ERROR for are then decoded from the job directly; --direct always
-// decodes from the job.
 #include <cstdio>
 #include <cstring>
 #include <string>
@@ -29,7 +20,7 @@ static bool read_file(const char* path, std::vector<uint8_t>& out) {
 }
 
 int main(int argc, char** argv) {
-  bool verbose = false, jobs = false, direct = false, epb_fresh = false;
+  bool verbose = false, jobs = false, direct = false;
   const char* mb_dump = nullptr;
   std::vector<const char*> pos;
   for (int i = 1; i < argc; ++i) {
@@ -39,15 +30,13 @@ int main(int argc, char** argv) {
       jobs = true;
     else if (!strcmp(argv[i], "--direct"))
       direct = true;
-    else if (!strcmp(argv[i], "--epb-fresh"))
-      epb_fresh = true;
     else if (!strcmp(argv[i], "--mb-dump") && i + 1 < argc)
       mb_dump = argv[++i];
     else
       pos.push_back(argv[i]);
   }
   if (pos.size() != 2) {
-    fprintf(stderr, "usage: hv_model [-v] [-j] [--direct] [--epb-fresh] [--mb-dump file] in.264 out.yuv\n");
+    fprintf(stderr, "usage: hv_model [-v] [-j] [--direct] [--mb-dump file] in.264 out.yuv\n");
     return 2;
   }
   std::vector<uint8_t> data;
@@ -60,14 +49,11 @@ int main(int argc, char** argv) {
     fprintf(stderr, "cannot write %s\n", pos[1]);
     return 1;
   }
-  const uint64_t base = 0x10000;  // the stream's memory address
+  const uint64_t base = 0x10000;
   SpanMem mem(data.data(), data.size(), base);
   std::vector<NalUnit> nals = split_annexb(data.data(), data.size(), base);
   H264Driver drv;
   H264Model model;
-  // --epb-fresh: start each slice's emulation prevention state at zero
-  // instead of taking it from the bytes before the entry's data address
-  model.options.epb_state_from_memory = !epb_fresh;
   FILE* dump = nullptr;
   if (mb_dump) {
     dump = fopen(mb_dump, "w");
@@ -89,11 +75,11 @@ int main(int argc, char** argv) {
         ++pictures;
         PictureResult r;
         Completion c;
-        // The descriptor cannot express qpprime_y_zero_transform_bypass_flag
-        // (High 4:4:4 Predictive lossless): such pictures decode from the job.
-        bool use_direct = direct || ev.job.transform_bypass;
+        bool use_direct = direct;
+
+        // Serialise the job and decode it from memory as the hardware does.
+        // A picture the hardware rejects is then decoded from the job.
         if (!use_direct) {
-          // descriptor path: serialise, then decode from memory as the hardware does
           MemImage tables;
           const uint64_t desc_addr = 0x8000000000ull - 0x1000000ull;  // top of the 40-bit space
           uint64_t end = serialise_job(ev.job, tables, desc_addr, desc_addr + DESC_BYTES);
@@ -114,6 +100,7 @@ int main(int argc, char** argv) {
           r.parse_error = c.status != STATUS_OK;
         }
         if (use_direct) r = model.decode_picture(ev.job, mem);
+
         concealed += r.concealed;
         if (r.parse_error) ++errors;
         if (verbose || r.concealed)
@@ -121,6 +108,7 @@ int main(int argc, char** argv) {
                   r.parse_error ? ", error" : "");
         for (auto& e : r.errors) fprintf(stderr, "  %s\n", e.c_str());
       } else {
+        // cropped yuv420p, chroma 128 for monochrome
         const OutputPicture& o = ev.out;
         if (verbose) fprintf(stderr, "output dpb %d poc %d\n", o.dpb, o.poc);
         const Frame& f = model.dpb(o.dpb);
@@ -135,6 +123,7 @@ int main(int argc, char** argv) {
     }
     while (log_seen < drv.log.size()) fprintf(stderr, "driver: %s\n", drv.log[log_seen++].c_str());
   };
+
   for (const NalUnit& n : nals) {
     drv.push_nal(mem, n);
     process();

@@ -1,11 +1,3 @@
-// Hahndorf-VDEC reference model self-test:
-//   hv_model_selftest file.264...
-// For every picture job the driver makes of the streams: serialise it into
-// descriptor, slice list and tables, read it back as the hardware does and
-// compare every field the hardware sees (reference lists, weights and the
-// co-located map included). Also reports slices whose slice_data() starts
-// right after 0x00 bytes (the emulation prevention state at the start of a
-// fetch matters there).
 #include <cstdio>
 #include <cstring>
 #include <string>
@@ -17,13 +9,13 @@
 
 using namespace hv;
 
-static int g_fail = 0, g_pass = 0;
+static int failed = 0, passed = 0;
 static void check(bool ok, const char* file, unsigned seq, const std::string& what) {
   if (ok) {
-    ++g_pass;
+    ++passed;
   } else {
-    ++g_fail;
-    if (g_fail < 50) fprintf(stderr, "FAIL %s picture %u: %s\n", file, seq, what.c_str());
+    ++failed;
+    if (failed < 50) fprintf(stderr, "FAIL %s picture %u: %s\n", file, seq, what.c_str());
   }
 }
 
@@ -34,7 +26,7 @@ int main(int argc, char** argv) {
     FILE* f = fopen(path, "rb");
     if (!f) {
       fprintf(stderr, "cannot read %s\n", path);
-      ++g_fail;
+      ++failed;
       continue;
     }
     std::vector<uint8_t> data;
@@ -51,6 +43,8 @@ int main(int argc, char** argv) {
         DriverEvent ev = drv.events.front();
         drv.events.pop_front();
         if (ev.kind != DriverEvent::DECODE) continue;
+
+        // serialise and read back
         PictureJob a = ev.job;
         MemImage img;
         uint64_t desc = 0x100000000ull + 0x1000ull * (a.seq % 16);
@@ -60,8 +54,10 @@ int main(int argc, char** argv) {
         StreamConfig sc;
         sc.interlaced = true;
         int st = read_job(img, desc, sc, b, err);
+
+        // status
         unsigned s = a.seq;
-        bool supported = !a.cabac && a.structure == PIC_FRAME && a.chroma <= 1;
+        bool supported = !a.cabac && a.structure == PIC_FRAME && a.chroma <= 1 && !a.transform_bypass;
         bool desc_error = a.width_mbs < 3 || a.height_mbs < 3 || (uint64_t)a.bs_len > (uint64_t)a.pic_mbs * 512 + 1024;
         int expect = desc_error ? STATUS_DESC_ERROR : supported ? STATUS_OK : STATUS_UNSUPPORTED;
         check(st == expect, path, s, "read_job status " + std::to_string(st) + " " + err);
@@ -69,12 +65,15 @@ int main(int argc, char** argv) {
           ++desc_errors;
           continue;
         }
+
+        // descriptor fields
         check(a.structure == b.structure && a.reference == b.reference && a.cabac == b.cabac &&
                   a.transform_8x8_mode == b.transform_8x8_mode && a.constrained_intra_pred == b.constrained_intra_pred &&
                   a.chroma == b.chroma && a.weighted_pred == b.weighted_pred &&
                   a.weighted_bipred_idc == b.weighted_bipred_idc && a.direct_8x8_inference == b.direct_8x8_inference &&
                   a.conceal_ref_valid == b.conceal_ref_valid && a.target_dpb == b.target_dpb &&
-                  (!a.conceal_ref_valid || a.conceal_ref_dpb == b.conceal_ref_dpb),
+                  (!a.conceal_ref_valid || a.conceal_ref_dpb == b.conceal_ref_dpb) &&
+                  a.transform_bypass == b.transform_bypass,
               path, s, "D_CTRL");
         check(a.width_mbs == b.width_mbs && a.height_mbs == b.height_mbs && a.pic_mbs == b.pic_mbs, path, s, "D_SIZE");
         check(a.crop_x == b.crop_x && a.crop_y == b.crop_y && a.crop_width == b.crop_width &&
@@ -83,9 +82,18 @@ int main(int argc, char** argv) {
         check(a.cb_qp_offset == b.cb_qp_offset && a.cr_qp_offset == b.cr_qp_offset, path, s, "qp offsets");
         check(a.poc == b.poc, path, s, "D_POC");
         check(a.bs_addr == b.bs_addr && a.bs_len == b.bs_len, path, s, "D_BS");
+
+        // D_BS runs from the first slice NAL unit to the end of the last
+        bool inside = a.bs_addr == a.slices.front().nal_addr && a.bs_addr + a.bs_len == a.slices.back().end_addr;
+        for (const JobSlice& x : a.slices)
+          inside = inside && x.nal_addr >= a.bs_addr && x.data_addr >= a.bs_addr && x.end_addr <= a.bs_addr + a.bs_len;
+        check(inside, path, s, "slice NAL units inside D_BS");
+
         check(!memcmp(a.scaling4x4, b.scaling4x4, sizeof a.scaling4x4) &&
                   !memcmp(a.scaling8x8, b.scaling8x8, sizeof a.scaling8x8),
               path, s, "scaling table");
+
+        // slice entries and reference tables
         check(a.slices.size() == b.slices.size(), path, s, "slice count");
         for (size_t k = 0; k < a.slices.size() && k < b.slices.size(); ++k) {
           const JobSlice& x = a.slices[k];
@@ -127,7 +135,8 @@ int main(int argc, char** argv) {
               check(ok, path, s, w + "weights");
             }
           }
-          // co-located map: lowest RefPicList0 index per buffer and field
+
+          // co-located map
           uint64_t rt = x.ref_table;
           bool ok = true;
           for (int kk = 0; kk < 64; ++kk) {
@@ -143,7 +152,8 @@ int main(int argc, char** argv) {
           }
           check(ok, path, s, w + "co-located map");
         }
-        // the descriptor bytes read back give the same bytes again
+
+        // descriptor bytes round trip
         std::vector<uint8_t> d1 = descriptor_bytes(a), d2;
         b.bs_addr = a.bs_addr;
         b.slice_list_addr = a.slice_list_addr;
@@ -161,8 +171,8 @@ int main(int argc, char** argv) {
     drv.flush();
     run();
   }
-  fprintf(stderr, "slices starting after 0x00 bytes: %d, pictures with DESC_ERROR (size < 3 MBs or over 512 bytes/MB): %d\n",
-          zeros_cases, desc_errors);
-  printf("%d passed, %d failed\n", g_pass, g_fail);
-  return g_fail ? 1 : 0;
+
+  fprintf(stderr, "slices starting after zero bytes: %d, pictures with DESC_ERROR: %d\n", zeros_cases, desc_errors);
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
 }

@@ -1,4 +1,3 @@
-// Hahndorf-VDEC reference model: H.264 high-level syntax.
 #include "hv_syntax.h"
 
 #include <algorithm>
@@ -10,19 +9,18 @@ namespace hv {
 
 std::vector<NalUnit> split_annexb(const uint8_t* d, size_t n, uint64_t base) {
   std::vector<NalUnit> out;
-  size_t i = 0;
-  // find first start code
-  auto find_sc = [&](size_t from) -> size_t {
+  auto find_start_code = [&](size_t from) -> size_t {
     for (size_t k = from; k + 2 < n; ++k)
       if (d[k] == 0 && d[k + 1] == 0 && d[k + 2] == 1) return k;
     return n;
   };
-  size_t sc = find_sc(0);
-  while (sc < n) {
-    i = sc + 3;
-    size_t next = find_sc(i);
+  size_t start_code = find_start_code(0);
+  while (start_code < n) {
+    size_t i = start_code + 3;
+    size_t next = find_start_code(i);
+
+    // trailing zero bytes belong to the byte stream
     size_t end = next;
-    // trailing zero bytes belong to the byte stream, not to the NAL unit
     while (end > i && d[end - 1] == 0) --end;
     if (end > i) {
       NalUnit nal;
@@ -34,7 +32,7 @@ std::vector<NalUnit> split_annexb(const uint8_t* d, size_t n, uint64_t base) {
       nal.header_bytes = (nal.nal_unit_type == 14 || nal.nal_unit_type == 20 || nal.nal_unit_type == 21) ? 4 : 1;
       out.push_back(nal);
     }
-    sc = next;
+    start_code = next;
   }
   return out;
 }
@@ -44,7 +42,7 @@ void ScalingMatrix::set_flat() {
   memset(l8, 16, sizeof(l8));
 }
 
-// 7.3.2.1.1.1
+// clause 7.3.2.1.1.1
 static void parse_scaling_list(BitReader& br, uint8_t* list, int size, bool& use_default) {
   int last = 8, next = 8;
   use_default = false;
@@ -64,12 +62,11 @@ static const uint8_t* default_list(int i) {
   return ((i - 6) % 2 == 0) ? kDefault8x8Intra : kDefault8x8Inter;
 }
 
-// list index i: 0..5 4x4, 6..11 8x8 (6 Intra Y, 7 Inter Y, 8 Intra Cb, 9 Inter Cb, 10 Intra Cr, 11 Inter Cr)
+// lists 0 to 5 are 4x4, 6 to 11 are 8x8
 static uint8_t* list_ptr(ScalingMatrix& m, int i) { return i < 6 ? m.l4[i] : m.l8[i - 6]; }
 static const uint8_t* list_ptr(const ScalingMatrix& m, int i) { return i < 6 ? m.l4[i] : m.l8[i - 6]; }
 
-// Resolve one list by the fall-back rules. 'fallback' is the matrix that
-// rule B refers to (sequence-level), or nullptr for rule A.
+// Without seq the list falls back by rule A, with it by rule B.
 static void resolve_list(ScalingMatrix& m, int i, bool present, bool use_def, const uint8_t* raw,
                          const ScalingMatrix* seq) {
   int size = i < 6 ? 16 : 64;
@@ -81,7 +78,8 @@ static void resolve_list(ScalingMatrix& m, int i, bool present, bool use_def, co
       memcpy(dst, raw, size);
     return;
   }
-  // not present: fall-back
+
+  // fall-back
   bool first = (i == 0 || i == 3 || i == 6 || i == 7);
   if (first) {
     if (seq)
@@ -95,6 +93,7 @@ static void resolve_list(ScalingMatrix& m, int i, bool present, bool use_def, co
 }
 
 int Sps::dpb_frames() const {
+  // MaxDpbMbs of table A-1, level 1b as level_idc 11 with constraint_set3_flag
   int max_dpb_mbs;
   switch (level_idc) {
     case 9: case 10: max_dpb_mbs = 396; break;
@@ -199,11 +198,11 @@ bool parse_sps(BitReader& br, Sps& s, std::string& err) {
     err = "sps id out of range";
     return false;
   }
+
+  // high profiles
   int p = s.profile_idc;
-  bool lists_present_possible = false;
   if (p == 100 || p == 110 || p == 122 || p == 244 || p == 44 || p == 83 || p == 86 || p == 118 || p == 128 ||
       p == 138 || p == 139 || p == 134 || p == 135) {
-    lists_present_possible = true;
     s.chroma_format_idc = br.ue();
     if (s.chroma_format_idc > 3) {
       err = "chroma_format_idc out of range";
@@ -219,7 +218,8 @@ bool parse_sps(BitReader& br, Sps& s, std::string& err) {
     s.qpprime_y_zero_transform_bypass_flag = br.u1();
     s.seq_scaling_matrix_present_flag = br.u1();
   }
-  (void)lists_present_possible;
+
+  // scaling lists
   s.scaling.set_flat();
   if (s.seq_scaling_matrix_present_flag) {
     int n = s.chroma_format_idc != 3 ? 8 : 12;
@@ -237,6 +237,8 @@ bool parse_sps(BitReader& br, Sps& s, std::string& err) {
     }
     s.scaling = m;
   }
+
+  // frame numbers and picture order
   s.log2_max_frame_num_minus4 = br.ue();
   if (s.log2_max_frame_num_minus4 > 12) {
     err = "log2_max_frame_num_minus4 out of range";
@@ -264,6 +266,8 @@ bool parse_sps(BitReader& br, Sps& s, std::string& err) {
     }
     for (int i = 0; i < s.num_ref_frames_in_pic_order_cnt_cycle; ++i) s.offset_for_ref_frame.push_back(br.se());
   }
+
+  // references, size and cropping
   s.max_num_ref_frames = br.ue();
   if (s.max_num_ref_frames > 16) {
     err = "max_num_ref_frames out of range";
@@ -290,11 +294,12 @@ bool parse_sps(BitReader& br, Sps& s, std::string& err) {
       return false;
     }
   }
+
   s.vui_parameters_present_flag = br.u1();
   if (s.vui_parameters_present_flag) parse_vui(br, s.vui);
   if (br.overrun()) {
-    // A VUI cut short is tolerated (as decoders commonly do); the fields
-    // before it are valid.
+    // Accept a VUI that is cut short and keep the fields before it, as
+    // common decoders do.
     if (!s.vui_parameters_present_flag) {
       err = "sps truncated";
       return false;
@@ -320,6 +325,8 @@ bool parse_pps(BitReader& br, const Sps* sps_table, Pps& p, std::string& err) {
     err = "num_slice_groups_minus1 out of range";
     return false;
   }
+
+  // slice groups
   if (p.num_slice_groups_minus1 > 0) {
     p.slice_group_map_type = br.ue();
     if (p.slice_group_map_type > 6) {
@@ -340,9 +347,11 @@ bool parse_pps(BitReader& br, const Sps* sps_table, Pps& p, std::string& err) {
       p.pic_size_in_map_units_minus1 = br.ue();
       int bits = 0;
       while ((1 << bits) < p.num_slice_groups_minus1 + 1) ++bits;
+      // the bound keeps a damaged PPS from allocating without limit
       for (int i = 0; i <= p.pic_size_in_map_units_minus1 && i < (1 << 18); ++i) p.slice_group_id.push_back(br.u(bits));
     }
   }
+
   p.num_ref_idx_l0_default_active_minus1 = br.ue();
   p.num_ref_idx_l1_default_active_minus1 = br.ue();
   if (p.num_ref_idx_l0_default_active_minus1 > 31 || p.num_ref_idx_l1_default_active_minus1 > 31) {
@@ -362,6 +371,8 @@ bool parse_pps(BitReader& br, const Sps* sps_table, Pps& p, std::string& err) {
   p.constrained_intra_pred_flag = br.u1();
   p.redundant_pic_cnt_present_flag = br.u1();
   p.second_chroma_qp_index_offset = p.chroma_qp_index_offset;
+
+  // high profile extension
   if (br.more_rbsp_data()) {
     p.transform_8x8_mode_flag = br.u1();
     p.pic_scaling_matrix_present_flag = br.u1();
@@ -384,6 +395,7 @@ bool parse_pps(BitReader& br, const Sps* sps_table, Pps& p, std::string& err) {
       return false;
     }
   }
+
   if (br.overrun()) {
     err = "pps truncated";
     return false;
@@ -470,6 +482,7 @@ bool parse_slice_header(BitReader& br, const NalUnit& nal, const Sps* sps_table,
     err = "slice refers to a missing sps";
     return false;
   }
+
   if (sps.separate_colour_plane_flag) sh.colour_plane_id = br.u(2);
   sh.frame_num = br.u(sps.log2_max_frame_num_minus4 + 4);
   if (!sps.frame_mbs_only_flag) {
@@ -484,6 +497,8 @@ bool parse_slice_header(BitReader& br, const NalUnit& nal, const Sps* sps_table,
       return false;
     }
   }
+
+  // picture order
   if (sps.pic_order_cnt_type == 0) {
     sh.pic_order_cnt_lsb = br.u(sps.log2_max_pic_order_cnt_lsb_minus4 + 4);
     if (pps.bottom_field_pic_order_in_frame_present_flag && !sh.field_pic_flag) sh.delta_pic_order_cnt_bottom = br.se();
@@ -499,6 +514,8 @@ bool parse_slice_header(BitReader& br, const NalUnit& nal, const Sps* sps_table,
       return false;
     }
   }
+
+  // active references
   if (sh.slice_type == 1) sh.direct_spatial_mv_pred_flag = br.u1();
   sh.num_ref_idx_l0_active_minus1 = pps.num_ref_idx_l0_default_active_minus1;
   sh.num_ref_idx_l1_active_minus1 = pps.num_ref_idx_l1_default_active_minus1;
@@ -520,11 +537,13 @@ bool parse_slice_header(BitReader& br, const NalUnit& nal, const Sps* sps_table,
     err = "MVC slices are not supported";
     return false;
   }
+
   // ref_pic_list_modification()
   if (sh.slice_type != 2 && sh.slice_type != 4) {
     for (int l = 0; l < (sh.slice_type == 1 ? 2 : 1); ++l) {
       sh.ref_pic_list_modification_flag[l] = br.u1();
       if (sh.ref_pic_list_modification_flag[l]) {
+        // the guard stops a damaged header from looping
         for (int guard = 0;; ++guard) {
           RefPicListModOp op;
           op.modification_of_pic_nums_idc = br.ue();
@@ -542,6 +561,7 @@ bool parse_slice_header(BitReader& br, const NalUnit& nal, const Sps* sps_table,
       }
     }
   }
+
   if ((pps.weighted_pred_flag && (sh.slice_type == 0 || sh.slice_type == 3)) ||
       (pps.weighted_bipred_idc == 1 && sh.slice_type == 1)) {
     if (!parse_pred_weight_table(br, sps, sh)) {
@@ -549,8 +569,9 @@ bool parse_slice_header(BitReader& br, const NalUnit& nal, const Sps* sps_table,
       return false;
     }
   }
+
+  // dec_ref_pic_marking()
   if (nal.nal_ref_idc != 0) {
-    // dec_ref_pic_marking()
     if (sh.idr()) {
       sh.no_output_of_prior_pics_flag = br.u1();
       sh.long_term_reference_flag = br.u1();
@@ -575,6 +596,8 @@ bool parse_slice_header(BitReader& br, const NalUnit& nal, const Sps* sps_table,
       }
     }
   }
+
+  // qp and loop filter
   if (pps.entropy_coding_mode_flag && sh.slice_type != 2 && sh.slice_type != 4) {
     sh.cabac_init_idc = br.ue();
     if (sh.cabac_init_idc > 2) {
@@ -609,15 +632,17 @@ bool parse_slice_header(BitReader& br, const NalUnit& nal, const Sps* sps_table,
       }
     }
   }
+
   if (pps.num_slice_groups_minus1 > 0 && pps.slice_group_map_type >= 3 && pps.slice_group_map_type <= 5) {
     int pic_size_in_map_units = sps.PicWidthInMbs() * (sps.pic_height_in_map_units_minus1 + 1);
     int rate = pps.slice_group_change_rate_minus1 + 1;
     int v = pic_size_in_map_units / rate + 1;
-    if (pic_size_in_map_units % rate) v += 1;  // Ceil(PicSizeInMapUnits / rate) + 1
+    if (pic_size_in_map_units % rate) v += 1;
     int bits = 0;
     while ((1 << bits) < v) ++bits;
     sh.slice_group_change_cycle = br.u(bits);
   }
+
   if (br.error()) {
     err = "slice header truncated or malformed";
     return false;
@@ -627,6 +652,7 @@ bool parse_slice_header(BitReader& br, const NalUnit& nal, const Sps* sps_table,
     err = "first_mb_in_slice out of range";
     return false;
   }
+
   sh.data_addr = br.pos_byte();
   sh.data_bit = br.pos_bit();
   sh.data_zeros_before = br.zeros_before();

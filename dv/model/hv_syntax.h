@@ -1,5 +1,3 @@
-// Hahndorf-VDEC reference model: H.264 high-level syntax (Annex B, NAL
-// units, SPS, PPS, slice header), ITU-T H.264 clause 7.
 #pragma once
 #include <cstdint>
 #include <string>
@@ -9,26 +7,22 @@
 
 namespace hv {
 
-// A NAL unit as found in an Annex B byte stream. 'addr' is the memory
-// address of the NAL header byte; 'size' counts every byte of the NAL unit
-// (header byte included, trailing zero bytes of the byte stream excluded).
+// addr is the address of the NAL header byte. size counts the header and
+// excludes the trailing zero bytes of the byte stream.
 struct NalUnit {
   uint64_t addr = 0;
   uint32_t size = 0;
   int forbidden_zero_bit = 0;
   int nal_ref_idc = 0;
   int nal_unit_type = 0;
-  uint32_t header_bytes = 1;  // 1, or 4 for nal_unit_type 14/20/21
+  uint32_t header_bytes = 1;  // 4 for nal_unit_type 14, 20 and 21
 };
 
-// Split an Annex B byte stream into NAL units (7.4.1 / B.2). 'base' is the
-// memory address of data[0].
+// Annex B byte stream with data[0] at address base
 std::vector<NalUnit> split_annexb(const uint8_t* data, size_t size, uint64_t base = 0);
 
-// Scaling matrices after the fall-back rules, as parsed: in zig-zag order
-// (the order of the syntax). Index 0..5: Intra Y, Intra Cb, Intra Cr,
-// Inter Y, Inter Cb, Inter Cr. 8x8: 0 Intra Y, 1 Inter Y, 2 Intra Cb,
-// 3 Inter Cb, 4 Intra Cr, 5 Inter Cr.
+// Lists are in zig-zag order with the fall-back rules applied. The 8x8
+// lists are Intra Y, Inter Y, Intra Cb, Inter Cb, Intra Cr, Inter Cr.
 struct ScalingMatrix {
   uint8_t l4[6][16];
   uint8_t l8[6][64];
@@ -69,7 +63,7 @@ struct Vui {
 struct Sps {
   bool valid = false;
   int profile_idc = 0;
-  int constraint_set_flags = 0;  // constraint_set0_flag in bit 5 .. set5 in bit 0
+  int constraint_set_flags = 0;  // constraint_set0_flag in bit 5
   int level_idc = 0;
   int seq_parameter_set_id = 0;
   int chroma_format_idc = 1;
@@ -78,7 +72,7 @@ struct Sps {
   bool qpprime_y_zero_transform_bypass_flag = false;
   bool seq_scaling_matrix_present_flag = false;
   bool seq_scaling_list_present_flag[12] = {};
-  ScalingMatrix scaling;  // after fall-back rule A (Flat when not present)
+  ScalingMatrix scaling;  // fall-back rule A, flat when absent
   int log2_max_frame_num_minus4 = 0;
   int pic_order_cnt_type = 0;
   int log2_max_pic_order_cnt_lsb_minus4 = 0;
@@ -97,7 +91,7 @@ struct Sps {
   bool vui_parameters_present_flag = false;
   Vui vui;
 
-  // derived values
+  // derived
   int ChromaArrayType() const { return separate_colour_plane_flag ? 0 : chroma_format_idc; }
   int SubWidthC() const { return (chroma_format_idc == 1 || chroma_format_idc == 2) ? 2 : 1; }
   int SubHeightC() const { return chroma_format_idc == 1 ? 2 : 1; }
@@ -107,7 +101,7 @@ struct Sps {
   int FrameHeightInMbs() const {
     return (2 - (frame_mbs_only_flag ? 1 : 0)) * (pic_height_in_map_units_minus1 + 1);
   }
-  // Crop rectangle in luma samples of the frame (7.4.2.1.1)
+  // crop window in frame luma samples, clause 7.4.2.1.1
   int CropUnitX() const { return ChromaArrayType() == 0 ? 1 : SubWidthC(); }
   int CropUnitY() const {
     return (ChromaArrayType() == 0 ? 1 : SubHeightC()) * (2 - (frame_mbs_only_flag ? 1 : 0));
@@ -122,7 +116,7 @@ struct Sps {
     return FrameHeightInMbs() * 16 -
            (frame_cropping_flag ? CropUnitY() * (frame_crop_top_offset + frame_crop_bottom_offset) : 0);
   }
-  // DPB size in frames (A.3.1 / C.4 with max_dec_frame_buffering)
+  // frames, from MaxDpbMbs of table A-1 or max_dec_frame_buffering
   int dpb_frames() const;
 };
 
@@ -149,14 +143,14 @@ struct Pps {
   bool transform_8x8_mode_flag = false;
   bool pic_scaling_matrix_present_flag = false;
   bool pic_scaling_list_present_flag[12] = {};
-  bool use_default[12] = {};  // useDefaultScalingMatrixFlag per list
+  bool use_default[12] = {};  // useDefaultScalingMatrixFlag
   uint8_t raw_l4[6][16] = {};
   uint8_t raw_l8[6][64] = {};
   int second_chroma_qp_index_offset = 0;
 };
 
-// Final scaling matrices for a picture with the PPS and its SPS (rule B
-// when the SPS carries matrices, rule A otherwise; 7.4.2.2).
+// Fall-back rule B applies when the SPS carries matrices, rule A otherwise
+// (clause 7.4.2.2).
 ScalingMatrix resolve_pic_scaling(const Sps& sps, const Pps& pps);
 
 struct RefPicListModOp {
@@ -180,12 +174,11 @@ struct PredWeight {
 };
 
 struct SliceHeader {
-  // NAL unit context
   int nal_ref_idc = 0, nal_unit_type = 0;
   bool idr() const { return nal_unit_type == 5; }
   int first_mb_in_slice = 0;
-  int slice_type_raw = 0;   // as coded (0..9)
-  int slice_type = 0;       // slice_type % 5: 0 P, 1 B, 2 I, 3 SP, 4 SI
+  int slice_type_raw = 0;
+  int slice_type = 0;  // slice_type % 5
   int pic_parameter_set_id = 0;
   int colour_plane_id = 0;
   int frame_num = 0;
@@ -217,11 +210,10 @@ struct SliceHeader {
   // derived
   bool MbaffFrameFlag = false;
   int SliceQPY = 26;
-  // position of the first bit of slice_data(): address of the byte holding
-  // it (in memory, emulation prevention bytes counted) and bit (0 = MSB)
+  // first bit of slice_data() as stored
   uint64_t data_addr = 0;
   int data_bit = 0;
-  int data_zeros_before = 0;  // 0x00 bytes before data_addr counting toward an EPB
+  int data_zeros_before = 0;
   uint64_t nal_addr = 0, nal_end = 0;
   bool has_mmco5() const {
     for (auto& m : mmco)
@@ -230,11 +222,10 @@ struct SliceHeader {
   }
 };
 
-// Parsers. Each returns false and sets 'err' on a malformed unit.
+// The parsers return false with a reason in err on a malformed unit. The
+// tables hold 32 SPS and 256 PPS entries, and br starts after the NAL header.
 bool parse_sps(BitReader& br, Sps& sps, std::string& err);
-bool parse_pps(BitReader& br, const Sps* sps_table /*[32]*/, Pps& pps, std::string& err);
-// Parses the slice header of the NAL 'nal' (br positioned after the NAL
-// header). sps_table[32], pps_table[256].
+bool parse_pps(BitReader& br, const Sps* sps_table, Pps& pps, std::string& err);
 bool parse_slice_header(BitReader& br, const NalUnit& nal, const Sps* sps_table, const Pps* pps_table,
                         SliceHeader& sh, std::string& err);
 

@@ -1,8 +1,6 @@
-// Hahndorf-VDEC reference model: constant tables of ITU-T H.264.
 #include "hv_tables.h"
 
 #include <cstring>
-#include <mutex>
 #include <vector>
 
 #include "hv_bitreader.h"
@@ -15,7 +13,7 @@ const uint8_t kZigzag8x8[64] = {
     0,  1,  8,  16, 9,  2,  3,  10, 17, 24, 32, 25, 18, 11, 4,  5,  12, 19, 26, 33, 40, 48,
     41, 34, 27, 20, 13, 6,  7,  14, 21, 28, 35, 42, 49, 56, 57, 50, 43, 36, 29, 22, 15, 23,
     30, 37, 44, 51, 58, 59, 52, 45, 38, 31, 39, 46, 53, 60, 61, 54, 47, 55, 62, 63};
-// Table 8-13, 8x8 field scan (x,y) pairs converted to raster 8*y+x.
+// 8x8 field scan of table 8-13
 const uint8_t kField8x8[64] = {
     0 + 0 * 8, 0 + 1 * 8, 0 + 2 * 8, 1 + 0 * 8, 1 + 1 * 8, 0 + 3 * 8, 0 + 4 * 8, 1 + 2 * 8,
     2 + 0 * 8, 1 + 3 * 8, 0 + 5 * 8, 0 + 6 * 8, 0 + 7 * 8, 1 + 4 * 8, 2 + 1 * 8, 3 + 0 * 8,
@@ -86,12 +84,11 @@ int norm_adjust8x8(int m, int i, int j) {
   return kNormAdjust8x8[m][5];
 }
 
-// ---------------------------------------------------------------------------
-// CAVLC code tables (Tables 9-5, 9-7, 9-8, 9-9, 9-10), written as code strings.
+// cavlc codes, tables 9-5 and 9-7 to 9-10
 
 namespace {
 
-// coeff_token: [TotalCoeff][TrailingOnes], "" where the combination does not exist
+// coeff_token by TotalCoeff and TrailingOnes, empty where none exists
 const char* const kCt0[17][4] = {
     {"1", "", "", ""},
     {"000101", "01", "", ""},
@@ -161,7 +158,7 @@ const char* const kCtM2[9][4] = {{"1", "", "", ""},
                                  {"000000000111", "000000000110", "00000000101", "0000000100"},
                                  {"0000000000111", "000000000101", "000000000100", "00000000100"}};
 
-// total_zeros for 4x4 blocks, tzVlcIndex 1..15, values 0..16-tzVlcIndex
+// total_zeros by tzVlcIndex 1 to 15
 const char* const kTz4x4[15][16] = {
     {"1", "011", "010", "0011", "0010", "00011", "00010", "000011", "000010", "0000011", "0000010",
      "00000011", "00000010", "000000011", "000000010", "000000001"},
@@ -200,7 +197,8 @@ const char* const kRunBefore[7][15] = {
     {"111", "110", "101", "100", "011", "010", "001", "0001", "00001", "000001", "0000001",
      "00000001", "000000001", "0000000001", "00000000001"}};
 
-// A 16-bit look-up table: entry = (length << 8) | value + 1, 0 = invalid.
+// An entry of the 16-bit look-up table holds the code length in bits 15:8
+// and the value plus one in bits 7:0. Zero marks an invalid code.
 struct Lut {
   std::vector<uint16_t> t;
   Lut() : t(65536, 0) {}
@@ -213,7 +211,6 @@ struct Lut {
     uint32_t count = 1u << (16 - len);
     for (uint32_t k = 0; k < count; ++k) t[first + k] = (uint16_t)((len << 8) | (value + 1));
   }
-  // returns value or -1
   int read(BitReader& br) const {
     uint16_t e = t[br.peek(16)];
     if (!e) return -1;
@@ -223,7 +220,7 @@ struct Lut {
 };
 
 struct AllLuts {
-  Lut ct[5];  // 0: 0<=nC<2, 1: 2<=nC<4, 2: 4<=nC<8, 3: -1, 4: -2
+  Lut ct[5];  // nC 0 to 1, 2 to 3, 4 to 7, -1, -2
   Lut tz4x4[16];
   Lut tz420[4];
   Lut tz422[8];
@@ -261,6 +258,7 @@ const AllLuts& luts() {
 bool read_coeff_token(BitReader& br, int nC, int& trailing_ones, int& total_coeff) {
   int v;
   if (nC >= 8) {
+    // 6-bit fixed-length code
     uint32_t c = br.u(6);
     if (c == 3) {
       trailing_ones = 0;

@@ -1,10 +1,4 @@
 #!/bin/sh
-# Generates the intra clips of a clip list (default
-# dv/tests/cases/model_intra_clips.txt; dv/tests/cases/intra_clips.txt has the
-# same format) with
-# ffmpeg/libx264, decodes each with ffmpeg and with build/model/hv_model and
-# compares the yuv420p output byte for byte.
-#   dv/model/run_intra_clips.sh [clip-list] [name-filter]
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
@@ -18,8 +12,13 @@ if ! command -v ffmpeg >/dev/null 2>&1; then
   echo "ffmpeg not found"
   exit 1
 fi
+if [ ! -r "$list" ]; then
+  echo "cannot read $list"
+  exit 1
+fi
 "$here/build.sh" >/dev/null || exit 1
 cd "$root" || exit 1
+
 pass=0
 fail=0
 failed=""
@@ -31,20 +30,23 @@ while IFS= read -r line; do
     case "$name" in *$filter*) ;; *) continue ;; esac
   fi
   f=$clips/$name
+
+  # encode
+  gen_ok=1
   case "$args" in
     @hv_gen_pcm*)
+      # shellcheck disable=SC2086
       set -- $args
-      gen_ok=1
       "$out/hv_gen_pcm" "$clips/$2.264" "$f.264" "$3" "$4" ${5:-} || gen_ok=0 ;;
     *)
-      # shellcheck disable=SC2086
-      gen_ok=1
       eval ffmpeg -nostdin -hide_banner -loglevel error -y $args "$f.264" || gen_ok=0 ;;
   esac
   if [ "$gen_ok" -eq 0 ]; then
     echo "FAIL $name (encode)"
     fail=$((fail + 1)); failed="$failed $name"; continue
   fi
+
+  # decode and compare
   ffmpeg -nostdin -hide_banner -loglevel error -y -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv"
   "$out/hv_model" "$f.264" "$f.yuv" 2>"$f.log"
   size=$(wc -c <"$f.264")
@@ -56,6 +58,8 @@ while IFS= read -r line; do
     fail=$((fail + 1)); failed="$failed $name"
   fi
 done <"$list"
+
 [ -n "$failed" ] && echo "failed:$failed"
 echo "$pass passed, $fail failed"
-[ "$fail" -eq 0 ]
+# a list or filter that selects no clip is a failure too
+[ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]

@@ -1,118 +1,162 @@
-# Hahndorf-VDEC H.264 reference model
+# H.264 reference model
 
-C++17, standard library only. It is both the driver-side stream parser
-(NAL units to picture jobs) and the transaction-level reference model of
-the decoder (picture job plus bitstream memory to macroblock records and
-pictures). It is written from ITU-T H.264 and `doc/interface.rst` /
-`doc/microarch.rst`; RTL bodies are not used.
+The reference model is written in C++17 with the standard library only. It
+contains the driver-side stream parser, which turns an Annex B stream into
+picture jobs, and a transaction-level model of the decoder, which decodes a
+picture job and the bitstream in memory into macroblock records and
+pictures. It is written from ITU-T H.264, the Interface Specification and
+the Microarchitecture document. The RTL is not used as a reference.
+
+## Decoding flow
+
+`H264Driver` takes NAL units in stream order. It parses the parameter sets
+and slice headers, finds picture boundaries, derives the picture order
+count, assigns DPB buffers, marks references (sliding window, MMCO and
+frame_num gaps), builds the reference lists of P and B slices and outputs
+frames in bumping order. The result is a queue of events, where a DECODE
+event carries a `PictureJob` and an OUTPUT event names the DPB buffer of a
+frame to display. A DECODE event must be carried out before any later
+event.
+
+A picture job is what the hardware is given for one picture. `serialise_job`
+writes it into memory as a descriptor, slice list, scaling table and
+reference tables in the formats of the Interface Specification, section
+"Descriptor". D_CTRL.TRANSFORM_BYPASS is set from
+qpprime_y_zero_transform_bypass_flag, and D_BS_ADDR and D_BS_LEN cover the
+picture's slice NAL units. `hw_decode_picture` then behaves as the block does
+for one picture. It reads the descriptor back with `read_job`, validates it,
+decodes the slices with `H264Model` and returns the completion record. A
+descriptor that fails validation completes with DESC_ERROR, and one that
+needs a feature the build does not decode completes with UNSUPPORTED, both
+without decoding.
+
+`H264Model` decodes from the slice data on and never parses headers. The
+start of slice data, syntax errors, skipped slice entries and concealment
+follow the Interface Specification, sections "Decoding" and "Errors and
+concealment". A P or B slice entry is concealed and marks the picture
+UNSUPPORTED. After the loop filter the picture is stored in the model's own
+copy of the DPB buffer named by TARGET_DPB.
 
 ## Build and run
 
-    dv/model/build.sh                      # -> build/model/{libhv_model.a,hv_model,hv_gen_pcm,hv_model_selftest}
-    build/model/hv_model [-v] [-j] [--direct] [--epb-fresh] [--mb-dump file] in.264 out.yuv
-    build/model/hv_model_selftest clip.264...          # descriptor round trip of every job
-    dv/model/run_intra_clips.sh [list] [name-filter]    # ffmpeg comparison
+The model is built with `dv/model/build.sh` into `build/model/` (or into
+`$HV_MODEL_BUILD` when set). The build makes the library `libhv_model.a` and
+the programs below.
 
-`hv_model` decodes an Annex B stream to yuv420p in output (bumping) order,
-cropped, monochrome with chroma 128. Every picture is serialised into a
-descriptor, slice list and tables in memory and decoded from there with
-`hw_decode_picture` (the hardware's function); pictures the hardware would
-reject (DESC_ERROR, UNSUPPORTED) or that the descriptor cannot express
-(lossless transform bypass) are then decoded from the job directly.
-`-j` prints each job, `-v` per-picture results and output POCs,
-`--mb-dump` one line per macroblock, `--epb-fresh` starts each slice's
-emulation prevention state at zero (see open questions).
+| Program | Use |
+| --- | --- |
+| `hv_model [options] in.264 out.yuv` | decodes an Annex B stream to cropped yuv420p in output order |
+| `hv_gen_pcm template.264 out.264 [qp] [seed] [field]` | writes a test stream on the parameter sets of a CAVLC template |
+| `hv_model_selftest clip.264...` | serialises every picture job and checks the bytes read back |
 
-`run_intra_clips.sh` reads a clip list (default
-`dv/tests/cases/model_intra_clips.txt`; `dv/tests/cases/intra_clips.txt`
-has the same format), makes each clip with ffmpeg/libx264 (or with
-`hv_gen_pcm` for I_PCM and field-picture streams that x264 cannot make),
-decodes it with ffmpeg and `hv_model` and compares byte for byte. It ends
-with `N passed, M failed` and exits non-zero on a failure. Clips go to
-`build/model/clips/`.
+`hv_model` decodes every picture through `hw_decode_picture`. A picture that
+the hardware rejects with DESC_ERROR or with UNSUPPORTED and no concealed
+macroblock is then decoded from the job directly, which is how field
+pictures and lossless pictures are decoded. Monochrome pictures are written
+with chroma 128.
+
+| Option | Effect |
+| --- | --- |
+| `-v` | prints the result of every picture, the output order and a summary |
+| `-j` | prints every picture job with its slices and reference lists |
+| `--direct` | decodes every picture from the job without the descriptor |
+| `--mb-dump file` | writes one line per macroblock with its syntax fields |
+
+`hv_gen_pcm` mixes I_PCM, Intra16x16 and I_NxN macroblocks in two slices per
+picture. The I_PCM samples contain emulation prevention bytes, and each
+I_NxN block carries one level at a random scan position. With `field` the
+template must have frame_mbs_only_flag 0, and every picture is written as an
+IDR top field and a reference bottom field. These streams cover I_PCM and
+field pictures, which libx264 does not produce in CAVLC intra streams.
+
+`hv_model_selftest` compares every field of each job with the job read back
+by `read_job`, including the reference lists, weights and the co-located map,
+and checks the expected status and the D_BS range. It prints `N passed, M
+failed` and exits non-zero on a failure.
+
+## Clip comparison
+
+`dv/model/run_intra_clips.sh [list] [name-filter]` builds the model and runs
+every clip of a list. The default list is
+`dv/tests/cases/model_intra_clips.txt`, and `dv/tests/cases/intra_clips.txt`
+has the same format. A line holds the clip name and the ffmpeg arguments that
+encode it, or `@hv_gen_pcm TEMPLATE QP SEED [field]` for a generated stream.
+Each clip is decoded by ffmpeg and by `hv_model`, and the two yuv420p files
+must be equal byte for byte. The script ends with `N passed, M failed` and
+exits non-zero when a clip fails or when no clip was selected. Clips and logs
+are placed in `build/model/clips/`.
+
+## Library interface
+
+A testbench links `libhv_model.a` and includes `hv_driver.h`, `hv_model.h`
+and `hv_descriptor.h`. The lower-level headers `hv_bitreader.h`,
+`hv_tables.h` and `hv_syntax.h` are public as well.
+
+| Name | Description |
+| --- | --- |
+| `split_annexb(data, size, base)` | NAL units of a byte stream placed at address `base` |
+| `H264Driver::push_nal(mem, nal)` | feeds one NAL unit and queues events |
+| `H264Driver::flush()` | ends the stream and outputs every stored frame |
+| `H264Driver::events`, `log` | event queue and driver warnings |
+| `serialise_job(job, mem, desc_addr, area_addr)` | writes the descriptor and tables, sets the addresses in the job and returns the next free address |
+| `descriptor_bytes`, `slice_entry_bytes`, `scaling_table_bytes`, `ref_table_bytes` | byte images of the formats |
+| `read_job(mem, desc_addr, stream_cfg, job, err)` | reads and validates a descriptor, returns STATUS_OK, STATUS_DESC_ERROR or STATUS_UNSUPPORTED |
+| `hw_decode_picture(model, mem, desc_addr, stream_cfg, out, out_cfg, job_out)` | one picture as the hardware decodes it, optionally writing NV12 and tiled output into `out` |
+| `H264Model::decode_picture(job, mem)` | decodes a job directly and returns macroblock and concealment counts |
+| `H264Model::on_mb` | called for every macroblock in decoding order, before the loop filter |
+| `H264Model::records()` | macroblock records of the last picture, indexed by address |
+| `H264Model::unfiltered()`, `filtered()` | last picture before and after the loop filter (a field alone) |
+| `H264Model::dpb(i)` | DPB frame i (0 to 16) |
+| `H264Model::options` | diagnostic settings, see below |
+| `write_tiled`, `write_nv12` | DPB buffer and NV12 output images |
+| `format_mb(record)` | one line of a record's syntax fields |
+
+`MbRecord` follows `mb_info_t` and the data blocks of the Microarchitecture
+document, section "Macroblock records". `coef` holds the levels per block in
+raster order with the block indices of `mb_syn_t`, and I_PCM samples in blocks
+0 to 15 and 19 to 26. `res` holds the residual saturated to [-256, 255] and
+`pix` the reconstruction before the loop filter. `intra_modes` repeats an
+Intra8x8PredMode over its four blocks and holds 2 for other kinds. `qp_y` of
+an I_PCM macroblock is the running QPY, and its TotalCoeff counts are 16. The
+`coef_sent` mask names the coded blocks and `res_sent` the blocks with a
+non-zero residual input, so records should be compared by value rather than
+by mask.
+
+The defaults of `ModelOptions` are the hardware's rules, and the other
+values serve as diagnostics.
+
+| Option | Default | Effect of another value |
+| --- | --- | --- |
+| `max_ue_leading_zeros` | 15 | allows another Exp-Golomb prefix length in slice data |
+| `conceal_any_slice` | true | false conceals from neighbours of the same slice only |
+| `epb_state_from_memory` | true | false starts every slice with no zero bytes counted toward an emulation prevention byte |
 
 ## Files
 
-| file | contents |
+| File | Contents |
 | --- | --- |
-| `hv_bitreader.h` | `MemReader`, `SpanMem`, `BitReader` (emulation prevention removal on the fly, u/ue/se/te, more_rbsp_data, positions as stored) |
-| `hv_tables.{h,cpp}` | scans, default scaling lists, CBP mapping, chroma QP, alpha/beta/tC0, normAdjust, CAVLC code tables and readers |
-| `hv_syntax.{h,cpp}` | Annex B split, SPS (VUI/HRD, scaling lists with fall-back A), PPS (fall-back B), full slice header |
-| `hv_job.h` | `PictureJob` (pic_cfg_t + tables), `JobSlice` (slice_cfg_t + reference table), `RefEntry`, `WeightEntry` |
-| `hv_driver.{h,cpp}` | `H264Driver`: picture boundaries, POC types 0/1/2, frame_num gaps, DPB slots, marking (sliding window, MMCO 1-6), RefPicList0/1 init and modification for P/B frames and fields, bumping output |
-| `hv_model.{h,cpp}` | `H264Model`: macroblock decoding, reconstruction, concealment, loop filter |
-| `hv_descriptor.{h,cpp}` | interface.rst byte formats, `serialise_job`, `read_job` (validation), `hw_decode_picture`, tiled/NV12 writers, `MemImage` |
-| `hv_model_main.cpp` | the CLI |
-| `hv_gen_pcm.cpp` | test stream generator (I_PCM, Intra16x16, Intra4x4/8x8 with levels at random scan positions, PAFF field pairs) |
-| `hv_model_selftest.cpp` | job -> bytes -> job round trip check |
-| `run_intra_clips.sh`, `build.sh` | scripts |
+| `hv_bitreader.h` | memory readers and the RBSP bit reader with positions as stored |
+| `hv_tables.h`, `hv_tables.cpp` | scans, default scaling lists, CBP mapping, chroma QP, loop filter and CAVLC tables |
+| `hv_syntax.h`, `hv_syntax.cpp` | Annex B split, SPS with VUI, PPS and slice header |
+| `hv_job.h` | picture job and slice with reference table |
+| `hv_driver.h`, `hv_driver.cpp` | `H264Driver` |
+| `hv_model.h`, `hv_model.cpp` | `H264Model` with parsing, reconstruction, concealment and loop filter |
+| `hv_descriptor.h`, `hv_descriptor.cpp` | memory formats, `read_job`, `hw_decode_picture` and output writers |
+| `hv_model_main.cpp` | `hv_model` |
+| `hv_gen_pcm.cpp` | `hv_gen_pcm` |
+| `hv_model_selftest.cpp` | `hv_model_selftest` |
+| `build.sh`, `run_intra_clips.sh` | build and clip comparison |
 
-## API for a harness
+## Coverage
 
-```c++
-#include "hv_driver.h"      // H264Driver, DriverEvent, OutputPicture
-#include "hv_model.h"       // H264Model, MbRecord, Frame, PictureResult
-#include "hv_descriptor.h"  // serialise_job, read_job, hw_decode_picture, MemImage
+The model decodes CAVLC I slices of 8-bit 4:2:0 and monochrome frame and
+field pictures exactly. This covers every I macroblock type including
+I_PCM, transform_size_8x8_flag, every intra prediction mode with its
+availability rules, constrained_intra_pred_flag, scaling matrices, both
+chroma QP offsets, transform bypass and the loop filter with every
+disable_deblocking_filter_idc and offset. The driver handles POC types 0 to
+2, frame and field reference marking and the reference lists of P and B
+slices.
 
-std::vector<hv::NalUnit> hv::split_annexb(const uint8_t* data, size_t size, uint64_t base_addr);
-
-hv::H264Driver drv;
-drv.push_nal(const hv::MemReader& mem, const hv::NalUnit& nal);   // queue events
-drv.flush();                                                       // end of stream
-std::deque<hv::DriverEvent> drv.events;   // DECODE {PictureJob job} / OUTPUT {OutputPicture out}, in order
-std::vector<std::string> drv.log;         // driver warnings
-
-// descriptor, slice list, scaling table, reference tables (interface.rst)
-uint64_t hv::serialise_job(hv::PictureJob& job, hv::MemImage& mem, uint64_t desc_addr, uint64_t area_addr);
-std::vector<uint8_t> hv::descriptor_bytes(const PictureJob&), slice_entry_bytes(const JobSlice&),
-                     scaling_table_bytes(const PictureJob&), ref_table_bytes(const PictureJob&, const JobSlice&);
-int hv::read_job(const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc, PictureJob& job, std::string& err);
-                     // -> STATUS_OK / STATUS_DESC_ERROR / STATUS_UNSUPPORTED
-
-hv::H264Model model;
-model.options;                       // max_ue_leading_zeros (15), conceal_any_slice, epb_state_from_memory
-model.on_mb = [](const hv::MbRecord& m) {...};   // every macroblock in decoding order, before the loop filter
-hv::PictureResult r = model.decode_picture(const PictureJob& job, const MemReader& mem);
-hv::Completion c = hv::hw_decode_picture(model, mem, desc_addr, stream_cfg, &out_mem, &out_cfg);
-                     // status/mbs/concealed as the completion record; writes tiled DPB / NV12 into out_mem
-model.records();     // std::vector<MbRecord>, index mbAddr
-model.unfiltered();  // picture before the loop filter (a field picture alone)
-model.filtered();    // after the loop filter
-model.dpb(i);        // DPB frame i (0..16) after the picture was stored
-
-void hv::write_tiled(const Frame&, int width_mbs, int height_mbs, int stream_w, int stream_h, bool interlaced,
-                     MemImage&, uint64_t base);   // DPB buffer layout of interface.rst
-void hv::write_nv12(const Frame&, int crop_x, int crop_y, int crop_w, int crop_h, uint32_t pitch,
-                    MemImage&, uint64_t luma, uint64_t chroma);
-std::string hv::format_mb(const MbRecord&);
-```
-
-`MbRecord` mirrors `mb_info_t` and the data blocks of `doc/microarch.rst`:
-`kind` (mb_kind_e), `mb_type`, `transform_8x8`, `i16_mode`,
-`intra_modes[16]` (Intra4x4PredMode per luma4x4BlkIdx, Intra8x8PredMode
-repeated; 2 for other kinds), `chroma_mode`, `cbp`, `mb_qp_delta`, `qp_y`
-(running QPY for I_PCM), `qp_c[2]`, TotalCoeff per block (`total_luma[16]`,
-`total_luma_dc`, `total_cdc[2]`, `total_cac[2][4]`; 16 for I_PCM), the
-non-zero flags (`luma_nz`: AC or 4x4 levels, OR over an 8x8 block;
-`luma_dc_nz`, `chroma_dc_nz`, `cb_ac_nz`, `cr_ac_nz`), deblocking
-controls, `coef[27][16]` (levels in raster order per block, block indices
-of mb_syn_t, I_PCM samples in blocks 0-15 and 19-26), `res[24][16]`
-(residual saturated to [-256, 255]), `pix[24][16]` (reconstruction before
-the loop filter), and `coef_sent` / `res_sent` masks (coded blocks /
-blocks with a non-zero residual input; compare values, not masks).
-
-## Coverage today
-
-Decoded exactly: I slices with CAVLC in frame and field pictures (4:2:0 and
-monochrome, 8-bit): every I mb_type incl. I_PCM, transform_size_8x8_flag,
-Intra4x4/8x8/16x16/chroma prediction with all availability rules,
-constrained_intra_pred, CBP incl. monochrome mapping, mb_qp_delta wrap,
-CAVLC with nC from neighbours and the 8x8 interleave, scaling matrices,
-both chroma QP offsets, all inverse transforms, transform bypass
-(lossless), loop filter with idc 0/1/2, offsets, per-component chroma QP,
-8x8 internal edge skipping, field-picture bS 3 on horizontal MB edges.
-Concealment as interface.rst says (intra DC from decoded neighbours of any
-slice, or copy of the concealment reference).
-
-Not yet: P/B macroblocks (slices are concealed as the hardware does),
-CABAC, MBAFF, 4:2:2/4:4:4, bit depth > 8, the parse stage's cycle limit.
+P and B macroblocks, CABAC, MBAFF, 4:2:2 and 4:4:4, bit depths above 8 and
+the parse stage's cycle limit per macroblock are not modelled.
