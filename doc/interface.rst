@@ -469,7 +469,7 @@ An AXI error response (any response other than OKAY):
   while another picture is decoding keeps the error until its own turn,
   so completions stay in ring order;
 * on a slice-entry or reference-table read during decoding conceals that
-  slice. The first four slice entries and the scaling table are read
+  slice, and the picture completes with AXI_ERROR. The first four slice entries and the scaling table are read
   before the picture starts, so an error on them counts as a table
   error. A slice entry that lies outside D_BS_ADDR and D_BS_LEN, or whose
   end is not above its data address, is concealed the same way;

@@ -39,6 +39,7 @@ dbf/hv_dbf.sv
 dbf/hv_dbf_bs.sv
 dbf/hv_dbf_edge.sv
 dbf/hv_dbf_filt.sv
+dbf/hv_dbf_in.sv
 dbf/hv_dbf_nv12.sv
 dbf/hv_dbf_out.sv
 dbf/hv_dbf_param.sv

@@ -407,6 +407,8 @@ Completion hw_decode_picture(H264Model& model, const MemReader& mem, uint64_t de
   c.mbs = job.field() ? job.width_mbs * job.height_mbs / 2 : job.width_mbs * job.height_mbs;
   if (job_out) *job_out = job;
   if (st != STATUS_OK) {
+    // a picture that never started reports no macroblocks
+    c.mbs = 0;
     c.status = st;
     c.errors.push_back(err);
     return c;

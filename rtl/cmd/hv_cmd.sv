@@ -131,6 +131,7 @@ module hv_cmd
   logic [ADDR_W-1:0] pic_slice_bs_end;
   logic [SLICE_NUM_W-1:0] pic_slice_last_num;
   logic slice_pic_unsupported;
+  logic slice_pic_axi_error;
 
   // protection bits carry no meaning here
   logic unused_pprot;
@@ -293,6 +294,7 @@ module hv_cmd
       .pic_slice_bs_end(pic_slice_bs_end),
       .pic_slice_last_num(pic_slice_last_num),
       .slice_pic_unsupported(slice_pic_unsupported),
+      .slice_pic_axi_error(slice_pic_axi_error),
       .cmd_pic_start(cmd_pic_start),
       .cmd_pic_cfg(cmd_pic_cfg),
       .cmd_fence_cfg(cmd_fence_cfg),
@@ -326,6 +328,7 @@ module hv_cmd
       .pic_slice_bs_end(pic_slice_bs_end),
       .pic_slice_last_num(pic_slice_last_num),
       .slice_pic_unsupported(slice_pic_unsupported),
+      .slice_pic_axi_error(slice_pic_axi_error),
       .fetch_pic_slice_valid(fetch_pic_slice_valid),
       .fetch_pic_slice(fetch_pic_slice),
       .pic_fetch_slice_pop(pic_fetch_slice_pop),

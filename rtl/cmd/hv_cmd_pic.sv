@@ -51,6 +51,7 @@ module hv_cmd_pic
     output logic [     ADDR_W-1:0] pic_slice_bs_end,
     output logic [SLICE_NUM_W-1:0] pic_slice_last_num,
     input  logic                   slice_pic_unsupported,
+    input  logic                   slice_pic_axi_error,
 
     // pipeline
     output logic          cmd_pic_start,
@@ -167,7 +168,7 @@ module hv_cmd_pic
     done_code = STATUS_OK;
     if (slice_pic_unsupported) begin
       done_code = STATUS_UNSUPPORTED;
-    end else if (axi_err_q) begin
+    end else if (axi_err_q || slice_pic_axi_error) begin
       done_code = STATUS_AXI_ERROR;
     end else if (fence_err_q) begin
       done_code = STATUS_FENCE_ERROR;

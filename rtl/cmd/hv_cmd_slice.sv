@@ -13,6 +13,7 @@ module hv_cmd_slice
     input  logic [     ADDR_W-1:0] pic_slice_bs_end,
     input  logic [SLICE_NUM_W-1:0] pic_slice_last_num,
     output logic                   slice_pic_unsupported,
+    output logic                   slice_pic_axi_error,
 
     // entries of the picture in flight
     input  logic         fetch_pic_slice_valid,
@@ -80,10 +81,12 @@ module hv_cmd_slice
       stage_q <= '0;
       slice_num_q <= '0;
       slice_pic_unsupported <= 1'b0;
+      slice_pic_axi_error <= 1'b0;
     end else if (pic_slice_clear) begin
       stage_valid_q <= 1'b0;
       slice_num_q <= '0;
       slice_pic_unsupported <= 1'b0;
+      slice_pic_axi_error <= 1'b0;
     end else begin
       if (pic_fetch_slice_pop) begin
         stage_valid_q <= 1'b1;
@@ -108,6 +111,7 @@ module hv_cmd_slice
             ref_table: entry.ref_table
         };
         if (entry_type == SLICE_P || entry_type == SLICE_B) slice_pic_unsupported <= 1'b1;
+        if (entry.axi_error) slice_pic_axi_error <= 1'b1;
       end else if (stage_move) begin
         stage_valid_q <= 1'b0;
       end

@@ -276,7 +276,13 @@ class Bench {
     if (p.eng_aborted) {
       return {priority_code(false, p.unsupported_slices, true, false, false, false), p.pic_mbs, 0, -1};
     }
-    int code = priority_code(false, p.unsupported_slices, false, p.axi_seen, p.fence_seen, p.parse_error);
+    // a slice-entry read error during decoding conceals the slice and marks the picture
+    bool entry_read_error = false;
+    for (size_t i = 4; i < p.entries.size(); ++i) {
+      if (mem.hits_error(p.list_addr + 32 * i, 32)) entry_read_error = true;
+    }
+    int code = priority_code(false, p.unsupported_slices, false, p.axi_seen || entry_read_error, p.fence_seen,
+                             p.parse_error);
     return {code, p.pic_mbs, p.concealed, -1};
   }
 
