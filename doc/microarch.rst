@@ -56,7 +56,11 @@ because its first macroblock is not after the current one), the parse
 stage frees it on ``vld_cmd_slot_free_valid``. Both may pulse in the same
 cycle. Records of concealed macroblocks in a gap between slices take the
 slot of the slice before the gap, or of the slice after it when the gap is
-at the start of the picture.
+at the start of the picture. A concealed record carries its slot's
+SliceQPY and filter controls (QP 26 and filter controls 0 when its slice
+entry could not be used), DC modes and a CBP of zero. Because a gap at
+the start of the picture takes the next slice's number, consumers treat
+``MB_CONCEAL`` as unavailable by its kind, not by its slice number.
 
 Macroblock records
 ------------------
@@ -102,7 +106,9 @@ the ``Intra8x8PredMode`` repeated over the four blocks of each 8x8 block.
 ``qp_y`` is QPY of the macroblock (for I_PCM the running QPY, and hv_dbf
 applies the rule that an I_PCM macroblock filters with QP 0). The
 ``*_nz`` flags are the standard's "contains non-zero transform coefficient
-levels" per 4x4 block as the loop filter's bS rule reads them. For an 8x8
+levels" per 4x4 block as the loop filter's bS rule reads them. For an
+Intra16x16 macroblock a flag is set when the block has AC levels or the
+luma DC block has any level, and for I_PCM every flag is set. For an 8x8
 transform block all four flags of the block carry the OR of the block.
 
 Bitstream fetch

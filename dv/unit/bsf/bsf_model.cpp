@@ -1,0 +1,238 @@
+// The expected bit stream is the RBSP each case was built from, escaped with
+// ITU-T H.264, clause 7.4.1, or stuffed with ITU-T T.81, clause F.1.2.3.
+#include <cstdint>
+#include <cstdio>
+#include <map>
+#include <random>
+#include <vector>
+
+#include "hv_bitreader.h"
+#include "svdpi.h"
+
+namespace {
+
+constexpr uint64_t kMemBase = 0x5a00000000ull;
+constexpr uint32_t kMemSize = 1u << 20;
+
+enum Mode { kH264 = 0, kJpeg = 1, kRaw = 2 };
+
+struct Case {
+  int mode = kH264;
+  uint64_t start = 0;  // data address
+  int bit = 0;
+  uint64_t end = 0;
+  std::vector<uint8_t> bits;  // expected bits from the first data bit on
+  int64_t stop = -1;          // bit index of the last one bit
+};
+
+std::mt19937_64 rng;
+std::vector<uint8_t> mem(kMemSize);
+Case cur;
+int epb_offset_seen[16];
+int ff00_split_seen = 0;
+
+uint32_t rnd(uint32_t n) { return n ? (uint32_t)(rng() % n) : 0; }
+
+uint8_t skewed_byte(int mode) {
+  uint32_t r = rnd(100);
+  if (mode == kJpeg) {
+    if (r < 35) return 0xff;
+    if (r < 45) return 0x00;
+    return (uint8_t)rnd(256);
+  }
+  if (r < 40) return 0x00;
+  if (r < 55) return (uint8_t)rnd(4);
+  return (uint8_t)rnd(256);
+}
+
+// Exp-Golomb codes of every length, to put long codes on every window edge
+void append_ue_codes(std::vector<uint8_t>& bits, size_t nbits) {
+  while (bits.size() < nbits) {
+    int lz = (int)rnd(19);
+    bits.insert(bits.end(), lz, 0);
+    bits.push_back(1);
+    for (int i = 0; i < lz; ++i) bits.push_back((uint8_t)rnd(2));
+  }
+}
+
+std::vector<uint8_t> bits_to_bytes(const std::vector<uint8_t>& bits) {
+  std::vector<uint8_t> out((bits.size() + 7) / 8, 0);
+  for (size_t i = 0; i < bits.size(); ++i)
+    if (bits[i]) out[i / 8] |= (uint8_t)(0x80 >> (i % 8));
+  return out;
+}
+
+// H.264 clause 7.4.1: an emulation prevention byte follows two zero bytes
+// when the next byte is 0x00 to 0x03.
+std::vector<uint8_t> escape_h264(const std::vector<uint8_t>& rbsp) {
+  std::vector<uint8_t> out;
+  int zeros = 0;
+  for (uint8_t b : rbsp) {
+    if (zeros >= 2 && b <= 3) {
+      out.push_back(3);
+      zeros = 0;
+    }
+    out.push_back(b);
+    zeros = b == 0 ? zeros + 1 : 0;
+  }
+  return out;
+}
+
+std::vector<uint8_t> escape_jpeg(const std::vector<uint8_t>& data) {
+  std::vector<uint8_t> out;
+  for (uint8_t b : data) {
+    out.push_back(b);
+    if (b == 0xff) out.push_back(0x00);
+  }
+  return out;
+}
+
+}  // namespace
+
+extern "C" {
+
+void tb_seed(int seed) {
+  rng.seed((uint64_t)seed * 0x9e3779b97f4a7c15ull + 1);
+  for (auto& b : mem) b = (uint8_t)rnd(256);
+}
+
+int tb_rand(int n) { return (int)rnd((uint32_t)n); }
+
+// kind: 0 H.264 bytes, 1 JPEG bytes, 2 raw bytes, 3 H.264 Exp-Golomb codes,
+// 4 long H.264 stream, 5 short H.264 stream
+void tb_new_case(int kind, int* mode, long long* addr, int* bit, long long* end_addr) {
+  cur = Case();
+  int mode_sel = kind == 1 ? kJpeg : kind == 2 ? kRaw : kH264;
+  cur.mode = mode_sel;
+  size_t payload_bytes = kind == 4 ? 2800 + rnd(600) : kind == 5 ? 24 + rnd(32) : 8 + rnd(500);
+
+  // rbsp of the whole unit: header bits, data bits, stop bit and alignment
+  std::vector<uint8_t> rbsp_bits;
+  int header_bits = 8 + (int)rnd(40);
+  for (int i = 0; i < header_bits; ++i) rbsp_bits.push_back((uint8_t)rnd(2));
+  rbsp_bits[1] = 1;  // non-zero unit header
+  if (rnd(3) == 0) {
+    // zero bytes around the data start exercise the history before it
+    for (int i = std::max(8, header_bits - 16); i < header_bits; ++i) rbsp_bits[i] = 0;
+  }
+  if (kind == 3) {
+    append_ue_codes(rbsp_bits, rbsp_bits.size() + payload_bytes * 8);
+  } else {
+    size_t first = rbsp_bits.size();
+    while (rbsp_bits.size() < first + payload_bytes * 8) {
+      uint8_t b = skewed_byte(mode_sel);
+      for (int k = 7; k >= 0; --k) rbsp_bits.push_back((b >> k) & 1);
+    }
+  }
+  rbsp_bits.push_back(1);
+  while (rbsp_bits.size() % 8) rbsp_bits.push_back(0);
+  std::vector<uint8_t> rbsp = bits_to_bytes(rbsp_bits);
+
+  std::vector<uint8_t> stored;
+  if (mode_sel == kH264)
+    stored = escape_h264(rbsp);
+  else if (mode_sel == kJpeg)
+    stored = escape_jpeg(rbsp);
+  else
+    stored = rbsp;
+
+  // place it at a random offset, after a start code
+  uint64_t off = 64 + rnd(kMemSize - (uint32_t)stored.size() - 256);
+  if (rnd(4) == 0) off = (off & ~15ull) + rnd(3);  // start near a beat boundary
+  mem[off - 3] = 0;
+  mem[off - 2] = 0;
+  mem[off - 1] = 1;
+  for (size_t i = 0; i < stored.size(); ++i) mem[off + i] = stored[i];
+  uint64_t nal = kMemBase + off;
+
+  // first data bit as stored, from the reference bit reader
+  uint64_t data_addr;
+  int data_bit;
+  if (mode_sel == kH264) {
+    hv::SpanMem span(stored.data(), stored.size(), nal);
+    hv::BitReader br(&span, nal, nal + stored.size());
+    br.u(header_bits);
+    data_addr = br.pos_byte();
+    data_bit = br.pos_bit();
+  } else {
+    // stuffing is whole bytes, so a bit index maps to a stored byte directly
+    int byte = header_bits / 8;
+    size_t s = 0;
+    for (int i = 0; i < byte; ++i) s += (mode_sel == kJpeg && rbsp[i] == 0xff) ? 2 : 1;
+    data_addr = nal + s;
+    data_bit = header_bits % 8;
+  }
+  cur.start = data_addr;
+  cur.bit = data_bit;
+  cur.end = nal + stored.size();
+  cur.bits.assign(rbsp_bits.begin() + header_bits, rbsp_bits.end());
+  for (int64_t i = (int64_t)cur.bits.size() - 1; i >= 0; --i)
+    if (cur.bits[i]) {
+      cur.stop = i;
+      break;
+    }
+
+  // coverage of the removal patterns over beat offsets
+  for (size_t i = 2; i < stored.size(); ++i) {
+    uint64_t a = nal + i;
+    if (a < cur.start || a >= cur.end) continue;
+    if (mode_sel == kH264 && stored[i] == 3 && stored[i - 1] == 0 && stored[i - 2] == 0)
+      epb_offset_seen[a & 15]++;
+    if (mode_sel == kJpeg && stored[i] == 0 && stored[i - 1] == 0xff && (a & 15) == 0) ff00_split_seen++;
+  }
+
+  *mode = mode_sel;
+  *addr = (long long)cur.start;
+  *bit = cur.bit;
+  *end_addr = (long long)cur.end;
+}
+
+// the byte of memory at an address, random outside the model's range
+int tb_mem(long long addr) {
+  uint64_t a = (uint64_t)addr;
+  if (a < kMemBase || a >= kMemBase + kMemSize) return (int)(a * 2654435761u >> 24) & 0xff;
+  return mem[a - kMemBase];
+}
+
+int tb_total_bits() { return (int)cur.bits.size(); }
+int tb_stop_bit() { return (int)cur.stop; }
+
+// 64 expected bits from a position, zeros past the end
+long long tb_exp_window(int pos) {
+  uint64_t w = 0;
+  for (int i = 0; i < 64; ++i) {
+    size_t p = (size_t)pos + i;
+    w = (w << 1) | (p < cur.bits.size() ? cur.bits[p] : 0);
+  }
+  return (long long)w;
+}
+
+// ue(v) and se(v) at a position (ITU-T H.264, clauses 9.1 and 9.1.1)
+void tb_exp_golomb(int pos, int* valid, int* len, int* ue, int* se) {
+  auto bit = [&](size_t p) -> int { return p < cur.bits.size() ? cur.bits[p] : 0; };
+  int lz = 0;
+  while (lz < 16 && bit(pos + lz) == 0) ++lz;
+  *valid = lz < 16;
+  *len = 2 * lz + 1;
+  if (lz >= 16) return;
+  uint32_t suffix = 0;
+  for (int i = 0; i < lz; ++i) suffix = (suffix << 1) | bit(pos + lz + 1 + i);
+  uint32_t k = (1u << lz) - 1 + suffix;
+  *ue = (int)k;
+  *se = (k & 1) ? (int)((k + 1) / 2) : -(int)(k / 2);
+}
+
+int tb_coverage_ok() {
+  int ok = 1;
+  for (int i = 0; i < 16; ++i)
+    if (!epb_offset_seen[i]) {
+      printf("coverage: no emulation prevention byte at beat offset %d\n", i);
+      ok = 0;
+    }
+  if (!ff00_split_seen) {
+    printf("coverage: no 0xff00 split across beats\n");
+    ok = 0;
+  }
+  return ok;
+}
+}

@@ -1,0 +1,325 @@
+// stimulus is driven from initial blocks and DPI results are read whole
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off MULTIDRIVENPROC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off WIDTHEXPAND */
+module tb_bsf;
+  import hv_pkg::*;
+
+  import "DPI-C" function void tb_seed(input int seed);
+  import "DPI-C" function int tb_rand(input int n);
+  import "DPI-C" function void tb_new_case(
+    input int kind,
+    output int mode,
+    output longint addr,
+    output int bit_offset,
+    output longint end_addr
+  );
+  import "DPI-C" function int tb_mem(input longint addr);
+  import "DPI-C" function int tb_total_bits();
+  import "DPI-C" function int tb_stop_bit();
+  import "DPI-C" function longint tb_exp_window(input int pos);
+  import "DPI-C" function void tb_exp_golomb(
+    input  int pos,
+    output int valid,
+    output int len,
+    output int ue,
+    output int se
+  );
+  import "DPI-C" function int tb_coverage_ok();
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic cmd_pic_start = 1'b0;
+  pic_cfg_t cmd_pic_cfg = '0;
+  logic cmd_eng_clear = 1'b0;
+  logic bsf_cmd_idle;
+  logic vld_bsf_start_valid = 1'b0;
+  logic bsf_vld_start_ready;
+  bsf_start_t vld_bsf_start = '0;
+  logic bsf_vld_view_valid;
+  bsf_view_t bsf_vld_view;
+  logic vld_bsf_consume_valid = 1'b0;
+  logic [5:0] vld_bsf_consume_bits = '0;
+  logic bsf_mif_rd_req_valid;
+  logic mif_bsf_rd_req_ready = 1'b0;
+  mem_req_t bsf_mif_rd_req;
+  logic mif_bsf_rd_rsp_valid = 1'b0;
+  mem_rdata_t mif_bsf_rd_rsp = '0;
+
+  hv_bsf u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_pic_start        (cmd_pic_start),
+      .cmd_pic_cfg          (cmd_pic_cfg),
+      .cmd_eng_clear        (cmd_eng_clear),
+      .bsf_cmd_idle         (bsf_cmd_idle),
+      .vld_bsf_start_valid  (vld_bsf_start_valid),
+      .bsf_vld_start_ready  (bsf_vld_start_ready),
+      .vld_bsf_start        (vld_bsf_start),
+      .bsf_vld_view_valid   (bsf_vld_view_valid),
+      .bsf_vld_view         (bsf_vld_view),
+      .vld_bsf_consume_valid(vld_bsf_consume_valid),
+      .vld_bsf_consume_bits (vld_bsf_consume_bits),
+      .bsf_mif_rd_req_valid (bsf_mif_rd_req_valid),
+      .mif_bsf_rd_req_ready (mif_bsf_rd_req_ready),
+      .bsf_mif_rd_req       (bsf_mif_rd_req),
+      .mif_bsf_rd_rsp_valid (mif_bsf_rd_rsp_valid),
+      .mif_bsf_rd_rsp       (mif_bsf_rd_rsp)
+  );
+
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+
+  // memory model: in-order bursts after a random latency
+  int lat_min = 1;
+  int lat_max = 40;
+  int ready_pct = 70;
+  int gap_pct = 10;
+  longint pend_addr[$];
+  int pend_len[$];
+  longint pend_due[$];
+  int beat_in_burst = 0;
+  logic req_seen = 1'b0;
+  mem_req_t req_held;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // request rules
+      if (bsf_mif_rd_req_valid) begin
+        if (req_seen && (bsf_mif_rd_req != req_held)) begin
+          $display("ERROR %0d: request changed while pending", cycle);
+          errors++;
+        end
+        if (bsf_mif_rd_req.addr[3:0] != 0 || bsf_mif_rd_req.len > 15
+            || ({28'h0, bsf_mif_rd_req.addr[11:0]} + (32'(bsf_mif_rd_req.len) + 1) * 16) > 4096) begin
+          $display("ERROR %0d: bad request addr %h len %0d", cycle, bsf_mif_rd_req.addr,
+                   bsf_mif_rd_req.len);
+          errors++;
+        end
+      end
+      mif_bsf_rd_req_ready <= (tb_rand(100) < ready_pct);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bsf_mif_rd_req_valid && mif_bsf_rd_req_ready) begin
+      pend_addr.push_back(longint'(bsf_mif_rd_req.addr));
+      pend_len.push_back(int'(bsf_mif_rd_req.len) + 1);
+      pend_due.push_back(cycle + longint'(lat_min + tb_rand(lat_max - lat_min + 1)));
+      req_seen <= 1'b0;
+    end else begin
+      req_seen <= bsf_mif_rd_req_valid;
+      req_held <= bsf_mif_rd_req;
+    end
+  end
+
+  always @(posedge clk) begin
+    mif_bsf_rd_rsp_valid <= 1'b0;
+    if (pend_addr.size() != 0 && pend_due[0] <= cycle && tb_rand(100) >= gap_pct) begin
+      mem_rdata_t rsp;
+      longint a;
+      a = pend_addr[0] + longint'(16 * beat_in_burst);
+      for (int b = 0; b < 16; b++) begin
+        rsp.data[8*b+:8] = 8'(tb_mem(a + b));
+      end
+      rsp.error = 1'b0;
+      rsp.last  = (beat_in_burst == pend_len[0] - 1);
+      mif_bsf_rd_rsp <= rsp;
+      mif_bsf_rd_rsp_valid <= 1'b1;
+      if (rsp.last) begin
+        void'(pend_addr.pop_front());
+        void'(pend_len.pop_front());
+        void'(pend_due.pop_front());
+        beat_in_burst = 0;
+      end else begin
+        beat_in_burst++;
+      end
+    end
+  end
+
+  // view checks against the expected stream
+  task automatic check_view(input int pos, input int total, input int stop, input int bit0);
+    longint exp_window;
+    int valid;
+    int len;
+    int ue;
+    int se;
+    int left;
+    logic low_ok;
+    checks++;
+    exp_window = tb_exp_window(pos);
+    // the top 32 bits are known, the rest is a known prefix followed by zeros
+    low_ok = 1'b0;
+    for (int known = 0; known <= 32; known++) begin
+      logic [31:0] mask;
+      mask = (known == 0) ? 32'h0 : ~(32'hffffffff >> known);
+      if (bsf_vld_view.window[31:0] == (exp_window[31:0] & mask)) low_ok = 1'b1;
+    end
+    if (bsf_vld_view.window[63:32] != exp_window[63:32] || !low_ok) begin
+      $display("ERROR %0d: pos %0d window %h expected %h", cycle, pos, bsf_vld_view.window,
+               exp_window);
+      errors++;
+    end
+    if (int'(bsf_vld_view.bit_pos) != (bit0 + pos) % 8) begin
+      $display("ERROR %0d: pos %0d bit_pos %0d", cycle, pos, bsf_vld_view.bit_pos);
+      errors++;
+    end
+    tb_exp_golomb(pos, valid, len, ue, se);
+    if (bsf_vld_view.ue_valid != valid[0] || (valid != 0 && (int'(bsf_vld_view.ue_len) != len
+        || int'(bsf_vld_view.ue_value) != ue || int'(bsf_vld_view.se_value) != se))) begin
+      $display("ERROR %0d: pos %0d exp-golomb %0d %0d %0d %0d expected %0d %0d %0d %0d", cycle,
+               pos, bsf_vld_view.ue_valid, bsf_vld_view.ue_len, bsf_vld_view.ue_value,
+               bsf_vld_view.se_value, valid, len, ue, se);
+      errors++;
+    end
+    left = total - pos;
+    if (left < 0) left = 0;
+    if (left > 65535) left = 65535;
+    if (bsf_vld_view.bits_left_exact ? (int'(bsf_vld_view.bits_left) != left)
+                                     : (int'(bsf_vld_view.bits_left) < left)) begin
+      $display("ERROR %0d: pos %0d bits_left %0d exact %0d expected %0d", cycle, pos,
+               bsf_vld_view.bits_left, bsf_vld_view.bits_left_exact, left);
+      errors++;
+    end
+    if (bsf_vld_view.trailing != (stop >= 0 && pos == stop)) begin
+      $display("ERROR %0d: pos %0d trailing %0d stop %0d", cycle, pos, bsf_vld_view.trailing, stop);
+      errors++;
+    end
+    if (bsf_vld_view.overrun != (pos > total)) begin
+      $display("ERROR %0d: pos %0d overrun %0d total %0d", cycle, pos, bsf_vld_view.overrun, total);
+      errors++;
+    end
+  endtask
+
+  task automatic start_case(input int kind, output int total, output int stop, output int bit0);
+    int mode;
+    longint addr;
+    longint end_addr;
+    tb_new_case(kind, mode, addr, bit0, end_addr);
+    total = tb_total_bits();
+    stop  = tb_stop_bit();
+    @(negedge clk);
+    vld_bsf_start_valid = 1'b1;
+    vld_bsf_start.mode = bsf_mode_e'(mode);
+    vld_bsf_start.addr = ADDR_W'(addr);
+    vld_bsf_start.bit_offset = 3'(bit0);
+    vld_bsf_start.end_addr = ADDR_W'(end_addr);
+    @(negedge clk);
+    vld_bsf_start_valid = 1'b0;
+  endtask
+
+  // consume with random sizes until past the end, or stop early
+  task automatic run_case(input int kind, input int max_bits);
+    int pos;
+    int total;
+    int stop;
+    int bit0;
+    int n;
+    int guard;
+    start_case(kind, total, stop, bit0);
+    pos   = 0;
+    guard = 0;
+    while (pos < total + 96 && pos < max_bits) begin
+      @(negedge clk);
+      vld_bsf_consume_valid = 1'b0;
+      guard++;
+      if (guard > 200000) begin
+        $display("ERROR %0d: view stalled at pos %0d", cycle, pos);
+        errors++;
+        break;
+      end
+      if (!bsf_vld_view_valid) continue;
+      check_view(pos, total, stop, bit0);
+      if (tb_rand(100) < 20) continue;
+      case (tb_rand(
+          4
+      ))
+        0: n = 1 + tb_rand(32);
+        1: n = 1 + tb_rand(8);
+        2: n = bsf_vld_view.ue_valid ? int'(bsf_vld_view.ue_len) : 32;
+        default: n = 32;
+      endcase
+      vld_bsf_consume_valid = 1'b1;
+      vld_bsf_consume_bits  = 6'(n);
+      pos += n;
+    end
+    @(negedge clk);
+    vld_bsf_consume_valid = 1'b0;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_seed(seed);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // emulation prevention, stuffing, raw and Exp-Golomb streams
+    for (int i = 0; i < 60; i++) run_case(0, 1 << 30);
+    for (int i = 0; i < 30; i++) run_case(1, 1 << 30);
+    for (int i = 0; i < 10; i++) run_case(2, 1 << 30);
+    for (int i = 0; i < 20; i++) run_case(3, 1 << 30);
+
+    // slow memory, restart while reads are outstanding
+    lat_min   = 250;
+    lat_max   = 300;
+    ready_pct = 90;
+    gap_pct   = 0;
+    for (int i = 0; i < 10; i++) begin
+      run_case(4, 64 + tb_rand(400));
+      if (tb_rand(2) == 0) begin
+        int total;
+        int stop;
+        int bit0;
+        start_case(4, total, stop, bit0);
+      end
+      run_case(5, 1 << 30);
+    end
+
+    // picture start drops a stream in flight
+    run_case(4, 200);
+    @(negedge clk);
+    cmd_pic_start = 1'b1;
+    @(negedge clk);
+    cmd_pic_start = 1'b0;
+    run_case(5, 1 << 30);
+
+    lat_min   = 1;
+    lat_max   = 300;
+    ready_pct = 50;
+    gap_pct   = 30;
+    for (int i = 0; i < 20; i++) run_case(0, 1 << 30);
+
+    // drain and check idle
+    repeat (2000) @(negedge clk);
+    if (!bsf_cmd_idle) begin
+      $display("ERROR: not idle after the reads completed");
+      errors++;
+    end
+    if (tb_coverage_ok() == 0) errors++;
+    if (errors == 0 && checks > 1000) begin
+      $display("%0d checks", checks);
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors in %0d checks", errors, checks);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on MULTIDRIVENPROC */
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on PROCASSINIT */

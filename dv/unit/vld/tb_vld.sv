@@ -1,0 +1,504 @@
+// stimulus is driven from initial blocks and DPI results are read whole
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off MULTIDRIVENPROC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+module tb_vld;
+  import hv_pkg::*;
+
+  import "DPI-C" function void tb_seed(input int seed);
+  import "DPI-C" function int tb_rand(input int n);
+  import "DPI-C" function int tb_mem(input longint addr);
+  import "DPI-C" function void tb_new_picture(
+    input  int kind,
+    output int width,
+    output int height,
+    output int mono,
+    output int t8,
+    output int count
+  );
+  import "DPI-C" function void tb_entry(
+    input int k,
+    output int slice_num,
+    output int last,
+    output int entry_error,
+    output int first_mb,
+    output longint data_addr,
+    output int data_bit,
+    output longint end_addr,
+    output int slice_type,
+    output int qp,
+    output int deblock_idc,
+    output int alpha,
+    output int beta
+  );
+  import "DPI-C" function void tb_slot_assigned(
+    input int entry,
+    input int slot
+  );
+  import "DPI-C" function void tb_got_block(
+    input int blk,
+    input bit [255:0] coef
+  );
+  import "DPI-C" function int tb_check_record(
+    input int mb_x,
+    input int mb_y,
+    input int slot,
+    input int slice_num,
+    input int first,
+    input int last,
+    input int last_in_pic,
+    input int kind,
+    input int t8,
+    input int i16,
+    input bit [63:0] modes,
+    input int chroma_mode,
+    input int cbp,
+    input int qp,
+    input int luma_nz,
+    input int luma_dc_nz,
+    input int chroma_dc_nz,
+    input int cb_ac_nz,
+    input int cr_ac_nz,
+    input int deblock_idc,
+    input int alpha,
+    input int beta,
+    input int coef_sent
+  );
+  import "DPI-C" function int tb_check_nbr(
+    input int idx,
+    input int kind,
+    input int slice_num,
+    input int t8,
+    input int cbp,
+    input bit [63:0] totals,
+    input bit [31:0] modes
+  );
+  import "DPI-C" function void tb_expected_result(
+    output int mbs,
+    output int concealed,
+    output int error
+  );
+  import "DPI-C" function int tb_records_done();
+  import "DPI-C" function int tb_summary();
+
+  localparam int unsigned MAX_MBS = 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic cmd_pic_start = 1'b0;
+  pic_cfg_t cmd_pic_cfg = '0;
+  logic cmd_eng_clear = 1'b0;
+  logic bsf_cmd_idle;
+  logic vld_cmd_idle;
+  logic vld_bsf_start_valid;
+  logic bsf_vld_start_ready;
+  bsf_start_t vld_bsf_start;
+  logic bsf_vld_view_valid;
+  bsf_view_t bsf_vld_view;
+  logic vld_bsf_consume_valid;
+  logic [5:0] vld_bsf_consume_bits;
+  logic bsf_mif_rd_req_valid;
+  logic mif_bsf_rd_req_ready = 1'b0;
+  mem_req_t bsf_mif_rd_req;
+  logic mif_bsf_rd_rsp_valid = 1'b0;
+  mem_rdata_t mif_bsf_rd_rsp = '0;
+  logic cmd_vld_slice_valid = 1'b0;
+  logic vld_cmd_slice_ready;
+  slice_cmd_t cmd_vld_slice = '0;
+  logic vld_cmd_slot_free_valid;
+  logic [SLOT_W-1:0] vld_cmd_slot_free;
+  logic vld_cmd_result_valid;
+  parse_result_t vld_cmd_result;
+  logic vld_itq_coef_valid;
+  logic itq_vld_coef_ready = 1'b0;
+  coef_blk_t vld_itq_coef;
+  logic vld_itq_mb_valid;
+  logic itq_vld_mb_ready = 1'b0;
+  mb_syn_t vld_itq_mb;
+  logic vld_nbr_syn_wr_valid;
+  logic nbr_vld_syn_wr_ready = 1'b0;
+  nbr_syn_t vld_nbr_syn_wr;
+  logic nbr_vld_syn_up_valid = 1'b0;
+  logic vld_nbr_syn_up_ready;
+  nbr_syn_up_t nbr_vld_syn_up = '0;
+
+  hv_bsf u_bsf (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_pic_start        (cmd_pic_start),
+      .cmd_pic_cfg          (cmd_pic_cfg),
+      .cmd_eng_clear        (cmd_eng_clear),
+      .bsf_cmd_idle         (bsf_cmd_idle),
+      .vld_bsf_start_valid  (vld_bsf_start_valid),
+      .bsf_vld_start_ready  (bsf_vld_start_ready),
+      .vld_bsf_start        (vld_bsf_start),
+      .bsf_vld_view_valid   (bsf_vld_view_valid),
+      .bsf_vld_view         (bsf_vld_view),
+      .vld_bsf_consume_valid(vld_bsf_consume_valid),
+      .vld_bsf_consume_bits (vld_bsf_consume_bits),
+      .bsf_mif_rd_req_valid (bsf_mif_rd_req_valid),
+      .mif_bsf_rd_req_ready (mif_bsf_rd_req_ready),
+      .bsf_mif_rd_req       (bsf_mif_rd_req),
+      .mif_bsf_rd_rsp_valid (mif_bsf_rd_rsp_valid),
+      .mif_bsf_rd_rsp       (mif_bsf_rd_rsp)
+  );
+
+  hv_vld u_vld (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cmd_pic_start          (cmd_pic_start),
+      .cmd_pic_cfg            (cmd_pic_cfg),
+      .cmd_eng_clear          (cmd_eng_clear),
+      .vld_cmd_idle           (vld_cmd_idle),
+      .cmd_vld_slice_valid    (cmd_vld_slice_valid),
+      .vld_cmd_slice_ready    (vld_cmd_slice_ready),
+      .cmd_vld_slice          (cmd_vld_slice),
+      .vld_cmd_slot_free_valid(vld_cmd_slot_free_valid),
+      .vld_cmd_slot_free      (vld_cmd_slot_free),
+      .vld_cmd_result_valid   (vld_cmd_result_valid),
+      .vld_cmd_result         (vld_cmd_result),
+      .vld_bsf_start_valid    (vld_bsf_start_valid),
+      .bsf_vld_start_ready    (bsf_vld_start_ready),
+      .vld_bsf_start          (vld_bsf_start),
+      .bsf_vld_view_valid     (bsf_vld_view_valid),
+      .bsf_vld_view           (bsf_vld_view),
+      .vld_bsf_consume_valid  (vld_bsf_consume_valid),
+      .vld_bsf_consume_bits   (vld_bsf_consume_bits),
+      .vld_itq_coef_valid     (vld_itq_coef_valid),
+      .itq_vld_coef_ready     (itq_vld_coef_ready),
+      .vld_itq_coef           (vld_itq_coef),
+      .vld_itq_mb_valid       (vld_itq_mb_valid),
+      .itq_vld_mb_ready       (itq_vld_mb_ready),
+      .vld_itq_mb             (vld_itq_mb),
+      .vld_nbr_syn_wr_valid   (vld_nbr_syn_wr_valid),
+      .nbr_vld_syn_wr_ready   (nbr_vld_syn_wr_ready),
+      .vld_nbr_syn_wr         (vld_nbr_syn_wr),
+      .nbr_vld_syn_up_valid   (nbr_vld_syn_up_valid),
+      .vld_nbr_syn_up_ready   (vld_nbr_syn_up_ready),
+      .nbr_vld_syn_up         (nbr_vld_syn_up)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+  int ready_pct = 70;
+  int lat_min = 1;
+  int lat_max = 40;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // memory model, in-order bursts after a random latency
+  longint pend_addr[$];
+  int pend_len[$];
+  longint pend_due[$];
+  int beat_in_burst = 0;
+
+  always @(negedge clk) mif_bsf_rd_req_ready <= (tb_rand(100) < 80);
+
+  always @(posedge clk) begin
+    if (bsf_mif_rd_req_valid && mif_bsf_rd_req_ready) begin
+      pend_addr.push_back(longint'(bsf_mif_rd_req.addr));
+      pend_len.push_back(int'(bsf_mif_rd_req.len) + 1);
+      pend_due.push_back(cycle + longint'(lat_min + tb_rand(lat_max - lat_min + 1)));
+    end
+  end
+
+  always @(posedge clk) begin
+    mif_bsf_rd_rsp_valid <= 1'b0;
+    if (pend_addr.size() != 0 && pend_due[0] <= cycle) begin
+      mem_rdata_t rsp;
+      longint a;
+      a = pend_addr[0] + longint'(16 * beat_in_burst);
+      for (int b = 0; b < 16; b++) rsp.data[8*b+:8] = 8'(tb_mem(a + b));
+      rsp.error = 1'b0;
+      rsp.last  = (beat_in_burst == pend_len[0] - 1);
+      mif_bsf_rd_rsp <= rsp;
+      mif_bsf_rd_rsp_valid <= 1'b1;
+      if (rsp.last) begin
+        void'(pend_addr.pop_front());
+        void'(pend_len.pop_front());
+        void'(pend_due.pop_front());
+        beat_in_burst = 0;
+      end else begin
+        beat_in_burst++;
+      end
+    end
+  end
+
+  // slots, freed by the parse stage or by the last record of a slice
+  logic [NUM_SLOTS-1:0] slot_busy = '0;
+
+  // upper-row context stub
+  nbr_syn_t nbr_rows[MAX_MBS];
+  int nbr_written = 0;
+  int nbr_served = 0;
+  int width = 4;
+  int height = 3;
+
+  always @(negedge clk) nbr_vld_syn_wr_ready <= (tb_rand(100) < ready_pct);
+
+  always @(posedge clk) begin
+    if (vld_nbr_syn_wr_valid && nbr_vld_syn_wr_ready) begin
+      if (tb_check_nbr(
+              nbr_written,
+              int'(vld_nbr_syn_wr.kind),
+              int'(vld_nbr_syn_wr.slice_num),
+              int'(vld_nbr_syn_wr.transform_8x8),
+              int'(vld_nbr_syn_wr.cbp),
+              64'({vld_nbr_syn_wr.luma_total, vld_nbr_syn_wr.cb_total, vld_nbr_syn_wr.cr_total}),
+              32'(vld_nbr_syn_wr.intra_modes)
+          ) != 0) begin
+        errors++;
+      end
+      nbr_rows[nbr_written] = vld_nbr_syn_wr;
+      nbr_written++;
+    end
+    if (nbr_vld_syn_up_valid && vld_nbr_syn_up_ready) begin
+      nbr_vld_syn_up_valid <= 1'b0;
+      nbr_served++;
+    end else if (!nbr_vld_syn_up_valid) begin
+      int idx;
+      int x;
+      int y;
+      idx = nbr_served;
+      x   = idx % width;
+      y   = idx / width;
+      if (idx < width * height && ((y == 0) || ((idx - width + ((x < width - 1) ? 1 : 0)) < nbr_written))
+          && tb_rand(
+              100
+          ) < ready_pct) begin
+        nbr_vld_syn_up_valid <= 1'b1;
+        nbr_vld_syn_up.above_avail <= (y > 0);
+        nbr_vld_syn_up.above_right_avail <= (y > 0) && (x < width - 1);
+        nbr_vld_syn_up.above <= (y > 0) ? nbr_rows[idx-width] : nbr_syn_t'(tb_rand(1 << 30));
+        nbr_vld_syn_up.above_right <= ((y > 0) && (x < width - 1)) ? nbr_rows[idx-width+1] : '0;
+      end
+    end
+  end
+
+  // hv_itq side
+  int records = 0;
+  longint first_record_cycle = 0;
+  longint last_record_cycle = 0;
+
+  always @(negedge clk) begin
+    itq_vld_coef_ready <= (tb_rand(100) < ready_pct);
+    itq_vld_mb_ready   <= (tb_rand(100) < ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (vld_itq_coef_valid && itq_vld_coef_ready) begin
+      tb_got_block(int'(vld_itq_coef.blk), vld_itq_coef.coef);
+    end
+    if (vld_itq_mb_valid && itq_vld_mb_ready) begin
+      mb_info_t i;
+      i = vld_itq_mb.info;
+      if (tb_check_record(
+              int'(i.mb_x),
+              int'(i.mb_y),
+              int'(i.slot),
+              int'(i.slice_num),
+              int'(i.first_in_slice),
+              int'(i.last_in_slice),
+              int'(i.last_in_pic),
+              int'(i.kind),
+              int'(i.transform_8x8),
+              int'(i.i16_mode),
+              i.intra_modes,
+              int'(i.chroma_mode),
+              int'(i.cbp),
+              int'(i.qp_y),
+              int'(i.luma_nz),
+              int'(i.luma_dc_nz),
+              int'(i.chroma_dc_nz),
+              int'(i.cb_ac_nz),
+              int'(i.cr_ac_nz),
+              int'(i.deblock.deblock_idc),
+              int'(i.deblock.alpha_offset_div2),
+              int'(i.deblock.beta_offset_div2),
+              int'(vld_itq_mb.coef_sent)
+          ) != 0) begin
+        errors++;
+      end
+      if (vld_itq_mb.inter != '0) begin
+        $display("ERROR %0d: inter syntax in an intra record", cycle);
+        errors++;
+      end
+      if (records == 0) first_record_cycle = cycle;
+      last_record_cycle = cycle;
+      records++;
+      if (i.last_in_slice) begin
+        if (!slot_busy[i.slot]) begin
+          $display("ERROR %0d: slot %0d freed twice", cycle, i.slot);
+          errors++;
+        end
+        slot_busy[i.slot] = 1'b0;
+      end
+    end
+    if (vld_cmd_slot_free_valid) begin
+      if (!slot_busy[vld_cmd_slot_free]) begin
+        $display("ERROR %0d: slot %0d freed by the parse stage twice", cycle, vld_cmd_slot_free);
+        errors++;
+      end
+      slot_busy[vld_cmd_slot_free] = 1'b0;
+    end
+  end
+
+  // one picture
+  task automatic run_picture(input int kind, output longint cycles);
+    int mono;
+    int t8;
+    int count;
+    int mbs;
+    int concealed;
+    int error;
+    longint start;
+    logic result_seen;
+    tb_new_picture(kind, width, height, mono, t8, count);
+    nbr_written = 0;
+    nbr_served = 0;
+    records = 0;
+    @(negedge clk);
+    cmd_pic_cfg = '0;
+    cmd_pic_cfg.standard = STD_H264;
+    cmd_pic_cfg.structure = PIC_FRAME;
+    cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
+    cmd_pic_cfg.transform_8x8_mode = t8[0];
+    cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
+    cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
+    cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
+    cmd_pic_start = 1'b1;
+    start = cycle;
+    @(negedge clk);
+    cmd_pic_start = 1'b0;
+    result_seen   = 1'b0;
+    fork
+      begin
+        for (int k = 0; k < count; k++) begin
+          int slice_num;
+          int last;
+          int entry_error;
+          int first_mb;
+          longint data_addr;
+          int data_bit;
+          longint end_addr;
+          int slice_type;
+          int qp;
+          int deblock_idc;
+          int alpha;
+          int beta;
+          int slot;
+          tb_entry(k, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr,
+                   slice_type, qp, deblock_idc, alpha, beta);
+          while (slot_busy == '1) @(negedge clk);
+          repeat (tb_rand(4)) @(negedge clk);
+          slot = 0;
+          while (slot_busy[slot]) slot++;
+          slot_busy[slot] = 1'b1;
+          tb_slot_assigned(k, slot);
+          cmd_vld_slice.slot = SLOT_W'(slot);
+          cmd_vld_slice.cfg = '0;
+          cmd_vld_slice.cfg.slice_num = SLICE_NUM_W'(slice_num);
+          cmd_vld_slice.cfg.last = last[0];
+          cmd_vld_slice.cfg.entry_error = entry_error[0];
+          cmd_vld_slice.cfg.first_mb = MB_ADDR_W'(first_mb);
+          cmd_vld_slice.cfg.data_addr = ADDR_W'(data_addr);
+          cmd_vld_slice.cfg.data_bit = 3'(data_bit);
+          cmd_vld_slice.cfg.end_addr = ADDR_W'(end_addr);
+          cmd_vld_slice.cfg.slice_type = slice_type_e'(slice_type);
+          cmd_vld_slice.cfg.slice_qp = QP_W'(qp);
+          cmd_vld_slice.cfg.deblock_idc = 2'(deblock_idc);
+          cmd_vld_slice.cfg.alpha_offset_div2 = 4'(alpha);
+          cmd_vld_slice.cfg.beta_offset_div2 = 4'(beta);
+          // ready only changes at a clock edge, so a high ready here is taken at the next one
+          cmd_vld_slice_valid = 1'b1;
+          while (!vld_cmd_slice_ready) @(negedge clk);
+          @(negedge clk);
+          cmd_vld_slice_valid = 1'b0;
+        end
+      end
+      begin
+        while (!vld_cmd_result_valid) begin
+          @(negedge clk);
+          if (cycle - start > 400000) begin
+            $display("ERROR: picture timed out, %0d records", records);
+            $display("FAIL");
+            $fatal(1);
+          end
+        end
+        result_seen = vld_cmd_result_valid;
+      end
+    join
+    cycles = last_record_cycle - first_record_cycle;
+    tb_expected_result(mbs, concealed, error);
+    if (result_seen && (int'(vld_cmd_result.mbs) != mbs || int'(vld_cmd_result.concealed) != concealed
+        || int'(vld_cmd_result.parse_error) != error)) begin
+      $display("ERROR: result %0d %0d %0d expected %0d %0d %0d", vld_cmd_result.mbs,
+               vld_cmd_result.concealed, vld_cmd_result.parse_error, mbs, concealed, error);
+      errors++;
+    end
+    repeat (20) @(negedge clk);
+    if (tb_records_done() != mbs || nbr_written != mbs || nbr_served != mbs) begin
+      $display("ERROR: %0d records, %0d upper records, %0d bundles for %0d macroblocks",
+               tb_records_done(), nbr_written, nbr_served, mbs);
+      errors++;
+    end
+    if (slot_busy != '0) begin
+      $display("ERROR: slots %b still held after the picture", slot_busy);
+      errors++;
+    end
+    if (!vld_cmd_idle) begin
+      $display("ERROR: parse stage not idle after the picture");
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int seed;
+    longint cycles;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_seed(seed);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    for (int p = 0; p < 30 && errors == 0; p++) run_picture(p % 4 == 3 ? 1 : 0, cycles);
+    for (int p = 0; p < 30 && errors == 0; p++) run_picture(1, cycles);
+
+    // slice data arriving after the macroblock cycle limit
+    lat_min = PARSE_MB_CYCLE_LIMIT + 200;
+    lat_max = PARSE_MB_CYCLE_LIMIT + 400;
+    if (errors == 0) run_picture(4, cycles);
+    lat_min   = 1;
+
+    // cycles per macroblock with every block coded, fast memory and no backpressure
+    ready_pct = 100;
+    lat_max   = 4;
+    for (int kind = 2; kind <= 3 && errors == 0; kind++) begin
+      run_picture(kind, cycles);
+      $display("%s: %0d cycles per intra 4x4 macroblock",
+               (kind == 2) ? "all coefficients" : "every block coded",
+               cycles / (width * height - 1));
+    end
+
+    if (tb_summary() == 0) errors++;
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on MULTIDRIVENPROC */
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on PROCASSINIT */

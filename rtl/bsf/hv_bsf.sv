@@ -1,0 +1,157 @@
+module hv_bsf
+  import hv_pkg::*;
+#(
+    parameter int unsigned BUF_BEATS = 64,
+    parameter int unsigned BURST_BEATS = 4,
+    parameter int unsigned LOOKBACK_BYTES = 2
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     cmd_pic_start,
+    input  pic_cfg_t cmd_pic_cfg,
+    input  logic     cmd_eng_clear,
+    output logic     bsf_cmd_idle,
+
+    input  logic             vld_bsf_start_valid,
+    output logic             bsf_vld_start_ready,
+    input  bsf_start_t       vld_bsf_start,
+    output logic             bsf_vld_view_valid,
+    output bsf_view_t        bsf_vld_view,
+    input  logic             vld_bsf_consume_valid,
+    input  logic       [5:0] vld_bsf_consume_bits,
+
+    output logic       bsf_mif_rd_req_valid,
+    input  logic       mif_bsf_rd_req_ready,
+    output mem_req_t   bsf_mif_rd_req,
+    input  logic       mif_bsf_rd_rsp_valid,
+    input  mem_rdata_t mif_bsf_rd_rsp
+);
+
+  localparam int unsigned BEAT_ADDR_W = ADDR_W - 4;
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned LEFT_W = COUNT_W + 2;
+
+  // start decode
+  logic launch;
+  logic flush;
+  logic launch_empty;
+  logic [BEAT_ADDR_W-1:0] first_beat;
+  logic [ADDR_W-1:0] last_byte;
+  logic [ADDR_W-1:0] span_bytes;
+  logic signed [LEFT_W-1:0] raw_bits;
+
+  assign bsf_vld_start_ready = 1'b1;
+  assign launch = vld_bsf_start_valid && !cmd_eng_clear;
+  assign flush = launch || cmd_pic_start;
+  assign launch_empty = (vld_bsf_start.end_addr <= vld_bsf_start.addr);
+  assign first_beat = (vld_bsf_start.addr >= ADDR_W'(LOOKBACK_BYTES))
+      ? BEAT_ADDR_W'((vld_bsf_start.addr - ADDR_W'(LOOKBACK_BYTES)) >> 4) : '0;
+  assign last_byte = vld_bsf_start.end_addr - 1'b1;
+  assign span_bytes = vld_bsf_start.end_addr - vld_bsf_start.addr;
+
+  // raw bit count before emulation prevention, saturated far beyond any slice
+  always_comb begin
+    if (launch_empty) begin
+      raw_bits = '0;
+    end else if (span_bytes[ADDR_W-1:COUNT_W-4] != '0) begin
+      raw_bits = LEFT_W'({1'b0, {(COUNT_W - 1) {1'b1}}});
+    end else begin
+      raw_bits = LEFT_W'({span_bytes[COUNT_W-5:0], 3'b000}) - LEFT_W'(vld_bsf_start.bit_offset);
+    end
+  end
+
+  // fetch and prefetch buffer
+  logic beat_valid;
+  logic beat_ready;
+  logic [DATA_W-1:0] beat_data;
+  logic fetch_idle;
+
+  hv_bsf_fetch #(
+      .BUF_BEATS  (BUF_BEATS),
+      .BURST_BEATS(BURST_BEATS)
+  ) u_fetch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .clear               (cmd_eng_clear),
+      .flush               (flush),
+      .launch              (launch),
+      .launch_empty        (launch_empty),
+      .launch_first_beat   (first_beat),
+      .launch_last_beat    (last_byte[ADDR_W-1:4]),
+      .bsf_mif_rd_req_valid(bsf_mif_rd_req_valid),
+      .mif_bsf_rd_req_ready(mif_bsf_rd_req_ready),
+      .bsf_mif_rd_req      (bsf_mif_rd_req),
+      .mif_bsf_rd_rsp_valid(mif_bsf_rd_rsp_valid),
+      .mif_bsf_rd_rsp      (mif_bsf_rd_rsp),
+      .beat_valid          (beat_valid),
+      .beat_ready          (beat_ready),
+      .beat_data           (beat_data),
+      .fetch_idle          (fetch_idle)
+  );
+
+  // byte removal
+  logic word_valid;
+  logic word_ready;
+  logic [31:0] word_bytes;
+  logic [2:0] word_count;
+  logic end_known;
+  logic [COUNT_W-1:0] end_dropped_bits;
+  logic end_has_stop;
+  logic [COUNT_W-1:0] end_tail_bits;
+
+  hv_bsf_unstuff u_unstuff (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (flush || cmd_eng_clear),
+      .launch             (launch),
+      .launch_mode        (vld_bsf_start.mode),
+      .launch_empty       (launch_empty),
+      .launch_first_beat  (first_beat),
+      .launch_start_beat  (vld_bsf_start.addr[ADDR_W-1:4]),
+      .launch_start_offset(vld_bsf_start.addr[3:0]),
+      .launch_last_beat   (last_byte[ADDR_W-1:4]),
+      .launch_last_offset (last_byte[3:0]),
+      .beat_valid         (beat_valid),
+      .beat_ready         (beat_ready),
+      .beat_data          (beat_data),
+      .out_valid          (word_valid),
+      .out_ready          (word_ready),
+      .out_bytes          (word_bytes),
+      .out_count          (word_count),
+      .end_known          (end_known),
+      .end_dropped_bits   (end_dropped_bits),
+      .end_has_stop       (end_has_stop),
+      .end_tail_bits      (end_tail_bits)
+  );
+
+  // bit window
+  hv_bsf_window u_window (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush || cmd_eng_clear),
+      .launch           (launch),
+      .launch_bit_offset(vld_bsf_start.bit_offset),
+      .launch_raw_bits  (raw_bits),
+      .word_valid       (word_valid),
+      .word_ready       (word_ready),
+      .word_bytes       (word_bytes),
+      .word_count       (word_count),
+      .end_known        (end_known),
+      .end_dropped_bits (end_dropped_bits),
+      .end_has_stop     (end_has_stop),
+      .end_tail_bits    (end_tail_bits),
+      .consume_valid    (vld_bsf_consume_valid),
+      .consume_bits     (vld_bsf_consume_bits),
+      .view_valid       (bsf_vld_view_valid),
+      .view             (bsf_vld_view)
+  );
+
+  assign bsf_cmd_idle = fetch_idle;
+
+  // the picture configuration is not needed for slice data fetch
+  /* verilator lint_off UNUSEDSIGNAL */
+  pic_cfg_t unused_cfg;
+  assign unused_cfg = cmd_pic_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

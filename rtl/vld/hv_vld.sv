@@ -1,0 +1,283 @@
+module hv_vld
+  import hv_pkg::*;
+  import hv_vld_pkg::*;
+(
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     cmd_pic_start,
+    input  pic_cfg_t cmd_pic_cfg,
+    input  logic     cmd_eng_clear,
+    output logic     vld_cmd_idle,
+
+    input  logic       cmd_vld_slice_valid,
+    output logic       vld_cmd_slice_ready,
+    input  slice_cmd_t cmd_vld_slice,
+
+    output logic                       vld_cmd_slot_free_valid,
+    output logic          [SLOT_W-1:0] vld_cmd_slot_free,
+    output logic                       vld_cmd_result_valid,
+    output parse_result_t              vld_cmd_result,
+
+    output logic             vld_bsf_start_valid,
+    input  logic             bsf_vld_start_ready,
+    output bsf_start_t       vld_bsf_start,
+    input  logic             bsf_vld_view_valid,
+    input  bsf_view_t        bsf_vld_view,
+    output logic             vld_bsf_consume_valid,
+    output logic       [5:0] vld_bsf_consume_bits,
+
+    output logic      vld_itq_coef_valid,
+    input  logic      itq_vld_coef_ready,
+    output coef_blk_t vld_itq_coef,
+    output logic      vld_itq_mb_valid,
+    input  logic      itq_vld_mb_ready,
+    output mb_syn_t   vld_itq_mb,
+
+    output logic        vld_nbr_syn_wr_valid,
+    input  logic        nbr_vld_syn_wr_ready,
+    output nbr_syn_t    vld_nbr_syn_wr,
+    input  logic        nbr_vld_syn_up_valid,
+    output logic        vld_nbr_syn_up_ready,
+    input  nbr_syn_up_t nbr_vld_syn_up
+);
+
+  localparam int unsigned BLK_W = 16 * COEF_W;
+
+  // residual decoder
+  logic job_valid;
+  res_job_t job;
+  logic [4:0] job_slot;
+  logic [2:0] job_nc_class;
+  logic job_done;
+  logic tc_valid;
+  logic [4:0] tc;
+  logic res_error;
+  logic res_consume_valid;
+  logic [5:0] res_consume_bits;
+  logic parse_abort;
+  logic op_valid;
+  place_op_t op;
+  logic [15:0][COEF_W-1:0] levels;
+
+  hv_vld_res u_res (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (parse_abort || cmd_eng_clear || cmd_pic_start),
+      .job_valid    (job_valid),
+      .job          (job),
+      .job_nc_class (job_nc_class),
+      .job_done     (job_done),
+      .tc_valid     (tc_valid),
+      .tc           (tc),
+      .res_error    (res_error),
+      .view_valid   (bsf_vld_view_valid),
+      .view         (bsf_vld_view),
+      .consume_valid(res_consume_valid),
+      .consume_bits (res_consume_bits),
+      .op_valid     (op_valid),
+      .op           (op),
+      .levels       (levels)
+  );
+
+  // neighbour context
+  logic ctx_mb_begin;
+  logic ctx_above_ok;
+  logic ctx_left_ok;
+  logic ctx_corner_ok;
+  logic mode_bad;
+  logic mb_left_avail;
+  logic mb_above_avail;
+  logic mb_corner_avail;
+  logic ctx_mode_write;
+  logic [2:0] ctx_mode_pair;
+  logic ctx_mb_finish;
+  mb_kind_e ctx_mb_kind;
+  logic [15:0][3:0] cur_modes;
+  logic [15:0][4:0] cur_luma_tc;
+  logic [3:0][4:0] cur_cb_tc;
+  logic [3:0][4:0] cur_cr_tc;
+  logic luma_dc_coded;
+  logic [1:0] chroma_dc_coded;
+  logic mode_8x8;
+  logic mode_flag_0;
+  logic [2:0] mode_rem_0;
+  logic mode_flag_1;
+  logic [2:0] mode_rem_1;
+
+  hv_vld_ctx u_ctx (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mb_begin       (ctx_mb_begin),
+      .above          (nbr_vld_syn_up.above),
+      .above_ok       (ctx_above_ok),
+      .left_ok        (ctx_left_ok),
+      .corner_ok      (ctx_corner_ok),
+      .mode_bad       (mode_bad),
+      .mb_left_avail  (mb_left_avail),
+      .mb_above_avail (mb_above_avail),
+      .mb_corner_avail(mb_corner_avail),
+      .tc_write       (tc_valid),
+      .tc_slot        (job_slot),
+      .tc_value       (tc),
+      .mode_write     (ctx_mode_write),
+      .mode_pair      (ctx_mode_pair),
+      .mode_8x8       (mode_8x8),
+      .mode_flag_0    (mode_flag_0),
+      .mode_rem_0     (mode_rem_0),
+      .mode_flag_1    (mode_flag_1),
+      .mode_rem_1     (mode_rem_1),
+      .mb_finish      (ctx_mb_finish),
+      .mb_kind        (ctx_mb_kind),
+      .job_slot       (job_slot),
+      .job_nc_class   (job_nc_class),
+      .cur_modes      (cur_modes),
+      .cur_luma_tc    (cur_luma_tc),
+      .cur_cb_tc      (cur_cb_tc),
+      .cur_cr_tc      (cur_cr_tc),
+      .luma_dc_coded  (luma_dc_coded),
+      .chroma_dc_coded(chroma_dc_coded)
+  );
+
+  // coefficient store
+  logic pcm_valid;
+  logic [31:0] pcm_word;
+  logic [1:0] pcm_plane;
+  logic [5:0] pcm_index;
+  logic bank;
+  logic bank_clear;
+  logic [1:0][NUM_COEF_BLKS-1:0] coef_sent;
+  logic coef_idle;
+  logic rd_en;
+  logic rd_bank;
+  logic [BLK_IDX_W-1:0] rd_blk;
+  logic [BLK_W-1:0] rd_data;
+
+  hv_vld_coef u_coef (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (parse_abort || cmd_eng_clear || cmd_pic_start),
+      .field_scan    (cmd_pic_cfg.structure == PIC_TOP || cmd_pic_cfg.structure == PIC_BOTTOM),
+      .op_valid      (op_valid),
+      .op            (op),
+      .levels        (levels),
+      .pcm_valid     (pcm_valid),
+      .pcm_word      (pcm_word),
+      .pcm_plane     (pcm_plane),
+      .pcm_index     (pcm_index),
+      .pcm_bank      (bank),
+      .bank_clear    (bank_clear),
+      .bank_clear_sel(bank),
+      .coef_sent     (coef_sent),
+      .coef_idle     (coef_idle),
+      .rd_en         (rd_en),
+      .rd_bank       (rd_bank),
+      .rd_blk        (rd_blk),
+      .rd_data       (rd_data)
+  );
+
+  // output stage
+  logic push_valid;
+  logic push_ready;
+  out_entry_t push_entry;
+  logic [1:0] bank_release;
+  logic pic_done;
+  logic out_idle;
+
+  hv_vld_out u_out (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (cmd_eng_clear),
+      .push_valid        (push_valid),
+      .push_ready        (push_ready),
+      .push_entry        (push_entry),
+      .bank_release      (bank_release),
+      .rd_en             (rd_en),
+      .rd_bank           (rd_bank),
+      .rd_blk            (rd_blk),
+      .rd_data           (rd_data),
+      .vld_itq_coef_valid(vld_itq_coef_valid),
+      .itq_vld_coef_ready(itq_vld_coef_ready),
+      .vld_itq_coef      (vld_itq_coef),
+      .vld_itq_mb_valid  (vld_itq_mb_valid),
+      .itq_vld_mb_ready  (itq_vld_mb_ready),
+      .vld_itq_mb        (vld_itq_mb),
+      .pic_done          (pic_done),
+      .out_idle          (out_idle)
+  );
+
+  // macroblock layer and slices
+  hv_vld_mb u_mb (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cmd_pic_start          (cmd_pic_start),
+      .cmd_pic_cfg            (cmd_pic_cfg),
+      .cmd_eng_clear          (cmd_eng_clear),
+      .cmd_vld_slice_valid    (cmd_vld_slice_valid),
+      .vld_cmd_slice_ready    (vld_cmd_slice_ready),
+      .cmd_vld_slice          (cmd_vld_slice),
+      .vld_cmd_slot_free_valid(vld_cmd_slot_free_valid),
+      .vld_cmd_slot_free      (vld_cmd_slot_free),
+      .vld_cmd_result_valid   (vld_cmd_result_valid),
+      .vld_cmd_result         (vld_cmd_result),
+      .vld_bsf_start_valid    (vld_bsf_start_valid),
+      .bsf_vld_start_ready    (bsf_vld_start_ready),
+      .vld_bsf_start          (vld_bsf_start),
+      .bsf_vld_view_valid     (bsf_vld_view_valid),
+      .bsf_vld_view           (bsf_vld_view),
+      .vld_bsf_consume_valid  (vld_bsf_consume_valid),
+      .vld_bsf_consume_bits   (vld_bsf_consume_bits),
+      .vld_nbr_syn_wr_valid   (vld_nbr_syn_wr_valid),
+      .nbr_vld_syn_wr_ready   (nbr_vld_syn_wr_ready),
+      .vld_nbr_syn_wr         (vld_nbr_syn_wr),
+      .nbr_vld_syn_up_valid   (nbr_vld_syn_up_valid),
+      .vld_nbr_syn_up_ready   (vld_nbr_syn_up_ready),
+      .nbr_vld_syn_up         (nbr_vld_syn_up),
+      .job_valid              (job_valid),
+      .job                    (job),
+      .job_slot               (job_slot),
+      .job_done               (job_done),
+      .res_error              (res_error),
+      .res_consume_valid      (res_consume_valid),
+      .res_consume_bits       (res_consume_bits),
+      .parse_abort            (parse_abort),
+      .ctx_mb_begin           (ctx_mb_begin),
+      .ctx_above_ok           (ctx_above_ok),
+      .ctx_left_ok            (ctx_left_ok),
+      .ctx_corner_ok          (ctx_corner_ok),
+      .mode_bad               (mode_bad),
+      .mb_left_avail          (mb_left_avail),
+      .mb_above_avail         (mb_above_avail),
+      .mb_corner_avail        (mb_corner_avail),
+      .ctx_mode_write         (ctx_mode_write),
+      .ctx_mode_pair          (ctx_mode_pair),
+      .ctx_mb_finish          (ctx_mb_finish),
+      .ctx_mb_kind            (ctx_mb_kind),
+      .cur_modes              (cur_modes),
+      .cur_luma_tc            (cur_luma_tc),
+      .cur_cb_tc              (cur_cb_tc),
+      .cur_cr_tc              (cur_cr_tc),
+      .luma_dc_coded          (luma_dc_coded),
+      .chroma_dc_coded        (chroma_dc_coded),
+      .mode_8x8               (mode_8x8),
+      .mode_flag_0            (mode_flag_0),
+      .mode_rem_0             (mode_rem_0),
+      .mode_flag_1            (mode_flag_1),
+      .mode_rem_1             (mode_rem_1),
+      .pcm_valid              (pcm_valid),
+      .pcm_word               (pcm_word),
+      .pcm_plane              (pcm_plane),
+      .pcm_index              (pcm_index),
+      .bank                   (bank),
+      .bank_clear             (bank_clear),
+      .coef_sent              (coef_sent),
+      .coef_idle              (coef_idle),
+      .push_valid             (push_valid),
+      .push_ready             (push_ready),
+      .push_entry             (push_entry),
+      .bank_release           (bank_release),
+      .pic_done               (pic_done),
+      .out_idle               (out_idle),
+      .vld_cmd_idle           (vld_cmd_idle)
+  );
+
+endmodule

@@ -1,0 +1,348 @@
+module hv_vld_ctx
+  import hv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // macroblock start, above record and availability
+    input logic     mb_begin,
+    input nbr_syn_t above,
+    input logic     above_ok,
+    input logic     left_ok,
+    input logic     corner_ok,
+
+    // total coefficients of the block just read
+    input logic       tc_write,
+    input logic [4:0] tc_slot,
+    input logic [4:0] tc_value,
+
+    // prediction modes of two blocks
+    input logic       mode_write,
+    input logic [2:0] mode_pair,
+    input logic       mode_8x8,
+    input logic       mode_flag_0,
+    input logic [2:0] mode_rem_0,
+    input logic       mode_flag_1,
+    input logic [2:0] mode_rem_1,
+
+    // macroblock end, the left context for the next one
+    input logic     mb_finish,
+    input mb_kind_e mb_kind,
+
+    // neighbour total for the block of a syntax slot
+    input  logic [4:0] job_slot,
+    output logic [2:0] job_nc_class,
+
+    output logic             mode_bad,
+    output logic             mb_left_avail,
+    output logic             mb_above_avail,
+    output logic             mb_corner_avail,
+    output logic [15:0][3:0] cur_modes,
+    output logic [15:0][4:0] cur_luma_tc,
+    output logic [ 3:0][4:0] cur_cb_tc,
+    output logic [ 3:0][4:0] cur_cr_tc,
+    output logic             luma_dc_coded,
+    output logic [ 1:0]      chroma_dc_coded
+);
+
+  localparam logic [3:0] MODE_DC = 4'd2;
+  localparam logic [4:0] PCM_TOTAL = 5'd16;
+  localparam logic [2:0] NC_CHROMA_DC = 3'd4;
+
+  // left neighbour, right column of the previous macroblock
+  logic left_intra;
+  logic [3:0][3:0] left_modes;
+  logic [3:0][4:0] left_luma_tc;
+  logic [1:0][4:0] left_cb_tc;
+  logic [1:0][4:0] left_cr_tc;
+
+  // above neighbour, bottom row of the upper record
+  logic above_avail;
+  logic left_avail;
+  logic corner_avail;
+  logic above_intra;
+  logic [3:0][3:0] above_modes;
+  logic [3:0][4:0] above_luma_tc;
+  logic [1:0][4:0] above_cb_tc;
+  logic [1:0][4:0] above_cr_tc;
+
+  function automatic logic [3:0] blk_of(input logic [1:0] x, input logic [1:0] y);
+    return {y[1], x[1], y[0], x[0]};
+  endfunction
+
+  function automatic logic intra_nxn(input mb_kind_e kind);
+    return (kind == MB_I4X4) || (kind == MB_I8X8);
+  endfunction
+
+  // intra prediction mode of the neighbour left of or above a 4x4 position
+  function automatic logic [4:0] left_mode(input logic [1:0] x, input logic [1:0] y,
+                                           input logic [15:0][3:0] modes);
+    if (x != 2'd0) begin
+      return {1'b1, modes[blk_of(x-1'b1, y)]};
+    end
+    return {left_avail, left_intra ? left_modes[y] : MODE_DC};
+  endfunction
+
+  function automatic logic [4:0] above_mode(input logic [1:0] x, input logic [1:0] y,
+                                            input logic [15:0][3:0] modes);
+    if (y != 2'd0) begin
+      return {1'b1, modes[blk_of(x, y-1'b1)]};
+    end
+    return {above_avail, above_intra ? above_modes[x] : MODE_DC};
+  endfunction
+
+  // Intra4x4PredMode and Intra8x8PredMode derivation (ITU-T H.264, 8.3.1.1 and 8.3.2.1)
+  function automatic logic [3:0] derive_mode(input logic [4:0] a, input logic [4:0] b,
+                                             input logic flag, input logic [2:0] rem);
+    logic [3:0] predicted;
+    if (!a[4] || !b[4]) begin
+      predicted = MODE_DC;
+    end else begin
+      predicted = (a[3:0] < b[3:0]) ? a[3:0] : b[3:0];
+    end
+    if (flag) begin
+      return predicted;
+    end
+    return ({1'b0, rem} < predicted) ? {1'b0, rem} : {1'b0, rem} + 4'd1;
+  endfunction
+
+  logic [1:0] pair_x0;
+  logic [1:0] pair_y0;
+  logic [1:0] pair_x1;
+  logic [1:0] pair_y1;
+  logic [3:0] mode_0;
+  logic [3:0] mode_1;
+  logic [15:0][3:0] modes_with_0;
+
+  always_comb begin
+    if (mode_8x8) begin
+      pair_x0 = 2'd0;
+      pair_y0 = {mode_pair[0], 1'b0};
+      pair_x1 = 2'd2;
+      pair_y1 = pair_y0;
+    end else begin
+      pair_x0 = {mode_pair[1], 1'b0};
+      pair_y0 = {mode_pair[2], mode_pair[0]};
+      pair_x1 = {mode_pair[1], 1'b1};
+      pair_y1 = pair_y0;
+    end
+    mode_0 = derive_mode(
+      left_mode(
+        pair_x0, pair_y0, cur_modes
+      ),
+      above_mode(
+        pair_x0, pair_y0, cur_modes
+      ),
+      mode_flag_0,
+      mode_rem_0
+    );
+    modes_with_0 = cur_modes;
+    modes_with_0[blk_of(pair_x0, pair_y0)] = mode_0;
+    if (mode_8x8) begin
+      modes_with_0[blk_of(pair_x0+2'd1, pair_y0)] = mode_0;
+    end
+    mode_1 = derive_mode(
+      left_mode(
+        pair_x1, pair_y1, modes_with_0
+      ),
+      above_mode(
+        pair_x1, pair_y1, modes_with_0
+      ),
+      mode_flag_1,
+      mode_rem_1
+    );
+  end
+
+  // a mode whose reference samples are not available (ITU-T H.264, 8.3.1.2 and 8.3.2.2)
+  function automatic logic sample_missing(input logic [1:0] x, input logic [1:0] y,
+                                          input logic [3:0] mode);
+    logic need_above;
+    logic need_left;
+    logic need_corner;
+    logic have_above;
+    logic have_left;
+    logic have_corner;
+    need_above  = mode inside {4'd0, 4'd3, 4'd4, 4'd5, 4'd6, 4'd7};
+    need_left   = mode inside {4'd1, 4'd4, 4'd5, 4'd6, 4'd8};
+    need_corner = mode inside {4'd4, 4'd5, 4'd6};
+    have_above  = (y != 2'd0) || above_avail;
+    have_left   = (x != 2'd0) || left_avail;
+    if (x != 2'd0 && y != 2'd0) begin
+      have_corner = 1'b1;
+    end else if (y != 2'd0) begin
+      have_corner = left_avail;
+    end else if (x != 2'd0) begin
+      have_corner = above_avail;
+    end else begin
+      have_corner = corner_avail;
+    end
+    return (need_above && !have_above) || (need_left && !have_left) || (need_corner && !have_corner);
+  endfunction
+
+  assign mode_bad = sample_missing(
+      pair_x0, pair_y0, mode_0
+  ) || sample_missing(
+      pair_x1, pair_y1, mode_1
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_modes <= '0;
+    end else if (mb_begin) begin
+      cur_modes <= {16{MODE_DC}};
+    end else if (mode_write) begin
+      cur_modes[blk_of(pair_x0, pair_y0)] <= mode_0;
+      cur_modes[blk_of(pair_x1, pair_y1)] <= mode_1;
+      if (mode_8x8) begin
+        cur_modes[blk_of(pair_x0+2'd1, pair_y0)] <= mode_0;
+        cur_modes[blk_of(pair_x0, pair_y0+2'd1)] <= mode_0;
+        cur_modes[blk_of(pair_x0+2'd1, pair_y0+2'd1)] <= mode_0;
+        cur_modes[blk_of(pair_x1+2'd1, pair_y1)] <= mode_1;
+        cur_modes[blk_of(pair_x1, pair_y1+2'd1)] <= mode_1;
+        cur_modes[blk_of(pair_x1+2'd1, pair_y1+2'd1)] <= mode_1;
+      end
+    end
+  end
+
+  // total coefficients, slots in syntax order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_luma_tc <= '0;
+      cur_cb_tc <= '0;
+      cur_cr_tc <= '0;
+      luma_dc_coded <= 1'b0;
+      chroma_dc_coded <= '0;
+    end else if (mb_begin) begin
+      cur_luma_tc <= '0;
+      cur_cb_tc <= '0;
+      cur_cr_tc <= '0;
+      luma_dc_coded <= 1'b0;
+      chroma_dc_coded <= '0;
+    end else if (tc_write) begin
+      if (tc_slot == 5'd0) begin
+        luma_dc_coded <= (tc_value != '0);
+      end else if (tc_slot <= 5'd16) begin
+        cur_luma_tc[4'(tc_slot-5'd1)] <= tc_value;
+      end else if (tc_slot <= 5'd18) begin
+        chroma_dc_coded[tc_slot[0]?0 : 1] <= (tc_value != '0);
+      end else if (tc_slot <= 5'd22) begin
+        cur_cb_tc[2'(tc_slot-5'd19)] <= tc_value;
+      end else begin
+        cur_cr_tc[2'(tc_slot-5'd23)] <= tc_value;
+      end
+    end
+  end
+
+  // nC from blocks A and B (ITU-T H.264, 9.2.1)
+  logic [4:0] count_a;
+  logic [4:0] count_b;
+  logic avail_a;
+  logic avail_b;
+  logic [5:0] count_sum;
+  logic [4:0] nc;
+
+  always_comb begin
+    logic [3:0] blk;
+    logic [1:0] x;
+    logic [1:0] y;
+    logic [1:0] chroma_blk;
+    logic cr;
+    blk = (job_slot == 5'd0) ? 4'd0 : 4'(job_slot - 5'd1);
+    x = {blk[2], blk[0]};
+    y = {blk[3], blk[1]};
+    cr = (job_slot >= 5'd23);
+    chroma_blk = cr ? 2'(job_slot - 5'd23) : 2'(job_slot - 5'd19);
+    if (job_slot <= 5'd16) begin
+      avail_a = (x != 2'd0) || left_avail;
+      count_a = (x != 2'd0) ? cur_luma_tc[blk_of(x-1'b1, y)] : left_luma_tc[y];
+      avail_b = (y != 2'd0) || above_avail;
+      count_b = (y != 2'd0) ? cur_luma_tc[blk_of(x, y-1'b1)] : above_luma_tc[x];
+    end else begin
+      avail_a = chroma_blk[0] || left_avail;
+      avail_b = chroma_blk[1] || above_avail;
+      if (cr) begin
+        count_a = chroma_blk[0] ? cur_cr_tc[chroma_blk-1'b1] : left_cr_tc[chroma_blk[1]];
+        count_b = chroma_blk[1] ? cur_cr_tc[chroma_blk-2'd2] : above_cr_tc[chroma_blk[0]];
+      end else begin
+        count_a = chroma_blk[0] ? cur_cb_tc[chroma_blk-1'b1] : left_cb_tc[chroma_blk[1]];
+        count_b = chroma_blk[1] ? cur_cb_tc[chroma_blk-2'd2] : above_cb_tc[chroma_blk[0]];
+      end
+    end
+    count_sum = {1'b0, count_a} + {1'b0, count_b} + 6'd1;
+    if (avail_a && avail_b) begin
+      nc = 5'(count_sum >> 1);
+    end else if (avail_a) begin
+      nc = count_a;
+    end else if (avail_b) begin
+      nc = count_b;
+    end else begin
+      nc = '0;
+    end
+    if (job_slot == 5'd17 || job_slot == 5'd18) begin
+      job_nc_class = NC_CHROMA_DC;
+    end else if (nc < 5'd2) begin
+      job_nc_class = 3'd0;
+    end else if (nc < 5'd4) begin
+      job_nc_class = 3'd1;
+    end else if (nc < 5'd8) begin
+      job_nc_class = 3'd2;
+    end else begin
+      job_nc_class = 3'd3;
+    end
+  end
+
+  // neighbour state, an unavailable or concealed neighbour was resolved by the caller
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_avail <= 1'b0;
+      above_intra <= 1'b0;
+      above_modes <= '0;
+      above_luma_tc <= '0;
+      above_cb_tc <= '0;
+      above_cr_tc <= '0;
+      left_avail <= 1'b0;
+      corner_avail <= 1'b0;
+    end else if (mb_begin) begin
+      above_avail <= above_ok;
+      above_intra <= intra_nxn(above.kind);
+      above_modes <= above.intra_modes;
+      above_luma_tc <= above.luma_total;
+      above_cb_tc <= above.cb_total;
+      above_cr_tc <= above.cr_total;
+      left_avail <= left_ok;
+      corner_avail <= corner_ok;
+    end
+  end
+
+  assign mb_left_avail   = left_avail;
+  assign mb_above_avail  = above_avail;
+  assign mb_corner_avail = corner_avail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_intra   <= 1'b0;
+      left_modes   <= '0;
+      left_luma_tc <= '0;
+      left_cb_tc   <= '0;
+      left_cr_tc   <= '0;
+    end else if (mb_finish) begin
+      left_intra <= intra_nxn(mb_kind);
+      for (int row = 0; row < 4; row++) begin
+        left_modes[row]   <= cur_modes[blk_of(2'd3, 2'(row))];
+        left_luma_tc[row] <= (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_luma_tc[blk_of(2'd3, 2'(row))];
+      end
+      for (int row = 0; row < 2; row++) begin
+        left_cb_tc[row] <= (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_cb_tc[2*row+1];
+        left_cr_tc[row] <= (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_cr_tc[2*row+1];
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_above;
+  assign unused_above = ^{above.cabac, above.slice_num, above.field, above.transform_8x8, above.cbp,
+                          above.chroma_mode, above.dc_coded, above.luma_coded, above.cb_coded,
+                          above.cr_coded, above.reserved};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,47 @@
+package hv_vld_pkg;
+
+  import hv_pkg::*;
+
+  typedef enum logic [1:0] {
+    SCAN_4X4 = 2'd0,
+    SCAN_2X2 = 2'd1,
+    SCAN_8X8 = 2'd2
+  } scan_e;
+
+  // one residual block for the decoder
+  typedef struct packed {
+    logic                 bank;
+    logic [BLK_IDX_W-1:0] blk;
+    scan_e                scan;
+    logic [1:0]           sub;
+    logic [4:0]           max_coeff;
+    logic                 start;
+  } res_job_t;
+
+  // placement of levels into the block being collected, one level at a
+  // scan position and a run of levels at consecutive positions going down
+  typedef struct packed {
+    logic                 bank;
+    logic [BLK_IDX_W-1:0] blk;
+    scan_e                scan;
+    logic [1:0]           sub;
+    logic                 last;
+    logic                 coded;
+    logic                 single_valid;
+    logic [4:0]           single_pos;
+    logic [COEF_W-1:0]    single_value;
+    logic                 range_valid;
+    logic [4:0]           range_base;
+    logic [4:0]           range_low;
+    logic [4:0]           range_high;
+  } place_op_t;
+
+  // macroblock handed to the output stage
+  typedef struct packed {
+    mb_info_t                 info;
+    logic                     has_bank;
+    logic                     bank;
+    logic [NUM_COEF_BLKS-1:0] coef_sent;
+  } out_entry_t;
+
+endpackage
