@@ -1,0 +1,19 @@
+# Mutants
+
+Every row of `table.tsv` is a deliberate test bug: a one-line fault in the
+RTL that a unit's own testbench must catch. The rows were drawn by
+`scripts/mutants.sh draw 30 2026`, which takes lines at random with
+`shuf` from each unit in turn, half from control logic (lines naming a
+valid, ready, state, counter or condition) and half from the datapath,
+and picks the fault from a fixed list of operators. Generated tables are
+left out of the draw.
+
+`scripts/mutants.sh run` applies each row of the units listed in
+`enabled_units.txt` to a copy of the repository under `build/mutants/`,
+builds the named test there and runs it. A row counts as killed only when
+the test builds, runs and fails. A fault that does not build, or whose
+line is gone, is reported and does not count as a kill. The product's
+own sources are never changed.
+
+Rows leave the table only when their fault does not build or their line
+is gone. Later draws add rows.
