@@ -1,0 +1,301 @@
+#include "hv_tb_check.h"
+
+#include <cstdio>
+
+namespace tb {
+
+MbChecker* g_checker = nullptr;
+bool g_monitors_live = false;
+
+static const char* kLinkName[3] = {"vld->itq", "itq->ipred", "ipred->dbf"};
+
+bool ExpectedPic::expected_byte(uint64_t addr, uint8_t& value, int& mb_x, int& mb_y, std::string& where) const {
+  char buf[96];
+  uint64_t n = static_cast<uint64_t>(stream_w) * stream_h;
+  if (tiled && addr >= dpb_base && addr < dpb_base + 384 * n) {
+    uint64_t off = addr - dpb_base;
+    bool luma = off < 256 * n;
+    uint64_t m = luma ? off / 256 : (off - 256 * n) / 128;
+    int within = static_cast<int>(luma ? off % 256 : (off - 256 * n) % 128);
+    if (m >= static_cast<uint64_t>(width_mbs) * height_mbs) return false;
+    mb_x = static_cast<int>(m % width_mbs);
+    mb_y = static_cast<int>(m / width_mbs);
+    int row = within / 16, col = within % 16;
+    if (luma) {
+      value = frame.y[(mb_y * 16 + row) * frame.width + mb_x * 16 + col];
+      snprintf(buf, sizeof buf, "tiled luma row %d col %d", row, col);
+    } else {
+      const auto& plane = (col & 1) ? frame.cr : frame.cb;
+      value = chroma ? plane[(mb_y * 8 + row) * frame.cwidth + mb_x * 8 + col / 2] : 128;
+      snprintf(buf, sizeof buf, "tiled %s row %d col %d", (col & 1) ? "cr" : "cb", row, col / 2);
+    }
+    where = buf;
+    return true;
+  }
+  if (nv12 && pitch) {
+    bool luma = addr >= out_luma && addr < out_luma + static_cast<uint64_t>(pitch) * crop_h;
+    bool chr = addr >= out_chroma && addr < out_chroma + static_cast<uint64_t>(pitch) * ((crop_h + 1) / 2);
+    if (!luma && !chr) return false;
+    uint64_t off = addr - (luma ? out_luma : out_chroma);
+    int row = static_cast<int>(off / pitch), col = static_cast<int>(off % pitch);
+    if (luma) {
+      if (col >= crop_w) return false;
+      int x = crop_x + col, y = crop_y + row;
+      value = frame.y[y * frame.width + x];
+      mb_x = x / 16;
+      mb_y = y / 16;
+      snprintf(buf, sizeof buf, "nv12 luma x %d y %d", x, y);
+    } else {
+      if (col >= ((crop_w + 1) / 2) * 2) return false;
+      int x = crop_x / 2 + col / 2, y = crop_y / 2 + row;
+      const auto& plane = (col & 1) ? frame.cr : frame.cb;
+      value = chroma ? plane[y * frame.cwidth + x] : 128;
+      mb_x = x / 8;
+      mb_y = y / 8;
+      snprintf(buf, sizeof buf, "nv12 %s x %d y %d", (col & 1) ? "cr" : "cb", x, y);
+    }
+    where = buf;
+    return true;
+  }
+  return false;
+}
+
+void MbChecker::reset_transfers() {
+  for (auto& l : links_) {
+    l.blocks.clear();
+    l.stream = -1;
+    l.count = 0;
+  }
+  wr_reqs_.clear();
+}
+
+void MbChecker::expect(std::shared_ptr<ExpectedPic> pic) { pics_[{pic->stream, pic->seq}] = pic; }
+
+ExpectedPic* MbChecker::find(uint32_t stream, uint32_t seq) {
+  auto it = pics_.find({stream, seq});
+  return it == pics_.end() ? nullptr : it->second.get();
+}
+
+void MbChecker::note(const std::string& text) {
+  ++mismatches_;
+  if (first_.empty()) first_ = text;
+  if (printed_ < 10 || log_all) {
+    printf("MISMATCH %s\n", text.c_str());
+    ++printed_;
+  }
+}
+
+void MbChecker::mismatch(const ExpectedPic* pic, int mb_x, int mb_y, const std::string& field, long long expected,
+                         long long seen) {
+  char buf[256];
+  snprintf(buf, sizeof buf, "stream %d picture %d mb (%d, %d) %s: expected %lld seen %lld", pic ? pic->stream : -1,
+           pic ? pic->picture : -1, mb_x, mb_y, field.c_str(), expected, seen);
+  note(buf);
+}
+
+void MbChecker::pic_start(uint32_t stream, uint32_t seq, uint32_t mbs) {
+  ExpectedPic* pic = find(stream, seq);
+  if (!pic) {
+    char buf[128];
+    snprintf(buf, sizeof buf, "picture start for stream %u seq %u that was never submitted", stream, seq);
+    note(buf);
+    return;
+  }
+  // every unit is idle when a picture starts, so nothing of an aborted picture may linger
+  for (auto& l : links_) {
+    if (l.stream == static_cast<int>(stream) && l.seq == seq) l.count = 0;
+    l.blocks.clear();
+  }
+  if (!wr_reqs_.empty()) {
+    char buf[160];
+    snprintf(buf, sizeof buf, "picture start for stream %u seq %u with %zu hv_dbf write requests of the last picture open",
+             stream, seq, wr_reqs_.size());
+    note(buf);
+    wr_reqs_.clear();
+  }
+  if (static_cast<int>(mbs) != pic->width_mbs * pic->height_mbs)
+    mismatch(pic, 0, 0, "pic_cfg pic_mbs", pic->width_mbs * pic->height_mbs, mbs);
+}
+
+void MbChecker::block(int link, uint32_t blk, const int16_t values[16]) {
+  Link& l = links_[link];
+  if (l.blocks.count(blk)) {
+    char buf[96];
+    snprintf(buf, sizeof buf, "%s block %u sent twice before its record", kLinkName[link], blk);
+    note(buf);
+  }
+  l.blocks[blk].assign(values, values + 16);
+}
+
+void MbChecker::record(int link, uint32_t stream, uint32_t seq, const hv::MbRecord& seen, uint32_t sent,
+                       uint32_t flags) {
+  Link& l = links_[link];
+  if (l.stream != static_cast<int>(stream) || l.seq != seq) {
+    l.stream = static_cast<int>(stream);
+    l.seq = seq;
+    l.count = 0;
+  }
+  ExpectedPic* pic = find(stream, seq);
+  auto blocks = std::move(l.blocks);
+  l.blocks.clear();
+  int index = l.count++;
+  if (!pic) {
+    char buf[128];
+    snprintf(buf, sizeof buf, "%s record for stream %u seq %u that was never submitted", kLinkName[link], stream, seq);
+    note(buf);
+    return;
+  }
+  if (!pic->check_mbs) {
+    ++unchecked_records_;
+    return;
+  }
+  if (index >= static_cast<int>(pic->mbs.size())) {
+    mismatch(pic, seen.mb_x, seen.mb_y, std::string(kLinkName[link]) + " record count", pic->mbs.size(), index + 1);
+    return;
+  }
+  const hv::MbRecord& want = pic->mbs[index];
+  ++records_checked_;
+  std::string ln = kLinkName[link];
+  uint64_t before = mismatches_;
+  auto cmp = [&](const char* field, long long e, long long s) {
+    if (e != s && mismatches_ == before) mismatch(pic, want.mb_x, want.mb_y, ln + " " + field, e, s);
+  };
+  cmp("mb_x", want.mb_x, seen.mb_x);
+  cmp("mb_y", want.mb_y, seen.mb_y);
+  cmp("kind", want.kind, seen.kind);
+  cmp("qp_y", want.qp_y, seen.qp_y);
+  cmp("slice_num", want.slice_num, seen.slice_num);
+  // a record's slot belongs to its slice number, so the slot flags mark where that number changes
+  int prev_slice = index > 0 ? pic->mbs[index - 1].slice_num : -1;
+  int next_slice = index + 1 < static_cast<int>(pic->mbs.size()) ? pic->mbs[index + 1].slice_num : -1;
+  bool last = index + 1 == static_cast<int>(pic->mbs.size());
+  uint32_t want_flags = (want.slice_num != prev_slice ? 4 : 0) | (want.slice_num != next_slice ? 2 : 0) | (last ? 1 : 0);
+  cmp("first/last flags", want_flags, flags);
+  cmp("deblock_idc", want.deblock_idc, seen.deblock_idc);
+  cmp("alpha_offset_div2", want.alpha_offset_div2, seen.alpha_offset_div2);
+  cmp("beta_offset_div2", want.beta_offset_div2, seen.beta_offset_div2);
+  bool coded = want.kind == hv::MB_I4X4 || want.kind == hv::MB_I8X8 || want.kind == hv::MB_I16X16;
+  if (coded) {
+    cmp("cbp", want.cbp, seen.cbp);
+    cmp("transform_8x8", want.transform_8x8, seen.transform_8x8);
+    // an Intra16x16 block's flag with only its DC level non-zero is read either way and never changes bS
+    if (want.kind != hv::MB_I16X16) cmp("luma_nz", want.luma_nz, seen.luma_nz);
+    cmp("luma_dc_nz", want.luma_dc_nz, seen.luma_dc_nz);
+    cmp("chroma_dc_nz", want.chroma_dc_nz, seen.chroma_dc_nz);
+    cmp("cb_ac_nz", want.cb_ac_nz, seen.cb_ac_nz);
+    cmp("cr_ac_nz", want.cr_ac_nz, seen.cr_ac_nz);
+    if (pic->chroma) cmp("chroma_mode", want.chroma_mode, seen.chroma_mode);
+  }
+  if (want.kind == hv::MB_I16X16) cmp("i16_mode", want.i16_mode, seen.i16_mode);
+  if (mismatches_ != before && printed_ <= 10) {
+    printf("  expected kind %d qp %d cbp 0x%02x t8x8 %d i16 %d chroma %d luma_nz 0x%04x dc_nz %d/%d ac_nz %x/%x sent 0x%07x\n",
+           want.kind, want.qp_y, want.cbp, want.transform_8x8, want.i16_mode, want.chroma_mode, want.luma_nz,
+           want.luma_dc_nz, want.chroma_dc_nz, want.cb_ac_nz, want.cr_ac_nz,
+           link == LINK_VLD_ITQ ? want.coef_sent : want.res_sent);
+    printf("  seen     kind %d qp %d cbp 0x%02x t8x8 %d i16 %d chroma %d luma_nz 0x%04x dc_nz %d/%d ac_nz %x/%x sent 0x%07x\n",
+           seen.kind, seen.qp_y, seen.cbp, seen.transform_8x8, seen.i16_mode, seen.chroma_mode, seen.luma_nz,
+           seen.luma_dc_nz, seen.chroma_dc_nz, seen.cb_ac_nz, seen.cr_ac_nz, sent);
+  }
+  if (want.kind == hv::MB_I4X4 || want.kind == hv::MB_I8X8)
+    for (int b = 0; b < 16; ++b) {
+      char f[32];
+      snprintf(f, sizeof f, "intra_modes[%d]", b);
+      cmp(f, want.intra_modes[b], seen.intra_modes[b]);
+    }
+
+  // data blocks
+  if (link == LINK_VLD_ITQ || link == LINK_ITQ_IPRED) {
+    uint32_t want_sent = link == LINK_VLD_ITQ ? want.coef_sent : want.res_sent;
+    int nblk = link == LINK_VLD_ITQ ? hv::NUM_COEF_BLKS : hv::NUM_PIX_BLKS;
+    // which blocks travel is free, a block left out must be zero
+    uint32_t got_mask = 0;
+    for (auto& b : blocks) got_mask |= b.first < 32 ? 1u << b.first : 0;
+    cmp("blocks transferred vs sent mask", sent, got_mask);
+    for (int b = 0; b < nblk; ++b) {
+      const int16_t* w = link == LINK_VLD_ITQ ? want.coef[b] : want.res[b];
+      bool want_in = (want_sent >> b) & 1;
+      auto it = blocks.find(static_cast<uint32_t>(b));
+      uint64_t block_before = mismatches_;
+      for (int k = 0; k < 16; ++k) {
+        int e = want_in ? w[k] : 0;
+        int v = it == blocks.end() ? 0 : it->second[k];
+        char f[48];
+        snprintf(f, sizeof f, "%s[%d][%d]", link == LINK_VLD_ITQ ? "coef" : "res", b, k);
+        cmp(f, e, v);
+      }
+      if (mismatches_ != block_before && printed_ <= 10) {
+        printf("  expected block %d:", b);
+        for (int k = 0; k < 16; ++k) printf(" %d", want_in ? w[k] : 0);
+        printf("\n  seen     block %d:", b);
+        for (int k = 0; k < 16; ++k) printf(" %d", it == blocks.end() ? 0 : it->second[k]);
+        printf("\n");
+      }
+      ++blocks_checked_;
+    }
+  } else {
+    int nblk = pic->chroma ? hv::NUM_PIX_BLKS : 16;
+    for (int b = 0; b < hv::NUM_PIX_BLKS; ++b) {
+      auto it = blocks.find(static_cast<uint32_t>(b));
+      if (it == blocks.end()) {
+        if (b < nblk) cmp("pixel block missing", b, -1);
+        continue;
+      }
+      for (int k = 0; k < 16; ++k) {
+        char f[48];
+        snprintf(f, sizeof f, "pix[%d][%d]", b, k);
+        cmp(f, want.pix[b][k], static_cast<uint8_t>(it->second[k]));
+      }
+      ++blocks_checked_;
+    }
+  }
+}
+
+void MbChecker::wr_req(uint32_t stream, uint32_t seq, uint64_t addr, uint32_t len) {
+  wr_reqs_.push_back({stream, seq, addr, static_cast<int>(len) + 1, 0});
+}
+
+void MbChecker::wr_beat(const uint8_t data[16], uint32_t strb, bool last) {
+  if (wr_reqs_.empty()) {
+    note("hv_dbf write data beat without a request");
+    return;
+  }
+  WrReq& r = wr_reqs_.front();
+  ExpectedPic* pic = find(r.stream, r.seq);
+  uint64_t base = r.addr + 16ull * r.done;
+  bool want_last = r.done + 1 == r.beats;
+  if (last != want_last) mismatch(pic, -1, -1, "hv_dbf write last flag", want_last, last);
+  if (pic && pic->check_pixels) {
+    for (int i = 0; i < 16; ++i) {
+      if (!(strb & (1u << i))) continue;
+      uint8_t want = 0;
+      int mx = -1, my = -1;
+      std::string where;
+      if (!pic->expected_byte(base + i, want, mx, my, where)) {
+        char buf[160];
+        snprintf(buf, sizeof buf, "stream %d picture %d hv_dbf write to 0x%010llx outside the picture's output",
+                 pic->stream, pic->picture, static_cast<unsigned long long>(base + i));
+        note(buf);
+        break;
+      }
+      ++bytes_checked_;
+      if (want != data[i]) {
+        mismatch(pic, mx, my, "hv_dbf write " + where, want, data[i]);
+        break;
+      }
+    }
+  }
+  if (++r.done == r.beats) wr_reqs_.pop_front();
+}
+
+void MbChecker::picture_done(uint32_t stream, uint32_t seq, bool aborted) {
+  ExpectedPic* pic = find(stream, seq);
+  if (!pic || aborted || !pic->check_mbs) return;
+  for (int k = 0; k < NUM_LINKS; ++k) {
+    const Link& l = links_[k];
+    int count = (l.stream == static_cast<int>(stream) && l.seq == seq) ? l.count : 0;
+    if (count != static_cast<int>(pic->mbs.size()))
+      mismatch(pic, -1, -1, std::string(kLinkName[k]) + " records in picture", pic->mbs.size(), count);
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,103 @@
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "hv_model.h"
+
+namespace tb {
+
+// what the reference model says about one submitted picture
+struct ExpectedPic {
+  int stream = 0;
+  uint32_t seq = 0;
+  int picture = 0;
+  bool check_mbs = true;
+  bool check_pixels = true;
+  int chroma = 1;
+  std::vector<hv::MbRecord> mbs;
+  hv::Frame frame;
+  int width_mbs = 0;
+  int height_mbs = 0;
+  int stream_w = 0;
+  int stream_h = 0;
+  bool tiled = true;
+  uint64_t dpb_base = 0;
+  bool nv12 = false;
+  uint64_t out_luma = 0;
+  uint64_t out_chroma = 0;
+  uint32_t pitch = 0;
+  int crop_x = 0;
+  int crop_y = 0;
+  int crop_w = 0;
+  int crop_h = 0;
+
+  // expected output byte at an address, with the macroblock it belongs to
+  bool expected_byte(uint64_t addr, uint8_t& value, int& mb_x, int& mb_y, std::string& where) const;
+};
+
+// compares the transfers seen at the unit boundaries with the reference model, macroblock by macroblock
+class MbChecker {
+ public:
+  enum { LINK_VLD_ITQ = 0, LINK_ITQ_IPRED = 1, LINK_IPRED_DBF = 2, NUM_LINKS = 3 };
+
+  void expect(std::shared_ptr<ExpectedPic> pic);
+  // after a hardware reset nothing in flight survives
+  void reset_transfers();
+  void pic_start(uint32_t stream, uint32_t seq, uint32_t mbs);
+  void block(int link, uint32_t blk, const int16_t values[16]);
+  void record(int link, uint32_t stream, uint32_t seq, const hv::MbRecord& seen, uint32_t sent, uint32_t flags);
+  void wr_req(uint32_t stream, uint32_t seq, uint64_t addr, uint32_t len);
+  void wr_beat(const uint8_t data[16], uint32_t strb, bool last);
+  // record counts of a completed picture
+  void picture_done(uint32_t stream, uint32_t seq, bool aborted);
+
+  bool failed() const { return mismatches_ > 0; }
+  uint64_t mismatches() const { return mismatches_; }
+  const std::string& first() const { return first_; }
+  uint64_t records_checked() const { return records_checked_; }
+  uint64_t blocks_checked() const { return blocks_checked_; }
+  uint64_t bytes_checked() const { return bytes_checked_; }
+  uint64_t unchecked_records() const { return unchecked_records_; }
+  bool log_all = false;
+
+ private:
+  struct Link {
+    int stream = -1;
+    uint32_t seq = 0;
+    int count = 0;
+    std::map<uint32_t, std::vector<int16_t>> blocks;
+  };
+  struct WrReq {
+    uint32_t stream;
+    uint32_t seq;
+    uint64_t addr;
+    int beats;
+    int done;
+  };
+
+  ExpectedPic* find(uint32_t stream, uint32_t seq);
+  void mismatch(const ExpectedPic* pic, int mb_x, int mb_y, const std::string& field, long long expected,
+                long long seen);
+  void note(const std::string& text);
+
+  std::map<std::pair<uint32_t, uint32_t>, std::shared_ptr<ExpectedPic>> pics_;
+  Link links_[NUM_LINKS];
+  std::deque<WrReq> wr_reqs_;
+  uint64_t mismatches_ = 0;
+  std::string first_;
+  uint64_t records_checked_ = 0;
+  uint64_t blocks_checked_ = 0;
+  uint64_t bytes_checked_ = 0;
+  uint64_t unchecked_records_ = 0;
+  int printed_ = 0;
+};
+
+extern MbChecker* g_checker;
+// monitor calls are ignored until the first edge after reset, the flops are random before it
+extern bool g_monitors_live;
+
+}  // namespace tb

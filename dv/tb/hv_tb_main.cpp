@@ -1,0 +1,1278 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "hv_descriptor.h"
+#include "hv_driver.h"
+#include "hv_drv.h"
+#include "hv_model.h"
+#include "hv_regs.h"
+#include "hv_syntax.h"
+#include "hv_tb_check.h"
+#include "hv_tb_sim.h"
+#include "model_adapter.h"
+
+using namespace tb;
+
+namespace {
+
+struct Options {
+  std::vector<std::pair<int, std::string>> streams;
+  std::map<int, std::string> checks;
+  uint64_t seed = 1;
+  int lat_min = 1;
+  int lat_max = 20;
+  int ready_pct = 100;
+  std::vector<std::pair<int, int>> err_reads;
+  std::vector<int> err_writes;
+  std::vector<std::pair<uint64_t, uint64_t>> err_ranges;
+  bool nv12 = false;
+  uint64_t eng_reset_at = 0;
+  uint64_t hw_reset_at = 0;
+  uint64_t close_at = 0;
+  int close_sid = -1;
+  uint64_t max_cycles = 0;
+  uint64_t switch_limit = 2000;
+  int ring_entries = 16;
+  int max_pics = 0;
+  bool verbose = false;
+  bool reg_test = false;
+};
+
+[[noreturn]] void usage(const char* why) {
+  fprintf(stderr,
+          "error: %s\n"
+          "usage: hv_sim --stream SID:FILE [--check SID:YUV] [--seed N] [--axi-lat MIN:MAX] [--ready-pct N]\n"
+          "              [--err-read CLASS:N] [--err-write N] [--err-addr LO:HI] [--out nv12|tiled] [--eng-reset-at C]\n"
+          "              [--hw-reset-at C] [--close-at C[:SID]] [--max-cycles N] [--switch-limit N]\n"
+          "              [--ring N] [--max-pics N] [--reg-test] [--verbose]\n",
+          why);
+  exit(2);
+}
+
+bool split_pair(const std::string& s, std::string& a, std::string& b) {
+  size_t k = s.find(':');
+  if (k == std::string::npos) return false;
+  a = s.substr(0, k);
+  b = s.substr(k + 1);
+  return true;
+}
+
+Options parse(int argc, char** argv) {
+  Options o;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg[0] == '+') continue;
+    auto value = [&]() -> std::string {
+      if (i + 1 >= argc) usage(("missing value for " + arg).c_str());
+      return argv[++i];
+    };
+    std::string a, b;
+    if (arg == "--stream") {
+      if (!split_pair(value(), a, b)) usage("--stream wants SID:FILE");
+      o.streams.push_back({atoi(a.c_str()), b});
+    } else if (arg == "--check") {
+      if (!split_pair(value(), a, b)) usage("--check wants SID:YUV");
+      o.checks[atoi(a.c_str())] = b;
+    } else if (arg == "--seed") {
+      o.seed = strtoull(value().c_str(), nullptr, 0);
+    } else if (arg == "--axi-lat") {
+      if (!split_pair(value(), a, b)) usage("--axi-lat wants MIN:MAX");
+      o.lat_min = atoi(a.c_str());
+      o.lat_max = atoi(b.c_str());
+    } else if (arg == "--ready-pct") {
+      o.ready_pct = atoi(value().c_str());
+    } else if (arg == "--err-read") {
+      if (!split_pair(value(), a, b)) usage("--err-read wants CLASS:N");
+      o.err_reads.push_back({atoi(a.c_str()), atoi(b.c_str())});
+    } else if (arg == "--err-addr") {
+      if (!split_pair(value(), a, b)) usage("--err-addr wants LO:HI");
+      o.err_ranges.push_back({strtoull(a.c_str(), nullptr, 0), strtoull(b.c_str(), nullptr, 0)});
+    } else if (arg == "--err-write") {
+      o.err_writes.push_back(atoi(value().c_str()));
+    } else if (arg == "--out") {
+      std::string v = value();
+      if (v != "nv12" && v != "tiled") usage("--out wants nv12 or tiled");
+      o.nv12 = v == "nv12";
+    } else if (arg == "--eng-reset-at") {
+      o.eng_reset_at = strtoull(value().c_str(), nullptr, 0);
+    } else if (arg == "--hw-reset-at") {
+      o.hw_reset_at = strtoull(value().c_str(), nullptr, 0);
+    } else if (arg == "--close-at") {
+      std::string v = value();
+      if (split_pair(v, a, b)) {
+        o.close_at = strtoull(a.c_str(), nullptr, 0);
+        o.close_sid = atoi(b.c_str());
+      } else {
+        o.close_at = strtoull(v.c_str(), nullptr, 0);
+      }
+    } else if (arg == "--max-cycles") {
+      o.max_cycles = strtoull(value().c_str(), nullptr, 0);
+    } else if (arg == "--switch-limit") {
+      o.switch_limit = strtoull(value().c_str(), nullptr, 0);
+    } else if (arg == "--ring") {
+      o.ring_entries = atoi(value().c_str());
+    } else if (arg == "--max-pics") {
+      o.max_pics = atoi(value().c_str());
+    } else if (arg == "--reg-test") {
+      o.reg_test = true;
+    } else if (arg == "--verbose") {
+      o.verbose = true;
+    } else {
+      usage(("unknown option " + arg).c_str());
+    }
+  }
+  if (o.streams.empty()) usage("no --stream given");
+  for (auto& s : o.streams)
+    if (s.first < 0 || s.first > 15) usage("stream id out of range");
+  if (o.close_sid < 0) o.close_sid = o.streams[0].first;
+  return o;
+}
+
+const char* code_name(int code) {
+  static const char* names[] = {"OK", "CONCEALED", "ABORTED", "DESC_ERROR", "AXI_ERROR", "UNSUPPORTED", "FENCE_ERROR"};
+  return code >= 0 && code < 7 ? names[code] : "?";
+}
+
+int code_rank(int code) {
+  static const int rank[] = {0, 1, 5, 7, 4, 6, 2};
+  return code >= 0 && code < 7 ? rank[code] : 8;
+}
+
+uint64_t align_up(uint64_t v, uint64_t a) { return (v + a - 1) & ~(a - 1); }
+
+struct Job {
+  int index = 0;
+  hv::PictureJob job;
+  std::vector<uint8_t> desc;
+  uint64_t bs_lo = 0, bs_hi = 0;
+  uint64_t area_lo = 0, area_hi = 0;
+  uint64_t out_luma = 0, out_chroma = 0;
+  uint32_t pitch = 0;
+  uint64_t buffer = 0;
+  std::shared_ptr<ExpectedPic> expect;
+  hv::Completion model;
+  bool prepared = false;
+
+  uint32_t seq = 0;
+  int submissions = 0;
+  bool completed = false;
+  int code = -1;
+  uint32_t mbs = 0, concealed = 0;
+  uint64_t submit_cycle = 0, desc_read_cycle = 0, first_data_read = 0, last_b_cycle = 0, done_cycle = 0;
+  uint64_t read_bursts = 0, read_beats = 0, ref_bytes = 0;
+  bool axi_error = false;
+  bool desc_error_read = false;
+  bool unpredictable = false;
+  uint64_t writes = 0;
+  bool watchdog = false;
+  bool refused = false;
+};
+
+struct StreamRun {
+  int sid = 0;
+  std::string path;
+  std::vector<uint8_t> file;
+  uint64_t file_base = 0;
+  std::deque<hv::DriverEvent> events;
+  std::vector<std::unique_ptr<Job>> jobs;
+  std::unique_ptr<Job> staged;
+  std::deque<Job*> pending;
+  std::deque<Job*> resubmit;
+  std::map<uint32_t, Job*> ring_job;
+  std::map<int, Job*> dpb_job;
+  std::deque<Job*> outputs;
+  FILE* yuv = nullptr;
+  int frames_out = 0;
+  int width_mbs = 0, height_mbs = 0, n_dpb = 0;
+  uint32_t dpb_bytes = 0;
+  uint64_t dpb[17] = {};
+  hv::H264Model model;
+  hv::StreamConfig sc;
+  uint32_t next_seq = 0;
+  bool closing = false;
+  bool reopen_pending = false;
+  int decode_events = 0;
+};
+
+class Harness {
+ public:
+  Harness(const Options& opt, VerilatedContext* context);
+  int run();
+
+ private:
+  bool load_stream(StreamRun& s);
+  bool open_stream(StreamRun& s, bool new_buffers);
+  void prepare(StreamRun& s, Job& j);
+  bool submit(StreamRun& s, Job& j);
+  bool advance(StreamRun& s);
+  bool service_completions(bool force);
+  void on_completion(StreamRun& s, const HvPoll& p);
+  void check_output_buffer(StreamRun& s, Job& j);
+  bool compare_output(StreamRun& s, Job& j);
+  void read_picture(const StreamRun& s, const Job& j, std::vector<uint8_t>& y, std::vector<uint8_t>& u,
+                    std::vector<uint8_t>& v);
+  bool wait_in_flight(int sid);
+  void register_test();
+  void do_engine_reset();
+  void do_hw_reset();
+  void do_close(StreamRun& s);
+  void finish_close(StreamRun& s);
+  void per_cycle();
+  void fail(const std::string& what);
+  Job* job_at(uint64_t addr, int& sid, bool& in_flight_only);
+  int job_stream(const Job* j) const {
+    for (auto& sp : streams_)
+      for (auto& owned : sp->jobs)
+        if (owned.get() == j) return sp->sid;
+    return -1;
+  }
+  bool done() const;
+  uint64_t bound(const Job& j) const {
+    return HV_PIC_CYCLES_PER_MB * static_cast<uint64_t>(j.job.width_mbs * j.job.height_mbs) + HV_PIC_CYCLES_CONSTANT;
+  }
+
+  Options opt_;
+  Memory memory_;
+  Allocator alloc_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<Sim> sim_;
+  std::unique_ptr<HvDriver> drv_;
+  MbChecker checker_;
+  std::vector<std::unique_ptr<StreamRun>> streams_;
+  std::map<int, StreamRun*> by_sid_;
+  std::vector<std::string> failures_;
+
+  std::map<int, std::deque<Job*>> b_owner_;
+  uint64_t last_b_cycle_ = 0;
+  Job* last_data_job_ = nullptr;
+  bool reset_since_data_ = false;
+  std::vector<uint64_t> switches_;
+  std::vector<double> cycles_per_mb_;
+  int aborts_allowed_ = 0;
+  bool eng_reset_done_ = false, hw_reset_done_ = false, close_done_ = false;
+  int pictures_checked_ = 0;
+  uint64_t last_completion_ = 0;
+  uint64_t last_axi_activity_ = 0;
+  // a decode that moves no data for this long is stuck, far beyond the parse stage's limit per macroblock
+  static constexpr uint64_t kQuietLimit = 200000;
+  bool stop_ = false;
+  int frames_checked_ = 0;
+  int frames_skipped_ = 0;
+};
+
+Harness::Harness(const Options& opt, VerilatedContext* context) : opt_(opt), rng_(opt.seed) {
+  AxiConfig cfg;
+  cfg.lat_min = opt.lat_min;
+  cfg.lat_max = opt.lat_max;
+  cfg.ready_pct = opt.ready_pct;
+  cfg.seed = opt.seed;
+  cfg.data_bytes = 16;
+  sim_.reset(new Sim(context, memory_, cfg));
+  drv_.reset(new HvDriver(*sim_, memory_, alloc_));
+  g_checker = &checker_;
+  for (auto& e : opt.err_reads) sim_->axi().inject_read_error(e.first, e.second);
+  for (int n : opt.err_writes) sim_->axi().inject_write_error(n);
+  for (auto& r : opt.err_ranges) {
+    AxiErrorRange range;
+    range.lo = r.first;
+    range.hi = r.second;
+    sim_->axi().inject_range_error(range);
+  }
+}
+
+void Harness::fail(const std::string& what) {
+  if (failures_.size() < 50) printf("FAIL %s\n", what.c_str());
+  failures_.push_back(what);
+}
+
+bool Harness::load_stream(StreamRun& s) {
+  FILE* f = fopen(s.path.c_str(), "rb");
+  if (!f) {
+    fail("cannot open " + s.path);
+    return false;
+  }
+  uint8_t buf[65536];
+  size_t n;
+  while ((n = fread(buf, 1, sizeof buf, f)) > 0) s.file.insert(s.file.end(), buf, buf + n);
+  fclose(f);
+  s.file_base = alloc_.alloc(s.file.size() + 64, 16);
+  memory_.write(s.file_base, s.file.data(), s.file.size());
+  MemoryReader reader(memory_);
+  hv::H264Driver parser;
+  for (const auto& nal : hv::split_annexb(s.file.data(), s.file.size(), s.file_base)) parser.push_nal(reader, nal);
+  parser.flush();
+  for (const auto& line : parser.log) printf("stream %d parser: %s\n", s.sid, line.c_str());
+  int decodes = 0;
+  for (auto& ev : parser.events) {
+    if (ev.kind == hv::DriverEvent::DECODE) {
+      if (opt_.max_pics && decodes >= opt_.max_pics) continue;
+      ++decodes;
+      s.width_mbs = std::max(s.width_mbs, ev.job.width_mbs);
+      s.height_mbs = std::max(s.height_mbs, ev.job.height_mbs);
+      s.n_dpb = std::max(s.n_dpb, ev.job.target_dpb + 1);
+    }
+    s.events.push_back(ev);
+  }
+  if (opt_.max_pics) {
+    // keep outputs of decoded pictures only
+    std::deque<hv::DriverEvent> kept;
+    int seen = 0;
+    std::map<int, int> live;
+    for (auto& ev : s.events) {
+      if (ev.kind == hv::DriverEvent::DECODE) {
+        if (seen++ >= opt_.max_pics) continue;
+        live[ev.job.target_dpb]++;
+        kept.push_back(ev);
+      } else if (live[ev.out.dpb] > 0) {
+        live[ev.out.dpb]--;
+        kept.push_back(ev);
+      }
+    }
+    s.events = kept;
+  }
+  s.decode_events = decodes;
+  if (!decodes) {
+    fail("stream " + std::to_string(s.sid) + ": no picture to decode in " + s.path);
+    return false;
+  }
+  if (s.n_dpb < 1) s.n_dpb = 1;
+  return true;
+}
+
+bool Harness::open_stream(StreamRun& s, bool new_buffers) {
+  uint32_t bytes = drv_->dpb_bytes(s.sid, s.width_mbs, s.height_mbs);
+  if (bytes != HV_DPB_BYTES(s.width_mbs, s.height_mbs)) {
+    char buf[128];
+    snprintf(buf, sizeof buf, "stream %d S_DPB_BYTES reads %u, expected %u", s.sid, bytes,
+             HV_DPB_BYTES(s.width_mbs, s.height_mbs));
+    fail(buf);
+    bytes = HV_DPB_BYTES(s.width_mbs, s.height_mbs);
+  }
+  s.dpb_bytes = bytes;
+  if (new_buffers || !s.dpb[0])
+    for (int i = 0; i < s.n_dpb; ++i) s.dpb[i] = alloc_.alloc(bytes, 256);
+  s.sc = hv::StreamConfig();
+  s.sc.std = HV_STD_H264;
+  s.sc.out_fmt = opt_.nv12 ? 1 : 0;
+  s.sc.n_dpb = s.n_dpb;
+  s.sc.width_mbs = s.width_mbs;
+  s.sc.height_mbs = s.height_mbs;
+  if (!drv_->open(s.sid, HV_STD_H264, s.width_mbs, s.height_mbs, s.dpb, s.n_dpb, opt_.nv12 ? 1 : 0,
+                  opt_.ring_entries)) {
+    fail("stream " + std::to_string(s.sid) + ": open failed");
+    return false;
+  }
+  s.next_seq = 0;
+  s.ring_job.clear();
+  return true;
+}
+
+void Harness::prepare(StreamRun& s, Job& j) {
+  // move the picture's NAL units to a region of their own
+  uint64_t lo = ~0ull, hi = 0;
+  for (const auto& sl : j.job.slices) {
+    lo = std::min(lo, sl.nal_addr ? sl.nal_addr : sl.data_addr);
+    hi = std::max(hi, sl.end_addr);
+  }
+  uint64_t base = alloc_.alloc(hi - lo + 64, 16) + (rng_() % 16);
+  std::vector<uint8_t> bytes(hi - lo);
+  memory_.read(lo, bytes.data(), bytes.size());
+  memory_.write(base, bytes.data(), bytes.size());
+  int64_t delta = static_cast<int64_t>(base) - static_cast<int64_t>(lo);
+  for (auto& sl : j.job.slices) {
+    sl.data_addr += delta;
+    sl.end_addr += delta;
+    if (sl.nal_addr) sl.nal_addr += delta;
+  }
+  j.bs_lo = base;
+  j.bs_hi = base + bytes.size();
+
+  // tables and slice list
+  j.area_lo = alloc_.alloc(4096 + j.job.slices.size() * (HV_SLICE_ENTRY_BYTES + HV_REF_TABLE_BYTES), 16) +
+              16 * (rng_() % 8);
+  j.job.std = HV_STD_H264;
+  if (opt_.nv12) {
+    j.pitch = static_cast<uint32_t>(align_up(j.job.crop_width, 16) + 16 * (rng_() % 2));
+    j.out_luma = alloc_.alloc(static_cast<uint64_t>(j.pitch) * j.job.crop_height, 16);
+    j.out_chroma = alloc_.alloc(static_cast<uint64_t>(j.pitch) * ((j.job.crop_height + 1) / 2), 16);
+    j.job.out_luma = j.out_luma;
+    j.job.out_chroma = j.out_chroma;
+    j.job.out_pitch = j.pitch;
+  }
+  uint64_t a = j.area_lo;
+  if (j.job.scaling_flat()) {
+    j.job.scaling_addr = 0;
+  } else {
+    j.job.scaling_addr = a;
+    auto t = hv::scaling_table_bytes(j.job);
+    memory_.write(a, t.data(), t.size());
+    a += HV_SCALING_TABLE_BYTES;
+  }
+  for (auto& sl : j.job.slices) {
+    if (sl.slice_type == hv::SLICE_I) {
+      sl.ref_table = 0;
+      continue;
+    }
+    sl.ref_table = a;
+    auto t = hv::ref_table_bytes(j.job, sl);
+    memory_.write(a, t.data(), t.size());
+    a += HV_REF_TABLE_BYTES;
+  }
+  j.job.slice_list_addr = a;
+  for (auto& sl : j.job.slices) {
+    auto e = hv::slice_entry_bytes(sl);
+    memory_.write(a, e.data(), e.size());
+    a += HV_SLICE_ENTRY_BYTES;
+  }
+  j.area_hi = a;
+  j.job.bs_addr = j.bs_lo;
+  j.job.bs_len = static_cast<uint32_t>(j.bs_hi - j.bs_lo);
+  j.job.bs_bit = 0;
+  j.desc = hv::descriptor_bytes(j.job);
+  j.prepared = true;
+}
+
+bool Harness::submit(StreamRun& s, Job& j) {
+  if (!j.prepared) prepare(s, j);
+  uint32_t entry = drv_->tail(s.sid);
+  if (!drv_->submit(s.sid, j.desc.data())) return false;
+  s.ring_job[entry] = &j;
+  j.seq = s.next_seq++;
+  j.submissions++;
+  j.completed = false;
+  j.code = -1;
+  j.submit_cycle = sim_->cycle();
+  j.desc_read_cycle = j.first_data_read = j.last_b_cycle = 0;
+  j.read_bursts = j.read_beats = j.ref_bytes = 0;
+  j.writes = 0;
+  j.buffer = s.dpb[j.job.target_dpb];
+  s.pending.push_back(&j);
+
+  // reference decode of exactly the bytes the block will read
+  auto expect = std::make_shared<ExpectedPic>();
+  expect->stream = s.sid;
+  expect->seq = j.seq;
+  expect->picture = j.index;
+  MemoryReader reader(memory_);
+  std::vector<hv::MbRecord> records;
+  s.model.on_mb = [&](const hv::MbRecord& r) { records.push_back(r); };
+  j.model = hv::hw_decode_picture(s.model, reader, drv_->entry_addr(s.sid, entry), s.sc, nullptr, nullptr, nullptr);
+  s.model.on_mb = nullptr;
+  expect->mbs = std::move(records);
+  expect->chroma = j.job.chroma;
+  expect->width_mbs = j.job.width_mbs;
+  expect->height_mbs = j.job.height_mbs;
+  expect->stream_w = s.width_mbs;
+  expect->stream_h = s.height_mbs;
+  expect->tiled = !opt_.nv12 || j.job.reference;
+  expect->dpb_base = j.buffer;
+  expect->nv12 = opt_.nv12;
+  expect->out_luma = j.out_luma;
+  expect->out_chroma = j.out_chroma;
+  expect->pitch = j.pitch;
+  expect->crop_x = j.job.crop_x;
+  expect->crop_y = j.job.crop_y;
+  expect->crop_w = j.job.crop_width;
+  expect->crop_h = j.job.crop_height;
+  // a picture refused at its descriptor has no records, one with P or B slices is decoded with them concealed
+  bool decoded = j.model.status == hv::STATUS_OK || j.model.status == hv::STATUS_CONCEALED ||
+                 (j.model.status == hv::STATUS_UNSUPPORTED && !expect->mbs.empty());
+  j.refused = !decoded;
+  expect->check_mbs = decoded && !j.unpredictable;
+  expect->check_pixels = decoded && !j.unpredictable;
+  if (decoded) expect->frame = s.model.dpb(j.job.target_dpb);
+  j.expect = expect;
+  checker_.expect(expect);
+  if (opt_.verbose)
+    printf("submit stream %d picture %d seq %u entry %u D_CTRL 0x%08x slices %zu model %s mbs %d concealed %d\n", s.sid,
+           j.index, j.seq, entry, memory_.read32(drv_->entry_addr(s.sid, entry)), j.job.slices.size(),
+           code_name(j.model.status), j.model.mbs, j.model.concealed);
+  return true;
+}
+
+bool Harness::advance(StreamRun& s) {
+  bool progress = false;
+  if (s.closing || s.reopen_pending || !drv_->is_open(s.sid)) return false;
+  while (!s.resubmit.empty()) {
+    if (!submit(s, *s.resubmit.front())) return progress;
+    s.resubmit.pop_front();
+    progress = true;
+  }
+  while (!s.events.empty()) {
+    hv::DriverEvent& ev = s.events.front();
+    if (ev.kind == hv::DriverEvent::OUTPUT) {
+      auto it = s.dpb_job.find(ev.out.dpb);
+      if (it == s.dpb_job.end()) {
+        fail("stream " + std::to_string(s.sid) + ": output of a DPB buffer that was never decoded");
+      } else {
+        s.outputs.push_back(it->second);
+      }
+      s.events.pop_front();
+      progress = true;
+      continue;
+    }
+    uint64_t target = s.dpb[ev.job.target_dpb];
+    bool busy = false;
+    for (Job* o : s.outputs)
+      if (o->buffer == target && (!opt_.nv12 || o->job.reference)) busy = true;
+    if (busy) break;
+    if (!s.staged) {
+      s.staged.reset(new Job());
+      s.staged->index = static_cast<int>(s.jobs.size());
+      s.staged->job = ev.job;
+    }
+    if (!submit(s, *s.staged)) break;
+    s.jobs.push_back(std::move(s.staged));
+    Job& j = *s.jobs.back();
+    s.dpb_job[j.job.target_dpb] = &j;
+    s.events.pop_front();
+    progress = true;
+  }
+
+  // outputs in output order once their picture has completed
+  while (!s.outputs.empty() && s.outputs.front()->completed) {
+    Job& j = *s.outputs.front();
+    compare_output(s, j);
+    s.outputs.pop_front();
+    progress = true;
+  }
+  return progress;
+}
+
+void Harness::read_picture(const StreamRun& s, const Job& j, std::vector<uint8_t>& y, std::vector<uint8_t>& u,
+                           std::vector<uint8_t>& v) {
+  int cw = j.job.crop_width, ch = j.job.crop_height, cx = j.job.crop_x, cy = j.job.crop_y;
+  int ccw = (cw + 1) / 2, cch = (ch + 1) / 2;
+  y.assign(static_cast<size_t>(cw) * ch, 0);
+  u.assign(static_cast<size_t>(ccw) * cch, 0);
+  v.assign(static_cast<size_t>(ccw) * cch, 0);
+  if (opt_.nv12) {
+    for (int r = 0; r < ch; ++r) memory_.read(j.out_luma + static_cast<uint64_t>(r) * j.pitch, &y[r * cw], cw);
+    for (int r = 0; r < cch; ++r)
+      for (int c = 0; c < ccw; ++c) {
+        uint64_t a = j.out_chroma + static_cast<uint64_t>(r) * j.pitch + 2 * c;
+        u[r * ccw + c] = memory_.read8(a);
+        v[r * ccw + c] = memory_.read8(a + 1);
+      }
+    return;
+  }
+  uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
+  int w = j.job.width_mbs;
+  for (int r = 0; r < ch; ++r)
+    for (int c = 0; c < cw; ++c) {
+      int px = cx + c, py = cy + r;
+      uint64_t m = static_cast<uint64_t>(py / 16) * w + px / 16;
+      y[r * cw + c] = memory_.read8(j.buffer + 256 * m + 16 * (py % 16) + px % 16);
+    }
+  for (int r = 0; r < cch; ++r)
+    for (int c = 0; c < ccw; ++c) {
+      int px = cx / 2 + c, py = cy / 2 + r;
+      uint64_t m = static_cast<uint64_t>(py / 8) * w + px / 8;
+      uint64_t a = j.buffer + 256 * n + 128 * m + 16 * (py % 8) + 2 * (px % 8);
+      u[r * ccw + c] = memory_.read8(a);
+      v[r * ccw + c] = memory_.read8(a + 1);
+    }
+}
+
+bool Harness::compare_output(StreamRun& s, Job& j) {
+  int frame = s.frames_out++;
+  if (!s.yuv) return true;
+  int cw = j.job.crop_width, ch = j.job.crop_height;
+  int ccw = (cw + 1) / 2, cch = (ch + 1) / 2;
+  size_t fy = static_cast<size_t>(cw) * ch, fc = static_cast<size_t>(ccw) * cch;
+  std::vector<uint8_t> ref(fy + 2 * fc);
+  if (fread(ref.data(), 1, ref.size(), s.yuv) != ref.size()) {
+    fail("stream " + std::to_string(s.sid) + ": reference yuv ends before output frame " + std::to_string(frame));
+    return false;
+  }
+  if (!j.expect->check_pixels || (j.code != HV_CODE_OK && j.code != HV_CODE_AXI_ERROR)) {
+    ++frames_skipped_;
+    return true;
+  }
+  std::vector<uint8_t> y, u, v;
+  read_picture(s, j, y, u, v);
+  const uint8_t* planes[3] = {y.data(), u.data(), v.data()};
+  const uint8_t* refs[3] = {ref.data(), ref.data() + fy, ref.data() + fy + fc};
+  static const char* names[3] = {"luma", "cb", "cr"};
+  for (int p = 0; p < 3; ++p) {
+    int pw = p ? ccw : cw, ph = p ? cch : ch;
+    for (int r = 0; r < ph; ++r)
+      for (int c = 0; c < pw; ++c)
+        if (planes[p][r * pw + c] != refs[p][r * pw + c]) {
+          int sub = p ? 2 : 1;
+          char buf[256];
+          snprintf(buf, sizeof buf,
+                   "stream %d output frame %d (picture %d) mb (%d, %d) %s x %d y %d: expected %d (ffmpeg) seen %d",
+                   s.sid, frame, j.index, (j.job.crop_x + c * sub) / 16, (j.job.crop_y + r * sub) / 16, names[p], c,
+                   r, refs[p][r * pw + c], planes[p][r * pw + c]);
+          fail(buf);
+          return false;
+        }
+  }
+  ++frames_checked_;
+  return true;
+}
+
+void Harness::check_output_buffer(StreamRun& s, Job& j) {
+  if (!j.expect->check_pixels) return;
+  const ExpectedPic& e = *j.expect;
+  auto check_range = [&](uint64_t base, uint64_t bytes) {
+    for (uint64_t a = base; a < base + bytes; ++a) {
+      uint8_t want;
+      int mx, my;
+      std::string where;
+      if (!e.expected_byte(a, want, mx, my, where)) continue;
+      uint8_t seen = memory_.read8(a);
+      if (seen != want) {
+        char buf[256];
+        snprintf(buf, sizeof buf, "stream %d picture %d mb (%d, %d) output %s: expected %d (model) seen %d", s.sid,
+                 j.index, mx, my, where.c_str(), want, seen);
+        fail(buf);
+        return;
+      }
+    }
+  };
+  uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
+  if (e.tiled) check_range(j.buffer, 384 * n);
+  if (e.nv12) {
+    check_range(j.out_luma, static_cast<uint64_t>(j.pitch) * j.job.crop_height);
+    check_range(j.out_chroma, static_cast<uint64_t>(j.pitch) * ((j.job.crop_height + 1) / 2));
+  }
+  ++pictures_checked_;
+}
+
+void Harness::on_completion(StreamRun& s, const HvPoll& p) {
+  char buf[320];
+  if (s.pending.empty()) {
+    snprintf(buf, sizeof buf, "stream %d completion seq %u with nothing submitted", s.sid, p.seq);
+    fail(buf);
+    return;
+  }
+  Job& j = *s.pending.front();
+  s.pending.pop_front();
+  if (p.seq != j.seq) {
+    snprintf(buf, sizeof buf, "stream %d picture %d completion seq %u, expected %u", s.sid, j.index, p.seq, j.seq);
+    fail(buf);
+  }
+  j.completed = true;
+  j.code = static_cast<int>(p.code);
+  j.mbs = p.mbs;
+  j.concealed = p.err_mbs;
+  j.done_cycle = sim_->cycle();
+  last_completion_ = j.done_cycle;
+
+  int expected = j.model.status;
+  if (j.axi_error && code_rank(HV_CODE_AXI_ERROR) > code_rank(expected)) expected = HV_CODE_AXI_ERROR;
+  bool aborted_ok = false;
+  if (p.code == HV_CODE_ABORTED && code_rank(HV_CODE_ABORTED) > code_rank(expected)) {
+    if (s.closing) {
+      aborted_ok = true;
+    } else if (aborts_allowed_ > 0) {
+      --aborts_allowed_;
+      aborted_ok = true;
+    }
+  }
+  // decode time runs from the first slice-data read, a prefetched descriptor may be read long before
+  uint64_t from = j.first_data_read ? j.first_data_read : j.desc_read_cycle;
+  uint64_t to = j.last_b_cycle > from ? j.last_b_cycle : j.done_cycle;
+  uint64_t cycles = from ? to - from : 0;
+  int m = j.job.width_mbs * j.job.height_mbs;
+  double beats = j.read_bursts ? static_cast<double>(j.read_beats) / j.read_bursts : 0.0;
+  double ref = static_cast<double>(j.ref_bytes) / std::max(1, j.job.crop_width * j.job.crop_height);
+  printf("picture stream %d pic %d seq %u status %s mbs %u concealed %u cycles %" PRIu64
+         " cycles/mb %.1f ref-bytes/sample %.2f read-burst %.2f beats\n",
+         s.sid, j.index, p.seq, code_name(j.code), p.mbs, p.err_mbs, cycles, m ? static_cast<double>(cycles) / m : 0.0,
+         ref, beats);
+  checker_.picture_done(static_cast<uint32_t>(s.sid), j.seq, p.code == HV_CODE_ABORTED);
+
+  if (aborted_ok) {
+    j.completed = false;
+    s.resubmit.push_back(&j);
+    return;
+  }
+  if (static_cast<int>(p.code) != expected && !(j.unpredictable && p.code == HV_CODE_AXI_ERROR)) {
+    snprintf(buf, sizeof buf, "stream %d picture %d status %s, expected %s", s.sid, j.index, code_name(j.code),
+             code_name(expected));
+    fail(buf);
+  }
+  if (!j.unpredictable && (p.mbs != static_cast<uint32_t>(j.model.mbs) || p.err_mbs != static_cast<uint32_t>(j.model.concealed))) {
+    snprintf(buf, sizeof buf, "stream %d picture %d mbs %u concealed %u, expected %d and %d", s.sid, j.index, p.mbs,
+             p.err_mbs, j.model.mbs, j.model.concealed);
+    fail(buf);
+  }
+  if (j.desc_read_cycle && j.done_cycle - j.desc_read_cycle > bound(j)) {
+    snprintf(buf, sizeof buf, "stream %d picture %d took %" PRIu64 " cycles from its descriptor read, bound %" PRIu64,
+             s.sid, j.index, j.done_cycle - j.desc_read_cycle, bound(j));
+    fail(buf);
+  }
+  if (j.refused && j.writes && p.code != HV_CODE_ABORTED) {
+    snprintf(buf, sizeof buf, "stream %d picture %d wrote %" PRIu64 " bursts although it completes with %s", s.sid,
+             j.index, j.writes, code_name(j.code));
+    fail(buf);
+  }
+  if (j.desc_error_read && j.writes) {
+    snprintf(buf, sizeof buf, "stream %d picture %d wrote %" PRIu64 " bursts after a descriptor or table read error",
+             s.sid, j.index, j.writes);
+    fail(buf);
+  }
+  if (p.code == HV_CODE_OK || p.code == HV_CODE_CONCEALED || p.code == HV_CODE_AXI_ERROR ||
+      (p.code == HV_CODE_UNSUPPORTED && !j.refused)) {
+    check_output_buffer(s, j);
+    if (m) cycles_per_mb_.push_back(static_cast<double>(cycles) / m);
+  }
+}
+
+bool Harness::service_completions(bool force) {
+  if (!force && !sim_->irq()) return false;
+  uint32_t status = 0;
+  sim_->read(HV_REG_IRQ_STATUS, status);
+  // every source is enabled, so a set bit must hold irq high until it is cleared
+  if ((status & 0x1FFFFu) && !sim_->irq()) fail("IRQ_STATUS has a bit set while irq is low");
+  if (status) sim_->write(HV_REG_IRQ_STATUS, status);
+  bool any = false;
+  for (auto& sp : streams_) {
+    StreamRun& s = *sp;
+    if (!force && !(status & HV_IRQ_CPL(s.sid))) continue;
+    for (;;) {
+      HvPoll p = drv_->poll(s.sid);
+      if (!p.done) break;
+      on_completion(s, p);
+      any = true;
+    }
+  }
+  return any;
+}
+
+Job* Harness::job_at(uint64_t addr, int& sid, bool& in_flight) {
+  in_flight = false;
+  for (auto& sp : streams_) {
+    StreamRun& s = *sp;
+    sid = s.sid;
+    uint64_t ring = drv_->ring_base(s.sid);
+    if (ring && addr >= ring && addr < ring + 256ull * drv_->ring_entries(s.sid)) {
+      auto it = s.ring_job.find(static_cast<uint32_t>((addr - ring) / 256));
+      return it == s.ring_job.end() ? nullptr : it->second;
+    }
+    for (Job* j : s.pending) {
+      if (addr >= j->bs_lo - 16 && addr < j->bs_hi) return j;
+      if (addr >= j->area_lo && addr < j->area_hi) return j;
+    }
+    for (int i = 0; i < s.n_dpb; ++i)
+      if (addr >= s.dpb[i] && addr < s.dpb[i] + s.dpb_bytes) {
+        in_flight = true;
+        return s.pending.empty() ? nullptr : s.pending.front();
+      }
+    for (Job* j : s.pending)
+      if ((j->out_luma && addr >= j->out_luma && addr < j->out_luma + 1ull * j->pitch * j->job.crop_height) ||
+          (j->out_chroma && addr >= j->out_chroma && addr < j->out_chroma + 1ull * j->pitch * j->job.crop_height)) {
+        in_flight = true;
+        return j;
+      }
+  }
+  return nullptr;
+}
+
+bool Harness::done() const {
+  for (auto& sp : streams_) {
+    const StreamRun& s = *sp;
+    if (!s.events.empty() || !s.pending.empty() || !s.resubmit.empty() || !s.outputs.empty() || s.closing ||
+        s.reopen_pending)
+      return false;
+  }
+  return true;
+}
+
+// register rules of the interface specification, on a stream that carries no traffic
+void Harness::register_test() {
+  int sid = 15;
+  while (sid > 0 && by_sid_.count(sid)) --sid;
+  char buf[160];
+  auto expect_read = [&](uint32_t addr, uint32_t want, uint32_t mask, bool want_ok, const char* what) {
+    uint32_t v = 0;
+    bool ok = sim_->read(addr, v);
+    if (ok != want_ok || (v & mask) != (want & mask)) {
+      snprintf(buf, sizeof buf, "register %s at 0x%04x reads 0x%08x%s, expected 0x%08x%s", what, addr, v,
+               ok ? "" : " with PSLVERR", want & mask, want_ok ? "" : " with PSLVERR");
+      fail(buf);
+    }
+  };
+  auto expect_write = [&](uint32_t addr, uint32_t value, uint8_t strb, bool want_ok, const char* what) {
+    bool ok = sim_->write(addr, value, strb);
+    if (ok != want_ok) {
+      snprintf(buf, sizeof buf, "register %s write at 0x%04x %s PSLVERR", what, addr, ok ? "got no" : "got");
+      fail(buf);
+    }
+  };
+  uint32_t base = HV_STREAM_BASE(sid);
+
+  expect_read(HV_REG_ID, HV_ID_VALUE, ~0u, true, "ID");
+  expect_read(0x0F00, 0, ~0u, false, "unmapped");
+  expect_write(0x0F00, 1, 0xF, false, "unmapped");
+  expect_write(HV_REG_IRQ_ENABLE, 0x1FFFFu, 0x3, false, "partial strobe IRQ_ENABLE");
+  expect_read(HV_REG_IRQ_ENABLE, 0, ~0u, true, "IRQ_ENABLE after refused write");
+  expect_write(HV_REG_IRQ_ENABLE, 0xFFFFFFFFu, 0xF, true, "IRQ_ENABLE");
+  expect_read(HV_REG_IRQ_ENABLE, 0x1FFFFu, ~0u, true, "IRQ_ENABLE fields");
+  expect_write(HV_REG_IRQ_ENABLE, 0, 0xF, true, "IRQ_ENABLE");
+
+  // configuration of an idle stream
+  expect_read(base + HV_S_STATUS, HV_S_STATUS_IDLE, 0xFFFu, true, "S_STATUS idle");
+  expect_write(base + HV_S_CFG, 0xFFFFFFFFu, 0xF, true, "S_CFG");
+  expect_read(base + HV_S_CFG, 0x1FFu, ~0u, true, "S_CFG fields");
+  expect_write(base + HV_S_RING_LO, 0xFFFFFFFFu, 0xF, true, "S_RING_LO");
+  expect_read(base + HV_S_RING_LO, 0xFFFFFF00u, ~0u, true, "S_RING_LO fields");
+  expect_write(base + HV_S_RING_HI, 0xFFFFFFFFu, 0xF, true, "S_RING_HI");
+  expect_read(base + HV_S_RING_HI, 0xFFu, ~0u, true, "S_RING_HI fields");
+  expect_write(HV_DPB_LO(sid, 3), 0xFFFFFFFFu, 0xF, true, "DPB_LO");
+  expect_read(HV_DPB_LO(sid, 3), 0xFFFFFF00u, ~0u, true, "DPB_LO fields");
+  expect_write(base + HV_S_SIZE, HV_S_SIZE_VALUE(7, 5), 0xF, true, "S_SIZE");
+  expect_read(base + HV_S_DPB_BYTES, HV_DPB_BYTES(7, 5), ~0u, true, "S_DPB_BYTES");
+  expect_write(base + HV_S_RING_SIZE, 4, 0xF, true, "S_RING_SIZE");
+  expect_write(base + HV_S_TAIL, 4, 0xF, false, "S_TAIL beyond the ring");
+  expect_write(base + HV_S_TAIL, 3, 0xF, true, "S_TAIL");
+
+  // OPEN is refused with a field out of range
+  expect_write(base + HV_S_CFG, HV_S_CFG_STD(HV_STD_H264) | HV_S_CFG_N_DPB(18), 0xF, true, "S_CFG");
+  expect_write(base + HV_S_CTRL, HV_S_CTRL_OPEN, 0xF, false, "OPEN with N_DPB 18");
+  expect_write(base + HV_S_CFG, HV_S_CFG_STD(HV_STD_H264) | HV_S_CFG_N_DPB(2), 0xF, true, "S_CFG");
+  expect_write(base + HV_S_SIZE, HV_S_SIZE_VALUE(2, 5), 0xF, true, "S_SIZE");
+  expect_write(base + HV_S_CTRL, HV_S_CTRL_OPEN, 0xF, false, "OPEN with WIDTH_MBS 2");
+  expect_read(base + HV_S_STATUS, HV_S_STATUS_IDLE, 0xFFFu, true, "S_STATUS after refused OPEN");
+  expect_write(base + HV_S_SIZE, HV_S_SIZE_VALUE(7, 5), 0xF, true, "S_SIZE");
+  expect_write(base + HV_S_CTRL, HV_S_CTRL_CLOSE, 0xF, true, "CLOSE of an idle stream");
+  expect_read(base + HV_S_STATUS, HV_S_STATUS_IDLE, 0xFFFu, true, "S_STATUS after CLOSE of an idle stream");
+
+  // an open stream with an empty ring
+  uint64_t ring = alloc_.alloc(4 * 256, 256);
+  expect_write(base + HV_S_RING_LO, static_cast<uint32_t>(ring), 0xF, true, "S_RING_LO");
+  expect_write(base + HV_S_RING_HI, static_cast<uint32_t>(ring >> 32), 0xF, true, "S_RING_HI");
+  expect_write(base + HV_S_TAIL, 0, 0xF, true, "S_TAIL");
+  expect_write(base + HV_S_CTRL, HV_S_CTRL_OPEN, 0xF, true, "OPEN");
+  expect_read(base + HV_S_STATUS, HV_S_STATUS_OPEN, 0xFFFu, true, "S_STATUS open");
+  expect_read(base + HV_S_HEAD, 0, ~0u, true, "S_HEAD after OPEN");
+  expect_read(base + HV_S_CPL_STATUS, 0, HV_CPL_VALID, true, "S_CPL_STATUS of an empty FIFO");
+  expect_write(base + HV_S_CPL_POP, 1, 0xF, true, "S_CPL_POP of an empty FIFO");
+  expect_write(base + HV_S_CFG, HV_S_CFG_N_DPB(3), 0xF, false, "S_CFG while open");
+  expect_write(base + HV_S_SIZE, HV_S_SIZE_VALUE(9, 9), 0xF, false, "S_SIZE while open");
+  expect_write(HV_DPB_LO(sid, 0), 0x1000, 0xF, false, "DPB_LO while open");
+  expect_write(base + HV_S_CTRL, HV_S_CTRL_OPEN, 0xF, false, "OPEN while open");
+  expect_read(base + HV_S_SIZE, HV_S_SIZE_VALUE(7, 5), ~0u, true, "S_SIZE after refused write");
+  expect_write(base + HV_S_CTRL, HV_S_CTRL_CLOSE, 0xF, true, "CLOSE");
+  uint64_t start = sim_->cycle();
+  uint32_t st = 0;
+  while (!(st & HV_S_STATUS_IDLE) && sim_->cycle() - start < 10000) sim_->read(base + HV_S_STATUS, st);
+  if (!(st & HV_S_STATUS_IDLE)) fail("stream with an empty ring not idle 10000 cycles after CLOSE");
+  expect_read(HV_REG_IRQ_STATUS, 0, ~0u, true, "IRQ_STATUS without completions");
+  printf("register test on stream %d done\n", sid);
+}
+
+bool Harness::wait_in_flight(int sid) {
+  uint64_t start = sim_->cycle();
+  while (sim_->cycle() - start < 200000 && !sim_->hung()) {
+    uint32_t status = 0;
+    sim_->read(HV_REG_STATUS, status);
+    if ((status & HV_STATUS_BUSY) && (sid < 0 || static_cast<int>(HV_STATUS_STREAM(status)) == sid)) {
+      printf("picture of stream %u in flight at cycle %" PRIu64 "\n", HV_STATUS_STREAM(status), sim_->cycle());
+      return true;
+    }
+    service_completions(false);
+  }
+  return false;
+}
+
+void Harness::do_engine_reset() {
+  printf("engine reset at cycle %" PRIu64 "\n", sim_->cycle());
+  reset_since_data_ = true;
+  aborts_allowed_++;
+  if (!sim_->write(HV_REG_CTRL, HV_CTRL_ENGINE_RESET)) fail("CTRL write got PSLVERR");
+  uint32_t ctrl = 1, status = 0;
+  uint64_t start = sim_->cycle();
+  bool saw_busy = false;
+  while (ctrl & HV_CTRL_ENGINE_RESET) {
+    sim_->read(HV_REG_STATUS, status);
+    saw_busy |= (status & HV_STATUS_ENGINE_RESET_BUSY) != 0;
+    sim_->read(HV_REG_CTRL, ctrl);
+    // the reset only goes from busy to finished, so a finished STATUS before a busy CTRL is an error
+    if ((ctrl & HV_CTRL_ENGINE_RESET) && !(status & HV_STATUS_ENGINE_RESET_BUSY))
+      fail("STATUS.ENGINE_RESET_BUSY low before CTRL.ENGINE_RESET read 1");
+    if (sim_->cycle() - start > 200000) {
+      fail("engine reset did not finish within 200000 cycles");
+      return;
+    }
+  }
+  if (!saw_busy) printf("engine reset finished before STATUS was read\n");
+  // first access after the reset has finished
+  uint32_t id = 0;
+  if (!sim_->read(HV_REG_ID, id) || id != HV_ID_VALUE) fail("ID read right after the engine reset failed");
+  printf("engine reset finished after %" PRIu64 " cycles\n", sim_->cycle() - start);
+}
+
+void Harness::do_hw_reset() {
+  printf("hardware reset at cycle %" PRIu64 "\n", sim_->cycle());
+  reset_since_data_ = true;
+  sim_->hw_reset(6);
+  drv_->forget_all();
+  b_owner_.clear();
+  checker_.reset_transfers();
+  uint32_t id = 0;
+  if (!sim_->read(HV_REG_ID, id) || id != HV_ID_VALUE) fail("ID read in the first cycle after reset failed");
+  uint32_t irq_status = 0;
+  sim_->read(HV_REG_IRQ_STATUS, irq_status);
+  if (irq_status) fail("IRQ_STATUS not clear after reset");
+  for (auto& sp : streams_) {
+    StreamRun& s = *sp;
+    uint32_t st = drv_->stream_status(s.sid);
+    if (!(st & HV_S_STATUS_IDLE)) fail("stream " + std::to_string(s.sid) + " not idle after reset");
+    // pictures not completed before the reset are lost and go again
+    for (auto it = s.pending.rbegin(); it != s.pending.rend(); ++it) s.resubmit.push_front(*it);
+    s.pending.clear();
+    s.closing = s.reopen_pending = false;
+  }
+  drv_->enable_irq(0x1FFFFu);
+  for (auto& sp : streams_) open_stream(*sp, false);
+}
+
+void Harness::do_close(StreamRun& s) {
+  printf("close stream %d at cycle %" PRIu64 " with %zu pictures submitted\n", s.sid, sim_->cycle(), s.pending.size());
+  drv_->close(s.sid);
+  s.closing = true;
+}
+
+void Harness::finish_close(StreamRun& s) {
+  if (!s.closing || !s.pending.empty()) return;
+  uint32_t st = drv_->stream_status(s.sid);
+  if (!(st & HV_S_STATUS_IDLE)) return;
+  s.closing = false;
+  printf("stream %d idle at cycle %" PRIu64 ", reopening with new buffers\n", s.sid, sim_->cycle());
+  open_stream(s, true);
+}
+
+void Harness::per_cycle() {
+  uint64_t c = sim_->cycle();
+  if (opt_.max_cycles && c == opt_.max_cycles) {
+    fail("watchdog: --max-cycles reached");
+    stop_ = true;
+  }
+  if ((c & 1023) != 0) return;
+  // a picture not yet started may wait for every other outstanding picture to use its whole bound
+  uint64_t queue_bound = 0;
+  int outstanding = 0;
+  for (auto& sp : streams_)
+    for (Job* j : sp->pending) {
+      queue_bound += bound(*j);
+      ++outstanding;
+    }
+  if (outstanding && c - last_axi_activity_ > kQuietLimit) {
+    char buf[160];
+    snprintf(buf, sizeof buf, "watchdog: no AXI transfer for %" PRIu64 " cycles with %d pictures outstanding", kQuietLimit,
+             outstanding);
+    fail(buf);
+    stop_ = true;
+    return;
+  }
+  for (auto& sp : streams_)
+    for (Job* j : sp->pending) {
+      if (j->watchdog) continue;
+      char buf[200];
+      if (j->desc_read_cycle && c - j->desc_read_cycle > bound(*j)) {
+        snprintf(buf, sizeof buf, "watchdog: stream %d picture %d not complete %" PRIu64 " cycles after its descriptor read",
+                 sp->sid, j->index, bound(*j));
+      } else if (!j->desc_read_cycle && c - std::max(j->submit_cycle, last_completion_) > queue_bound) {
+        snprintf(buf, sizeof buf, "watchdog: stream %d picture %d descriptor not read %" PRIu64 " cycles after the last completion",
+                 sp->sid, j->index, queue_bound);
+      } else {
+        continue;
+      }
+      j->watchdog = true;
+      stop_ = true;
+      fail(buf);
+    }
+}
+
+int Harness::run() {
+  // memory observers
+  sim_->axi().on_read = [this](const AxiRead& r) {
+    last_axi_activity_ = r.cycle;
+    int sid = 0;
+    bool in_flight = false;
+    Job* j = job_at(r.addr, sid, in_flight);
+    if (j) {
+      j->read_bursts++;
+      j->read_beats += r.beats;
+      if (r.id == 4) j->ref_bytes += static_cast<uint64_t>(sim_->axi().data_bytes()) * r.beats;
+      if (r.id == 0 && r.addr >= drv_->ring_base(sid) && r.addr < drv_->ring_base(sid) + 256ull * drv_->ring_entries(sid))
+        j->desc_read_cycle = r.cycle;
+      if (r.id == 1) {
+        if (!j->first_data_read) j->first_data_read = r.cycle;
+        if (j != last_data_job_) {
+          if (last_data_job_ && !reset_since_data_) {
+            uint64_t sw = r.cycle - last_b_cycle_;
+            switches_.push_back(sw);
+            printf("switch to stream %d pic %d: %" PRIu64 " cycles\n", sid, j->index, sw);
+            if (opt_.switch_limit && sw > opt_.switch_limit) {
+              char buf[160];
+              snprintf(buf, sizeof buf, "stream switch to stream %d picture %d took %" PRIu64 " cycles, limit %" PRIu64,
+                       sid, j->index, sw, opt_.switch_limit);
+              fail(buf);
+            }
+          }
+          last_data_job_ = j;
+          reset_since_data_ = false;
+        }
+      }
+    }
+    if (r.error) {
+      const char* region = "no picture";
+      if (j) {
+        uint64_t ring = drv_->ring_base(sid);
+        if (r.addr >= ring && r.addr < ring + 256ull * drv_->ring_entries(sid))
+          region = "descriptor";
+        else if (r.addr >= j->job.slice_list_addr && r.addr < j->area_hi)
+          region = "slice list";
+        else if (r.addr >= j->area_lo && r.addr < j->area_hi)
+          region = "table";
+        else if (r.addr + 16 > j->bs_lo && r.addr < j->bs_hi)
+          region = "slice data";
+        else
+          region = "stream buffer";
+      }
+      printf("injected SLVERR on read ARID %d #%d at 0x%010" PRIx64 " (%s)\n", r.id, r.index_in_class, r.addr, region);
+      if (j) {
+        j->axi_error = true;
+        bool table = r.id == 0 && !(r.addr >= j->bs_lo && r.addr < j->bs_hi);
+        bool slice_list = r.addr >= j->job.slice_list_addr && r.addr < j->area_hi;
+        if (table && !slice_list) j->desc_error_read = true;
+        if (r.id == 0) j->unpredictable = true;
+        if (j->unpredictable && j->expect) j->expect->check_mbs = j->expect->check_pixels = false;
+      }
+    }
+  };
+  sim_->axi().on_write = [this](const AxiWriteBurst& w) {
+    last_axi_activity_ = w.cycle;
+    int sid = 0;
+    bool in_flight = false;
+    Job* j = job_at(w.addr, sid, in_flight);
+    b_owner_[w.id].push_back(j);
+    if (!j) {
+      char buf[128];
+      snprintf(buf, sizeof buf, "AXI write burst at 0x%010" PRIx64 " outside every buffer of a submitted picture", w.addr);
+      fail(buf);
+      return;
+    }
+    // only the picture being decoded writes, into its own stream's buffers and its own output window
+    bool in_dpb = false;
+    for (auto& sp : streams_)
+      if (sp->sid == sid)
+        for (int i = 0; i < sp->n_dpb; ++i) in_dpb |= w.addr >= sp->dpb[i] && w.addr < sp->dpb[i] + sp->dpb_bytes;
+    bool own = last_data_job_ && (j == last_data_job_ || (in_dpb && sid == job_stream(last_data_job_)));
+    if (last_data_job_ && !own) {
+      char buf[200];
+      snprintf(buf, sizeof buf,
+               "AXI write burst at 0x%010" PRIx64 " into stream %d buffers while stream %d picture %d is decoding", w.addr,
+               sid, job_stream(last_data_job_), last_data_job_->index);
+      fail(buf);
+    }
+    j->writes++;
+    if (w.error) {
+      printf("injected SLVERR on write #%d at 0x%010" PRIx64 "\n", w.index, w.addr);
+      j->axi_error = true;
+    }
+  };
+  sim_->axi().on_write_beat = [this](uint64_t, int, uint64_t addr, const uint8_t*, uint32_t strb, int bytes) {
+    // bytes of an NV12 window outside the crop columns must never be written
+    for (auto& sp : streams_)
+      for (Job* j : sp->pending) {
+        if (!j->pitch) continue;
+        for (int k = 0; k < 2; ++k) {
+          uint64_t base = k ? j->out_chroma : j->out_luma;
+          uint64_t rows = k ? (j->job.crop_height + 1) / 2 : j->job.crop_height;
+          uint64_t cols = k ? ((j->job.crop_width + 1) / 2) * 2 : j->job.crop_width;
+          for (int i = 0; i < bytes; ++i) {
+            if (!(strb & (1u << i))) continue;
+            uint64_t a = addr + i;
+            if (a < base || a >= base + rows * j->pitch) continue;
+            if ((a - base) % j->pitch >= cols) {
+              char buf[160];
+              snprintf(buf, sizeof buf, "stream %d picture %d NV12 write at 0x%010" PRIx64 " outside the crop columns",
+                       sp->sid, j->index, a);
+              fail(buf);
+              return;
+            }
+          }
+        }
+      }
+  };
+  sim_->axi().on_rbeat = [this](uint64_t cycle, int, bool) { last_axi_activity_ = cycle; };
+  sim_->axi().on_bresp = [this](uint64_t cycle, int id, bool) {
+    last_axi_activity_ = cycle;
+    last_b_cycle_ = cycle;
+    auto& q = b_owner_[id];
+    if (q.empty()) return;
+    if (q.front()) q.front()->last_b_cycle = cycle;
+    q.pop_front();
+  };
+  sim_->on_cycle = [this]() { per_cycle(); };
+
+  // reset and bring-up
+  sim_->hw_reset(5);
+  uint32_t id = 0, build = 0;
+  if (!sim_->read(HV_REG_ID, id) || id != HV_ID_VALUE) {
+    char buf[64];
+    snprintf(buf, sizeof buf, "ID reads 0x%08x", id);
+    fail(buf);
+  }
+  sim_->read(HV_REG_BUILD, build);
+  printf("build 0x%08x: %u streams, %u AXI data bytes\n", build, HV_BUILD_STREAMS(build), HV_BUILD_AXI_BYTES(build));
+  if (HV_BUILD_AXI_BYTES(build) != 16 && HV_BUILD_AXI_BYTES(build) != 8) fail("BUILD reports no AXI data width");
+  if (static_cast<int>(HV_BUILD_AXI_BYTES(build)) != sim_->axi().data_bytes()) fail("BUILD AXI data bytes differ from the wdata port width");
+
+  for (auto& s : opt_.streams) {
+    std::unique_ptr<StreamRun> run(new StreamRun());
+    run->sid = s.first;
+    run->path = s.second;
+    if (by_sid_.count(s.first)) usage("stream id given twice");
+    if (!load_stream(*run)) return 1;
+    auto it = opt_.checks.find(s.first);
+    if (it != opt_.checks.end()) {
+      run->yuv = fopen(it->second.c_str(), "rb");
+      if (!run->yuv) {
+        fail("cannot open " + it->second);
+        return 1;
+      }
+    }
+    by_sid_[s.first] = run.get();
+    streams_.push_back(std::move(run));
+  }
+  if (opt_.reg_test) register_test();
+  drv_->enable_irq(0x1FFFFu);
+  for (auto& s : streams_)
+    if (!open_stream(*s, true)) return 1;
+
+  uint64_t last_poll = 0;
+  while (!done() && failures_.size() < 20 && !stop_ && !sim_->hung()) {
+    uint64_t c = sim_->cycle();
+    if (opt_.max_cycles && c >= opt_.max_cycles) break;
+    int in_flight = 0;
+    for (auto& s : streams_) in_flight += static_cast<int>(s->pending.size());
+    auto due = [&](uint64_t at, bool& done_flag, const char* what, int sid) {
+      if (!at || done_flag || c < at) return false;
+      done_flag = true;
+      // an injection is only worth something with a picture in flight, so wait for one
+      if (!in_flight || !wait_in_flight(sid)) {
+        fail(std::string(what) + " found no picture in flight");
+        return false;
+      }
+      return true;
+    };
+    if (due(opt_.eng_reset_at, eng_reset_done_, "engine reset", -1)) do_engine_reset();
+    if (due(opt_.hw_reset_at, hw_reset_done_, "hardware reset", -1)) do_hw_reset();
+    if (due(opt_.close_at, close_done_, "close", opt_.close_sid) && by_sid_.count(opt_.close_sid))
+      do_close(*by_sid_[opt_.close_sid]);
+    bool progress = service_completions(c - last_poll > 4096);
+    if (c - last_poll > 4096) last_poll = c;
+    for (auto& s : streams_) {
+      progress |= advance(*s);
+      if (s->closing) finish_close(*s);
+    }
+    if (!progress)
+      for (int k = 0; k < 8 && !sim_->irq(); ++k) sim_->tick();
+  }
+
+  // final checks
+  char buf[256];
+  if (stop_ && !sim_->hung()) {
+    uint32_t status = 0;
+    sim_->read(HV_REG_STATUS, status);
+    printf("state at stop: STATUS 0x%08x, AXI reads outstanding %d, writes outstanding %d\n", status,
+           sim_->axi().outstanding_reads(), sim_->axi().outstanding_writes());
+    for (auto& sp : streams_) {
+      uint32_t st = 0, head = 0;
+      sim_->read(HV_STREAM_REG(sp->sid, HV_S_STATUS), st);
+      sim_->read(HV_STREAM_REG(sp->sid, HV_S_HEAD), head);
+      printf("  stream %d S_STATUS 0x%08x S_HEAD %u tail %u pending %zu\n", sp->sid, st, head, drv_->tail(sp->sid),
+             sp->pending.size());
+    }
+  }
+  if (!done() && failures_.empty()) fail("run ended with pictures outstanding");
+  for (auto& sp : streams_) {
+    StreamRun& s = *sp;
+    if (!s.pending.empty()) {
+      snprintf(buf, sizeof buf, "stream %d: %zu pictures never completed (first: picture %d seq %u)", s.sid,
+               s.pending.size(), s.pending.front()->index, s.pending.front()->seq);
+      fail(buf);
+    }
+    if (s.yuv) {
+      uint8_t extra;
+      if (fread(&extra, 1, 1, s.yuv) == 1 && s.events.empty() && !opt_.max_pics)
+        fail("stream " + std::to_string(s.sid) + ": reference yuv has more frames than were output");
+      fclose(s.yuv);
+    }
+  }
+  for (const auto& e : sim_->axi().errors()) fail("AXI protocol: " + e);
+  for (const auto& e : sim_->apb().errors()) fail("APB: " + e);
+  for (const auto& e : sim_->errors()) fail("reset: " + e);
+  for (const auto& e : drv_->errors()) fail("driver: " + e);
+  if (sim_->axi().pending_injections() > 0) fail("an injected AXI error never triggered");
+  auto injection = [&](uint64_t at, bool happened, const char* what) {
+    if (!at || happened) return;
+    snprintf(buf, sizeof buf, "%s requested at cycle %" PRIu64 " never happened, the run ended at cycle %" PRIu64, what,
+             at, sim_->cycle());
+    fail(buf);
+  };
+  injection(opt_.eng_reset_at, eng_reset_done_, "engine reset");
+  injection(opt_.hw_reset_at, hw_reset_done_, "hardware reset");
+  injection(opt_.close_at, close_done_, "close");
+  if (checker_.failed()) fail("unit boundary mismatch: " + checker_.first());
+
+  double mean_cpm = 0;
+  for (double v : cycles_per_mb_) mean_cpm += v;
+  if (!cycles_per_mb_.empty()) mean_cpm /= cycles_per_mb_.size();
+  uint64_t sw_max = 0, sw_sum = 0;
+  for (uint64_t v : switches_) {
+    sw_max = std::max(sw_max, v);
+    sw_sum += v;
+  }
+  const AxiSlave& axi = sim_->axi();
+  uint64_t bursts = 0, beats = 0;
+  for (int i = 0; i < 16; ++i) {
+    bursts += axi.read_bursts[i];
+    beats += axi.read_beats[i];
+  }
+  printf("summary: cycles %" PRIu64 " pictures-checked %d frames-checked %d frames-skipped %d mb-records %" PRIu64
+         " blocks %" PRIu64 " dbf-bytes %" PRIu64 "\n",
+         sim_->cycle(), pictures_checked_, frames_checked_, frames_skipped_, checker_.records_checked(),
+         checker_.blocks_checked(), checker_.bytes_checked());
+  printf("summary: mean cycles/mb %.1f, switches %zu mean %.0f max %" PRIu64 ", mean read burst %.2f beats\n",
+         mean_cpm, switches_.size(), switches_.empty() ? 0.0 : static_cast<double>(sw_sum) / switches_.size(), sw_max,
+         bursts ? static_cast<double>(beats) / bursts : 0.0);
+  printf("summary: read bursts by ARID");
+  for (int i = 0; i < 5; ++i) printf(" %d:%" PRIu64, i, axi.read_bursts[i]);
+  printf(", write bursts %" PRIu64 "\n", axi.write_bursts);
+  sim_->final_eval();
+  if (!failures_.empty()) {
+    printf("RESULT FAIL (%zu failures) first: %s\n", failures_.size(), failures_.front().c_str());
+    return 1;
+  }
+  printf("RESULT PASS\n");
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options opt = parse(argc, argv);
+  std::unique_ptr<VerilatedContext> context(new VerilatedContext());
+  context->randReset(2);
+  context->randSeed(static_cast<int>(opt.seed & 0x7FFFFFFF));
+  context->commandArgs(argc, argv);
+  Harness harness(opt, context.get());
+  return harness.run();
+}

@@ -1,0 +1,391 @@
+#include <cstdio>
+#include <cstring>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "hv_apb.h"
+#include "hv_axi_slave.h"
+#include "hv_dev_model.h"
+#include "hv_drv.h"
+#include "hv_mem.h"
+#include "model_adapter.h"
+
+using namespace tb;
+
+static int g_pass = 0, g_fail = 0;
+
+static void expect(bool ok, const std::string& what) {
+  if (ok) {
+    ++g_pass;
+  } else {
+    ++g_fail;
+    printf("FAIL %s\n", what.c_str());
+  }
+}
+
+// random AXI master driving the slave model at pin level
+struct AxiMasterStub {
+  struct Burst {
+    int id;
+    uint64_t addr;
+    int beats;
+  };
+  std::mt19937_64 rng{5};
+  std::deque<Burst> ar_q, aw_q, w_q;
+  int w_beat = 0;
+  std::map<int, std::deque<Burst>> r_expect;
+  std::map<int, int> r_beat;
+  Memory shadow;
+  std::vector<std::pair<int, int>> r_order;
+  int data_bytes = 16;
+  int mismatches = 0;
+  int rbeats = 0;
+  int bresps = 0;
+  int rerrors = 0;
+  AxiIn in;
+  AxiMasterStub() { in.rready = in.bready = true; }
+
+  uint8_t wbyte(uint64_t addr) { return static_cast<uint8_t>(addr * 13 + 7); }
+
+  void drive(const AxiOut& out, uint64_t cycle, Memory& memory) {
+    bool ar_fire = in.arvalid && out.arready;
+    bool aw_fire = in.awvalid && out.awready;
+    bool w_fire = in.wvalid && out.wready;
+    if (ar_fire) ar_q.pop_front();
+    if (aw_fire) aw_q.pop_front();
+    if (w_fire) {
+      if (++w_beat == w_q.front().beats) {
+        w_beat = 0;
+        w_q.pop_front();
+      }
+    }
+    if (out.rvalid && in.rready) {
+      auto& q = r_expect[out.rid];
+      if (q.empty()) {
+        ++mismatches;
+      } else {
+        Burst& b = q.front();
+        int& k = r_beat[out.rid];
+        for (int i = 0; i < data_bytes; ++i) {
+          uint8_t got = static_cast<uint8_t>(out.rdata[i / 4] >> (8 * (i % 4)));
+          if (got != memory.read8(b.addr + k * data_bytes + i)) ++mismatches;
+        }
+        if (out.rresp) ++rerrors;
+        ++k;
+        ++rbeats;
+        if ((k == b.beats) != out.rlast) ++mismatches;
+        if (k == b.beats) {
+          r_order.push_back({out.rid, static_cast<int>(b.addr >> 8)});
+          k = 0;
+          q.pop_front();
+        }
+      }
+    }
+    if (out.bvalid && in.bready) ++bresps;
+    (void)cycle;
+
+    in.arvalid = !ar_q.empty();
+    if (in.arvalid) {
+      in.araddr = ar_q.front().addr;
+      in.arid = static_cast<uint8_t>(ar_q.front().id);
+      in.arlen = static_cast<uint8_t>(ar_q.front().beats - 1);
+      in.arsize = data_bytes == 16 ? 4 : 3;
+      in.arburst = 1;
+      in.arcache = 3;
+    }
+    in.awvalid = !aw_q.empty();
+    if (in.awvalid) {
+      in.awaddr = aw_q.front().addr;
+      in.awid = static_cast<uint8_t>(aw_q.front().id);
+      in.awlen = static_cast<uint8_t>(aw_q.front().beats - 1);
+      in.awsize = data_bytes == 16 ? 4 : 3;
+      in.awburst = 1;
+      in.awcache = 3;
+    }
+    in.wvalid = !w_q.empty();
+    if (in.wvalid) {
+      uint64_t a = w_q.front().addr + static_cast<uint64_t>(w_beat) * data_bytes;
+      for (int w = 0; w < 4; ++w) in.wdata[w] = 0;
+      for (int i = 0; i < data_bytes; ++i) in.wdata[i / 4] |= static_cast<uint32_t>(wbyte(a + i)) << (8 * (i % 4));
+      in.wstrb = static_cast<uint16_t>((1u << data_bytes) - 1);
+      in.wlast = w_beat + 1 == w_q.front().beats;
+    }
+    in.rready = true;
+    in.bready = true;
+  }
+
+  void read(int id, uint64_t addr, int beats) {
+    ar_q.push_back({id, addr, beats});
+    r_expect[id].push_back({id, addr, beats});
+  }
+  void write(int id, uint64_t addr, int beats) {
+    aw_q.push_back({id, addr, beats});
+    w_q.push_back({id, addr, beats});
+  }
+};
+
+static void run_axi(AxiSlave& slave, AxiMasterStub& master, Memory& memory, int cycles) {
+  for (int c = 0; c < cycles; ++c) {
+    AxiOut before = slave.out();
+    slave.step(master.in, static_cast<uint64_t>(c));
+    master.drive(before, static_cast<uint64_t>(c), memory);
+  }
+}
+
+static void test_axi_random(int data_bytes) {
+  Memory memory;
+  AxiConfig cfg;
+  cfg.data_bytes = data_bytes;
+  cfg.lat_min = 1;
+  cfg.lat_max = 40;
+  cfg.ready_pct = 60;
+  AxiSlave slave(memory, cfg);
+  AxiMasterStub master;
+  master.data_bytes = data_bytes;
+  std::mt19937_64 rng(11);
+  uint64_t base = 0xAB'0000'0000ull;
+  int writes = 0;
+  for (int i = 0; i < 200; ++i) {
+    int beats = 1 + static_cast<int>(rng() % (256 / data_bytes));
+    bool write = rng() % 2;
+    uint64_t addr = base + (rng() % 32 + (write ? 32 : 0)) * 4096 + (rng() % 256) * 16;
+    if (((addr & 4095) + beats * data_bytes) > 4096) beats = static_cast<int>((4096 - (addr & 4095)) / data_bytes);
+    if (write) {
+      master.write(static_cast<int>(rng() % 3), addr, beats);
+      ++writes;
+    } else {
+      master.read(static_cast<int>(rng() % 5), addr, beats);
+    }
+  }
+  run_axi(slave, master, memory, 40000);
+  std::string tag = " (" + std::to_string(data_bytes * 8) + "-bit)";
+  expect(master.mismatches == 0, "axi read data and RLAST match memory" + tag);
+  expect(master.bresps == writes, "axi one B response per write burst" + tag);
+  expect(slave.idle(), "axi slave drains every transaction" + tag);
+  expect(slave.errors().empty(), "axi slave finds no protocol error on legal traffic" + tag);
+  for (const auto& e : slave.errors()) printf("  %s\n", e.c_str());
+
+  // written bytes landed
+  bool ok = true;
+  for (const auto& b : master.r_order) (void)b;
+  for (uint64_t p = 32; p < 64 && ok; ++p) {
+    uint64_t a = base + p * 4096;
+    uint8_t v = memory.read8(a);
+    ok = v == master.wbyte(a) || v == Memory::fill_byte(a);
+  }
+  expect(ok, "axi written bytes are the written data" + tag);
+}
+
+static void test_axi_order() {
+  Memory memory;
+  AxiConfig cfg;
+  cfg.lat_min = 1;
+  cfg.lat_max = 200;
+  AxiSlave slave(memory, cfg);
+  AxiMasterStub master;
+  for (int i = 0; i < 40; ++i) master.read(i % 4, 0x1000ull * (i + 1), 4);
+  run_axi(slave, master, memory, 20000);
+  bool reordered = false, in_order = true;
+  std::map<int, int> last;
+  for (size_t i = 0; i < master.r_order.size(); ++i) {
+    int id = master.r_order[i].first, page = master.r_order[i].second;
+    if (last.count(id) && page < last[id]) in_order = false;
+    last[id] = page;
+    if (i && page < master.r_order[i - 1].second) reordered = true;
+  }
+  expect(master.r_order.size() == 40, "axi every read returns");
+  expect(reordered, "axi responses return out of order across IDs");
+  expect(in_order, "axi responses of one ID return in order");
+}
+
+static void test_axi_errors() {
+  Memory memory;
+  AxiConfig cfg;
+  AxiSlave slave(memory, cfg);
+  AxiMasterStub master;
+  slave.inject_read_error(1, 2);
+  slave.inject_write_error(1);
+  master.read(1, 0x1000, 2);
+  master.read(1, 0x2000, 3);
+  master.read(2, 0x3000, 1);
+  master.write(0, 0x4000, 1);
+  run_axi(slave, master, memory, 2000);
+  expect(master.rerrors == 3, "axi SLVERR on every beat of the second ARID 1 read only");
+  expect(slave.injected_reads() == 1 && slave.injected_writes() == 1, "axi injections fire once each");
+}
+
+static void test_axi_protocol_checks() {
+  struct Case {
+    const char* name;
+    uint64_t addr;
+    int beats;
+    bool bad_last;
+    bool change;
+  };
+  const Case cases[] = {
+      {"4 KB crossing", 0x1F80, 16, false, false},
+      {"unaligned address", 0x1008, 1, false, false},
+      {"wrong WLAST", 0x2000, 2, true, false},
+      {"payload change while waiting", 0x3000, 1, false, true},
+  };
+  for (const auto& k : cases) {
+    Memory memory;
+    AxiConfig cfg;
+    cfg.ready_pct = k.change ? 0 : 100;
+    AxiSlave slave(memory, cfg);
+    AxiIn in;
+    in.rready = in.bready = true;
+    for (int c = 0; c < 20; ++c) {
+      const AxiOut& out = slave.out();
+      bool aw_fire = in.awvalid && out.awready;
+      in.awvalid = c == 0 || (in.awvalid && !aw_fire);
+      in.awaddr = k.addr + (k.change && c == 2 ? 16 : 0);
+      in.awlen = static_cast<uint8_t>(k.beats - 1);
+      in.awsize = 4;
+      in.awburst = 1;
+      in.awcache = 3;
+      in.wvalid = c < k.beats;
+      in.wstrb = 0xFFFF;
+      in.wlast = k.bad_last ? c == 0 : c == k.beats - 1;
+      slave.step(in, static_cast<uint64_t>(c));
+    }
+    expect(!slave.errors().empty(), std::string("axi protocol check catches ") + k.name);
+  }
+}
+
+// APB completer with a fixed number of wait states
+static void test_apb() {
+  for (int waits : {0, 3, 9}) {
+    ApbMaster apb;
+    apb.start(0x14, false, 0, 0);
+    int count = 0;
+    uint32_t got = 0;
+    for (int c = 0; c < 40 && apb.busy(); ++c) {
+      ApbIn in;
+      const ApbOut& o = apb.out();
+      if (o.psel && o.penable) {
+        in.pready = count++ >= waits;
+        in.prdata = in.pready ? 0x1234u : 0;
+      }
+      apb.step(in);
+      if (apb.done()) got = apb.rdata();
+    }
+    expect(got == 0x1234u, "apb read returns data after " + std::to_string(waits) + " wait states");
+    expect(apb.errors().empty() == (waits <= 8), "apb wait-state limit flagged only past 8 (" +
+                                                     std::to_string(waits) + ")");
+  }
+}
+
+static void test_driver() {
+  Memory memory;
+  Allocator alloc;
+  DevModel dev(memory);
+  HvDriver drv(dev, memory, alloc);
+  uint32_t bytes = drv.dpb_bytes(3, 4, 3);
+  expect(bytes == HV_DPB_BYTES(4, 3), "driver reads S_DPB_BYTES for S_SIZE");
+  uint64_t dpb[2] = {alloc.alloc(bytes), alloc.alloc(bytes)};
+  expect(drv.open(3, HV_STD_H264, 4, 3, dpb, 2, 0, 4), "driver opens a stream");
+  expect(drv.idle(3) == false, "stream is open after OPEN");
+
+  uint8_t desc[256] = {};
+  desc[4] = 4;
+  desc[6] = 3;
+  int submitted = 0;
+  while (drv.submit(3, desc)) ++submitted;
+  expect(submitted == 3, "ring of 4 entries takes 3 submissions");
+
+  uint32_t expected_seq = 0;
+  int completions = 0;
+  for (int t = 0; t < 200; ++t) {
+    dev.tick();
+    if (!dev.irq() && t % 7) continue;
+    HvPoll p = drv.poll(3);
+    if (!p.done) continue;
+    expect(p.seq == expected_seq++, "completion sequence numbers count up");
+    expect(p.code == HV_CODE_OK && p.mbs == 12, "completion carries status and macroblocks");
+    ++completions;
+    if (submitted < 8 && drv.submit(3, desc)) ++submitted;
+  }
+  expect(completions == 8 && submitted == 8, "every submitted picture completes once (" + std::to_string(completions) + ")");
+
+  // configuration writes are refused while open
+  RegBus& bus = dev;
+  expect(!bus.write(HV_STREAM_REG(3, HV_S_CFG), 0), "S_CFG write while open gets PSLVERR");
+  expect(!bus.write(HV_STREAM_REG(3, HV_S_TAIL), 4), "S_TAIL beyond the ring gets PSLVERR");
+
+  // close with entries left: remaining ones complete aborted
+  while (drv.submit(3, desc)) {
+  }
+  drv.close(3);
+  int aborted = 0, done = 0;
+  for (int t = 0; t < 100; ++t) {
+    dev.tick();
+    HvPoll p = drv.poll(3);
+    if (p.done) {
+      ++done;
+      aborted += p.code == HV_CODE_ABORTED;
+    }
+  }
+  expect(done == 3 && aborted >= 2, "close completes the rest of the ring with ABORTED");
+  expect(drv.idle(3), "stream is idle after close drains");
+}
+
+static void test_serialiser() {
+  hv::PictureJob job;
+  job.width_mbs = 80;
+  job.height_mbs = 45;
+  job.chroma = 1;
+  job.target_dpb = 5;
+  job.reference = true;
+  job.crop_width = 1280;
+  job.crop_height = 720;
+  job.cb_qp_offset = -3;
+  job.cr_qp_offset = 4;
+  for (auto& l : job.scaling4x4) memset(l, 16, 16);
+  for (auto& l : job.scaling8x8) memset(l, 16, 64);
+  hv::JobSlice s;
+  s.first_mb = 40;
+  s.data_addr = 0x12'3456'7890ull;
+  s.data_bit = 5;
+  s.end_addr = 0x12'3456'9000ull;
+  s.slice_qp = 51;
+  s.deblock_idc = 2;
+  s.alpha_offset_div2 = -6;
+  s.beta_offset_div2 = 6;
+  job.slices.push_back(s);
+  JobPlacement place;
+  place.slice_list = 0x55'0000'0100ull;
+  SerialisedJob out;
+  serialise_job(job, place, out);
+  expect(out.desc.size() == HV_DESC_BYTES && out.slice_list.size() == HV_SLICE_ENTRY_BYTES, "serialised sizes");
+  auto word = [&](const uint8_t* p, int w) {
+    return static_cast<uint32_t>(p[4 * w]) | (static_cast<uint32_t>(p[4 * w + 1]) << 8) |
+           (static_cast<uint32_t>(p[4 * w + 2]) << 16) | (static_cast<uint32_t>(p[4 * w + 3]) << 24);
+  };
+  expect(word(out.desc.data(), HV_D_CTRL) == (0x10u | 0x100u | (5u << 16)), "descriptor D_CTRL fields");
+  expect(word(out.desc.data(), HV_D_SIZE) == (80u | (45u << 16)), "descriptor D_SIZE");
+  expect(word(out.desc.data(), HV_D_QP_OFFSET) == (0x1Du | (4u << 8)), "descriptor QP offsets in two's complement");
+  expect(word(out.desc.data(), HV_D_SLICE_LIST_HI) == 0x55u && word(out.desc.data(), HV_D_SLICE_COUNT) == 1, "descriptor slice list");
+  expect(word(out.desc.data(), HV_D_SCALING_LO) == 0 && out.scaling.empty(), "flat matrices give no scaling table");
+  const uint8_t* e = out.slice_list.data();
+  expect(word(e, HV_E_DATA_LO) == 0x34567890u && word(e, HV_E_DATA_HI) == (0x12u | (5u << 8)), "entry data address");
+  expect(word(e, HV_E_FIRST_MB) == 40, "entry first macroblock");
+  uint32_t sl = word(e, HV_E_SLICE);
+  expect((sl & 3) == 2 && ((sl >> 2) & 63) == 51 && ((sl >> 21) & 3) == 2, "entry slice type, QP, filter idc");
+  expect(((sl >> 23) & 15) == 10 && ((sl >> 27) & 15) == 6, "entry filter offsets in 4-bit two's complement");
+}
+
+int main() {
+  test_axi_random(16);
+  test_axi_random(8);
+  test_axi_order();
+  test_axi_errors();
+  test_axi_protocol_checks();
+  test_apb();
+  test_driver();
+  test_serialiser();
+  printf("%d passed, %d failed\n", g_pass, g_fail);
+  return g_fail ? 1 : 0;
+}

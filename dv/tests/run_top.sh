@@ -1,0 +1,115 @@
+#!/bin/bash
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+list=$root/dv/tests/top_tests.txt
+known=$root/dv/tests/known_failures.txt
+clips=$root/build/clips
+logs=$root/build/tb/logs
+quick=0
+jobs=${HV_TEST_JOBS:-2}
+names=()
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --quick) quick=1 ;;
+    --jobs) jobs=$2; shift ;;
+    --list) list=$2; shift ;;
+    *) names+=("$1") ;;
+  esac
+  shift
+done
+mkdir -p "$logs"
+
+# expands @clip (checked against its ffmpeg yuv) and %clip (not checked) in the arguments
+expand() {
+  local out=() arg sid clip
+  for arg in "$@"; do
+    case "$arg" in
+      *:@*)
+        sid=${arg%%:@*}; clip=${arg#*:@}
+        out+=("$sid:$clips/$clip.264" --check "$sid:$clips/$clip.yuv") ;;
+      *:%*)
+        sid=${arg%%:%*}; clip=${arg#*:%}
+        out+=("$sid:$clips/$clip.264") ;;
+      *) out+=("$arg") ;;
+    esac
+  done
+  printf '%s\n' "${out[@]}"
+}
+
+run_case() {
+  local name=$1 tags=$2
+  shift 2
+  local sim=$root/obj_full/hv_sim
+  case ",$tags," in *,avc,*) sim=$root/obj_avc/hv_sim ;; esac
+  local args=()
+  mapfile -t args < <(expand "$@")
+  local start=$SECONDS
+  if [ ! -x "$sim" ]; then
+    echo "simulator $sim not built" >"$logs/$name.log"
+    echo "$name 1 0" >"$logs/$name.rc"
+    return
+  fi
+  (cd "$root" && timeout 900 "$sim" "${args[@]}" +verilator+rand+reset+2) >"$logs/$name.log" 2>&1
+  echo "$name $? $((SECONDS - start))" >"$logs/$name.rc"
+}
+
+cases=()
+while IFS= read -r line; do
+  case "$line" in '' | '#'*) continue ;; esac
+  read -r name tags rest <<<"$line"
+  if [ ${#names[@]} -gt 0 ]; then
+    hit=0
+    for n in "${names[@]}"; do [ "$n" = "$name" ] && hit=1; done
+    [ $hit -eq 1 ] || continue
+  elif [ $quick -eq 1 ]; then
+    case ",$tags," in *,quick,*) ;; *) continue ;; esac
+  fi
+  cases+=("$line")
+done <"$list"
+
+running=0
+for line in "${cases[@]}"; do
+  read -r name tags rest <<<"$line"
+  rm -f "$logs/$name.rc"
+  # shellcheck disable=SC2086
+  run_case "$name" "$tags" $rest &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+pass=0
+fail=0
+known_fail=0
+for line in "${cases[@]}"; do
+  read -r name tags rest <<<"$line"
+  read -r _ rc secs <"$logs/$name.rc"
+  # an xfail case checks that the testbench itself catches a planted error
+  case ",$tags," in
+    *,xfail,*)
+      if [ "$rc" != 0 ] && grep -q '^RESULT FAIL' "$logs/$name.log"; then rc=0; else rc=1; fi ;;
+  esac
+  reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known" 2>/dev/null)
+  first=$(grep -m1 -E '^RESULT|^FAIL|^MISMATCH' "$logs/$name.log" | cut -c1-220)
+  if [ "$rc" = 0 ]; then
+    pass=$((pass + 1))
+    if [ -n "$reason" ]; then
+      echo "PASS  $name (${secs}s), listed as a known failure: remove it from the list"
+    else
+      echo "PASS  $name (${secs}s)"
+    fi
+  elif [ -n "$reason" ]; then
+    known_fail=$((known_fail + 1))
+    echo "KNOWN $name (${secs}s): $reason"
+    echo "      $first"
+  else
+    fail=$((fail + 1))
+    echo "FAIL  $name (${secs}s): $first"
+  fi
+done
+echo "known failures: $known_fail"
+echo "$pass passed, $fail failed"
+[ $fail -eq 0 ]
