@@ -20,8 +20,8 @@ ci: lint test elab mutants
 lint: $(addprefix lint_,$(BUILDS))
 
 $(addprefix lint_,$(BUILDS)): lint_%:
-	$(VERILATOR) --lint-only -Wall -f rtl/hv_$*.f -f rtl/hv_chk.f --top-module hv_top
-	$(SLANG) -q --error-limit=0 -Werror -f rtl/hv_$*.f -f rtl/hv_chk.f --top hv_top
+	$(VERILATOR) --lint-only -Wall -F rtl/hv_$*.f -F rtl/hv_chk.f --top-module hv_top
+	$(SLANG) -q --error-limit=0 -Werror -F rtl/hv_$*.f -F rtl/hv_chk.f --top hv_top
 
 # elab: yosys reads the whole design and checks it
 elab: $(addprefix elab_,$(BUILDS))

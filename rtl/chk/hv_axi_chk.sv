@@ -55,8 +55,10 @@ module hv_axi_chk
   endfunction
 
   // quiet in reset, responses never held off
+  // checked from the second cycle of reset, because a simulation that starts with rst_n low
+  // sees no falling edge and the flops take their reset values at the first clock
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !arvalid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !awvalid && !wvalid && !arvalid);
   a_resp_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rready && bready);
 

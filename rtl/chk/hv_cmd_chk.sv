@@ -39,8 +39,10 @@ module hv_cmd_chk
   assign req_end = {1'b0, cmd_mif_rd_req.addr[PAGE_W-1:0]} + (PAGE_W + 1)'({cmd_mif_rd_req.len, 4'h0});
 
   // reset
+  // checked from the second cycle of reset, because a simulation that starts with rst_n low
+  // sees no falling edge and the flops take their reset values at the first clock
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pready && !irq && !cmd_mif_rd_req_valid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready && !irq && !cmd_mif_rd_req_valid);
 
   // read requests
   a_req_hold :
