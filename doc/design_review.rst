@@ -28,7 +28,7 @@ Findings
      - A slot is freed when the loop filter has filtered the slice's last
        macroblock. Data that later slices need travels in records and the
        upper-row context. The writer reads no slice state.
-     - TBD
+     - Top-level tests ``clip_i64_slice1mb``, ``clip_w4096_slice1mb`` (one-macroblock slices at 64 and 4096 wide) and ``clip_hd720_slice40`` (slices shorter than a row at 720p), each equal to ffmpeg.
    * - DR-2
      - critical
      - Two writers of the context RAM. A close and reopen with new DPB
@@ -38,7 +38,7 @@ Findings
      - One writer per field. APB writes configuration, DPB addresses,
        ring and tail. Hardware writes head, sequence and counters. Close
        sets a closing flag and reopen is refused until the stream is idle.
-     - TBD
+     - ``unit_cmd`` (close and reopen with new buffers while a picture is in flight, doorbells during completions, OPEN while closing) and the top-level tests ``close_reopen`` and ``close_reopen_wide``.
    * - DR-3
      - critical
      - The engine reset posted ABORTED for the picture in flight while
@@ -47,7 +47,7 @@ Findings
      - The head moves only in the step that posts a completion. Prefetch
        never moves a head, and the reset discards prefetched descriptors.
        The drain completes presented AR/AW and started write bursts.
-     - TBD
+     - ``unit_cmd`` (engine reset in mid-picture with a prefetched descriptor of another stream, every picture completing exactly once) and the top-level tests ``eng_reset_mid`` and ``eng_reset_wide``.
    * - DR-4
      - critical
      - An AXI error on the descriptor read was decoded on, so the output
@@ -56,7 +56,7 @@ Findings
      - Errors on ring, descriptor, slice-list or table reads complete the
        picture at once with AXI_ERROR and no writes. Slice-entry and
        reference-table errors conceal the slice. Only data reads continue.
-     - TBD
+     - ``unit_cmd`` (errors on ring, descriptor, slice-list and table reads) and the top-level tests ``err_read_arid0_*``, ``err_read_arid1``, ``err_read_arid2`` and ``err_write``. The tests for ARID 3 and 4 cannot fire until those readers exist and are listed as known failures.
    * - DR-5
      - major
      - Backward slice entries were decoded again, putting two records per
@@ -67,7 +67,7 @@ Findings
        after the current one are errors and are skipped. Validation
        limits the slice count to the macroblock count and the length to
        the macroblock count times a per-standard maximum.
-     - TBD
+     - ``unit_vld`` (backward and duplicate entries, truncated and corrupted slices, the cycle limit), ``unit_cmd`` (DESC_ERROR for oversized lengths and slice counts) and the top-level tests ``damaged_*``, each completing with the concealed count checked against the reference model.
    * - DR-6
      - major
      - Read-ahead of upper-row context two macroblocks ahead fetched
@@ -75,7 +75,7 @@ Findings
      - A per-class scoreboard of the producer's last finished macroblock.
        Reads wait for their newest source and are served from the
        write-behind buffer or the stage output.
-     - TBD
+     - ``unit_nbr`` (pictures three macroblocks wide, consumers running ahead of their own records) and the top-level tests ``clip_i48_*`` and ``gen_w48_random``, equal to ffmpeg.
    * - DR-7
      - major
      - In MBAFF a field pair below a frame pair needs pair rows 24 to 31,
@@ -143,7 +143,7 @@ cases.
        in a RAM without reset.
      - OPEN sets the head and the sequence number to zero and empties the
        completion FIFO. Open and closing flags and heads are reset flops.
-     - TBD
+     - ``unit_cmd`` (close and reopen, hardware reset in mid-traffic) and the top-level tests ``close_reopen`` and ``hw_reset_mid``.
    * - DR-14
      - critical
      - An error found on a prefetched descriptor completed "at once",
@@ -151,14 +151,14 @@ cases.
        taken for the wrong pictures.
      - An error found during prefetch stays with the prefetched picture
        and is posted at its turn, after the picture in flight.
-     - TBD
+     - ``unit_cmd`` (an AXI error on a prefetched picture keeps ring order) and the top-level test ``err_read_arid0_prefetch``.
    * - DR-15
      - major
      - A write response other than OKAY had no outcome, so a picture whose
        writes failed completed as good.
      - Any write error marks the picture AXI_ERROR. Decoding continues
        and the status is posted after the last write response.
-     - TBD
+     - Top-level test ``err_write`` (SLVERR on a write, picture completes with AXI_ERROR) and ``unit_mif`` (write error reporting).
    * - DR-16
      - major
      - JPEG and MPEG-2 concealment by DC prediction needed upper pixels
@@ -175,4 +175,4 @@ cases.
      - Every concealed macroblock uses the descriptor's concealment
        reference, or DC prediction when the descriptor marks none. The
        concealment reference index is validated with the descriptor.
-     - Intra DC concealment: TBD. Copy concealment is not built.
+     - Intra DC concealment: top-level tests ``damaged_*`` against the reference model. Copy concealment is not built, and ``unsupported_p_slices`` fails for that reason (known failure).

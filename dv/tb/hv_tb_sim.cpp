@@ -33,8 +33,12 @@ static AxiConfig with_port_width(AxiConfig cfg) {
 
 Sim::Sim(VerilatedContext* context, Memory& memory, const AxiConfig& axi_cfg)
     : top_(new Vhv_top(context, "top")), axi_(memory, with_port_width(axi_cfg)) {
-  // power up in reset, the first rising edge applies it to every flop
+  // power up with rst_n falling before the first clock, so the asynchronous reset reaches every
+  // flop that has one while the others keep their random initial values
   top_->clk = 0;
+  rst_n_ = true;
+  drive();
+  top_->eval();
   rst_n_ = false;
   drive();
   top_->eval();
