@@ -82,8 +82,12 @@ PY
 }
 
 run_one() {
-  local id=$1 unit class file line old new test
-  IFS=$'\t' read -r id unit class file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local fields unit class file line old new test
+  # empty fields are kept, since a fault may delete its old text
+  mapfile -t fields < <(awk -F'\t' -v id="$1" '$1 == id { for (i = 1; i <= 8; i++) print $i }' "$table")
+  local id=${fields[0]}
+  unit=${fields[1]} class=${fields[2]} file=${fields[3]} line=${fields[4]}
+  old=${fields[5]} new=${fields[6]} test=${fields[7]}
   local dir=$work/$id
   rm -rf "$dir"
   mkdir -p "$dir"
