@@ -63,8 +63,10 @@ module hv_apb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wait_q <= WAIT_W'(MAX_WAIT));
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready && access);
+  // from the second cycle of reset, because a simulation that starts with the reset low sees no
+  // falling edge and the flops take their reset values at the first clock
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready);
   a_rdata_known :
   assert property (@(posedge clk) disable iff (!rst_n) access && pready && !pwrite |-> !$isunknown(
       prdata
