@@ -11,10 +11,15 @@ YOSYS ?= yosys
 
 UNITS := bsf vld itq ipred dbf mif nbr cmd
 BUILDS := full avc
+CI_JOBS ?= $(shell nproc)
 
 .PHONY: ci lint elab test unit mutants clean $(addprefix lint_,$(BUILDS)) $(addprefix elab_,$(BUILDS))
 
-ci: lint test elab mutants
+# the independent steps run side by side
+ci:
+	$(MAKE) lint
+	$(MAKE) -j$(CI_JOBS) test elab
+	$(MAKE) mutants MUTANT_JOBS=$(CI_JOBS)
 
 # lint: verilator and slang on each shipped build, checkers included
 lint: $(addprefix lint_,$(BUILDS))

@@ -482,8 +482,10 @@ Cycle bound
 
 With the AXI slave's latency at most 300 cycles and each of its ready
 signals high at least one cycle in four, every picture completes within
-``5000*M + 100000`` cycles of the read of its descriptor, where ``M`` is
-its macroblock count, whatever the bitstream holds.
+``5000*M + 100000`` cycles, where ``M`` is its macroblock count, whatever
+the bitstream holds. The time is counted from the later of the read of
+its descriptor and the completion of the block's previous picture,
+because a descriptor may be prefetched while another picture decodes.
 
 Engine reset
 ------------

@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
 # draw: pick one-line faults into dv/mutants/table.tsv (appends new rows only)
 # run:  apply each enabled row to a copy and expect its test to fail
+# one:   run a single row
+# equiv: prove a row equivalent with eqy on the module that holds it
 set -euo pipefail
 
 cd "$(dirname "$0")/.."
 table=dv/mutants/table.tsv
 enabled=dv/mutants/enabled_units.txt
+equivalent=dv/mutants/equivalent.tsv
 work=build/mutants
 
 control_re='valid|ready|state|count|ptr|busy|idle|done|last|first|enable|_en\b|start|clear|drain|free|full|empty|error|if \('
@@ -111,7 +114,11 @@ run_one() {
 run() {
   mkdir -p "$work"
   local ids
-  ids=$(awk -F'\t' 'NR == FNR { enabled[$1] = 1; next } FNR > 1 && enabled[$2] { print $1 }' "$enabled" "$table")
+  # rows proved equivalent to the design are reported and not run
+  ids=$(awk -F'\t' 'FILENAME == ARGV[1] { enabled[$1] = 1; next }
+                    FILENAME == ARGV[2] { proved[$1] = 1; next }
+                    FNR > 1 && enabled[$2] && !proved[$1] { print $1 }' "$enabled" "$equivalent" "$table")
+  awk -F'\t' 'FNR > 1 { print $1 ": equivalent, " $2 }' "$equivalent"
   [[ -n $ids ]] || { echo "no mutant enabled" >&2; exit 1; }
   echo "$ids" | xargs -P "${MUTANT_JOBS:-2}" -n 1 bash "$0" one
   local total killed survived
@@ -122,9 +129,38 @@ run() {
   [[ $killed -eq $total ]]
 }
 
+equiv() {
+  # proves a row equivalent to the design with eqy, on the module that holds its line
+  local id=$1 top=$2 fields
+  mapfile -t fields < <(awk -F'\t' -v id="$id" '$1 == id { for (i = 1; i <= 8; i++) print $i }' "$table")
+  local unit=${fields[1]} file=${fields[3]} line=${fields[4]} old=${fields[5]} new=${fields[6]}
+  local dir=$work/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir"/
+  apply_row "$dir" "$file" "$line" "$old" "$new"
+  local sources="rtl/pkg/hv_pkg.sv $(ls rtl/"$unit"/*_pkg.sv 2>/dev/null) $(ls rtl/common/*.sv) $(ls rtl/"$unit"/*.sv | grep -v '_pkg.sv')"
+  {
+    echo "[gold]"
+    echo "read_slang $(for f in $sources; do printf '%s ' "$PWD/$f"; done)--top $top"
+    echo "prep -top $top"
+    echo
+    echo "[gate]"
+    echo "read_slang $(for f in $sources; do printf '%s ' "$PWD/$dir/$f"; done)--top $top"
+    echo "prep -top $top"
+    echo
+    echo "[strategy sby]"
+    echo "use sby"
+    echo "depth 2"
+    echo "engine smtbmc bitwuzla"
+  } >"$dir/equiv.eqy"
+  (cd "$dir" && TMPDIR=/tmp eqy -f equiv.eqy >equiv.log 2>&1) && echo "$id: equivalent ($top, eqy)" || { echo "$id: not proved, see $dir/equiv.log"; return 1; }
+}
+
 case ${1:-} in
   draw) draw "${2:-30}" "${3:-2026}" ;;
   run) run ;;
   one) run_one "$2" ;;
-  *) echo "usage: $0 draw [count] [seed] | run" >&2; exit 2 ;;
+  equiv) equiv "$2" "$3" ;;
+  *) echo "usage: $0 draw [count] [seed] | run | one ID | equiv ID MODULE" >&2; exit 2 ;;
 esac
