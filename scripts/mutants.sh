@@ -9,6 +9,7 @@ cd "$(dirname "$0")/.."
 table=dv/mutants/table.tsv
 enabled=dv/mutants/enabled_units.txt
 equivalent=dv/mutants/equivalent.tsv
+waived=dv/mutants/waived.tsv
 work=build/mutants
 
 control_re='valid|ready|state|count|ptr|busy|idle|done|last|first|enable|_en\b|start|clear|drain|free|full|empty|error|if \('
@@ -114,11 +115,13 @@ run_one() {
 run() {
   mkdir -p "$work"
   local ids
-  # rows proved equivalent to the design are reported and not run
+  # rows proved equivalent to the design, or waived with a reason, are reported and not run
   ids=$(awk -F'\t' 'FILENAME == ARGV[1] { enabled[$1] = 1; next }
-                    FILENAME == ARGV[2] { proved[$1] = 1; next }
-                    FNR > 1 && enabled[$2] && !proved[$1] { print $1 }' "$enabled" "$equivalent" "$table")
+                    FILENAME == ARGV[2] || FILENAME == ARGV[3] { settled[$1] = 1; next }
+                    FNR > 1 && enabled[$2] && !settled[$1] { print $1 }' "$enabled" "$equivalent" "$waived" "$table")
   awk -F'\t' 'FNR > 1 { print $1 ": equivalent, " $2 }' "$equivalent"
+  awk -F'\t' 'FNR > 1 { print $1 ": waived, " $2 }' "$waived"
+  [[ $(($(wc -l <"$waived") - 1)) -le 2 ]] || { echo "more than two mutants waived" >&2; exit 1; }
   [[ -n $ids ]] || { echo "no mutant enabled" >&2; exit 1; }
   echo "$ids" | xargs -P "${MUTANT_JOBS:-2}" -n 1 bash "$0" one
   local total killed survived

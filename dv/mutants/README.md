@@ -17,3 +17,9 @@ own sources are never changed.
 
 Rows leave the table only when their fault does not build or their line
 is gone. Later draws add rows.
+
+A surviving row gets a new test, or is proved equivalent to the design
+(`scripts/mutants.sh equiv ID MODULE` runs eqy on the module that holds
+the line) and listed in `equivalent.tsv`. At most two rows may be waived,
+each with its reason in `waived.tsv`. The run reports both lists and does
+not run their rows.
