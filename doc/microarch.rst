@@ -158,7 +158,8 @@ the record, and the read ports ``nbr_<consumer>_<class>_up_valid``,
 record of (x, y-1) and, for the syntax and unfiltered classes, of
 (x+1, y-1), each with an availability flag that is low outside the
 picture. Availability by slice is decided by the consumer from the slice
-numbers in the records.
+numbers in the records. A bundle is delivered once the records it
+carries have been written, and hv_nbr waits for no other record.
 
 A record holds the bottom of a macroblock (or, in MBAFF frames, of a
 macroblock pair) as the consumer needs it:

@@ -538,6 +538,7 @@ class Bench {
 
   struct PicOptions {
     int max_slices = 10;
+    int min_slices = 1;
     double p_slice_type = 0.0;  // chance of a P, B or reserved slice type per entry
     double p_out_of_range = 0.0;
     double p_scaling = 0.5;
@@ -577,7 +578,8 @@ class Bench {
     d[HV_D_BS_ADDR_LO] = static_cast<uint32_t>(bs);
     d[HV_D_BS_ADDR_HI] = static_cast<uint32_t>(bs >> 32);
     d[HV_D_BS_LEN] = bs_len;
-    uint32_t count = static_cast<uint32_t>(rng.u(1, std::min<uint64_t>(mbs, o.max_slices)));
+    uint64_t most = std::min<uint64_t>(mbs, o.max_slices);
+    uint32_t count = static_cast<uint32_t>(rng.u(std::min<uint64_t>(o.min_slices, most), most));
     p.list_addr = alloc_list(32ull * count);
     d[HV_D_SLICE_LIST_LO] = static_cast<uint32_t>(p.list_addr);
     d[HV_D_SLICE_LIST_HI] = static_cast<uint32_t>(p.list_addr >> 32);
@@ -792,6 +794,7 @@ class Bench {
     port.reset();
     pipe.reset();
     pipe.hold = false;
+    pipe.free_budget = -1;
     port.max_latency = 300;
     apb_state = APB_IDLE;
     for (auto& sm : streams) sm = StreamModel();
@@ -1443,6 +1446,42 @@ void test_hw_reset(Bench& b) {
   b.service_until_done({4}, 100000);
 }
 
+// four slices hold their slots at once, and the fifth waits for one to come back
+void test_slots(Bench& b) {
+  note("slice slots");
+  b.hw_reset(3, true);
+  const int s = 14;
+  Bench::StreamSetup c;
+  c.ring_size = 4;
+  b.setup_open(s, c);
+  Bench::PicOptions o;
+  o.max_slices = 9;
+  o.min_slices = 6;
+  for (int round = 0; round < 2; ++round) {
+    b.pipe.free_budget = 0;
+    b.submit(s, b.make_pic(s, o));
+    bool four = b.run_until([&] { return b.inflight && b.pipe.slices_taken == 4; }, 20000,
+                            "four slices with no slot returned");
+    int held = 0;
+    for (bool busy : b.pipe.slot_busy) held += busy;
+    TB_CHECK(held == static_cast<int>(b.pipe.slices_taken), "%d distinct slots held by %zu slices", held,
+             b.pipe.slices_taken);
+    for (int i = 0; four && i < 300; ++i) {
+      b.tick();
+      if (b.top->slice_valid || b.pipe.slices_taken != 4) {
+        fail("slice offered while all four slots are held");
+        break;
+      }
+    }
+
+    // one slot comes back, and the fifth slice must take it
+    b.pipe.free_budget = 1;
+    if (four) b.run_until([&] { return b.pipe.slices_taken == 5; }, 5000, "fifth slice after a slot came back");
+    b.pipe.free_budget = -1;
+    b.service_until_done({s}, 200000);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1460,6 +1499,7 @@ int main(int argc, char** argv) {
   test_axi_errors(b);
   test_desc_errors(b);
   test_hw_reset(b);
+  test_slots(b);
 
   auto stats = [](const std::vector<uint64_t>& v, const char* what) {
     if (v.empty()) {

@@ -131,6 +131,7 @@ struct Pipeline {
   Rng* rng = nullptr;
   bool running = false;
   bool hold = false;  // never finish the picture in flight
+  int free_budget = -1;  // slot frees still allowed, or -1 for no limit
   Pic* pic = nullptr;
   size_t slices_taken = 0;
   bool last_taken = false;

@@ -156,7 +156,8 @@ void Pipeline::drive(Vhv_cmd_tb* top, const ReadPort& port) {
     for (size_t i = 0; i < frees.size();) {
       SliceTake& f = frees[i];
       bool use_dbf = f.via_dbf;
-      if (f.due <= g_cycle && ((use_dbf && !dbf_used) || (!use_dbf && !vld_used))) {
+      if (f.due <= g_cycle && free_budget != 0 && ((use_dbf && !dbf_used) || (!use_dbf && !vld_used))) {
+        if (free_budget > 0) --free_budget;
         if (use_dbf) {
           top->dbf_slot_free_valid = 1;
           top->dbf_slot_free = f.slot;

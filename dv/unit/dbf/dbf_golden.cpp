@@ -7,6 +7,7 @@
 namespace dbf {
 
 long bs_lines[5] = {0, 0, 0, 0, 0};
+std::vector<LineTrace>* line_trace = nullptr;
 
 static int clip3(int lo, int hi, int v) { return v < lo ? lo : (v > hi ? hi : v); }
 
@@ -138,6 +139,11 @@ static void filter_edge(Picture& pic, int mb_addr, int comp, bool vertical, int 
       const bool pin = !chroma || i < 2;  // chroma reads p1..q1 only
       p[i] = pin ? plane[py * stride + px] : 0;
       q[i] = pin ? plane[sy * stride + sx] : 0;
+    }
+    if (line_trace) {
+      int tp[4] = {p[0], p[1], p[2], p[3]}, tq[4] = {q[0], q[1], q[2], q[3]};
+      const bool sensitive = filter_line(tp, tq, chroma, 1, index_a, index_b) && (tp[0] != p[0] || tq[0] != q[0]);
+      line_trace->push_back({mb_addr, comp, edge, k, bs, vertical, sensitive});
     }
     if (filter_line(p, q, chroma, bs, index_a, index_b)) {
       for (int i = 0; i < 3; i++) {

@@ -46,6 +46,14 @@ int blk_index(int bx, int by);  // 4x4 block coordinates -> luma4x4BlkIdx
 // Count of luma and chroma lines filtered per bS, for coverage reports.
 extern long bs_lines[5];
 
+// One line across an edge as the filter saw it. sensitive is set when bS 1
+// would change p0 or q0, so a wrong choice between bS 0 and 1 shows in the output.
+struct LineTrace {
+  int mb, comp, edge, line, bs;
+  bool vertical, sensitive;
+};
+extern std::vector<LineTrace>* line_trace;
+
 // Deblocks a whole frame picture in place (frame macroblocks, no MBAFF).
 void filter_picture(Picture& pic);
 

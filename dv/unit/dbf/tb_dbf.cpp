@@ -74,6 +74,7 @@ struct Config {
   int cb_off = 0, cr_off = 0;
   bool measure = false;
   int abort_at = -1;      // records taken before an engine clear ends the picture
+  bool inter_cases = false;
 };
 
 constexpr size_t kMemBytes = 0x100000;
@@ -244,6 +245,123 @@ void make_picture(const Config& cfg, dbf::Picture& pic) {
           }
       }
   }
+}
+
+// inter edges of clause 8.7.2.1, each placed on the internal edges of two
+// macroblocks, once between block columns and once between block rows
+struct InterCase {
+  const char* name;
+  dbf::BlockMotion p, q;
+  int bs;
+};
+
+dbf::BlockMotion one(int list, int ref, int x, int y) {
+  dbf::BlockMotion m;
+  m.valid[list] = true;
+  m.ref[list] = ref;
+  m.mv_x[list] = x;
+  m.mv_y[list] = y;
+  return m;
+}
+
+dbf::BlockMotion two(int ref0, int x0, int y0, int ref1, int x1, int y1) {
+  dbf::BlockMotion m = one(0, ref0, x0, y0);
+  m.valid[1] = true;
+  m.ref[1] = ref1;
+  m.mv_x[1] = x1;
+  m.mv_y[1] = y1;
+  return m;
+}
+
+const std::vector<InterCase>& inter_cases() {
+  constexpr int A = 3, B = 7, C = 12;
+  static const std::vector<InterCase> cases = {
+      {"l0 same picture near", one(0, A, 0, 0), one(0, A, 3, -3), 0},
+      {"l0 same picture x apart", one(0, A, 0, 0), one(0, A, 4, 0), 1},
+      {"l0 same picture y apart", one(0, A, 1, 2), one(0, A, 1, -2), 1},
+      {"l0 other picture", one(0, A, 0, 0), one(0, B, 0, 0), 1},
+      {"l0 and l1 same picture", one(0, A, 2, 2), one(1, A, 0, 0), 0},
+      {"l1 and l0 other picture", one(1, A, 0, 0), one(0, B, 1, 1), 1},
+      {"l1 same picture apart", one(1, B, -5, 0), one(1, B, -1, 0), 1},
+      {"l1 same picture near", one(1, B, -5, 0), one(1, B, -2, 3), 0},
+      {"one vector and two", one(0, A, 0, 0), two(A, 0, 0, A, 0, 0), 1},
+      {"same pairs near", two(A, 0, 0, B, 8, 8), two(A, 1, 1, B, 7, 9), 0},
+      {"same pairs l0 apart", two(A, 0, 0, B, 8, 8), two(A, 4, 0, B, 8, 8), 1},
+      {"same pairs l1 apart", two(A, 0, 0, B, 8, 8), two(A, 0, 0, B, 8, 12), 1},
+      {"crossed pairs near", two(A, 0, 0, B, 8, 8), two(B, 7, 9, A, 1, -1), 0},
+      {"crossed pairs p0 apart", two(A, 0, 0, B, 8, 8), two(B, 8, 8, A, 4, 0), 1},
+      {"crossed pairs p1 apart", two(A, 0, 0, B, 8, 8), two(B, 12, 8, A, 0, 0), 1},
+      {"q l1 other picture", two(A, 0, 0, B, 8, 8), two(A, 0, 0, C, 8, 8), 1},
+      {"q l0 other picture", two(A, 0, 0, B, 8, 8), two(C, 0, 0, B, 8, 8), 1},
+      {"p l1 on q l0 only", two(A, 0, 0, B, 8, 8), two(B, 8, 8, C, 0, 0), 1},
+      {"p l0 on q l1 only", two(A, 0, 0, B, 8, 8), two(C, 8, 8, A, 0, 0), 1},
+      {"one picture straight near", two(A, 0, 0, A, 8, 8), two(A, 1, 1, A, 7, 7), 0},
+      {"one picture crossed near", two(A, 0, 0, A, 8, 8), two(A, 8, 8, A, 0, 0), 0},
+      {"one picture both apart", two(A, 0, 0, A, 8, 8), two(A, 4, 4, A, 4, 4), 1},
+      {"one picture and two", two(A, 0, 0, A, 8, 8), two(A, 0, 0, B, 8, 8), 1},
+      {"two pictures and one", two(A, 0, 0, B, 8, 8), two(A, 0, 0, A, 8, 8), 1},
+      {"other single picture", two(B, 0, 0, B, 0, 0), two(A, 0, 0, A, 0, 0), 1},
+  };
+  return cases;
+}
+
+// macroblock 2i holds case i across block columns and 2i+1 across block rows.
+// Flat blocks with a step of 12 at QP 38 keep every edge inside alpha and beta.
+void make_inter_cases(const Config& cfg, dbf::Picture& pic) {
+  const auto& cases = inter_cases();
+  pic.width_mbs = cfg.w;
+  pic.height_mbs = cfg.h;
+  pic.mono = cfg.mono;
+  pic.cb_qp_offset = cfg.cb_off;
+  pic.cr_qp_offset = cfg.cr_off;
+  const int n = cfg.w * cfg.h;
+  CHECK(static_cast<size_t>(n) == 2 * cases.size(), "%s: %d macroblocks for %zu inter cases", cfg.name.c_str(), n,
+        cases.size());
+  pic.mbs.assign(n, dbf::MbInfo());
+  for (int m = 0; m < n; m++) {
+    const InterCase& c = cases[static_cast<size_t>(m / 2) % cases.size()];
+    dbf::MbInfo& mb = pic.mbs[m];
+    mb.qp = 38;
+    bool l1 = false;
+    for (int b = 0; b < 16; b++) {
+      const int bx = ((b >> 2) & 1) * 2 + (b & 1), by = (b >> 3) * 2 + ((b >> 1) & 1);
+      const int pos = (m & 1) ? by : bx;
+      mb.motion[b] = (pos & 1) ? c.q : c.p;
+      l1 |= mb.motion[b].valid[1];
+    }
+    mb.kind = l1 ? dbf::B : dbf::P;
+  }
+
+  const int ls = pic.luma_stride(), cs = pic.chroma_stride();
+  pic.luma.assign(n * 256, 0);
+  pic.cb.assign(n * 64, 0);
+  pic.cr.assign(n * 64, 0);
+  for (size_t i = 0; i < pic.luma.size(); i++) {
+    const int x = static_cast<int>(i) % ls, y = static_cast<int>(i) / ls;
+    pic.luma[i] = static_cast<uint8_t>(100 + 12 * ((x / 4 + y / 4) & 1) + rnd(3) - 1);
+  }
+  for (size_t i = 0; i < pic.cb.size(); i++) {
+    const int x = static_cast<int>(i) % cs, y = static_cast<int>(i) / cs;
+    pic.cb[i] = static_cast<uint8_t>(90 + 12 * ((x / 4 + y / 4) & 1) + rnd(3) - 1);
+    pic.cr[i] = static_cast<uint8_t>(150 - 12 * ((x / 4 + y / 4) & 1) + rnd(3) - 1);
+  }
+}
+
+// every case reaches the filter as intended, and on lines where bS 0 and 1 differ
+void check_inter_cases(const std::vector<dbf::LineTrace>& trace) {
+  const auto& cases = inter_cases();
+  std::vector<int> lines(2 * cases.size(), 0);
+  for (const dbf::LineTrace& t : trace) {
+    const size_t i = static_cast<size_t>(t.mb / 2);
+    const bool across = (t.mb & 1) ? !t.vertical : t.vertical;
+    if (i >= cases.size() || t.comp != 0 || t.edge == 0 || !across) continue;
+    CHECK(t.bs == cases[i].bs, "inter case %s: reference bS %d on edge %d line %d, rule gives %d", cases[i].name,
+          t.bs, t.edge, t.line, cases[i].bs);
+    CHECK(t.sensitive, "inter case %s: edge %d line %d would not show bS", cases[i].name, t.edge, t.line);
+    lines[t.mb]++;
+  }
+  for (size_t m = 0; m < lines.size(); m++)
+    CHECK(lines[m] == 48, "inter case %s: %d luma lines checked in macroblock %zu", cases[m / 2].name, lines[m], m);
 }
 
 long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
@@ -678,6 +796,8 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  const char* seed = Verilated::commandArgsPlusMatch("seed=");
+  if (seed && *seed) rng.seed(static_cast<unsigned>(std::strtoul(seed + 6, nullptr, 0)));
   Vtb_hv_dbf* top = new Vtb_hv_dbf;
   Bench bench(top);
   bench.reset();
@@ -841,11 +961,32 @@ int main(int argc, char** argv) {
     cfgs.push_back(c);
   }
 
+  {
+    Config c;
+    c.name = "inter_bs_cases_10x5";
+    c.w = 10;
+    c.h = 5;
+    c.inter_cases = true;
+    c.nv12 = true;
+    c.reference = true;
+    c.stall = 10;
+    cfgs.push_back(c);
+  }
+
   std::vector<std::string> perf;
+  std::vector<dbf::LineTrace> trace;
   for (size_t i = 0; i < cfgs.size(); i++) {
     dbf::Picture pic, golden;
-    make_picture(cfgs[i], pic);
+    if (cfgs[i].inter_cases) {
+      make_inter_cases(cfgs[i], pic);
+      trace.clear();
+      dbf::line_trace = &trace;
+    } else {
+      make_picture(cfgs[i], pic);
+    }
     const long cycles = bench.run(cfgs[i], pic, golden);
+    dbf::line_trace = nullptr;
+    if (cfgs[i].inter_cases) check_inter_cases(trace);
     if (cfgs[i].measure) {
       char line[160];
       std::snprintf(line, sizeof line, "performance %s: %.1f cycles per macroblock over the picture",

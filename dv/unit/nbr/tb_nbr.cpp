@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <memory>
@@ -24,7 +25,12 @@ struct Picture {
   int width, height;
   bool mbaff;
   int lookahead;
+  bool late_records = false;  // frame pictures only
 };
+
+// a bundle whose records are all written is due within the per-macroblock
+// budget of the cycle bound
+constexpr uint64_t kBundleWait = 5000;
 
 // one producer and consumer pair, as the stage that owns the class behaves
 struct ClassAgent {
@@ -35,6 +41,8 @@ struct ClassAgent {
 
   int width = 0, rows = 0, mbs = 0, lookahead = 0;
   bool mbaff = false;
+  bool late = false;
+  uint64_t due_since = 0;
   int consumed = 0, produced = 0;
   bool prod_valid = false;
   Record prod_rec;
@@ -47,6 +55,8 @@ struct ClassAgent {
     rows = p.mbaff ? p.height / 2 : p.height;
     mbs = p.width * p.height;
     lookahead = p.lookahead;
+    late = p.late_records;
+    due_since = 0;
     consumed = produced = 0;
     prod_valid = false;
     unit_rec.assign(static_cast<size_t>(width * rows), Record(bytes, 0));
@@ -60,16 +70,45 @@ struct ClassAgent {
 
   bool done() const { return consumed == mbs && produced == mbs; }
 
-  // a record of macroblock k may be written once its bundle was taken
+  int record_of(int x, int y) const {
+    int unit = y * width + x;
+    return mbaff ? 2 * unit + 1 : unit;
+  }
+
+  // newest record that the next bundle carries, -1 on the first row
+  int newest_carried() const {
+    int x, y;
+    unit_of(consumed, x, y);
+    if (y == 0) return -1;
+    return record_of(has_right && x + 1 < width ? x + 1 : x, y - 1);
+  }
+
+  // first bundle that carries record k of a frame picture
+  int first_carrier(int k) const { return k + width - (has_right && k % width != 0 ? 1 : 0); }
+
+  // a record of macroblock k may be written once its bundle was taken. Late
+  // records are held back until the consumer cannot go on without them.
   void make_record() {
-    if (!prod_valid && produced < consumed && pct(60)) {
+    bool allowed = late ? produced < mbs && consumed >= std::min(mbs, first_carrier(produced)) : produced < consumed;
+    if (!prod_valid && allowed && pct(60)) {
       prod_rec.resize(bytes);
       for (auto& b : prod_rec) b = static_cast<uint8_t>(rng());
       prod_valid = true;
     }
   }
 
-  bool may_take() const { return consumed < mbs && consumed <= produced + lookahead; }
+  bool may_take() const { return consumed < mbs && (late || consumed <= produced + lookahead); }
+
+  void watch_bundle() {
+    if (!may_take() || produced <= newest_carried()) {
+      due_since = 0;
+    } else if (due_since == 0) {
+      due_since = hvu::g_cycle;
+    } else {
+      HVU_CHECK(hvu::g_cycle - due_since < kBundleWait, "%s bundle %d not delivered %llu cycles after its records",
+                name, consumed, (unsigned long long)kBundleWait);
+    }
+  }
 
   void record_taken() {
     int x, y;
@@ -98,6 +137,7 @@ struct ClassAgent {
     }
     consumed++;
     bundles++;
+    due_since = 0;
   }
 };
 
@@ -134,7 +174,7 @@ int main(int argc, char** argv) {
   std::vector<Picture> pics = {
       {3, 3, false, 1}, {3, 5, false, 0}, {20, 4, false, 3}, {3, 5, false, 1},
       {1, 3, false, 0}, {2, 4, false, 0}, {3, 4, true, 2},   {20, 4, true, 6},
-      {20, 4, false, 0},
+      {20, 4, false, 0}, {5, 3, false, 0, true},
   };
   // an engine reset cuts the picture with this index short
   const size_t cut_pic = 2;
@@ -203,6 +243,7 @@ int main(int argc, char** argv) {
       // drive producers and consumers
       bool ready[3];
       for (int c = 0; c < 3; c++) {
+        agents[c].watch_bundle();
         agents[c].make_record();
         ready[c] = agents[c].may_take() && pct(70);
       }
