@@ -87,6 +87,9 @@ testbench's driver includes.
   behavioural, with the mapping to ASAP7 macros in progress, and neither
   `make synth` nor `make pnr` has been run on the whole block.
 - `make ci` takes longer than the ten minutes aimed at.
+- A slice whose data starts at address 0 or 1 is untested: hv_bsf fetches
+  from two bytes before the data address to learn the emulation-prevention
+  state, and below address 0 that lead-in is not defined.
 - The syntax class of the upper-row context has no room for both
   macroblocks of an MBAFF pair, and motion records carry no field parity
   yet.
