@@ -60,7 +60,8 @@ testbench's driver includes.
 | hv_dbf, steady state | 78 cycles | at most 300 | `unit_dbf` |
 | hv_vld, intra 4x4 with all 384 coefficients | 370 cycles | at most 300 | `unit_vld` |
 | Top-level cases | 80 pass, 4 known failures | | `test_top` |
-| Mutants | see `dv/mutants/` | all killed | `mutants` |
+| Mutants (deliberate test bugs) | 27 of 30 killed, 1 proved equivalent, 2 waived | every one killed or proved | `mutants` |
+| Whole CI run on 8 cores | 13 minutes | ten minutes | `ci` |
 
 ## Known issues
 
@@ -86,7 +87,8 @@ testbench's driver includes.
 - Timing at 425 MHz has not been closed. The RAM wrappers are
   behavioural, with the mapping to ASAP7 macros in progress, and neither
   `make synth` nor `make pnr` has been run on the whole block.
-- `make ci` takes longer than the ten minutes aimed at.
+- `make ci` takes 13 minutes on 8 cores, longer than the ten minutes
+  aimed at. The mutant and top-level simulator builds dominate.
 - A slice whose data starts at address 0 or 1 is untested: hv_bsf fetches
   from two bytes before the data address to learn the emulation-prevention
   state, and below address 0 that lead-in is not defined.
