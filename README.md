@@ -84,9 +84,9 @@ testbench's driver includes.
 - The targets for B-picture clips (400 cycles per macroblock, 3.0
   reference bytes per output pixel, mean burst of 4 beats) cannot be
   measured until inter prediction exists.
-- Timing at 425 MHz has not been closed. The RAM wrappers are
-  behavioural, with the mapping to ASAP7 macros in progress, and neither
-  `make synth` nor `make pnr` has been run on the whole block.
+- Timing at 425 MHz has not been measured. The RAM wrappers are
+  behavioural and not yet mapped to ASAP7 macros, and there is no
+  `synth` or `pnr` target yet.
 - `make ci` takes 13 minutes on 8 cores, longer than the ten minutes
   aimed at. The mutant and top-level simulator builds dominate.
 - A slice whose data starts at address 0 or 1 is untested: hv_bsf fetches
