@@ -20,6 +20,7 @@ vld/hv_vld_mb.sv
 vld/hv_vld_out.sv
 vld/hv_vld_rec.sv
 vld/hv_vld_res.sv
+vld/hv_vld_slice.sv
 vld/hv_vld_run_before.sv
 vld/hv_vld_total_zeros.sv
 itq/hv_itq.sv

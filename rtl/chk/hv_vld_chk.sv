@@ -20,7 +20,27 @@ module hv_vld_chk
     input nbr_syn_t         vld_nbr_syn_wr,
     input logic             vld_bsf_start_valid,
     input logic             bsf_vld_start_ready,
-    input bsf_start_t       vld_bsf_start
+    input bsf_start_t       vld_bsf_start,
+
+    input logic                                parse_abort,
+    input logic                                parse_bank,
+    input logic                                push_valid,
+    input logic                                push_has_bank,
+    input logic                                coef_write_start,
+    input logic [          3:0]                coef_start_pending,
+    input logic [          3:0][BLK_IDX_W-1:0] coef_start_blk,
+    input logic                                coef_start_bank,
+    input logic [          3:0]                coef_write_pending,
+    input logic [          3:0]                coef_write_now,
+    input logic [          3:0][BLK_IDX_W-1:0] coef_write_blk,
+    input logic                                coef_write_bank,
+    input logic                                coef_rd_en,
+    input logic                                coef_rd_bank,
+    input logic [BLK_IDX_W-1:0]                coef_rd_blk,
+    input logic                                res_step,
+    input logic                                res_pair_take,
+    input logic [          2:0]                res_next_suffix_len,
+    input logic [          2:0]                res_pair_suffix_len
 );
 
   // producers hold their payload until taken
@@ -65,6 +85,36 @@ module hv_vld_chk
       vld_bsf_consume_valid |-> bsf_vld_view_valid && vld_bsf_consume_bits != '0
           && vld_bsf_consume_bits <= 6'd32);
 
+  // a record can leave before its last block reaches the ram, so that write must finish in its
+  // first cycle, must survive an abort of the next macroblock and must precede every read
+  a_handover_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && push_has_bank |-> (coef_write_pending & ~coef_write_now) == '0);
+  a_abort_keeps_handed_over :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parse_abort && (coef_write_pending != '0) |-> coef_write_bank == parse_bank);
+
+  logic [3:0] read_hits_start;
+  logic [3:0] read_hits_pending;
+
+  always_comb begin
+    for (int quad = 0; quad < 4; quad++) begin
+      read_hits_start[quad] = coef_write_start && coef_start_pending[quad]
+          && coef_start_bank == coef_rd_bank && coef_start_blk[quad] == coef_rd_blk;
+      read_hits_pending[quad] = coef_write_pending[quad] && coef_write_bank == coef_rd_bank
+          && coef_write_blk[quad] == coef_rd_blk;
+    end
+  end
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coef_rd_en |-> (read_hits_start == '0) && (read_hits_pending == '0));
+
+  // the second level of a pair is read with the suffix length the first one leaves
+  a_pair_suffix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_step && res_pair_take |-> res_pair_suffix_len == res_next_suffix_len);
+
 endmodule
 
 bind hv_vld hv_vld_chk u_hv_vld_chk (
@@ -85,6 +135,25 @@ bind hv_vld hv_vld_chk u_hv_vld_chk (
     .vld_nbr_syn_wr       (vld_nbr_syn_wr),
     .vld_bsf_start_valid  (vld_bsf_start_valid),
     .bsf_vld_start_ready  (bsf_vld_start_ready),
-    .vld_bsf_start        (vld_bsf_start)
+    .vld_bsf_start        (vld_bsf_start),
+    .parse_abort          (parse_abort),
+    .parse_bank           (bank),
+    .push_valid           (push_valid),
+    .push_has_bank        (push_entry.has_bank),
+    .coef_write_start     (u_coef.start_write),
+    .coef_start_pending   (u_coef.start_pending),
+    .coef_start_blk       (u_coef.start_blk),
+    .coef_start_bank      (u_coef.start_bank),
+    .coef_write_pending   (u_coef.write_pending),
+    .coef_write_now       (u_coef.write_now),
+    .coef_write_blk       (u_coef.write_blk),
+    .coef_write_bank      (u_coef.write_bank),
+    .coef_rd_en           (u_coef.rd_en),
+    .coef_rd_bank         (u_coef.rd_bank),
+    .coef_rd_blk          (u_coef.rd_blk),
+    .res_step             (u_res.step),
+    .res_pair_take        (u_res.pair_take),
+    .res_next_suffix_len  (u_res.next_suffix_len),
+    .res_pair_suffix_len  (u_res.pair_suffix_len)
 );
 /* verilator lint_on SYNCASYNCNET */

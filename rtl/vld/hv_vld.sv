@@ -89,7 +89,7 @@ module hv_vld
   logic mb_above_avail;
   logic mb_corner_avail;
   logic ctx_mode_write;
-  logic [2:0] ctx_mode_pair;
+  logic [1:0] ctx_mode_group;
   logic ctx_mb_finish;
   mb_kind_e ctx_mb_kind;
   logic [15:0][3:0] cur_modes;
@@ -99,10 +99,8 @@ module hv_vld
   logic luma_dc_coded;
   logic [1:0] chroma_dc_coded;
   logic mode_8x8;
-  logic mode_flag_0;
-  logic [2:0] mode_rem_0;
-  logic mode_flag_1;
-  logic [2:0] mode_rem_1;
+  logic [3:0] mode_flag;
+  logic [3:0][2:0] mode_rem;
 
   hv_vld_ctx u_ctx (
       .clk            (clk),
@@ -120,12 +118,10 @@ module hv_vld
       .tc_slot        (job_slot),
       .tc_value       (tc),
       .mode_write     (ctx_mode_write),
-      .mode_pair      (ctx_mode_pair),
+      .mode_group     (ctx_mode_group),
       .mode_8x8       (mode_8x8),
-      .mode_flag_0    (mode_flag_0),
-      .mode_rem_0     (mode_rem_0),
-      .mode_flag_1    (mode_flag_1),
-      .mode_rem_1     (mode_rem_1),
+      .mode_flag      (mode_flag),
+      .mode_rem       (mode_rem),
       .mb_finish      (ctx_mb_finish),
       .mb_kind        (ctx_mb_kind),
       .job_slot       (job_slot),
@@ -205,8 +201,27 @@ module hv_vld
       .out_idle          (out_idle)
   );
 
-  // macroblock layer and slices
-  hv_vld_mb u_mb (
+  // slices, concealment and the picture position
+  logic parse_go;
+  logic [QP_W-1:0] slice_qp;
+  logic up_held;
+  logic last_mb;
+  logic mb_begin;
+  logic mb_complete;
+  logic finish_done;
+  logic concealing;
+  logic conceal_begin;
+  logic conceal_up_ready;
+  logic mb_up_ready;
+  logic [MB_X_W-1:0] rec_mb_x;
+  logic [MB_Y_W-1:0] rec_mb_y;
+  logic [SLOT_W-1:0] rec_slot;
+  logic [SLICE_NUM_W-1:0] rec_slice_num;
+  logic [QP_W-1:0] rec_qp;
+  deblock_ctrl_t rec_deblock;
+  logic slot_used;
+
+  hv_vld_slice u_slice (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cmd_pic_start          (cmd_pic_start),
@@ -222,62 +237,144 @@ module hv_vld
       .vld_bsf_start_valid    (vld_bsf_start_valid),
       .bsf_vld_start_ready    (bsf_vld_start_ready),
       .vld_bsf_start          (vld_bsf_start),
-      .bsf_vld_view_valid     (bsf_vld_view_valid),
-      .bsf_vld_view           (bsf_vld_view),
-      .vld_bsf_consume_valid  (vld_bsf_consume_valid),
-      .vld_bsf_consume_bits   (vld_bsf_consume_bits),
+      .view_trailing          (bsf_vld_view.trailing),
+      .push_valid             (push_valid),
+      .push_ready             (push_ready),
       .vld_nbr_syn_wr_valid   (vld_nbr_syn_wr_valid),
       .nbr_vld_syn_wr_ready   (nbr_vld_syn_wr_ready),
-      .vld_nbr_syn_wr         (vld_nbr_syn_wr),
       .nbr_vld_syn_up_valid   (nbr_vld_syn_up_valid),
-      .vld_nbr_syn_up_ready   (vld_nbr_syn_up_ready),
-      .nbr_vld_syn_up         (nbr_vld_syn_up),
-      .job_valid              (job_valid),
-      .job                    (job),
-      .job_slot               (job_slot),
-      .job_done               (job_done),
-      .res_error              (res_error),
-      .res_consume_valid      (res_consume_valid),
-      .res_consume_bits       (res_consume_bits),
-      .parse_abort            (parse_abort),
-      .ctx_mb_begin           (ctx_mb_begin),
+      .up_above_avail         (nbr_vld_syn_up.above_avail),
+      .up_above_kind          (nbr_vld_syn_up.above.kind),
+      .conceal_up_ready       (conceal_up_ready),
+      .parse_go               (parse_go),
+      .slice_qp               (slice_qp),
+      .up_held                (up_held),
+      .last_mb                (last_mb),
+      .mb_complete            (mb_complete),
+      .mb_error               (parse_abort),
+      .finish_done            (finish_done),
+      .concealing             (concealing),
+      .conceal_begin          (conceal_begin),
       .ctx_above_ok           (ctx_above_ok),
       .ctx_left_ok            (ctx_left_ok),
       .ctx_corner_ok          (ctx_corner_ok),
-      .mode_bad               (mode_bad),
-      .mb_left_avail          (mb_left_avail),
-      .mb_above_avail         (mb_above_avail),
-      .mb_corner_avail        (mb_corner_avail),
-      .ctx_mode_write         (ctx_mode_write),
-      .ctx_mode_pair          (ctx_mode_pair),
-      .ctx_mb_finish          (ctx_mb_finish),
-      .ctx_mb_kind            (ctx_mb_kind),
-      .cur_modes              (cur_modes),
-      .cur_luma_tc            (cur_luma_tc),
-      .cur_cb_tc              (cur_cb_tc),
-      .cur_cr_tc              (cur_cr_tc),
-      .luma_dc_coded          (luma_dc_coded),
-      .chroma_dc_coded        (chroma_dc_coded),
-      .mode_8x8               (mode_8x8),
-      .mode_flag_0            (mode_flag_0),
-      .mode_rem_0             (mode_rem_0),
-      .mode_flag_1            (mode_flag_1),
-      .mode_rem_1             (mode_rem_1),
-      .pcm_valid              (pcm_valid),
-      .pcm_word               (pcm_word),
-      .pcm_plane              (pcm_plane),
-      .pcm_index              (pcm_index),
-      .bank                   (bank),
-      .bank_clear             (bank_clear),
-      .coef_sent              (coef_sent),
-      .coef_idle              (coef_idle),
-      .push_valid             (push_valid),
-      .push_ready             (push_ready),
-      .push_entry             (push_entry),
-      .bank_release           (bank_release),
+      .rec_mb_x               (rec_mb_x),
+      .rec_mb_y               (rec_mb_y),
+      .rec_slot               (rec_slot),
+      .rec_slice_num          (rec_slice_num),
+      .rec_qp                 (rec_qp),
+      .rec_deblock            (rec_deblock),
+      .slot_used              (slot_used),
       .pic_done               (pic_done),
       .out_idle               (out_idle),
       .vld_cmd_idle           (vld_cmd_idle)
   );
+
+  // macroblock layer
+  mb_kind_e kind;
+  logic transform_8x8;
+  logic [1:0] i16_mode;
+  logic [1:0] chroma_mode;
+  logic [3:0] cbp_luma;
+  logic [1:0] cbp_chroma;
+  logic [QP_W-1:0] qp;
+
+  hv_vld_mb u_mb (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_pic_start        (cmd_pic_start),
+      .cmd_pic_cfg          (cmd_pic_cfg),
+      .cmd_eng_clear        (cmd_eng_clear),
+      .bsf_vld_view_valid   (bsf_vld_view_valid),
+      .bsf_vld_view         (bsf_vld_view),
+      .vld_bsf_consume_valid(vld_bsf_consume_valid),
+      .vld_bsf_consume_bits (vld_bsf_consume_bits),
+      .nbr_vld_syn_up_valid (nbr_vld_syn_up_valid),
+      .mb_up_ready          (mb_up_ready),
+      .parse_go             (parse_go),
+      .slice_qp             (slice_qp),
+      .up_held              (up_held),
+      .last_mb              (last_mb),
+      .finish_done          (finish_done),
+      .concealing           (concealing),
+      .push_valid           (push_valid),
+      .push_ready           (push_ready),
+      .mb_begin             (mb_begin),
+      .mb_complete          (mb_complete),
+      .mb_error             (parse_abort),
+      .job_valid            (job_valid),
+      .job                  (job),
+      .job_slot             (job_slot),
+      .job_done             (job_done),
+      .res_error            (res_error),
+      .res_consume_valid    (res_consume_valid),
+      .res_consume_bits     (res_consume_bits),
+      .mode_bad             (mode_bad),
+      .mb_left_avail        (mb_left_avail),
+      .mb_above_avail       (mb_above_avail),
+      .mb_corner_avail      (mb_corner_avail),
+      .ctx_mode_write       (ctx_mode_write),
+      .ctx_mode_group       (ctx_mode_group),
+      .mode_8x8             (mode_8x8),
+      .mode_flag            (mode_flag),
+      .mode_rem             (mode_rem),
+      .pcm_valid            (pcm_valid),
+      .pcm_word             (pcm_word),
+      .pcm_plane            (pcm_plane),
+      .pcm_index            (pcm_index),
+      .bank                 (bank),
+      .bank_clear           (bank_clear),
+      .coef_idle            (coef_idle),
+      .bank_release         (bank_release),
+      .kind                 (kind),
+      .transform_8x8        (transform_8x8),
+      .i16_mode             (i16_mode),
+      .chroma_mode          (chroma_mode),
+      .cbp_luma             (cbp_luma),
+      .cbp_chroma           (cbp_chroma),
+      .qp                   (qp)
+  );
+
+  // upper-row bundles are taken by a macroblock start or by concealment
+  assign vld_nbr_syn_up_ready = mb_up_ready || conceal_up_ready;
+  assign ctx_mb_begin = mb_begin || conceal_begin;
+  assign ctx_mb_finish = finish_done;
+  assign ctx_mb_kind = concealing ? MB_CONCEAL : kind;
+
+  // records of the current macroblock
+  hv_vld_rec u_rec (
+      .concealing     (concealing),
+      .mb_x           (rec_mb_x),
+      .mb_y           (rec_mb_y),
+      .rec_slot       (rec_slot),
+      .rec_slice_num  (rec_slice_num),
+      .rec_qp         (rec_qp),
+      .rec_deblock    (rec_deblock),
+      .slot_used      (slot_used),
+      .last_mb        (last_mb),
+      .kind           (kind),
+      .transform_8x8  (transform_8x8),
+      .i16_mode       (i16_mode),
+      .chroma_mode    (chroma_mode),
+      .cbp_luma       (cbp_luma),
+      .cbp_chroma     (cbp_chroma),
+      .qp             (qp),
+      .cur_modes      (cur_modes),
+      .cur_luma_tc    (cur_luma_tc),
+      .cur_cb_tc      (cur_cb_tc),
+      .cur_cr_tc      (cur_cr_tc),
+      .luma_dc_coded  (luma_dc_coded),
+      .chroma_dc_coded(chroma_dc_coded),
+      .bank           (bank),
+      .coef_sent      (coef_sent),
+      .push_entry     (push_entry),
+      .nbr_entry      (vld_nbr_syn_wr)
+  );
+
+  // the upper-right neighbour is only needed by intra prediction
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_up;
+  assign unused_up = ^{nbr_vld_syn_up.above_right_avail, nbr_vld_syn_up.above_right};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

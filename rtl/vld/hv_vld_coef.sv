@@ -217,12 +217,12 @@ module hv_vld_coef
     for (int pos = 0; pos < 16; pos++) begin
       logic [3:0] level_index;
       logic in_range;
-      logic in_single;
-      level_index = op.range_base[3:0] - 4'(pos);
-      in_range = op.range_valid && (5'(pos) >= op.range_low) && (5'(pos) <= op.range_high);
-      in_single = op.single_valid && (op.single_pos == 5'(pos));
-      scan_write[pos] = op_valid && (in_range || in_single);
-      scan_value[pos] = in_single ? op.single_value : levels[level_index];
+      logic in_lower;
+      in_range = op.upper.valid && (5'(pos) >= op.upper.low) && (5'(pos) <= op.upper.high);
+      in_lower = op.lower.valid && (5'(pos) >= op.lower.low) && (5'(pos) <= op.lower.high);
+      level_index = (in_range ? op.upper.base[3:0] : op.lower.base[3:0]) - 4'(pos);
+      scan_write[pos] = op_valid && (in_range || in_lower);
+      scan_value[pos] = levels[level_index];
     end
   end
 
@@ -405,23 +405,35 @@ module hv_vld_coef
     end
   end
 
-  // blocks written per macroblock bank
+  // blocks per macroblock bank, counted from the cycle their write is committed
+  logic [1:0][NUM_COEF_BLKS-1:0] sent_q;
+  logic [NUM_COEF_BLKS-1:0] start_sent;
+
+  always_comb begin
+    start_sent = '0;
+    for (int quad = 0; quad < 4; quad++) begin
+      if (start_pending[quad]) begin
+        start_sent[start_blk[quad]] = 1'b1;
+      end
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      coef_sent[bank] = sent_q[bank];
+      if (start_write && start_bank == 1'(bank)) begin
+        coef_sent[bank] = coef_sent[bank] | start_sent;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      coef_sent <= '0;
+      sent_q <= '0;
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
-        logic [NUM_COEF_BLKS-1:0] sent;
-        sent = coef_sent[bank];
         if (bank_clear && bank_clear_sel == 1'(bank)) begin
-          sent = '0;
+          sent_q[bank] <= (start_write && start_bank == 1'(bank)) ? start_sent : '0;
+        end else begin
+          sent_q[bank] <= coef_sent[bank];
         end
-        for (int quad = 0; quad < 4; quad++) begin
-          if (write_now[quad] && write_bank == 1'(bank)) begin
-            sent[write_blk[quad]] = 1'b1;
-          end
-        end
-        coef_sent[bank] <= sent;
       end
     end
   end

@@ -16,14 +16,12 @@ module hv_vld_ctx
     input logic [4:0] tc_slot,
     input logic [4:0] tc_value,
 
-    // prediction modes of two blocks
-    input logic       mode_write,
-    input logic [2:0] mode_pair,
-    input logic       mode_8x8,
-    input logic       mode_flag_0,
-    input logic [2:0] mode_rem_0,
-    input logic       mode_flag_1,
-    input logic [2:0] mode_rem_1,
+    // prediction modes of four blocks
+    input logic            mode_write,
+    input logic [1:0]      mode_group,
+    input logic            mode_8x8,
+    input logic [3:0]      mode_flag,
+    input logic [3:0][2:0] mode_rem,
 
     // macroblock end, the left context for the next one
     input logic     mb_finish,
@@ -106,51 +104,46 @@ module hv_vld_ctx
     return ({1'b0, rem} < predicted) ? {1'b0, rem} : {1'b0, rem} + 4'd1;
   endfunction
 
-  logic [1:0] pair_x0;
-  logic [1:0] pair_y0;
-  logic [1:0] pair_x1;
-  logic [1:0] pair_y1;
-  logic [3:0] mode_0;
-  logic [3:0] mode_1;
-  logic [15:0][3:0] modes_with_0;
+  // a group is the 2x2 blocks of one 8x8 quadrant, or the four 8x8 blocks, so only the first
+  // block looks outside the group and the others take their neighbours from it
+  logic [3:0][1:0] group_x;
+  logic [3:0][1:0] group_y;
+  logic [3:0][3:0] group_mode;
 
   always_comb begin
-    if (mode_8x8) begin
-      pair_x0 = 2'd0;
-      pair_y0 = {mode_pair[0], 1'b0};
-      pair_x1 = 2'd2;
-      pair_y1 = pair_y0;
-    end else begin
-      pair_x0 = {mode_pair[1], 1'b0};
-      pair_y0 = {mode_pair[2], mode_pair[0]};
-      pair_x1 = {mode_pair[1], 1'b1};
-      pair_y1 = pair_y0;
+    for (int member = 0; member < 4; member++) begin
+      if (mode_8x8) begin
+        group_x[member] = {1'(member % 2), 1'b0};
+        group_y[member] = {1'(member / 2), 1'b0};
+      end else begin
+        group_x[member] = {mode_group[0], 1'(member % 2)};
+        group_y[member] = {mode_group[1], 1'(member / 2)};
+      end
     end
-    mode_0 = derive_mode(
+    group_mode[0] = derive_mode(
       left_mode(
-        pair_x0, pair_y0, cur_modes
+        group_x[0], group_y[0], cur_modes
       ),
       above_mode(
-        pair_x0, pair_y0, cur_modes
+        group_x[0], group_y[0], cur_modes
       ),
-      mode_flag_0,
-      mode_rem_0
+      mode_flag[0],
+      mode_rem[0]
     );
-    modes_with_0 = cur_modes;
-    modes_with_0[blk_of(pair_x0, pair_y0)] = mode_0;
-    if (mode_8x8) begin
-      modes_with_0[blk_of(pair_x0+2'd1, pair_y0)] = mode_0;
-    end
-    mode_1 = derive_mode(
-      left_mode(
-        pair_x1, pair_y1, modes_with_0
-      ),
+    group_mode[1] = derive_mode(
+      {
+        1'b1, group_mode[0]
+      },
       above_mode(
-        pair_x1, pair_y1, modes_with_0
+        group_x[1], group_y[1], cur_modes
       ),
-      mode_flag_1,
-      mode_rem_1
+      mode_flag[1],
+      mode_rem[1]
     );
+    group_mode[2] = derive_mode(left_mode(group_x[2], group_y[2], cur_modes), {1'b1, group_mode[0]},
+                                mode_flag[2], mode_rem[2]);
+    group_mode[3] =
+        derive_mode({1'b1, group_mode[2]}, {1'b1, group_mode[1]}, mode_flag[3], mode_rem[3]);
   end
 
   // a mode whose reference samples are not available (ITU-T H.264, 8.3.1.2 and 8.3.2.2)
@@ -179,11 +172,12 @@ module hv_vld_ctx
     return (need_above && !have_above) || (need_left && !have_left) || (need_corner && !have_corner);
   endfunction
 
-  assign mode_bad = sample_missing(
-      pair_x0, pair_y0, mode_0
-  ) || sample_missing(
-      pair_x1, pair_y1, mode_1
-  );
+  always_comb begin
+    mode_bad = 1'b0;
+    for (int member = 0; member < 4; member++) begin
+      mode_bad = mode_bad || sample_missing(group_x[member], group_y[member], group_mode[member]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,15 +185,13 @@ module hv_vld_ctx
     end else if (mb_begin) begin
       cur_modes <= {16{MODE_DC}};
     end else if (mode_write) begin
-      cur_modes[blk_of(pair_x0, pair_y0)] <= mode_0;
-      cur_modes[blk_of(pair_x1, pair_y1)] <= mode_1;
-      if (mode_8x8) begin
-        cur_modes[blk_of(pair_x0+2'd1, pair_y0)] <= mode_0;
-        cur_modes[blk_of(pair_x0, pair_y0+2'd1)] <= mode_0;
-        cur_modes[blk_of(pair_x0+2'd1, pair_y0+2'd1)] <= mode_0;
-        cur_modes[blk_of(pair_x1+2'd1, pair_y1)] <= mode_1;
-        cur_modes[blk_of(pair_x1, pair_y1+2'd1)] <= mode_1;
-        cur_modes[blk_of(pair_x1+2'd1, pair_y1+2'd1)] <= mode_1;
+      for (int member = 0; member < 4; member++) begin
+        cur_modes[blk_of(group_x[member], group_y[member])] <= group_mode[member];
+        if (mode_8x8) begin
+          cur_modes[blk_of(group_x[member]+2'd1, group_y[member])] <= group_mode[member];
+          cur_modes[blk_of(group_x[member], group_y[member]+2'd1)] <= group_mode[member];
+          cur_modes[blk_of(group_x[member]+2'd1, group_y[member]+2'd1)] <= group_mode[member];
+        end
       end
     end
   end

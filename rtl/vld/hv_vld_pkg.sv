@@ -18,8 +18,15 @@ package hv_vld_pkg;
     logic                 start;
   } res_job_t;
 
-  // placement of levels into the block being collected, one level at a
-  // scan position and a run of levels at consecutive positions going down
+  // levels at consecutive scan positions going down, position p takes level base - p
+  typedef struct packed {
+    logic       valid;
+    logic [4:0] base;
+    logic [4:0] low;
+    logic [4:0] high;
+  } place_range_t;
+
+  // placement of levels into the block being collected, two runs of positions at most
   typedef struct packed {
     logic                 bank;
     logic [BLK_IDX_W-1:0] blk;
@@ -27,13 +34,8 @@ package hv_vld_pkg;
     logic [1:0]           sub;
     logic                 last;
     logic                 coded;
-    logic                 single_valid;
-    logic [4:0]           single_pos;
-    logic [COEF_W-1:0]    single_value;
-    logic                 range_valid;
-    logic [4:0]           range_base;
-    logic [4:0]           range_low;
-    logic [4:0]           range_high;
+    place_range_t         upper;
+    place_range_t         lower;
   } place_op_t;
 
   // macroblock handed to the output stage

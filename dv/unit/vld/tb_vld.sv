@@ -255,6 +255,13 @@ module tb_vld;
         errors++;
       end
       nbr_rows[nbr_written] = vld_nbr_syn_wr;
+      if (nbr_written == 0) begin
+        first_finish_cycle = cycle;
+        longest_gap = 0;
+      end else if (cycle - last_finish_cycle > longest_gap) begin
+        longest_gap = cycle - last_finish_cycle;
+      end
+      last_finish_cycle = cycle;
       nbr_written++;
     end
     if (nbr_vld_syn_up_valid && vld_nbr_syn_up_ready) begin
@@ -282,8 +289,10 @@ module tb_vld;
 
   // hv_itq side
   int records = 0;
-  longint first_record_cycle = 0;
-  longint last_record_cycle = 0;
+  // macroblock pitch from the upper-row writes, which leave the parse stage one per macroblock
+  longint first_finish_cycle = 0;
+  longint last_finish_cycle = 0;
+  longint longest_gap = 0;
 
   always @(negedge clk) begin
     itq_vld_coef_ready <= (tb_rand(100) < ready_pct);
@@ -328,8 +337,6 @@ module tb_vld;
         $display("ERROR %0d: inter syntax in an intra record", cycle);
         errors++;
       end
-      if (records == 0) first_record_cycle = cycle;
-      last_record_cycle = cycle;
       records++;
       if (i.last_in_slice) begin
         if (!slot_busy[i.slot]) begin
@@ -349,7 +356,7 @@ module tb_vld;
   end
 
   // one picture
-  task automatic run_picture(input int kind, output longint cycles);
+  task automatic run_picture(input int kind, output longint cycles, output longint longest);
     int mono;
     int t8;
     int count;
@@ -433,7 +440,8 @@ module tb_vld;
         result_seen = vld_cmd_result_valid;
       end
     join
-    cycles = last_record_cycle - first_record_cycle;
+    cycles  = last_finish_cycle - first_finish_cycle;
+    longest = longest_gap;
     tb_expected_result(mbs, concealed, error);
     if (result_seen && (int'(vld_cmd_result.mbs) != mbs || int'(vld_cmd_result.concealed) != concealed
         || int'(vld_cmd_result.parse_error) != error)) begin
@@ -460,29 +468,39 @@ module tb_vld;
   initial begin
     int seed;
     longint cycles;
+    longint longest;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_seed(seed);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    for (int p = 0; p < 30 && errors == 0; p++) run_picture(p % 4 == 3 ? 1 : 0, cycles);
-    for (int p = 0; p < 30 && errors == 0; p++) run_picture(1, cycles);
+    for (int p = 0; p < 30 && errors == 0; p++) run_picture(p % 4 == 3 ? 1 : 0, cycles, longest);
+    for (int p = 0; p < 30 && errors == 0; p++) run_picture(1, cycles, longest);
+    for (int p = 0; p < 8 && errors == 0; p++) run_picture(5, cycles, longest);
 
     // slice data arriving after the macroblock cycle limit
     lat_min = PARSE_MB_CYCLE_LIMIT + 200;
     lat_max = PARSE_MB_CYCLE_LIMIT + 400;
-    if (errors == 0) run_picture(4, cycles);
+    if (errors == 0) run_picture(4, cycles, longest);
     lat_min   = 1;
 
     // cycles per macroblock with every block coded, fast memory and no backpressure
     ready_pct = 100;
     lat_max   = 4;
     for (int kind = 2; kind <= 3 && errors == 0; kind++) begin
-      run_picture(kind, cycles);
-      $display("%s: %0d cycles per intra 4x4 macroblock",
+      longint total;
+      longint worst;
+      total = 0;
+      worst = 0;
+      for (int p = 0; p < 4 && errors == 0; p++) begin
+        run_picture(kind, cycles, longest);
+        total += cycles;
+        if (longest > worst) worst = longest;
+      end
+      $display("%s: %0d cycles per intra 4x4 macroblock, %0d at most",
                (kind == 2) ? "all coefficients" : "every block coded",
-               cycles / (width * height - 1));
+               total / (4 * (width * height - 1)), worst);
     end
 
     if (tb_summary() == 0) errors++;

@@ -312,7 +312,7 @@ uint64_t mem_next = 4096;
 int blocks_checked = 0, records_checked = 0;
 bool force_full = false;   // every block of every macroblock with all coefficients
 bool force_coded = false;  // every block coded, random coefficient counts
-int seen_pcm = 0, seen_i16 = 0, seen_i8 = 0, seen_wrap = 0, seen_escape = 0;
+int seen_pcm = 0, seen_i16 = 0, seen_i8 = 0, seen_wrap = 0, seen_escape = 0, seen_spill = 0;
 std::vector<std::vector<ExpBlock>> got_blocks;
 int next_record = 0;
 int errors = 0;
@@ -356,6 +356,7 @@ struct SliceGen {
   int corrupt_mb = -1;  // mb_type out of range at this macroblock
   bool bad_mode = false;
   bool truncate = false;
+  bool spill = false;  // an invalid mb_type behind the last macroblock, so the next address fails
 };
 
 // neighbour access for the encoder, unavailable outside the slice
@@ -765,8 +766,9 @@ int tb_mem(long long addr) {
 }
 
 // kind 0 clean, 1 errors of every kind, 2 every block with all coefficients, 3 every block coded,
-// 4 clean slices read too slowly
+// 4 clean slices read too slowly, 5 one slice running on into the first macroblock of the next
 void tb_new_picture(int kind, int* width, int* height, int* mono, int* t8, int* count) {
+  bool single = kind >= 2 && kind <= 4;
   pic = Picture();
   force_full = kind == 2;
   force_coded = kind == 3;
@@ -774,9 +776,9 @@ void tb_new_picture(int kind, int* width, int* height, int* mono, int* t8, int* 
   next_record = 0;
   pic.width = rrange(3, 6);
   pic.height = rrange(2, 4);
-  pic.mono = kind < 2 && rnd(4) == 0;
+  pic.mono = !single && rnd(4) == 0;
   pic.t8 = rnd(2);
-  if (kind >= 2) {
+  if (single) {
     pic.width = 4;
     pic.height = 2;
     pic.t8 = false;
@@ -791,8 +793,8 @@ void tb_new_picture(int kind, int* width, int* height, int* mono, int* t8, int* 
     SliceGen g;
     g.index = idx++;
     g.first_mb = at;
-    g.end_mb = kind >= 2 ? n : std::min(n, at + 1 + (int)rnd(7));
-    g.qp = kind >= 2 ? 26 : (int)rnd(52);
+    g.end_mb = single ? n : std::min(n, at + 1 + (int)rnd(kind == 5 ? 3 : 7));
+    g.qp = single ? 26 : (int)rnd(52);
     gens.push_back(g);
     at = g.end_mb;
   }
@@ -805,7 +807,7 @@ void tb_new_picture(int kind, int* width, int* height, int* mono, int* t8, int* 
     flavour.push_back(0);
   }
   if (kind == 1) {
-    int choice = (int)rnd(8);
+    int choice = (int)rnd(9);
     int s = (int)rnd((uint32_t)gens.size());
     switch (choice) {
       case 0:
@@ -837,11 +839,15 @@ void tb_new_picture(int kind, int* width, int* height, int* mono, int* t8, int* 
         gens[s].corrupt_mb = gens[s].first_mb;
         gens[s].bad_mode = true;
         break;
+      case 7:
+        gens[s].spill = true;
+        break;
       default:
         gens.back().end_mb = std::max(gens.back().first_mb + 1, gens.back().end_mb - 1 - (int)rnd(2));
         break;
     }
   }
+  if (kind == 5 && gens.size() > 1) gens[rnd((uint32_t)gens.size() - 1)].spill = true;
 
   // encode every slice
   std::vector<Entry> made(gens.size());
@@ -865,7 +871,7 @@ void tb_new_picture(int kind, int* width, int* height, int* mono, int* t8, int* 
         break;
       }
       int k;
-      if (kind >= 2) {
+      if (single) {
         k = kI4x4;
       } else {
         uint32_t r = rnd(100);
@@ -873,6 +879,10 @@ void tb_new_picture(int kind, int* width, int* height, int* mono, int* t8, int* 
       }
       encode_mb(bw, ctx, a, qp, k);
       mb_end_bit.push_back(bw.bits.size());
+    }
+    if (g.spill && g.corrupt_mb < 0) {
+      bw.ue(26 + rnd(20));
+      for (int k = 0; k < 40; ++k) bw.u(1, rnd(2));
     }
     Entry& en = made[i];
     en.first_mb = g.first_mb;
@@ -947,6 +957,10 @@ void tb_new_picture(int kind, int* width, int* height, int* mono, int* t8, int* 
     }
     cur = decoded_until[list[k]];
     if (cur < g.end_mb) pic.error = true;
+    if (g.spill && cur == g.end_mb) {
+      pic.error = true;
+      if (cur < n) seen_spill++;
+    }
     if (en.last && cur < n) {
       pic.error = true;
       conceal_to(n);
@@ -1123,9 +1137,11 @@ void tb_expected_result(int* mbs, int* concealed, int* error) {
 int tb_records_done() { return next_record; }
 
 int tb_summary() {
-  printf("%d records, %d blocks checked, pcm %d, i16x16 %d, i8x8 %d, qp wraps %d, level escapes %d\n",
-         records_checked, blocks_checked, seen_pcm, seen_i16, seen_i8, seen_wrap, seen_escape);
+  printf("%d records, %d blocks checked, pcm %d, i16x16 %d, i8x8 %d, qp wraps %d, level escapes %d, "
+         "slices running on %d\n",
+         records_checked, blocks_checked, seen_pcm, seen_i16, seen_i8, seen_wrap, seen_escape, seen_spill);
   int ok = errors == 0 && seen_pcm > 0 && seen_i16 > 0 && seen_i8 > 0 && seen_wrap > 0 && seen_escape > 0 &&
+           seen_spill > 0 &&
            blocks_checked > 100;
   if (!ok && errors == 0) printf("coverage of the generated cases is incomplete\n");
   return ok;
