@@ -195,6 +195,66 @@ has been written and its write response received, unless the record is
 still in hv_nbr's write-behind buffer, in which case it is served from
 there.
 
+Inter prediction
+----------------
+
+hv_mvp turns each inter macroblock into prediction commands for
+hv_interp and fetch commands for hv_mcf, and sends one motion record per
+macroblock to hv_ipred. Every link is a valid/ready handshake.
+
+=============== ================= ==================================================
+Link            Record            Content
+=============== ================= ==================================================
+mvp to mcf      ``fetch_cmd_t``   reference rectangle of one list and plane
+mcf to interp   ``ref_row_t``     one row of reference samples
+mvp to interp   ``pred_cmd_t``    one partition, its phases and weights
+interp to ipred ``pix_blk_t``     predicted 4x4 blocks of an inter macroblock
+mvp to ipred    ``mb_motion_t``   vectors and reference pictures for the loop filter
+=============== ================= ==================================================
+
+A prediction command covers one partition or sub-partition (or several
+that share their vectors and references, merged by hv_mvp). For every
+command, in command order, hv_mvp issues its fetch commands in the order
+list 0 luma, list 0 chroma, list 1 luma, list 1 chroma, leaving out an
+unused list. hv_mcf returns the rows of each fetch command in order, top
+row first, and marks the last row of each command with ``last``.
+
+A fetch command names the DPB buffer, the plane and the integer position
+of the rectangle's top-left sample in that plane (luma samples, or
+chroma sample pairs for the chroma plane), with its width and height in
+the same units. The rectangle includes the filter margin: for a luma
+block of width w with a fractional horizontal phase it starts two
+samples left of the integer position and is w + 5 wide, otherwise w wide,
+and likewise vertically. A chroma rectangle is one pair wider and one row
+higher than the block when the phase in that direction is not zero. The
+position may lie anywhere, far outside the picture included. hv_mcf
+clamps every row and column to the picture (``pic_cfg_t`` width and
+height in macroblocks), so samples outside it repeat the edge. ``field``
+and ``bottom_field`` select field lines of the reference and are zero in
+frame pictures.
+
+A row holds the rectangle's samples from sample 0, left-aligned, and
+zeros after the width. Chroma rows hold Cb and Cr interleaved (Cb of
+pair i in sample 2i, Cr in sample 2i+1). ``error`` is set on a row that
+contains data from a read that returned an AXI error.
+
+``pred_cmd_t`` gives the partition's position in 4x4 units, its size in
+luma samples, the luma quarter-sample and chroma eighth-sample phases,
+the lists used and the weights. With ``weighted`` low the prediction is
+the default one (a single list, or the rounded average of both).
+With ``weighted`` high hv_interp applies the explicit formula of the
+standard with the log2 denominators and the weights and offsets of the
+command, for one list or both. hv_mvp gives implicit weights in the same
+form (denominator 5, offsets zero). Offsets are already scaled for 8-bit
+samples.
+
+hv_interp sends the 24 predicted blocks of every inter macroblock (skipped
+ones included) in block order 0 to 23, with the same block numbering as
+the reconstructed blocks, after the last command of the macroblock
+(``last_in_mb``). Intra and concealed macroblocks have no commands and no
+predicted blocks. hv_ipred pairs the predicted blocks with the residual
+blocks of the same index.
+
 Memory clients
 --------------
 

@@ -438,41 +438,61 @@ package hv_pkg;
     nbr_flt_t above;
   } nbr_flt_up_t;
 
-  // inter path, toward hv_mvp, hv_mcf and hv_interp
+  // inter path, hv_mvp to hv_mcf and hv_interp, hv_interp to hv_ipred
+
+  localparam int unsigned REF_ROW_SAMPLES = 24;
+  localparam int unsigned REF_COORD_W = 16;
+  localparam int unsigned WEIGHT_W = 9;
+  localparam int unsigned OFFSET_W = 8;
+
+  typedef enum logic [1:0] {
+    FETCH_LUMA   = 2'd0,
+    FETCH_CHROMA = 2'd1
+  } fetch_plane_e;
 
   typedef struct packed {
-    logic [DPB_IDX_W-1:0] dpb;
-    logic                 chroma;
-    logic                 bottom_field;
-    logic signed [14:0]   x;
-    logic signed [14:0]   y;
-    logic [4:0]           width;
-    logic [4:0]           height;
-    logic                 last_in_mb;
+    logic [DPB_IDX_W-1:0]          dpb;
+    fetch_plane_e                  plane;
+    logic                          field;
+    logic                          bottom_field;
+    logic signed [REF_COORD_W-1:0] x;
+    logic signed [REF_COORD_W-1:0] y;
+    logic [4:0]                    width;
+    logic [4:0]                    height;
+    logic                          last_in_mb;
   } fetch_cmd_t;
 
   typedef struct packed {
-    logic [4:0][PIX_W-1:0] pix;
-    logic                  last;
+    logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0] pix;
+    logic                                  last;
+    logic                                  error;
   } ref_row_t;
 
   typedef struct packed {
-    logic [BLK_IDX_W-1:0] blk;
-    logic [4:0]           width;
-    logic [4:0]           height;
-    logic [1:0]           frac_x;
-    logic [1:0]           frac_y;
-    logic [2:0]           chroma_frac_x;
-    logic [2:0]           chroma_frac_y;
-    logic                 use_l0;
-    logic                 use_l1;
-    logic                 weighted;
-    logic [2:0]           log_wd;
-    logic signed [8:0]    weight_l0;
-    logic signed [8:0]    weight_l1;
-    logic signed [7:0]    offset_l0;
-    logic signed [7:0]    offset_l1;
-    logic                 last_in_mb;
+    logic signed [WEIGHT_W-1:0] weight_l0;
+    logic signed [WEIGHT_W-1:0] weight_l1;
+    logic signed [OFFSET_W-1:0] offset_l0;
+    logic signed [OFFSET_W-1:0] offset_l1;
+  } pred_weight_t;
+
+  typedef struct packed {
+    logic [1:0]   blk_x;
+    logic [1:0]   blk_y;
+    logic [4:0]   width;
+    logic [4:0]   height;
+    logic [1:0]   frac_x;
+    logic [1:0]   frac_y;
+    logic [2:0]   chroma_frac_x;
+    logic [2:0]   chroma_frac_y;
+    logic         use_l0;
+    logic         use_l1;
+    logic         weighted;
+    logic [2:0]   luma_log_wd;
+    logic [2:0]   chroma_log_wd;
+    pred_weight_t luma;
+    pred_weight_t cb;
+    pred_weight_t cr;
+    logic         last_in_mb;
   } pred_cmd_t;
 
   // per-picture results reported to hv_cmd
