@@ -63,6 +63,18 @@ struct MbRecord {
   int16_t res[NUM_PIX_BLKS][16] = {};  // saturated to [-256, 255]
   uint8_t pix[NUM_PIX_BLKS][16] = {};  // before the loop filter
 
+  // inter syntax as coded, lists 0 and 1
+  bool field = false;          // mb_field_decoding_flag
+  int partition = 0;           // 0 16x16, 1 16x8, 2 8x16, 3 8x8 (and direct 16x16)
+  int sub_mb_type[4] = {};
+  int ref_idx[2][4] = {};      // per 8x8 block, -1 when the list is unused
+  int mvd[2][16][2] = {};      // per luma4x4BlkIdx, x then y
+
+  // derived motion per luma4x4BlkIdx, ref_pic is a DPB index or -1
+  int mv[2][16][2] = {};
+  int ref_pic[2][16] = {{-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1},
+                        {-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1}};
+
   bool concealed = false;
   bool pcm() const { return kind == MB_IPCM; }
   bool intra() const { return kind <= MB_IPCM || kind == MB_CONCEAL; }
