@@ -442,8 +442,8 @@ package hv_pkg;
 
   localparam int unsigned REF_ROW_SAMPLES = 24;
   localparam int unsigned REF_COORD_W = 16;
-  localparam int unsigned WEIGHT_W = 9;
-  localparam int unsigned OFFSET_W = 8;
+  localparam int unsigned PRED_WEIGHT_W = 9;
+  localparam int unsigned PRED_OFFSET_W = 8;
 
   typedef enum logic [1:0] {
     FETCH_LUMA   = 2'd0,
@@ -469,10 +469,10 @@ package hv_pkg;
   } ref_row_t;
 
   typedef struct packed {
-    logic signed [WEIGHT_W-1:0] weight_l0;
-    logic signed [WEIGHT_W-1:0] weight_l1;
-    logic signed [OFFSET_W-1:0] offset_l0;
-    logic signed [OFFSET_W-1:0] offset_l1;
+    logic signed [PRED_WEIGHT_W-1:0] weight_l0;
+    logic signed [PRED_WEIGHT_W-1:0] weight_l1;
+    logic signed [PRED_OFFSET_W-1:0] offset_l0;
+    logic signed [PRED_OFFSET_W-1:0] offset_l1;
   } pred_weight_t;
 
   typedef struct packed {
