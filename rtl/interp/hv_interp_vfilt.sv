@@ -1,0 +1,258 @@
+module hv_interp_vfilt
+  import hv_pkg::*;
+  import hv_interp_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            clear,
+    input  logic                            hfilt_valid_s2,
+    input  row_tag_t                        hfilt_tag_s2,
+    input  logic [FULL_COLS-1:0][PIX_W-1:0] hfilt_full_s2,
+    input  logic [    LANES-1:0][HALF_W-1:0] hfilt_half_s2,
+    output logic                            vfilt_valid_s5,
+    output row_tag_t                        vfilt_tag_s5,
+    output logic                            vfilt_valid_s6,
+    output row_tag_t                        vfilt_tag_s6,
+    output logic [    LANES-1:0][PIX_W-1:0] vfilt_pred_s6
+);
+
+  function automatic logic [PIX_W-1:0] clip_pix(input logic signed [CENTER_W-1:0] value);
+    if (value < 0) begin
+      return '0;
+    end else if (value > 255) begin
+      return '1;
+    end
+    return PIX_W'(value);
+  endfunction
+
+  localparam logic signed [HALF_W-1:0] HALF_ROUND = 16;
+  localparam logic signed [CENTER_W-1:0] CENTER_ROUND = 512;
+
+  function automatic logic [PIX_W-1:0] round_half(input logic signed [HALF_W-1:0] value);
+    logic signed [HALF_W-1:0] rounded;
+    rounded = (value + HALF_ROUND) >>> 5;
+    return clip_pix(CENTER_W'(rounded));
+  endfunction
+
+  function automatic logic [VSUM_W-1:0] sext_half(input logic signed [HALF_W-1:0] value);
+    return VSUM_W'(value);
+  endfunction
+
+  function automatic logic [PIX_W-1:0] average(input logic [PIX_W-1:0] first,
+                                               input logic [PIX_W-1:0] second);
+    return PIX_W'(((PIX_W + 1)'(first) + (PIX_W + 1)'(second) + 1'b1) >> 1);
+  endfunction
+
+  // five previous rows, the newest at index 0
+  logic [WINDOW_ROWS-1:0][FULL_COLS-1:0][PIX_W-1:0] win_full;
+  logic [WINDOW_ROWS-1:0][    LANES-1:0][HALF_W-1:0] win_half;
+
+  always_ff @(posedge clk) begin
+    if (hfilt_valid_s2) begin
+      win_full <= {win_full[WINDOW_ROWS-2:0], hfilt_full_s2};
+      win_half <= {win_half[WINDOW_ROWS-2:0], hfilt_half_s2};
+    end
+  end
+
+  // vertical pair sums over rows y to y + 5, or the vertical bilinear products
+  logic                                  valid_s3;
+  logic                                  valid_s4;
+  logic                                  valid_s5;
+  logic                                  valid_s6;
+  row_tag_t                              tag_s3;
+  logic     [FULL_COLS-1:0][  PIX_W:0]   outer_full_s3;
+  logic     [FULL_COLS-1:0][  PIX_W:0]   mid_full_s3;
+  logic     [FULL_COLS-1:0][  PIX_W:0]   inner_full_s3;
+  logic     [    LANES-1:0][VSUM_W-1:0] outer_half_s3;
+  logic     [    LANES-1:0][VSUM_W-1:0] mid_half_s3;
+  logic     [    LANES-1:0][VSUM_W-1:0] inner_half_s3;
+  logic     [FULL_COLS-1:0][ PIX_W-1:0] full_s3;
+  logic     [    LANES-1:0][ PIX_W-1:0] full_below_s3;
+  logic     [    LANES-1:0][ PIX_W-1:0] half_b_s3;
+  logic     [    LANES-1:0][ PIX_W-1:0] half_s_s3;
+  logic     [          3:0]             near_y;
+  logic                                 vertical;
+
+  assign near_y = 4'd8 - 4'(hfilt_tag_s2.phase_y);
+  assign vertical = hfilt_tag_s2.phase_y != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+    end else if (clear) begin
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s3 <= hfilt_valid_s2 && hfilt_tag_s2.out_row;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hfilt_valid_s2 && hfilt_tag_s2.out_row) begin
+      tag_s3 <= hfilt_tag_s2;
+      for (int col = 0; col < FULL_COLS; col++) begin
+        outer_full_s3[col] <= (PIX_W + 1)'(win_full[4][col]) + (PIX_W + 1)'(hfilt_full_s2[col]);
+        mid_full_s3[col] <= (PIX_W + 1)'(win_full[3][col]) + (PIX_W + 1)'(win_full[0][col]);
+        inner_full_s3[col] <= (PIX_W + 1)'(win_full[2][col]) + (PIX_W + 1)'(win_full[1][col]);
+        full_s3[col] <= vertical ? win_full[2][col] : hfilt_full_s2[col];
+      end
+      for (int x = 0; x < LANES; x++) begin
+        if (hfilt_tag_s2.chroma) begin
+          outer_half_s3[x] <= VSUM_W'(near_y) *
+              VSUM_W'(vertical ? win_half[0][x] : hfilt_half_s2[x]);
+          mid_half_s3[x] <= VSUM_W'(hfilt_tag_s2.phase_y) * VSUM_W'(hfilt_half_s2[x]);
+        end else begin
+          outer_half_s3[x] <= sext_half(win_half[4][x]) + sext_half(hfilt_half_s2[x]);
+          mid_half_s3[x] <= sext_half(win_half[3][x]) + sext_half(win_half[0][x]);
+        end
+        inner_half_s3[x] <= sext_half(win_half[2][x]) + sext_half(win_half[1][x]);
+        full_below_s3[x] <= win_full[1][x];
+        half_b_s3[x] <= round_half(vertical ? win_half[2][x] : hfilt_half_s2[x]);
+        half_s_s3[x] <= round_half(win_half[1][x]);
+      end
+    end
+  end
+
+  // vertical six-tap sums on full and half samples
+  row_tag_t                               tag_s4;
+  logic     [FULL_COLS-1:0][  HALF_W-1:0] half_v_s4;
+  logic     [    LANES-1:0][CENTER_W-1:0] half_j_s4;
+  logic     [FULL_COLS-1:0][   PIX_W-1:0] full_s4;
+  logic     [    LANES-1:0][   PIX_W-1:0] full_below_s4;
+  logic     [    LANES-1:0][   PIX_W-1:0] half_b_s4;
+  logic     [    LANES-1:0][   PIX_W-1:0] half_s_s4;
+  logic     [FULL_COLS-1:0][  HALF_W-1:0] diff_full_s3;
+  logic     [    LANES-1:0][CENTER_W-1:0] diff_half_s3;
+
+  always_comb begin
+    for (int col = 0; col < FULL_COLS; col++) begin
+      diff_full_s3[col] = (HALF_W'(inner_full_s3[col]) << 2) - HALF_W'(mid_full_s3[col]);
+    end
+    for (int x = 0; x < LANES; x++) begin
+      diff_half_s3[x] = (CENTER_W'(signed'(inner_half_s3[x])) << 2) -
+          CENTER_W'(signed'(mid_half_s3[x]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      tag_s4 <= tag_s3;
+      full_s4 <= full_s3;
+      full_below_s4 <= full_below_s3;
+      half_b_s4 <= half_b_s3;
+      half_s_s4 <= half_s_s3;
+      for (int col = 0; col < FULL_COLS; col++) begin
+        half_v_s4[col] <= HALF_W'(outer_full_s3[col]) + (diff_full_s3[col] << 2) + diff_full_s3[col];
+      end
+      for (int x = 0; x < LANES; x++) begin
+        if (tag_s3.chroma) begin
+          half_j_s4[x] <= CENTER_W'(outer_half_s3[x]) + CENTER_W'(mid_half_s3[x]);
+        end else begin
+          half_j_s4[x] <= CENTER_W'(signed'(outer_half_s3[x])) + (diff_half_s3[x] << 2) +
+              diff_half_s3[x];
+        end
+      end
+    end
+  end
+
+  // rounding and clipping, chroma rows divided by 64
+  row_tag_t                            tag_s5;
+  logic     [FULL_COLS-1:0][PIX_W-1:0] half_v_s5;
+  logic     [    LANES-1:0][PIX_W-1:0] half_j_s5;
+  logic     [FULL_COLS-1:0][PIX_W-1:0] full_s5;
+  logic     [    LANES-1:0][PIX_W-1:0] full_below_s5;
+  logic     [    LANES-1:0][PIX_W-1:0] half_b_s5;
+  logic     [    LANES-1:0][PIX_W-1:0] half_s_s5;
+
+  assign vfilt_valid_s5 = valid_s5;
+  assign vfilt_tag_s5 = tag_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      tag_s5 <= tag_s4;
+      full_s5 <= full_s4;
+      full_below_s5 <= full_below_s4;
+      half_b_s5 <= half_b_s4;
+      half_s_s5 <= half_s_s4;
+      for (int col = 0; col < FULL_COLS; col++) begin
+        half_v_s5[col] <= round_half(half_v_s4[col]);
+      end
+      for (int x = 0; x < LANES; x++) begin
+        if (tag_s4.chroma) begin
+          half_j_s5[x] <= PIX_W'((half_j_s4[x] + CENTER_W'(32)) >> 6);
+        end else begin
+          half_j_s5[x] <= clip_pix((signed'(half_j_s4[x]) + CENTER_ROUND) >>> 10);
+        end
+      end
+    end
+  end
+
+  // quarter positions by averaging, chroma split into Cb then Cr
+  row_tag_t                        tag_s6;
+  logic     [LANES-1:0][PIX_W-1:0] pred_s6;
+
+  assign vfilt_valid_s6 = valid_s6;
+  assign vfilt_tag_s6 = tag_s6;
+  assign vfilt_pred_s6 = pred_s6;
+
+  logic [LANES-1:0][PIX_W-1:0] select_s5;
+
+  always_comb begin
+    for (int x = 0; x < LANES; x++) begin
+      logic [PIX_W-1:0] pick_g;
+      logic [PIX_W-1:0] pick_right;
+      logic [PIX_W-1:0] pick_below;
+      logic [PIX_W-1:0] pick_b;
+      logic [PIX_W-1:0] pick_s;
+      logic [PIX_W-1:0] pick_h;
+      logic [PIX_W-1:0] pick_m;
+      logic [PIX_W-1:0] pick_j;
+      pick_g = full_s5[x];
+      pick_right = full_s5[x+1];
+      pick_below = full_below_s5[x];
+      pick_b = half_b_s5[x];
+      pick_s = half_s_s5[x];
+      pick_h = half_v_s5[x];
+      pick_m = half_v_s5[x+1];
+      pick_j = half_j_s5[x];
+      if (tag_s5.chroma) begin
+        select_s5[x] = half_j_s5[(2*x)%LANES+x/PAIRS];
+      end else begin
+        case ({tag_s5.phase_x[1:0], tag_s5.phase_y[1:0]})
+          4'b00_00: select_s5[x] = pick_g;
+          4'b00_01: select_s5[x] = average(pick_g, pick_h);
+          4'b00_10: select_s5[x] = pick_h;
+          4'b00_11: select_s5[x] = average(pick_below, pick_h);
+          4'b01_00: select_s5[x] = average(pick_g, pick_b);
+          4'b01_01: select_s5[x] = average(pick_b, pick_h);
+          4'b01_10: select_s5[x] = average(pick_h, pick_j);
+          4'b01_11: select_s5[x] = average(pick_h, pick_s);
+          4'b10_00: select_s5[x] = pick_b;
+          4'b10_01: select_s5[x] = average(pick_b, pick_j);
+          4'b10_10: select_s5[x] = pick_j;
+          4'b10_11: select_s5[x] = average(pick_j, pick_s);
+          4'b11_00: select_s5[x] = average(pick_right, pick_b);
+          4'b11_01: select_s5[x] = average(pick_b, pick_m);
+          4'b11_10: select_s5[x] = average(pick_j, pick_m);
+          default: select_s5[x] = average(pick_m, pick_s);
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      tag_s6  <= tag_s5;
+      pred_s6 <= select_s5;
+    end
+  end
+
+endmodule
