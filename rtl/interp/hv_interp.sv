@@ -43,12 +43,12 @@ module hv_interp
   end
 
   // commands and rows
-  logic                                  seq_filt_valid_s0;
-  logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0] seq_filt_pix_s0;
-  row_tag_t                              seq_filt_tag_s0;
-  logic                                  seq_idle;
-  logic                                  buf_seq_free_valid;
-  logic                                  buf_seq_free_bank;
+  logic                                      seq_filt_valid_s0;
+  logic     [REF_ROW_SAMPLES-1:0][PIX_W-1:0] seq_filt_pix_s0;
+  row_tag_t                                  seq_filt_tag_s0;
+  logic                                      seq_idle;
+  logic                                      buf_seq_free_valid;
+  logic                                      buf_seq_free_bank;
 
   hv_interp_seq u_seq (
       .clk(clk),
@@ -70,10 +70,11 @@ module hv_interp
   );
 
   // horizontal filter
-  logic                                  hfilt_valid_s2;
-  row_tag_t                              hfilt_tag_s2;
-  logic [FULL_COLS-1:0][PIX_W-1:0]       hfilt_full_s2;
-  logic [LANES-1:0][HALF_W-1:0]          hfilt_half_s2;
+  logic                                 hfilt_valid_s2;
+  row_tag_t                             hfilt_tag_s2;
+  logic     [FULL_COLS-1:0][ PIX_W-1:0] hfilt_full_s2;
+  logic     [    LANES-1:0][HALF_W-1:0] hfilt_half_s2;
+  logic                                 hfilt_busy;
 
   hv_interp_hfilt u_hfilt (
       .clk(clk),
@@ -85,15 +86,17 @@ module hv_interp
       .hfilt_valid_s2(hfilt_valid_s2),
       .hfilt_tag_s2(hfilt_tag_s2),
       .hfilt_full_s2(hfilt_full_s2),
-      .hfilt_half_s2(hfilt_half_s2)
+      .hfilt_half_s2(hfilt_half_s2),
+      .hfilt_busy(hfilt_busy)
   );
 
   // vertical filter and quarter positions
-  logic                        vfilt_valid_s5;
-  row_tag_t                    vfilt_tag_s5;
-  logic                        vfilt_valid_s6;
-  row_tag_t                    vfilt_tag_s6;
-  logic [LANES-1:0][PIX_W-1:0] vfilt_pred_s6;
+  logic                            vfilt_valid_s5;
+  row_tag_t                        vfilt_tag_s5;
+  logic                            vfilt_valid_s6;
+  row_tag_t                        vfilt_tag_s6;
+  logic     [LANES-1:0][PIX_W-1:0] vfilt_pred_s6;
+  logic                            vfilt_busy;
 
   hv_interp_vfilt u_vfilt (
       .clk(clk),
@@ -107,13 +110,15 @@ module hv_interp
       .vfilt_tag_s5(vfilt_tag_s5),
       .vfilt_valid_s6(vfilt_valid_s6),
       .vfilt_tag_s6(vfilt_tag_s6),
-      .vfilt_pred_s6(vfilt_pred_s6)
+      .vfilt_pred_s6(vfilt_pred_s6),
+      .vfilt_busy(vfilt_busy)
   );
 
   // weighting
-  logic                        wgt_valid_s9;
-  row_tag_t                    wgt_tag_s9;
-  logic [LANES-1:0][PIX_W-1:0] wgt_pix_s9;
+  logic                            wgt_valid_s9;
+  row_tag_t                        wgt_tag_s9;
+  logic     [LANES-1:0][PIX_W-1:0] wgt_pix_s9;
+  logic                            wgt_busy;
 
   hv_interp_wgt u_wgt (
       .clk(clk),
@@ -126,7 +131,8 @@ module hv_interp
       .vfilt_pred_s6(vfilt_pred_s6),
       .wgt_valid_s9(wgt_valid_s9),
       .wgt_tag_s9(wgt_tag_s9),
-      .wgt_pix_s9(wgt_pix_s9)
+      .wgt_pix_s9(wgt_pix_s9),
+      .wgt_busy(wgt_busy)
   );
 
   // macroblock buffer
@@ -149,11 +155,7 @@ module hv_interp
   );
 
   // rows in flight keep the unit busy
-  logic pipe_busy;
-
-  assign pipe_busy = seq_filt_valid_s0 || u_hfilt.valid_s1 || hfilt_valid_s2 ||
-      u_vfilt.valid_s3 || u_vfilt.valid_s4 || vfilt_valid_s5 || vfilt_valid_s6 ||
-      u_wgt.valid_s7 || u_wgt.valid_s8 || wgt_valid_s9;
-  assign interp_cmd_idle = seq_idle && !pipe_busy && buf_idle;
+  assign interp_cmd_idle = seq_idle && !seq_filt_valid_s0 && !hfilt_busy && !vfilt_busy &&
+      !wgt_busy && buf_idle;
 
 endmodule

@@ -2,22 +2,22 @@ module hv_interp_buf
   import hv_pkg::*;
   import hv_interp_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        clear,
-    input  logic                        cfg_mono,
-    input  logic                        wgt_valid_s9,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            clear,
+    input  logic                            cfg_mono,
+    input  logic                            wgt_valid_s9,
     // only the write fields of the tag are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  row_tag_t                    wgt_tag_s9,
+    input  row_tag_t                        wgt_tag_s9,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [LANES-1:0][PIX_W-1:0] wgt_pix_s9,
-    output logic                        buf_seq_free_valid,
-    output logic                        buf_seq_free_bank,
-    output logic                        interp_ipred_pix_valid,
-    input  logic                        ipred_interp_pix_ready,
-    output pix_blk_t                    interp_ipred_pix,
-    output logic                        buf_idle
+    input  logic     [LANES-1:0][PIX_W-1:0] wgt_pix_s9,
+    output logic                            buf_seq_free_valid,
+    output logic                            buf_seq_free_bank,
+    output logic                            interp_ipred_pix_valid,
+    input  logic                            ipred_interp_pix_ready,
+    output pix_blk_t                        interp_ipred_pix,
+    output logic                            buf_idle
 );
 
   localparam int unsigned PAIR_W = 2 * PIX_W;
@@ -26,12 +26,12 @@ module hv_interp_buf
 
   // Pair lanes are skewed by two per row, so a row of the partition and the four rows of a
   // 4x4 block each fall in eight different RAMs and move in one cycle.
-  logic [PAIRS-1:0]                 wr_en_s10;
-  logic [BUF_ADDR_W-1:0]            wr_addr_s10;
-  logic [PAIRS-1:0][PAIR_W-1:0]     wr_data_s10;
-  logic                             done_s10;
-  logic                             done_bank_s10;
-  logic [PAIRS-1:0][PAIR_W-1:0]     pairs_s9;
+  logic [     PAIRS-1:0]             wr_en_s10;
+  logic [BUF_ADDR_W-1:0]             wr_addr_s10;
+  logic [     PAIRS-1:0][PAIR_W-1:0] wr_data_s10;
+  logic                              done_s10;
+  logic                              done_bank_s10;
+  logic [     PAIRS-1:0][PAIR_W-1:0] pairs_s9;
 
   assign pairs_s9 = wgt_pix_s9;
 
@@ -62,24 +62,23 @@ module hv_interp_buf
   end
 
   // drain of a complete bank, one block per cycle
-  logic [1:0]                   bank_ready;
-  logic                         drain_bank;
-  logic [BLK_IDX_W-1:0]         drain_blk;
-  logic                         read_issue;
-  logic                         read_valid;
-  logic [BLK_IDX_W-1:0]         read_blk;
-  logic [OUT_COUNT_W-1:0]       out_count;
+  logic [            1:0]                 bank_ready;
+  logic                                   drain_bank;
+  logic [  BLK_IDX_W-1:0]                 drain_blk;
+  logic                                   read_issue;
+  logic                                   read_valid;
+  logic [  BLK_IDX_W-1:0]                 read_blk;
+  logic [OUT_COUNT_W-1:0]                 out_count;
   // the read credit keeps the FIFO from filling, and the bound checker confirms it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                         out_in_ready;
+  logic                                   out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0]                   read_col;
-  logic [MB_ROW_W-1:0]          read_row;
-  logic [PAIRS-1:0][BUF_ADDR_W-1:0] rd_addr;
-  logic [PAIRS-1:0][PAIR_W-1:0] rd_data;
+  logic [            1:0]                 read_col;
+  logic [   MB_ROW_W-1:0]                 read_row;
+  logic [      PAIRS-1:0][BUF_ADDR_W-1:0] rd_addr;
+  logic [      PAIRS-1:0][    PAIR_W-1:0] rd_data;
 
-  assign read_issue = bank_ready[drain_bank] &&
-      (32'(out_count) + 32'(read_valid) < OUT_DEPTH);
+  assign read_issue = bank_ready[drain_bank] && (32'(out_count) + 32'(read_valid) < OUT_DEPTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,7 +155,7 @@ module hv_interp_buf
   end
 
   // block assembly
-  pix_blk_t   read_pix;
+  pix_blk_t read_pix;
   logic [1:0] out_col;
 
   always_comb begin

@@ -2,25 +2,26 @@ module hv_interp_hfilt
   import hv_pkg::*;
   import hv_interp_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  clear,
-    input  logic                                  seq_filt_valid_s0,
-    input  logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0] seq_filt_pix_s0,
-    input  row_tag_t                              seq_filt_tag_s0,
-    output logic                                  hfilt_valid_s2,
-    output row_tag_t                              hfilt_tag_s2,
-    output logic [FULL_COLS-1:0][PIX_W-1:0]       hfilt_full_s2,
-    output logic [LANES-1:0][HALF_W-1:0]          hfilt_half_s2
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       clear,
+    input  logic                                       seq_filt_valid_s0,
+    input  logic     [REF_ROW_SAMPLES-1:0][ PIX_W-1:0] seq_filt_pix_s0,
+    input  row_tag_t                                   seq_filt_tag_s0,
+    output logic                                       hfilt_valid_s2,
+    output row_tag_t                                   hfilt_tag_s2,
+    output logic     [      FULL_COLS-1:0][ PIX_W-1:0] hfilt_full_s2,
+    output logic     [          LANES-1:0][HALF_W-1:0] hfilt_half_s2,
+    output logic                                       hfilt_busy
 );
 
   // pair sums, or the two horizontal bilinear products of a chroma row
   logic                                 valid_s1;
   row_tag_t                             tag_s1;
-  logic     [FULL_COLS-1:0][PIX_W-1:0]  full_s1;
+  logic     [FULL_COLS-1:0][ PIX_W-1:0] full_s1;
   logic     [    LANES-1:0][HSUM_W-1:0] outer_s1;
   logic     [    LANES-1:0][HSUM_W-1:0] mid_s1;
-  logic     [    LANES-1:0][ PIX_W:0]   inner_s1;
+  logic     [    LANES-1:0][   PIX_W:0] inner_s1;
   logic     [          3:0]             near_x;
   logic                                 valid_s2;
 
@@ -48,10 +49,10 @@ module hv_interp_hfilt
       for (int x = 0; x < LANES; x++) begin
         if (seq_filt_tag_s0.chroma) begin
           outer_s1[x] <= HSUM_W'(near_x) * HSUM_W'(seq_filt_pix_s0[x]);
-          mid_s1[x] <= HSUM_W'(seq_filt_tag_s0.phase_x) * HSUM_W'(seq_filt_pix_s0[x+2]);
+          mid_s1[x]   <= HSUM_W'(seq_filt_tag_s0.phase_x) * HSUM_W'(seq_filt_pix_s0[x+2]);
         end else begin
           outer_s1[x] <= HSUM_W'(seq_filt_pix_s0[x]) + HSUM_W'(seq_filt_pix_s0[x+5]);
-          mid_s1[x] <= HSUM_W'(seq_filt_pix_s0[x+1]) + HSUM_W'(seq_filt_pix_s0[x+4]);
+          mid_s1[x]   <= HSUM_W'(seq_filt_pix_s0[x+1]) + HSUM_W'(seq_filt_pix_s0[x+4]);
         end
         inner_s1[x] <= (PIX_W + 1)'(seq_filt_pix_s0[x+2]) + (PIX_W + 1)'(seq_filt_pix_s0[x+3]);
       end
@@ -62,6 +63,7 @@ module hv_interp_hfilt
   logic [LANES-1:0][HALF_W-1:0] diff_s1;
 
   assign hfilt_valid_s2 = valid_s2;
+  assign hfilt_busy = valid_s1 || valid_s2;
 
   always_comb begin
     for (int x = 0; x < LANES; x++) begin

@@ -41,18 +41,18 @@ package hv_interp_pkg;
   } wgt_t;
 
   typedef struct packed {
-    logic                    chroma;
-    logic [2:0]              phase_x;
-    logic [2:0]              phase_y;
-    logic                    out_row;
-    logic [3:0]              row;
-    pass_e                   pass;
-    wgt_t [1:0]              wgt;
-    logic                    bank;
-    logic [MB_ROW_W-1:0]     mb_row;
-    logic [2:0]              rotate;
-    logic [PAIRS-1:0]        pair_mask;
-    logic                    mb_done;
+    logic                chroma;
+    logic [2:0]          phase_x;
+    logic [2:0]          phase_y;
+    logic                out_row;
+    logic [3:0]          row;
+    pass_e               pass;
+    wgt_t [1:0]          wgt;
+    logic                bank;
+    logic [MB_ROW_W-1:0] mb_row;
+    logic [2:0]          rotate;
+    logic [PAIRS-1:0]    pair_mask;
+    logic                mb_done;
   } row_tag_t;
 
 endpackage

@@ -2,22 +2,22 @@ module hv_interp_seq
   import hv_pkg::*;
   import hv_interp_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  clear,
-    input  logic                                  cfg_mono,
-    input  logic                                  mvp_interp_cmd_valid,
-    output logic                                  interp_mvp_cmd_ready,
-    input  pred_cmd_t                             mvp_interp_cmd,
-    input  logic                                  mcf_interp_row_valid,
-    output logic                                  interp_mcf_row_ready,
-    input  logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0] mcf_interp_row_pix,
-    input  logic                                  buf_seq_free_valid,
-    input  logic                                  buf_seq_free_bank,
-    output logic                                  seq_filt_valid_s0,
-    output logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0] seq_filt_pix_s0,
-    output row_tag_t                              seq_filt_tag_s0,
-    output logic                                  seq_idle
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       clear,
+    input  logic                                       cfg_mono,
+    input  logic                                       mvp_interp_cmd_valid,
+    output logic                                       interp_mvp_cmd_ready,
+    input  pred_cmd_t                                  mvp_interp_cmd,
+    input  logic                                       mcf_interp_row_valid,
+    output logic                                       interp_mcf_row_ready,
+    input  logic      [REF_ROW_SAMPLES-1:0][PIX_W-1:0] mcf_interp_row_pix,
+    input  logic                                       buf_seq_free_valid,
+    input  logic                                       buf_seq_free_bank,
+    output logic                                       seq_filt_valid_s0,
+    output logic      [REF_ROW_SAMPLES-1:0][PIX_W-1:0] seq_filt_pix_s0,
+    output row_tag_t                                   seq_filt_tag_s0,
+    output logic                                       seq_idle
 );
 
   // command skid
@@ -49,8 +49,7 @@ module hv_interp_seq
 
   // weights of one component, the default case as unit weights
   function automatic wgt_t make_wgt(input pred_weight_t weight, input logic [2:0] log_wd,
-                                    input logic weighted, input logic use_l0,
-                                    input logic use_l1);
+                                    input logic weighted, input logic use_l0, input logic use_l1);
     wgt_t wgt;
     logic signed [PRED_OFFSET_W:0] offset_sum;
     offset_sum = (PRED_OFFSET_W + 1)'(weight.offset_l0) + (PRED_OFFSET_W + 1)'(weight.offset_l1) + 1'b1;
@@ -127,29 +126,32 @@ module hv_interp_seq
       act_last_in_mb <= next_cmd.last_in_mb;
       act_luma_rows <= next_cmd.height + ((next_cmd.frac_y != '0) ? 5'd5 : 5'd0);
       act_chroma_rows <= (next_cmd.height >> 1) + ((next_cmd.chroma_frac_y != '0) ? 5'd1 : 5'd0);
-      act_wgt_luma <= make_wgt(next_cmd.luma, next_cmd.luma_log_wd, next_cmd.weighted,
-                               next_cmd.use_l0, next_cmd.use_l1);
-      act_wgt_cb <= make_wgt(next_cmd.cb, next_cmd.chroma_log_wd, next_cmd.weighted,
-                             next_cmd.use_l0, next_cmd.use_l1);
-      act_wgt_cr <= make_wgt(next_cmd.cr, next_cmd.chroma_log_wd, next_cmd.weighted,
-                             next_cmd.use_l0, next_cmd.use_l1);
+      act_wgt_luma <= make_wgt(
+          next_cmd.luma, next_cmd.luma_log_wd, next_cmd.weighted, next_cmd.use_l0, next_cmd.use_l1
+      );
+      act_wgt_cb <= make_wgt(
+          next_cmd.cb, next_cmd.chroma_log_wd, next_cmd.weighted, next_cmd.use_l0, next_cmd.use_l1
+      );
+      act_wgt_cr <= make_wgt(
+          next_cmd.cr, next_cmd.chroma_log_wd, next_cmd.weighted, next_cmd.use_l0, next_cmd.use_l1
+      );
     end
   end
 
   // passes run list 0 luma, list 0 chroma, list 1 luma, list 1 chroma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_list <= 1'b0;
+      act_list   <= 1'b0;
       act_chroma <= 1'b0;
-      row_count <= '0;
+      row_count  <= '0;
     end else if (clear) begin
-      act_list <= 1'b0;
+      act_list   <= 1'b0;
       act_chroma <= 1'b0;
-      row_count <= '0;
+      row_count  <= '0;
     end else if (next_load) begin
-      act_list <= !next_cmd.use_l0;
+      act_list   <= !next_cmd.use_l0;
       act_chroma <= 1'b0;
-      row_count <= '0;
+      row_count  <= '0;
     end else if (row_accept) begin
       if (!row_final) begin
         row_count <= row_count + 1'b1;
@@ -159,7 +161,7 @@ module hv_interp_seq
           act_chroma <= 1'b1;
         end else begin
           act_chroma <= 1'b0;
-          act_list <= 1'b1;
+          act_list   <= 1'b1;
         end
       end
     end
@@ -212,7 +214,7 @@ module hv_interp_seq
   logic [4:0] mb_row;
   logic [2:0] pair_shift;
   logic [3:0] chroma_mask;
-  row_tag_t   tag;
+  row_tag_t tag;
 
   always_comb begin
     if (act_chroma) begin
@@ -246,7 +248,7 @@ module hv_interp_seq
     end
     tag.wgt[0] = act_chroma ? act_wgt_cb : act_wgt_luma;
     tag.wgt[1] = act_chroma ? act_wgt_cr : act_wgt_luma;
-    tag.bank = in_bank;
+    tag.bank   = in_bank;
     tag.mb_row = mb_row;
     tag.rotate = pair_shift + {mb_row[1:0], 1'b0};
     if (act_chroma) begin

@@ -2,18 +2,19 @@ module hv_interp_vfilt
   import hv_pkg::*;
   import hv_interp_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            clear,
-    input  logic                            hfilt_valid_s2,
-    input  row_tag_t                        hfilt_tag_s2,
-    input  logic [FULL_COLS-1:0][PIX_W-1:0] hfilt_full_s2,
-    input  logic [    LANES-1:0][HALF_W-1:0] hfilt_half_s2,
-    output logic                            vfilt_valid_s5,
-    output row_tag_t                        vfilt_tag_s5,
-    output logic                            vfilt_valid_s6,
-    output row_tag_t                        vfilt_tag_s6,
-    output logic [    LANES-1:0][PIX_W-1:0] vfilt_pred_s6
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 clear,
+    input  logic                                 hfilt_valid_s2,
+    input  row_tag_t                             hfilt_tag_s2,
+    input  logic     [FULL_COLS-1:0][ PIX_W-1:0] hfilt_full_s2,
+    input  logic     [    LANES-1:0][HALF_W-1:0] hfilt_half_s2,
+    output logic                                 vfilt_valid_s5,
+    output row_tag_t                             vfilt_tag_s5,
+    output logic                                 vfilt_valid_s6,
+    output row_tag_t                             vfilt_tag_s6,
+    output logic     [    LANES-1:0][ PIX_W-1:0] vfilt_pred_s6,
+    output logic                                 vfilt_busy
 );
 
   function automatic logic [PIX_W-1:0] clip_pix(input logic signed [CENTER_W-1:0] value);
@@ -44,7 +45,7 @@ module hv_interp_vfilt
   endfunction
 
   // five previous rows, the newest at index 0
-  logic [WINDOW_ROWS-1:0][FULL_COLS-1:0][PIX_W-1:0] win_full;
+  logic [WINDOW_ROWS-1:0][FULL_COLS-1:0][ PIX_W-1:0] win_full;
   logic [WINDOW_ROWS-1:0][    LANES-1:0][HALF_W-1:0] win_half;
 
   always_ff @(posedge clk) begin
@@ -55,14 +56,14 @@ module hv_interp_vfilt
   end
 
   // vertical pair sums over rows y to y + 5, or the vertical bilinear products
-  logic                                  valid_s3;
-  logic                                  valid_s4;
-  logic                                  valid_s5;
-  logic                                  valid_s6;
-  row_tag_t                              tag_s3;
-  logic     [FULL_COLS-1:0][  PIX_W:0]   outer_full_s3;
-  logic     [FULL_COLS-1:0][  PIX_W:0]   mid_full_s3;
-  logic     [FULL_COLS-1:0][  PIX_W:0]   inner_full_s3;
+  logic                                 valid_s3;
+  logic                                 valid_s4;
+  logic                                 valid_s5;
+  logic                                 valid_s6;
+  row_tag_t                             tag_s3;
+  logic     [FULL_COLS-1:0][   PIX_W:0] outer_full_s3;
+  logic     [FULL_COLS-1:0][   PIX_W:0] mid_full_s3;
+  logic     [FULL_COLS-1:0][   PIX_W:0] inner_full_s3;
   logic     [    LANES-1:0][VSUM_W-1:0] outer_half_s3;
   logic     [    LANES-1:0][VSUM_W-1:0] mid_half_s3;
   logic     [    LANES-1:0][VSUM_W-1:0] inner_half_s3;
@@ -73,7 +74,7 @@ module hv_interp_vfilt
   logic     [          3:0]             near_y;
   logic                                 vertical;
 
-  assign near_y = 4'd8 - 4'(hfilt_tag_s2.phase_y);
+  assign near_y   = 4'd8 - 4'(hfilt_tag_s2.phase_y);
   assign vertical = hfilt_tag_s2.phase_y != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,7 +112,7 @@ module hv_interp_vfilt
           mid_half_s3[x] <= VSUM_W'(hfilt_tag_s2.phase_y) * VSUM_W'(hfilt_half_s2[x]);
         end else begin
           outer_half_s3[x] <= sext_half(win_half[4][x]) + sext_half(hfilt_half_s2[x]);
-          mid_half_s3[x] <= sext_half(win_half[3][x]) + sext_half(win_half[0][x]);
+          mid_half_s3[x]   <= sext_half(win_half[3][x]) + sext_half(win_half[0][x]);
         end
         inner_half_s3[x] <= sext_half(win_half[2][x]) + sext_half(win_half[1][x]);
         full_below_s3[x] <= win_full[1][x];
@@ -173,7 +174,7 @@ module hv_interp_vfilt
   logic     [    LANES-1:0][PIX_W-1:0] half_s_s5;
 
   assign vfilt_valid_s5 = valid_s5;
-  assign vfilt_tag_s5 = tag_s5;
+  assign vfilt_tag_s5   = tag_s5;
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
@@ -200,6 +201,7 @@ module hv_interp_vfilt
   logic     [LANES-1:0][PIX_W-1:0] pred_s6;
 
   assign vfilt_valid_s6 = valid_s6;
+  assign vfilt_busy = valid_s3 || valid_s4 || valid_s5 || valid_s6;
   assign vfilt_tag_s6 = tag_s6;
   assign vfilt_pred_s6 = pred_s6;
 
@@ -226,7 +228,9 @@ module hv_interp_vfilt
       if (tag_s5.chroma) begin
         select_s5[x] = half_j_s5[(2*x)%LANES+x/PAIRS];
       end else begin
-        case ({tag_s5.phase_x[1:0], tag_s5.phase_y[1:0]})
+        case ({
+          tag_s5.phase_x[1:0], tag_s5.phase_y[1:0]
+        })
           4'b00_00: select_s5[x] = pick_g;
           4'b00_01: select_s5[x] = average(pick_g, pick_h);
           4'b00_10: select_s5[x] = pick_h;
@@ -242,7 +246,7 @@ module hv_interp_vfilt
           4'b11_00: select_s5[x] = average(pick_right, pick_b);
           4'b11_01: select_s5[x] = average(pick_b, pick_m);
           4'b11_10: select_s5[x] = average(pick_j, pick_m);
-          default: select_s5[x] = average(pick_m, pick_s);
+          default:  select_s5[x] = average(pick_m, pick_s);
         endcase
       end
     end

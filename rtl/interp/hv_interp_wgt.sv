@@ -2,20 +2,21 @@ module hv_interp_wgt
   import hv_pkg::*;
   import hv_interp_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         clear,
-    input  logic                         vfilt_valid_s5,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            clear,
+    input  logic                            vfilt_valid_s5,
     // the hold RAM is addressed one stage early, from the plane and row only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  row_tag_t                     vfilt_tag_s5,
+    input  row_tag_t                        vfilt_tag_s5,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         vfilt_valid_s6,
-    input  row_tag_t                     vfilt_tag_s6,
-    input  logic [LANES-1:0][PIX_W-1:0]  vfilt_pred_s6,
-    output logic                         wgt_valid_s9,
-    output row_tag_t                     wgt_tag_s9,
-    output logic [LANES-1:0][PIX_W-1:0]  wgt_pix_s9
+    input  logic                            vfilt_valid_s6,
+    input  row_tag_t                        vfilt_tag_s6,
+    input  logic     [LANES-1:0][PIX_W-1:0] vfilt_pred_s6,
+    output logic                            wgt_valid_s9,
+    output row_tag_t                        wgt_tag_s9,
+    output logic     [LANES-1:0][PIX_W-1:0] wgt_pix_s9,
+    output logic                            wgt_busy
 );
 
   function automatic logic [HOLD_ADDR_W-1:0] hold_addr(input logic chroma, input logic [3:0] row);
@@ -23,14 +24,14 @@ module hv_interp_wgt
   endfunction
 
   // list 0 rows of a bi-predicted partition wait here for list 1
-  logic                        hold_rd_en;
-  logic                        hold_wr_en;
-  logic [LANES*PIX_W-1:0]      hold_rd_data;
-  logic [LANES-1:0][PIX_W-1:0] hold_pix;
+  logic                              hold_rd_en;
+  logic                              hold_wr_en;
+  logic [LANES*PIX_W-1:0]            hold_rd_data;
+  logic [      LANES-1:0][PIX_W-1:0] hold_pix;
 
   assign hold_rd_en = vfilt_valid_s5 && vfilt_tag_s5.pass == PASS_COMBINE;
   assign hold_wr_en = vfilt_valid_s6 && vfilt_tag_s6.pass == PASS_HOLD;
-  assign hold_pix = hold_rd_data;
+  assign hold_pix   = hold_rd_data;
 
   hv_ram_1r1w #(
       .WIDTH(LANES * PIX_W),
@@ -46,12 +47,12 @@ module hv_interp_wgt
   );
 
   // products, lanes 0 to 7 take the first weight set and lanes 8 to 15 the second
-  logic                                   valid_s7;
-  logic                                   valid_s8;
-  logic                                   valid_s9;
-  row_tag_t                               tag_s7;
-  logic     [LANES-1:0][       PROD_W-1:0] prod_hold_s7;
-  logic     [LANES-1:0][       PROD_W-1:0] prod_cur_s7;
+  logic                             valid_s7;
+  logic                             valid_s8;
+  logic                             valid_s9;
+  row_tag_t                         tag_s7;
+  logic     [LANES-1:0][PROD_W-1:0] prod_hold_s7;
+  logic     [LANES-1:0][PROD_W-1:0] prod_cur_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,9 +115,10 @@ module hv_interp_wgt
   end
 
   // shift, offset and clip
-  logic     [LANES-1:0][PIX_W-1:0] pix_s8;
+  logic [LANES-1:0][PIX_W-1:0] pix_s8;
 
   assign wgt_valid_s9 = valid_s9;
+  assign wgt_busy = valid_s7 || valid_s8 || valid_s9;
 
   always_comb begin
     for (int x = 0; x < LANES; x++) begin
