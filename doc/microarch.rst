@@ -255,6 +255,56 @@ the reconstructed blocks, after the last command of the macroblock
 predicted blocks. hv_ipred pairs the predicted blocks with the residual
 blocks of the same index.
 
+The commands of a macroblock must cover all 16 of its 4x4 luma blocks,
+because a block that no command writes is sent with stale samples.
+hv_interp counts the rows of every fetch from its command (h rows, or
+h + 5 with a vertical luma phase, and h/2 or h/2 + 1 for chroma), so
+``last`` must be set on exactly that row. ``error`` is not read by
+hv_interp, which predicts from the samples as delivered. In monochrome
+pictures (``CHROMA_MONO`` in ``pic_cfg_t``, sampled at ``cmd_pic_start``)
+hv_mvp issues no chroma fetches, and hv_interp sends blocks 16 to 23 with
+every sample at 128.
+
+hv_interp takes one reference row per cycle. A row passes the horizontal
+six-tap filter, a window of the five rows before it with the vertical
+six-tap filter, the selection of the quarter-sample position and the
+weighting stage, and is written into the macroblock buffer eleven
+register stages after it was accepted. Each filter is built as pair sums of symmetric taps followed by
+``outer + 5 * (4 * inner - mid)``, one pipeline stage each. The centre
+position j is filtered vertically from the unrounded horizontal sums, and
+chroma rows use the same stages for their two bilinear products. The list
+0 rows of a bi-predicted command wait in a 24-row store until the list 1
+rows with the same index reach the weighting stage. Default prediction is
+handled as explicit weighting with unit weights, so one datapath of
+multiply, round, shift, offset and clip serves every mode.
+
+The macroblock buffer holds two macroblocks in eight RAMs of 48 rows of
+two samples. Consecutive rows are rotated by two RAMs, so a row of a
+partition and all four rows of a 4x4 block each touch eight different
+RAMs, and a block is read in one cycle. Rows of the next macroblock are
+accepted while the previous one drains. Rows of a third macroblock wait
+until the first has been sent. hv_interp holds one command beyond the one
+in progress, and ``interp_cmd_idle`` is high when it holds no command,
+no row in flight and no undelivered block. ``cmd_eng_clear`` drops every
+command, row and block.
+
+The figures below are measured by ``make unit_interp`` with no stalls on
+any port and every phase fractional, so every fetch carries its full
+margin.
+
+====================== ============== ==================== ===================
+Macroblock             Rows fetched   First macroblock     Each further one
+====================== ============== ==================== ===================
+bi-predicted 16x16     60             109 cycles           60 cycles
+bi-predicted 4 x 8x8   144            193 cycles           144 cycles
+bi-predicted 16 x 4x4  384            433 cycles           384 cycles
+====================== ============== ==================== ===================
+
+A 16-wide partition yields 16 luma samples for every row after the
+margin, and an 8-wide one yields 8. Counting its five margin rows, an 8x8
+partition with both phases fractional averages 4.9 luma samples per cycle
+(64 samples in 13 rows).
+
 Memory clients
 --------------
 

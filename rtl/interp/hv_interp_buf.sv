@@ -24,7 +24,7 @@ module hv_interp_buf
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [PIX_W-1:0] MONO_CHROMA = 8'd128;
 
-  // Pair lanes are skewed by two per row, so a row of the partition and the four rows of a
+  // pair lanes are skewed by two per row, so a row of the partition and the four rows of a
   // 4x4 block each fall in eight different RAMs and move in one cycle.
   logic [     PAIRS-1:0]             wr_en_s10;
   logic [BUF_ADDR_W-1:0]             wr_addr_s10;

@@ -52,7 +52,8 @@ module hv_interp_seq
                                     input logic weighted, input logic use_l0, input logic use_l1);
     wgt_t wgt;
     logic signed [PRED_OFFSET_W:0] offset_sum;
-    offset_sum = (PRED_OFFSET_W + 1)'(weight.offset_l0) + (PRED_OFFSET_W + 1)'(weight.offset_l1) + 1'b1;
+    offset_sum = (PRED_OFFSET_W + 1)'(weight.offset_l0) + (PRED_OFFSET_W + 1)'(weight.offset_l1) +
+        1'b1;
     if (!weighted) begin
       wgt.weight_hold = (use_l0 && use_l1) ? PRED_WEIGHT_W'(1) : '0;
       wgt.weight_cur = PRED_WEIGHT_W'(1);

@@ -151,7 +151,8 @@ module hv_interp_vfilt
       half_b_s4 <= half_b_s3;
       half_s_s4 <= half_s_s3;
       for (int col = 0; col < FULL_COLS; col++) begin
-        half_v_s4[col] <= HALF_W'(outer_full_s3[col]) + (diff_full_s3[col] << 2) + diff_full_s3[col];
+        half_v_s4[col] <= HALF_W'(outer_full_s3[col]) + (diff_full_s3[col] << 2) +
+            diff_full_s3[col];
       end
       for (int x = 0; x < LANES; x++) begin
         if (tag_s3.chroma) begin
