@@ -269,14 +269,15 @@ hv_interp takes one reference row per cycle. A row passes the horizontal
 six-tap filter, a window of the five rows before it with the vertical
 six-tap filter, the selection of the quarter-sample position and the
 weighting stage, and is written into the macroblock buffer eleven
-register stages after it was accepted. Each filter is built as pair sums of symmetric taps followed by
-``outer + 5 * (4 * inner - mid)``, one pipeline stage each. The centre
-position j is filtered vertically from the unrounded horizontal sums, and
-chroma rows use the same stages for their two bilinear products. The list
-0 rows of a bi-predicted command wait in a 24-row store until the list 1
-rows with the same index reach the weighting stage. Default prediction is
-handled as explicit weighting with unit weights, so one datapath of
-multiply, round, shift, offset and clip serves every mode.
+register stages after it was accepted. Each filter is built as pair sums
+of symmetric taps followed by ``outer + 5 * (4 * inner - mid)``, one
+pipeline stage each. The half-sample position j is filtered vertically
+from the unrounded horizontal sums, and chroma rows use the same stages
+for their two bilinear products. The list 0 rows of a bi-predicted
+command wait in a 24-row store until the list 1 rows with the same index
+reach the weighting stage. Default prediction is handled as explicit
+weighting with unit weights, so one datapath of multiply, round, shift,
+offset and clip serves every mode.
 
 The macroblock buffer holds two macroblocks in eight RAMs of 48 rows of
 two samples. Consecutive rows are rotated by two RAMs, so a row of a
