@@ -16,7 +16,7 @@ module hv_interp
     input  pred_cmd_t mvp_interp_cmd,
     input  logic      mcf_interp_row_valid,
     output logic      interp_mcf_row_ready,
-    // rows are counted from the command, and read errors are reported by hv_mcf itself
+    // rows are counted from the command, and a row with a read error is used as delivered
     /* verilator lint_off UNUSEDSIGNAL */
     input  ref_row_t  mcf_interp_row,
     /* verilator lint_on UNUSEDSIGNAL */
