@@ -372,10 +372,12 @@ class Bench {
     bool row_fire = top_->row_valid && top_->row_ready;
     bool pix_fire = top_->pix_valid && top_->pix_ready;
     if (pix_fire) take_block();
+    if (top_->idle && accepted_ > 0) fail("cycle %ld: idle with %ld commands of undelivered macroblocks", cycle_, accepted_);
     top_->clk = 1;
     top_->eval();
     cycle_++;
     if (cmd_fire) {
+      accepted_++;
       cmds_.pop_front();
       cmd_offered_ = false;
     }
@@ -405,7 +407,11 @@ class Bench {
     }
     expect_.pop_front();
     last_block_cycle_ = cycle_;
-    if (want.blk == kBlocks - 1) mbs_done_++;
+    if (want.blk == kBlocks - 1) {
+      mbs_done_++;
+      accepted_ -= mb_cmds_.front();
+      mb_cmds_.pop_front();
+    }
   }
 
   void drive(double cmd_rate, double row_rate, double ready_rate) {
@@ -459,6 +465,7 @@ class Bench {
     for (const auto& c : mb.cmds) cmds_.push_back(c);
     for (const auto& r : mb.rows) rows_.push_back(r);
     for (const auto& b : mb.blocks) expect_.push_back(b);
+    mb_cmds_.push_back(long(mb.cmds.size()));
   }
 
   bool drained() const { return cmds_.empty() && rows_.empty() && expect_.empty(); }
@@ -467,6 +474,8 @@ class Bench {
     cmds_.clear();
     rows_.clear();
     expect_.clear();
+    mb_cmds_.clear();
+    accepted_ = 0;
     cmd_offered_ = false;
     row_offered_ = false;
     clear_inputs();
@@ -506,6 +515,8 @@ class Bench {
   std::deque<Cmd> cmds_;
   std::deque<Row> rows_;
   std::deque<Block> expect_;
+  std::deque<long> mb_cmds_;
+  long accepted_ = 0;
   bool cmd_offered_ = false;
   bool row_offered_ = false;
   long cycle_ = 0;
