@@ -929,18 +929,19 @@ void H264Driver::finish_picture() {
         if (fs_[i].in_use && i != cur_fs_) ++n;
       return n;
     };
-    if (!is_ref && par == 0) {
-      bool lowest = true;
+    // a non-reference frame is output at once when it precedes every waiting one, also after a bump
+    auto output_directly = [&]() {
+      if (is_ref || par != 0) return false;
       for (int i = 0; i < (int)fs_.size(); ++i)
-        if (fs_[i].in_use && i != cur_fs_ && fs_[i].output_needed && fs_[i].frame_poc() <= cur.frame_poc()) lowest = false;
-      if (lowest && fullness() >= dpb_size_) {
-        output_fs(cur_fs_);
-        cur = FrameStore();
-        cur_fs_ = -1;
-      }
-    }
+        if (fs_[i].in_use && i != cur_fs_ && fs_[i].output_needed && fs_[i].frame_poc() <= cur.frame_poc()) return false;
+      output_fs(cur_fs_);
+      cur = FrameStore();
+      cur_fs_ = -1;
+      return true;
+    };
     if (cur_fs_ >= 0) {
       while (fullness() >= dpb_size_) {
+        if (output_directly()) break;
         int before = fullness();
         bump();
         remove_unused();

@@ -23,6 +23,8 @@ const int kBlkX[16] = {0, 4, 0, 4, 8, 12, 8, 12, 0, 4, 0, 4, 8, 12, 8, 12};
 const int kBlkY[16] = {0, 0, 4, 4, 0, 0, 4, 4, 8, 8, 12, 12, 8, 8, 12, 12};
 inline int blk_index(int x, int y) { return 8 * (y / 8) + 4 * (x / 8) + 2 * ((y % 8) / 4) + ((x % 8) / 4); }
 
+}  // namespace
+
 // 4x4 inverse transform, clause 8.5.12.2
 void idct4x4(const int* d, int* r) {
   int f[16], g[16];
@@ -47,7 +49,7 @@ void idct4x4(const int* d, int* r) {
 }
 
 // 8x8 inverse transform, clause 8.5.13.2
-void idct8_1d(const int* in, int stride, int* out, int ostride) {
+static void idct8_1d(const int* in, int stride, int* out, int ostride) {
   int d0 = in[0], d1 = in[stride], d2 = in[2 * stride], d3 = in[3 * stride];
   int d4 = in[4 * stride], d5 = in[5 * stride], d6 = in[6 * stride], d7 = in[7 * stride];
   int a0 = d0 + d4, a4 = d0 - d4, a2 = (d2 >> 1) - d6, a6 = d2 + (d6 >> 1);
@@ -73,6 +75,8 @@ void idct8x8(const int* d, int* r) {
   for (int j = 0; j < 8; ++j) idct8_1d(g + j, 8, h + j, 8);
   for (int k = 0; k < 64; ++k) r[k] = (h[k] + 32) >> 6;
 }
+
+namespace {
 
 // Intra 4x4 and 8x8 prediction, clauses 8.3.1.2 and 8.3.2.2. Element 0 of
 // topa and lefta holds p[-1, -1], topa[1 + x] holds p[x, -1] and
@@ -186,7 +190,9 @@ std::string format_mb(const MbRecord& m) {
   for (int c = 0; c < 2; ++c)
     for (int i = 0; i < 4; ++i) n += snprintf(b + n, sizeof b - n, "%d%s", m.total_cac[c][i], c * 4 + i < 7 ? "," : "");
   snprintf(b + n, sizeof b - n, " nz %04x/%d/%x/%x/%x", m.luma_nz, m.luma_dc_nz, m.chroma_dc_nz, m.cb_ac_nz, m.cr_ac_nz);
-  return b;
+  std::string line = b;
+  if (m.kind >= MB_P && m.kind <= MB_B_SKIP) line += format_motion(m);
+  return line;
 }
 
 void Frame::alloc(int w, int h, int cw, int ch) {
@@ -292,7 +298,7 @@ PictureResult H264Model::decode_picture(const PictureJob& job, const MemReader& 
       // The rest of the slice is discarded, and the gap up to the next valid
       // entry or the picture end is concealed with this slice's controls.
       res.parse_error = true;
-      if (s.slice_type != SLICE_I) res.unsupported = true;
+      if (s.slice_type != SLICE_I && !options.inter_slices) res.unsupported = true;
     }
     if (next > s.first_mb) mbs_[next - 1].last_in_slice = true;
   }
@@ -338,7 +344,13 @@ bool H264Model::decode_slice(const JobSlice& s, int first, int limit, const MemR
   };
   if (job_->cabac) return fail("CABAC not supported yet");
   if (job_->mbaff()) return fail("MBAFF not supported yet");
-  if (s.slice_type != SLICE_I) return fail("P/B slices not supported yet");
+  if (s.slice_type != SLICE_I) {
+    if (!options.inter_slices) return fail("P/B slices not supported yet");
+    std::string err;
+    if (!decode_inter_slice(br, s, first, limit, addr, err)) return fail(err);
+    next = addr;
+    return true;
+  }
 
   for (;;) {
     MbRecord& mb = mbs_[addr];
@@ -523,9 +535,6 @@ bool H264Model::parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
                                std::string& err) {
   const PictureJob& job = *job_;
   int lz = options.max_ue_leading_zeros;
-  bool field_scan = job.field();
-  const uint8_t* scan4 = field_scan ? kField4x4 : kZigzag4x4;
-  const uint8_t* scan8 = field_scan ? kField8x8 : kZigzag8x8;
   int xW, yW;
 
   if (mb_type == 25) {
@@ -698,7 +707,16 @@ bool H264Model::parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
     mb.qp_c[c] = kChromaQp[clip3(0, 51, mb.qp_y + off)];
   }
 
-  // residual(0, 15)
+  return parse_residual_cavlc(br, mb, i16, cbp_luma, cbp_chroma, err);
+}
+
+// residual_luma(0, 15) and chroma of residual() with CAVLC
+bool H264Model::parse_residual_cavlc(BitReader& br, MbRecord& mb, bool i16, int cbp_luma, int cbp_chroma,
+                                     std::string& err) {
+  const PictureJob& job = *job_;
+  bool field_scan = job.field() || mb.field;
+  const uint8_t* scan4 = field_scan ? kField4x4 : kZigzag4x4;
+  const uint8_t* scan8 = field_scan ? kField8x8 : kZigzag8x8;
   int lv[64];
   int tc;
   if (i16) {
@@ -1377,8 +1395,15 @@ void H264Model::deblock_picture() {
   // bS, clause 8.7.2.1
   auto bs_of = [&](const MbRecord& p, const MbRecord& q, bool mb_edge, bool vertical) {
     if (mb_edge && (p.intra() || q.intra())) return (job.field() && !vertical) ? 3 : 4;
-    if (p.intra() || q.intra()) return 3;
-    return 0;
+    return 3;
+  };
+  auto edge_bs = [&](const MbRecord& p, const MbRecord& q, int e, bool vertical, int* bs) {
+    if (p.intra() || q.intra()) {
+      bs[0] = bs[1] = bs[2] = bs[3] = bs_of(p, q, e == 0, vertical);
+    } else {
+      inter_edge_bs(p, q, e, vertical, bs);
+    }
+    return bs[0] || bs[1] || bs[2] || bs[3];
   };
   for (int addr = 0; addr < n; ++addr) {
     const MbRecord& q = mbs_[addr];
@@ -1394,12 +1419,13 @@ void H264Model::deblock_picture() {
         if (e == 0 && !(vertical ? left : top)) continue;
         if (e > 0 && q.transform_8x8 && (e & 1)) continue;
         const MbRecord& p = e == 0 ? mbs_[vertical ? addr - 1 : addr - W_] : q;
-        int bS = bs_of(p, q, e == 0, vertical);
-        if (bS == 0) continue;
+        int bS[4];
+        if (!edge_bs(p, q, e, vertical, bS)) continue;
         int qPav = (qpy(p) + qpy(q) + 1) >> 1;
         for (int k = 0; k < 16; ++k) {
+          if (!bS[k / 4]) continue;
           int x = mx * 16 + (vertical ? e * 4 : k), y = my * 16 + (vertical ? k : e * 4);
-          filter(&pic_.y[y * Wp + x], vertical ? 1 : Wp, bS, qPav, fa, fb, false);
+          filter(&pic_.y[y * Wp + x], vertical ? 1 : Wp, bS[k / 4], qPav, fa, fb, false);
         }
       }
       // chroma edges 0 and 4
@@ -1407,14 +1433,15 @@ void H264Model::deblock_picture() {
         for (int e = 0; e < 2; ++e) {
           if (e == 0 && !(vertical ? left : top)) continue;
           const MbRecord& p = e == 0 ? mbs_[vertical ? addr - 1 : addr - W_] : q;
-          int bS = bs_of(p, q, e == 0, vertical);
-          if (bS == 0) continue;
+          int bS[4];
+          if (!edge_bs(p, q, 2 * e, vertical, bS)) continue;
           for (int c = 0; c < 2; ++c) {
             int qPav = (qpc(p, c) + qpc(q, c) + 1) >> 1;
             std::vector<uint8_t>& pl = c ? pic_.cr : pic_.cb;
             for (int k = 0; k < 8; ++k) {
+              if (!bS[k / 2]) continue;
               int x = mx * 8 + (vertical ? e * 4 : k), y = my * 8 + (vertical ? k : e * 4);
-              filter(&pl[y * CWp + x], vertical ? 1 : CWp, bS, qPav, fa, fb, true);
+              filter(&pl[y * CWp + x], vertical ? 1 : CWp, bS[k / 2], qPav, fa, fb, true);
             }
           }
         }
@@ -1425,6 +1452,7 @@ void H264Model::deblock_picture() {
 
 void H264Model::store_to_dpb() {
   const PictureJob& job = *job_;
+  store_motion();
   Frame& f = dpb_[job.target_dpb];
   int fw = job.width_mbs * 16, fh = job.height_mbs * 16;
   if (f.width != fw || f.height != fh) f.alloc(fw, fh, fw / 2, fh / 2);

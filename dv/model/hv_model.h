@@ -67,7 +67,7 @@ struct MbRecord {
   bool field = false;          // mb_field_decoding_flag
   int partition = 0;           // 0 16x16, 1 16x8, 2 8x16, 3 8x8 (and direct 16x16)
   int sub_mb_type[4] = {};
-  int ref_idx[2][4] = {};      // per 8x8 block, -1 when the list is unused
+  int ref_idx[2][4] = {};      // per 8x8 block as used (inferred and direct ones included), -1 when the list is unused
   int mvd[2][16][2] = {};      // per luma4x4BlkIdx, x then y
 
   // derived motion per luma4x4BlkIdx, ref_pic is a DPB index or -1
@@ -106,10 +106,26 @@ struct ModelOptions {
   // false starts every slice with no zero bytes counted toward an emulation
   // prevention byte instead of reading the two bytes before data_addr
   bool epb_state_from_memory = true;
+  // false conceals P and B slice entries and reports UNSUPPORTED
+  bool inter_slices = false;
 };
 
-// one line of syntax fields
+// motion store of one macroblock, as a DPB buffer holds it
+struct MbMotion {
+  int16_t mv[2][16][2] = {};
+  uint8_t ref[2][4] = {};  // [4:0] DPB index, [5] bottom field, [6] long-term, [7] valid
+  bool intra = true;
+  bool field = false;
+  // refIdxCol of the standard, which the layout does not hold
+  int8_t ref_idx[2][4] = {{-1, -1, -1, -1}, {-1, -1, -1, -1}};
+};
+
+void idct4x4(const int* d, int* r);
+void idct8x8(const int* d, int* r);
+
+// one line of syntax fields, with the inter fields of format_motion
 std::string format_mb(const MbRecord& m);
+std::string format_motion(const MbRecord& m);
 
 class H264Model {
  public:
@@ -127,11 +143,13 @@ class H264Model {
   const Frame& filtered() const { return pic_; }
   Frame& dpb(int i) { return dpb_[i]; }
   const Frame& dpb(int i) const { return dpb_[i]; }
+  const std::vector<MbMotion>& motion(int i) const { return motion_[i]; }
 
  private:
   bool decode_slice(const JobSlice& s, int first, int limit, const MemReader& mem, int& next, PictureResult& res);
   bool decode_mb_cavlc(BitReader& br, const JobSlice& s, MbRecord& mb, int& qp_pred, std::string& err);
   bool parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, int mb_type, int& qp_pred, std::string& err);
+  bool parse_residual_cavlc(BitReader& br, MbRecord& mb, bool i16, int cbp_luma, int cbp_chroma, std::string& err);
   bool read_residual_block(BitReader& br, int nC, int start, int end, int max_coeff, int* levels, int& total,
                            std::string& err);
   int nc_luma(const MbRecord& mb, int blk) const;
@@ -141,6 +159,14 @@ class H264Model {
   void conceal_mb(MbRecord& mb, int slice_num, const JobSlice* s);
   void deblock_picture();
   void store_to_dpb();
+
+  // inter macroblocks, hv_model_inter.cpp
+  bool decode_inter_slice(BitReader& br, const JobSlice& s, int first, int limit, int& next, std::string& err);
+  bool parse_inter_mb(BitReader& br, const JobSlice& s, MbRecord& mb, int mb_type, int& qp_pred, std::string& err);
+  void derive_motion(const JobSlice& s, MbRecord& mb);
+  void reconstruct_inter(const JobSlice& s, MbRecord& mb);
+  void inter_edge_bs(const MbRecord& p, const MbRecord& q, int edge, bool vertical, int* bs) const;
+  void store_motion();
 
   // clause 6.4.12 without MBAFF
   int mb_neighbour(const MbRecord& cur, int xN, int yN, int maxW, int maxH, int& xW, int& yW, bool for_conceal = false) const;
@@ -155,6 +181,7 @@ class H264Model {
   std::vector<MbRecord> mbs_;
   Frame unf_, pic_;
   Frame dpb_[17];
+  std::vector<MbMotion> motion_[17];
   // LevelScale by list, qP % 6 and raster position
   int ls4_[6][6][16];
   int ls8_[2][6][64];

@@ -54,6 +54,7 @@ int main(int argc, char** argv) {
   std::vector<NalUnit> nals = split_annexb(data.data(), data.size(), base);
   H264Driver drv;
   H264Model model;
+  model.options.inter_slices = true;
   FILE* dump = nullptr;
   if (mb_dump) {
     dump = fopen(mb_dump, "w");
