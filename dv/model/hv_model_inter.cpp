@@ -197,7 +197,7 @@ bool H264Model::parse_inter_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
   auto read_mvd = [&](int l, int blk, int w, int h) {
     int x = br.se(lz);
     int y = br.se(lz);
-    if (br.error() || x < -8192 || x > 8191 || y < -2048 || y > 2047) {
+    if (br.error() || x < -32768 || x > 32767 || y < -32768 || y > 32767) {
       err = l ? "mvd_l1 out of range" : "mvd_l0 out of range";
       return false;
     }
