@@ -20,6 +20,8 @@ if [ ! -r "$list" ]; then
 fi
 "$here/build.sh" >/dev/null || exit 1
 cd "$root" || exit 1
+writer=$out/hv_streamgen
+${CXX:-g++} -std=c++17 -O2 -Idv/model dv/tb/hv_streamgen.cpp dv/model/hv_tables.cpp -o "$writer" || exit 1
 
 # output frame and macroblock of the first differing byte of two yuv420p files
 first_difference() {
@@ -61,9 +63,12 @@ while IFS= read -r line; do
   fi
   f=$clips/$name
 
-  # encode
-  # shellcheck disable=SC2086
-  if ! eval ffmpeg -nostdin -hide_banner -loglevel error -y $args "$f.264"; then
+  # encode, lines of stream writer arguments start with an option
+  case "$args" in
+    --*) encode="\"$writer\" --out \"$f.264\" $args" ;;
+    *) encode="ffmpeg -nostdin -hide_banner -loglevel error -y $args \"$f.264\"" ;;
+  esac
+  if ! eval "$encode"; then
     echo "FAIL $name (encode)"
     fail=$((fail + 1))
     failed="$failed $name"
@@ -72,9 +77,26 @@ while IFS= read -r line; do
 
   # decode and compare
   ffmpeg -nostdin -hide_banner -loglevel error -y -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv"
-  "$out/hv_model" "$f.264" "$f.yuv" 2>"$f.log"
+  "$out/hv_model" -j "$f.264" "$f.yuv" 2>"$f.log"
   size=$(wc -c <"$f.264")
+  same=0
   if [ -s "$f.ref.yuv" ] && cmp -s "$f.yuv" "$f.ref.yuv"; then
+    same=1
+  elif grep -q " chroma=0 " "$f.log" && [ -s "$f.ref.yuv" ] && [ "$(wc -c <"$f.yuv")" -eq "$(wc -c <"$f.ref.yuv")" ]; then
+    # ffmpeg predicts the chroma of a 4:0:0 stream with stale weights, so only luma is compared
+    dims=$(ffprobe -v error -select_streams v:0 -show_entries stream=width,height -of csv=p=0 "$f.264")
+    w=${dims%,*}
+    h=${dims#*,}
+    frame_bytes=$((w * h + 2 * ((w + 1) / 2) * ((h + 1) / 2)))
+    frames=$(($(wc -c <"$f.yuv") / frame_bytes))
+    same=1
+    k=0
+    while [ $k -lt $frames ]; do
+      cmp -s -i $((k * frame_bytes)) -n $((w * h)) "$f.yuv" "$f.ref.yuv" || same=0
+      k=$((k + 1))
+    done
+  fi
+  if [ $same -eq 1 ]; then
     echo "PASS $name ($size bytes)"
     pass=$((pass + 1))
   else

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -34,6 +35,14 @@ struct Options {
   int truncate = 0;
   int backward = 0;
   int drop = 0;
+  bool inter = false;
+  int refs = 3;
+  std::string weights = "none";
+  std::string direct = "random";
+  bool no_inference = false;
+  bool long_term = false;
+  bool far = false;
+  int skip_pct = 25;
 };
 
 [[noreturn]] void usage(const char* why) {
@@ -42,7 +51,9 @@ struct Options {
           "usage: hv_streamgen --out FILE [--seed N] [--size WxH] [--frames N] [--mono] [--cip] [--t8x8]\n"
           "                    [--nonref] [--pcm-pct P] [--i16-pct P] [--slices one|rows|mb1|random|N]\n"
           "                    [--deblock 0|1|2] [--qp MIN:MAX] [--crop R:B] [--corrupt K] [--truncate K]\n"
-          "                    [--backward K] [--drop K]\n",
+          "                    [--backward K] [--drop K] [--inter] [--refs N] [--weights none|explicit|implicit]\n"
+          "                    [--direct spatial|temporal|random] [--no-inference] [--long-term] [--far]\n"
+          "                    [--skip-pct P]\n",
           why);
   exit(2);
 }
@@ -166,7 +177,8 @@ class VlcTables {
   std::map<int, Code> run_before_[8];
 };
 
-enum Kind { K_I4X4, K_I16X16, K_PCM };
+enum Kind { K_I4X4, K_I16X16, K_PCM, K_INTER };
+enum PicType { PIC_P = 0, PIC_B = 1, PIC_I = 2 };
 
 struct MbState {
   bool coded = false;
@@ -194,6 +206,11 @@ class Generator {
   std::vector<uint8_t> sps();
   std::vector<uint8_t> pps();
   std::vector<uint8_t> slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num);
+  void pred_weight_table(BitWriter& bw);
+  void write_ref_idx(BitWriter& bw, int list);
+  void write_mvd(BitWriter& bw);
+  bool write_inter_mb(BitWriter& bw, int cur, int& qp);
+  void write_inter_residual(BitWriter& bw, int cur, int& qp, int cbp, bool allow_t8x8);
 
   bool mb_avail(int cur, int addr) const {
     return addr >= 0 && addr < cur && mbs_[addr].coded && mbs_[addr].slice == mbs_[cur].slice;
@@ -211,7 +228,7 @@ class Generator {
 
   void residual(BitWriter& bw, const std::vector<int>& levels, int max_coeff, int nc);
   std::vector<int> random_levels(int count, int qp);
-  void write_mb(BitWriter& bw, int cur, int& qp);
+  void write_mb(BitWriter& bw, int cur, int& qp, int type_offset);
 
   Options opt_;
   std::mt19937_64 rng_;
@@ -221,6 +238,13 @@ class Generator {
   int pic_init_qp_ = 26;
   int chroma_qp_offset_ = 0;
   int second_chroma_qp_offset_ = 0;
+
+  // current picture of an inter stream
+  PicType pic_type_ = PIC_I;
+  int num_ref_[2] = {0, 0};
+  int ref_frames_ = 0;  // reference frames decoded so far, at most opt_.refs
+  bool direct_spatial_ = true;
+  bool long_term_marked_ = false;
 };
 
 void Generator::nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp) {
@@ -251,12 +275,12 @@ std::vector<uint8_t> Generator::sps() {
   bw.u(1, 0);
   bw.ue(0);
   bw.ue(2);
-  bw.ue(1);
+  bw.ue(static_cast<uint32_t>(opt_.inter ? opt_.refs : 1));
   bw.u(1, 0);
   bw.ue(static_cast<uint32_t>(w_ - 1));
   bw.ue(static_cast<uint32_t>(h_ - 1));
   bw.u(1, 1);
-  bw.u(1, 1);
+  bw.u(1, opt_.no_inference ? 0 : 1);
   bool crop = opt_.crop_right || opt_.crop_bottom;
   bw.u(1, crop);
   if (crop) {
@@ -280,8 +304,8 @@ std::vector<uint8_t> Generator::pps() {
   bw.ue(0);
   bw.ue(0);
   bw.ue(0);
-  bw.u(1, 0);
-  bw.u(2, 0);
+  bw.u(1, opt_.weights == "explicit");
+  bw.u(2, opt_.weights == "explicit" ? 1 : opt_.weights == "implicit" ? 2 : 0);
   bw.se(pic_init_qp_ - 26);
   bw.se(0);
   bw.se(chroma_qp_offset_);
@@ -452,7 +476,7 @@ std::vector<int> Generator::random_levels(int count, int qp) {
   return lv;
 }
 
-void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
+void Generator::write_mb(BitWriter& bw, int cur, int& qp, int type_offset) {
   MbState& mb = mbs_[cur];
   int a = nb_addr(cur, -1, 0), b = nb_addr(cur, 0, -1), d = nb_addr(cur, -1, -1);
   bool av_a = mb_avail(cur, a), av_b = mb_avail(cur, b), av_d = mb_avail(cur, d);
@@ -460,7 +484,7 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
 
   if (chance(opt_.pcm_pct)) {
     mb.kind = K_PCM;
-    bw.ue(25);
+    bw.ue(static_cast<uint32_t>(type_offset + 25));
     while (!bw.aligned()) bw.bit(0);
     int samples = chroma ? 384 : 256;
     for (int i = 0; i < samples; ++i) bw.u(8, chance(5) ? 0 : static_cast<uint32_t>(rnd(0, 255)));
@@ -491,7 +515,7 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
     if (av_a && av_b && av_d) ok.push_back(3);
     int mode = ok[rnd(0, static_cast<int>(ok.size()) - 1)];
     bool luma_ac = chance(50);
-    bw.ue(static_cast<uint32_t>(1 + mode + 4 * cbp_chroma + (luma_ac ? 12 : 0)));
+    bw.ue(static_cast<uint32_t>(type_offset + 1 + mode + 4 * cbp_chroma + (luma_ac ? 12 : 0)));
     if (chroma) bw.ue(static_cast<uint32_t>(chroma_mode()));
     bw.se(delta);
     qp += delta;
@@ -510,7 +534,7 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
     }
   } else {
     mb.kind = K_I4X4;
-    bw.ue(0);
+    bw.ue(static_cast<uint32_t>(type_offset));
     if (opt_.t8x8_pps) bw.u(1, 0);
     for (int blk = 0; blk < 16; ++blk) {
       int bx = 4 * (((blk / 4) % 2) * 2 + (blk % 4) % 2), by = 4 * (((blk / 4) / 2) * 2 + (blk % 4) / 2);
@@ -593,16 +617,187 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
   mb.coded = true;
 }
 
+// Bi-predicted weights must sum to at most 127 or 128, so B slices keep
+// every weight, the default 1 << denom included, within [-64, 64].
+void Generator::pred_weight_table(BitWriter& bw) {
+  bool b = pic_type_ == PIC_B;
+  int max_denom = b ? 6 : 7;
+  int luma_denom = rnd(0, max_denom), chroma_denom = rnd(0, max_denom);
+  auto weight = [&](int denom) {
+    int lo = -(1 << denom), hi = 2 << denom;
+    if (b) lo = std::max(lo, -64), hi = std::min(hi, 64);
+    return std::min(127, rnd(lo, hi));
+  };
+  bw.ue(static_cast<uint32_t>(luma_denom));
+  if (!opt_.mono) bw.ue(static_cast<uint32_t>(chroma_denom));
+  for (int l = 0; l < (b ? 2 : 1); ++l)
+    for (int i = 0; i < num_ref_[l]; ++i) {
+      bool luma = chance(70);
+      bw.u(1, luma);
+      if (luma) {
+        bw.se(weight(luma_denom));
+        bw.se(rnd(-40, 40));
+      }
+      if (opt_.mono) continue;
+      bool chroma = chance(60);
+      bw.u(1, chroma);
+      if (chroma)
+        for (int c = 0; c < 2; ++c) {
+          bw.se(weight(chroma_denom));
+          bw.se(rnd(-40, 40));
+        }
+    }
+}
+
+void Generator::write_ref_idx(BitWriter& bw, int list) {
+  int n = num_ref_[list];
+  if (n < 2) return;
+  int v = rnd(0, n - 1);
+  if (n == 2)
+    bw.u(1, v ? 0 : 1);
+  else
+    bw.ue(static_cast<uint32_t>(v));
+}
+
+// Far vectors are mostly pulled back by the next vector difference, so
+// the predicted vectors stay within a few hundred samples of the picture.
+void Generator::write_mvd(BitWriter& bw) {
+  for (int c = 0; c < 2; ++c) {
+    int v = opt_.far && chance(20) ? rnd(-1600, 1600) : rnd(-24, 24);
+    bw.se(v);
+  }
+}
+
+// false leaves the macroblock to the intra writer
+bool Generator::write_inter_mb(BitWriter& bw, int cur, int& qp) {
+  if (chance(15)) return false;
+  static const int kBPred[23][2] = {{0, 0}, {1, 0}, {2, 0}, {3, 0}, {1, 1}, {1, 1}, {2, 2}, {2, 2},
+                                    {1, 2}, {1, 2}, {2, 1}, {2, 1}, {1, 3}, {1, 3}, {2, 3}, {2, 3},
+                                    {3, 1}, {3, 1}, {3, 2}, {3, 2}, {3, 3}, {3, 3}, {0, 0}};
+  static const int kBSubPred[13] = {0, 1, 2, 3, 1, 1, 2, 2, 3, 3, 1, 2, 3};
+  static const int kBSubParts[13] = {0, 1, 1, 1, 2, 2, 2, 2, 2, 2, 4, 4, 4};
+  static const int kPSubParts[4] = {1, 2, 2, 4};
+  bool b = pic_type_ == PIC_B;
+  int mb_type = b ? rnd(0, 22) : rnd(0, 4);
+  bw.ue(static_cast<uint32_t>(mb_type));
+  bool allow_t8x8 = true;
+
+  if ((!b && mb_type >= 3) || (b && mb_type == 22)) {
+    int sub[4];
+    for (int i = 0; i < 4; ++i) {
+      sub[i] = b ? rnd(0, 12) : rnd(0, 3);
+      bw.ue(static_cast<uint32_t>(sub[i]));
+      int parts = b ? kBSubParts[sub[i]] : kPSubParts[sub[i]];
+      if (parts > 1 || (parts == 0 && opt_.no_inference)) allow_t8x8 = false;
+    }
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < 4; ++i) {
+        int pred = b ? kBSubPred[sub[i]] : 1;
+        if ((pred & (1 << l)) && !(!b && mb_type == 4)) write_ref_idx(bw, l);
+      }
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < 4; ++i) {
+        int pred = b ? kBSubPred[sub[i]] : 1;
+        int parts = b ? kBSubParts[sub[i]] : kPSubParts[sub[i]];
+        if (pred & (1 << l))
+          for (int j = 0; j < parts; ++j) write_mvd(bw);
+      }
+  } else if (!(b && mb_type == 0)) {
+    int parts = (b ? (mb_type <= 3 ? 1 : 2) : (mb_type == 0 ? 1 : 2));
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < parts; ++i)
+        if ((b ? kBPred[mb_type][i] : 1) & (1 << l)) write_ref_idx(bw, l);
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < parts; ++i)
+        if ((b ? kBPred[mb_type][i] : 1) & (1 << l)) write_mvd(bw);
+  } else if (opt_.no_inference) {
+    allow_t8x8 = false;
+  }
+
+  int cbp = rnd(0, 15) | ((opt_.mono ? 0 : rnd(0, 2)) << 4);
+  if (chance(20)) cbp = 0;
+  write_inter_residual(bw, cur, qp, cbp, allow_t8x8);
+  return true;
+}
+
+void Generator::write_inter_residual(BitWriter& bw, int cur, int& qp, int cbp, bool allow_t8x8) {
+  MbState& mb = mbs_[cur];
+  mb.kind = K_INTER;
+  const uint8_t* table = opt_.mono ? hv::kCbpInterMono : hv::kCbpInter420;
+  int entries = opt_.mono ? 16 : 48;
+  int code = -1;
+  for (int k = 0; k < entries; ++k)
+    if (table[k] == cbp) code = k;
+  bw.ue(static_cast<uint32_t>(code));
+  int cbp_luma = cbp % 16, cbp_chroma = cbp / 16;
+  if (cbp_luma && opt_.t8x8_pps && allow_t8x8) bw.u(1, rnd(0, 1));
+  if (cbp) {
+    int delta = chance(30) ? rnd(-4, 4) : 0;
+    if (qp + delta < 0 || qp + delta > 51) delta = 0;
+    bw.se(delta);
+    qp += delta;
+  }
+  for (int blk = 0; blk < 16; ++blk) {
+    if (!(cbp_luma & (1 << (blk / 4)))) {
+      mb.total_luma[blk] = 0;
+      continue;
+    }
+    std::vector<int> lv = random_levels(16, qp);
+    residual(bw, lv, 16, nc_luma(cur, blk));
+    int t = 0;
+    for (int v : lv) t += v != 0;
+    mb.total_luma[blk] = static_cast<uint8_t>(t);
+  }
+  if (!opt_.mono) {
+    if (cbp_chroma)
+      for (int comp = 0; comp < 2; ++comp) residual(bw, random_levels(4, qp), 4, -1);
+    for (int comp = 0; comp < 2; ++comp)
+      for (int blk = 0; blk < 4; ++blk) {
+        if (cbp_chroma < 2) {
+          mb.total_chroma[comp][blk] = 0;
+          continue;
+        }
+        std::vector<int> lv = random_levels(15, qp);
+        residual(bw, lv, 15, nc_chroma(cur, comp, blk));
+        int t = 0;
+        for (int v : lv) t += v != 0;
+        mb.total_chroma[comp][blk] = static_cast<uint8_t>(t);
+      }
+  }
+  mb.coded = true;
+}
+
 std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num) {
   BitWriter bw;
   bw.ue(static_cast<uint32_t>(first));
-  bw.ue(7);
+  bw.ue(static_cast<uint32_t>(5 + pic_type_));
   bw.ue(0);
   bw.u(4, static_cast<uint32_t>(frame_num));
   if (idr) bw.ue(static_cast<uint32_t>(pic & 1));
-  if (ref) {
+  if (pic_type_ == PIC_B) bw.u(1, direct_spatial_);
+  if (pic_type_ != PIC_I) {
+    bw.u(1, 1);
+    bw.ue(static_cast<uint32_t>(num_ref_[0] - 1));
+    if (pic_type_ == PIC_B) bw.ue(static_cast<uint32_t>(num_ref_[1] - 1));
     bw.u(1, 0);
-    if (idr) bw.u(1, 0);
+    if (pic_type_ == PIC_B) bw.u(1, 0);
+  }
+  if ((opt_.weights == "explicit" && pic_type_ != PIC_I)) pred_weight_table(bw);
+  if (ref) {
+    if (idr) {
+      bw.u(1, 0);
+      bw.u(1, 0);
+    } else if (opt_.long_term && pic == 1) {
+      // picture 1 becomes long-term frame index 0 and stays a reference
+      bw.u(1, 1);
+      bw.ue(4);
+      bw.ue(1);
+      bw.ue(6);
+      bw.ue(0);
+      bw.ue(0);
+    } else {
+      bw.u(1, 0);
+    }
   }
   bw.se(qp - pic_init_qp_);
   int idc = opt_.deblock >= 0 ? opt_.deblock : rnd(0, 2);
@@ -611,9 +806,27 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
     bw.se(rnd(-6, 6));
     bw.se(rnd(-6, 6));
   }
-  for (int k = 0; k < count; ++k) {
-    mbs_[first + k].slice = first;
-    write_mb(bw, first + k, qp);
+  if (pic_type_ == PIC_I) {
+    for (int k = 0; k < count; ++k) {
+      mbs_[first + k].slice = first;
+      write_mb(bw, first + k, qp, 0);
+    }
+  } else {
+    int run = 0;
+    for (int k = 0; k < count; ++k) {
+      MbState& mb = mbs_[first + k];
+      mb.slice = first;
+      if (chance(opt_.skip_pct)) {
+        mb.kind = K_INTER;
+        mb.coded = true;
+        ++run;
+        continue;
+      }
+      bw.ue(static_cast<uint32_t>(run));
+      run = 0;
+      if (!write_inter_mb(bw, first + k, qp)) write_mb(bw, first + k, qp, pic_type_ == PIC_B ? 23 : 5);
+    }
+    if (run) bw.ue(static_cast<uint32_t>(run));
   }
   bw.trailing();
   return bw.bytes();
@@ -634,6 +847,16 @@ std::vector<uint8_t> Generator::run() {
     int frame_num = idr ? 0 : (prev_ref_frame_num + 1) & 15;
     if (ref) prev_ref_frame_num = frame_num;
     mbs_.assign(total, MbState());
+    pic_type_ = PIC_I;
+    if (opt_.inter && !idr) {
+      pic_type_ = chance(50) ? PIC_B : PIC_P;
+      num_ref_[0] = rnd(1, ref_frames_);
+      num_ref_[1] = pic_type_ == PIC_B ? rnd(1, ref_frames_) : 0;
+      // the long-term frame is last in the lists, so half the pictures use all references
+      if (opt_.long_term && chance(50)) num_ref_[0] = num_ref_[1] = ref_frames_;
+      if (pic_type_ != PIC_B) num_ref_[1] = 0;
+      direct_spatial_ = opt_.direct == "spatial" || (opt_.direct == "random" && chance(50));
+    }
 
     // slice layout
     std::vector<std::pair<int, int>> layout;
@@ -672,6 +895,8 @@ std::vector<uint8_t> Generator::run() {
       order.insert(order.begin() + at + 1, order[rnd(0, at)]);
     }
     for (int k : order) nal(out, ref ? 2 : 0, type, slices[k]);
+    if (idr) ref_frames_ = 0;
+    if (ref && ref_frames_ < opt_.refs) ++ref_frames_;
   }
   return out;
 }
@@ -710,9 +935,21 @@ int main(int argc, char** argv) {
     else if (a == "--truncate") o.truncate = atoi(value().c_str());
     else if (a == "--backward") o.backward = atoi(value().c_str());
     else if (a == "--drop") o.drop = atoi(value().c_str());
+    else if (a == "--inter") o.inter = true;
+    else if (a == "--refs") o.refs = atoi(value().c_str());
+    else if (a == "--weights") o.weights = value();
+    else if (a == "--direct") o.direct = value();
+    else if (a == "--no-inference") o.no_inference = true;
+    else if (a == "--long-term") o.long_term = true;
+    else if (a == "--far") o.far = true;
+    else if (a == "--skip-pct") o.skip_pct = atoi(value().c_str());
     else usage(("unknown option " + a).c_str());
   }
   if (o.out.empty()) usage("no --out given");
+  if (o.inter && (o.cip || o.nonref)) usage("--inter does not combine with --cip or --nonref");
+  // frame_num has four bits, so a sixteenth short-term frame would repeat the current frame_num
+  if (o.refs < 1 || o.refs > 15) usage("--refs must be 1 to 15");
+  if (o.long_term && o.refs < 2) usage("--long-term needs --refs 2 or more");
   if (o.width < 48 || o.height < 48 || o.width % 16 || o.height % 16) usage("--size must be whole macroblocks, at least 48");
   Generator g(o);
   std::vector<uint8_t> bytes = g.run();
