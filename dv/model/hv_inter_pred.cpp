@@ -17,21 +17,20 @@ void pred_luma_rect(const uint8_t* rect, int stride, int w, int h, int frac_x, i
   }
 
   // intermediate half samples, b1 on rows -2..h+2 and h1 on columns -2..w+2
-  const int cols = w + 5, rows = h + 5;
+  const int cols = w + 5;
   int b1[21 * 21], h1[21 * 21];
   if (frac_x) {
     int y0 = frac_y ? -2 : 0, y1 = frac_y ? h + 3 : h;
     for (int y = y0; y < y1; ++y)
-      for (int x = 0; x < w + 1; ++x)
+      for (int x = 0; x < w; ++x)
         b1[(y + 2) * cols + x] = tap6(G(x - 2, y), G(x - 1, y), G(x, y), G(x + 1, y), G(x + 2, y), G(x + 3, y));
   }
   if (frac_y) {
     int x0 = frac_x ? -2 : 0, x1 = frac_x ? w + 3 : w;
-    for (int y = 0; y < h + 1; ++y)
+    for (int y = 0; y < h; ++y)
       for (int x = x0; x < x1; ++x)
         h1[y * cols + x + 2] = tap6(G(x, y - 2), G(x, y - 1), G(x, y), G(x, y + 1), G(x, y + 2), G(x, y + 3));
   }
-  (void)rows;
 
   auto b = [&](int x, int y) { return clip1((b1[(y + 2) * cols + x] + 16) >> 5); };
   auto hh = [&](int x, int y) { return clip1((h1[y * cols + x + 2] + 16) >> 5); };
