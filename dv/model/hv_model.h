@@ -120,6 +120,9 @@ struct MbMotion {
   int8_t ref_idx[2][4] = {{-1, -1, -1, -1}, {-1, -1, -1, -1}};
 };
 
+// the first 137 bytes of a macroblock's motion store entry, blocks in luma4x4BlkIdx order
+void motion_store_bytes(const MbMotion& m, uint8_t* out);
+
 void idct4x4(const int* d, int* r);
 void idct8x8(const int* d, int* r);
 

@@ -846,6 +846,20 @@ void H264Model::store_motion() {
   }
 }
 
+void motion_store_bytes(const MbMotion& m, uint8_t* out) {
+  memset(out, 0, 137);
+  for (int l = 0; l < 2; ++l) {
+    for (int b = 0; b < 16; ++b)
+      for (int c = 0; c < 2; ++c) {
+        uint16_t v = (uint16_t)m.mv[l][b][c];
+        out[64 * l + 4 * b + 2 * c] = (uint8_t)v;
+        out[64 * l + 4 * b + 2 * c + 1] = (uint8_t)(v >> 8);
+      }
+    for (int q = 0; q < 4; ++q) out[128 + 4 * l + q] = m.ref[l][q];
+  }
+  out[136] = (uint8_t)((m.intra ? 1 : 0) | (m.field ? 2 : 0));
+}
+
 std::string format_motion(const MbRecord& m) {
   std::string out;
   char b[64];

@@ -33,9 +33,70 @@ without decoding.
 `H264Model` decodes from the slice data on and never parses headers. The
 start of slice data, syntax errors, skipped slice entries and concealment
 follow the Interface Specification, sections "Decoding" and "Errors and
-concealment". A P or B slice entry is concealed and marks the picture
-UNSUPPORTED. After the loop filter the picture is stored in the model's own
-copy of the DPB buffer named by TARGET_DPB.
+concealment". With the default options a P or B slice entry is concealed
+and marks the picture UNSUPPORTED, as the current build does. With
+`inter_slices` set, which `hv_model` does, P and B slices are decoded as
+described under "Inter prediction". After the loop filter the picture is
+stored in the model's own copy of the DPB buffer named by TARGET_DPB, and
+the motion of a reference frame picture in the model's copy of its motion
+store.
+
+## Inter prediction
+
+Parsing and motion derivation are separate. The CAVLC parser of P and B
+slices (`decode_inter_slice`, `parse_inter_mb`) fills the syntax fields of
+`MbRecord`, and `derive_motion` and `reconstruct_inter` take a parsed record,
+so a CABAC parser can fill the same fields and reuse both. `ref_idx` holds
+the reference index in use per 8x8 block, including the inferred index of
+P_8x8ref0 and P_Skip and the derived indices of direct blocks, and -1 for an
+unused list. `mvd` is repeated over the 4x4 blocks of its partition. `mv` and
+`ref_pic` (a DPB index, -1 for an unused list) are the derived motion per
+luma4x4BlkIdx.
+
+`derive_motion` follows clause 8.4.1 for frame pictures. A neighbouring
+partition inside the current macroblock is available only when it precedes
+the current partition in decoding order, so a direct 8x8 block counts from
+the point where it is derived. Spatial direct uses the 16x16 neighbours of
+the macroblock for every direct block. The co-located macroblock is taken
+from the model's motion store of RefPicList1[0], at the corner block of each
+8x8 block when direct_8x8_inference_flag is 1. Temporal direct maps the
+co-located reference to list 0 with the rule of the co-located map of the
+reference table (the lowest list 0 index that refers to the same DPB
+buffer). A co-located picture with no stored motion (never decoded at this
+size, or a field picture) reads as intra.
+
+Prediction uses the interface of `hv_inter_pred.h`, which is the arithmetic
+of hv_interp. The reference rectangle is fetched with the margin rule of the
+Microarchitecture document, section "Inter prediction", with every row and
+column clamped to the picture, and macroblocks, 8x8 blocks or 4x4 blocks that
+share their motion are predicted together.
+
+| Function | Arithmetic |
+| --- | --- |
+| `pred_luma_rect` | quarter-sample luma interpolation, clause 8.4.2.2.1 |
+| `pred_chroma_rect` | eighth-sample chroma interpolation of interleaved Cb and Cr, clause 8.4.2.2.2 |
+| `weight_samples` | default, explicit and implicit weighted prediction, clause 8.4.2.3 |
+
+Explicit weights come from the slice's weight table. Implicit weights are
+passed to `weight_samples` as explicit ones with a log2 denominator of 5 and
+zero offsets, and only for bi-predicted blocks. A DPB buffer that holds no
+frame of the picture's size reads as 128.
+
+Inter macroblocks dequantise with the Inter Y, Inter Cb and Inter Cr lists.
+The loop filter derives bS per 4-sample edge segment. Between two inter
+macroblocks bS is 2 when either 4x4 luma block (the 8x8 block with the 8x8
+transform) has non-zero coefficients, and 1 when the blocks use different
+reference pictures (compared by DPB buffer, whichever list names them) or a
+different number of vectors, or when matching vectors differ by 4 or more in
+quarter samples. Mixed frame and field edges are not modelled.
+
+The motion store of a reference frame picture is kept per DPB buffer as
+`MbMotion`, with the layout of the Interface Specification, section "Buffers
+in memory". Vectors are stored per luma4x4BlkIdx, and a concealed
+macroblock is stored as intra. `motion_store_bytes` writes the 137 defined
+bytes of a macroblock. The reference index of each 8x8 block is kept as well,
+because the colZeroFlag of spatial direct needs it and the layout does not
+hold it.
 
 ## Build and run
 
@@ -48,6 +109,7 @@ the programs below.
 | `hv_model [options] in.264 out.yuv` | decodes an Annex B stream to cropped yuv420p in output order |
 | `hv_gen_pcm template.264 out.264 [qp] [seed] [field]` | writes a test stream on the parameter sets of a CAVLC template |
 | `hv_model_selftest clip.264...` | serialises every picture job and checks the bytes read back |
+| `hv_inter_pred_selftest [seed]` | checks the interpolation and weighting against the equations evaluated directly |
 
 `hv_model` decodes every picture through `hw_decode_picture`. A picture that
 the hardware rejects with DESC_ERROR or with UNSUPPORTED and no concealed
@@ -60,7 +122,7 @@ with chroma 128.
 | `-v` | prints the result of every picture, the output order and a summary |
 | `-j` | prints every picture job with its slices and reference lists |
 | `--direct` | decodes every picture from the job without the descriptor |
-| `--mb-dump file` | writes one line per macroblock with its syntax fields |
+| `--mb-dump file` | writes one line per macroblock with its syntax fields, and for P and B macroblocks the inter fields of `format_motion` |
 
 `hv_gen_pcm` mixes I_PCM, Intra16x16 and I_NxN macroblocks in two slices per
 picture. The I_PCM samples contain emulation prevention bytes, and each
@@ -68,6 +130,17 @@ I_NxN block carries one level at a random scan position. With `field` the
 template must have frame_mbs_only_flag 0, and every picture is written as an
 IDR top field and a reference bottom field. These streams cover I_PCM and
 field pictures, which libx264 does not produce in CAVLC intra streams.
+
+`hv_inter_pred_selftest` interpolates 20000 random blocks of every
+partition size and phase, placed up to 40 samples outside a random picture,
+and weights random samples with random weights. The expected values are the
+equations of the standard evaluated sample by sample on the clamped picture.
+It prints `PASS` or `FAIL` with the number of samples checked.
+
+The inter fields of a dump line are `part` (0 16x16, 1 16x8, 2 8x16, 3 8x8
+and direct), `sub` (sub_mb_type of the four 8x8 blocks), then per list `refN`
+(ref_idx per 8x8 block), `mvdN`, `mvN` (x:y per luma4x4BlkIdx) and `picN`
+(DPB index per luma4x4BlkIdx).
 
 `hv_model_selftest` compares every field of each job with the job read back
 by `read_job`, including the reference lists, weights and the co-located map,
@@ -85,6 +158,29 @@ Each clip is decoded by ffmpeg and by `hv_model`, and the two yuv420p files
 must be equal byte for byte. The script ends with `N passed, M failed` and
 exits non-zero when a clip fails or when no clip was selected. Clips and logs
 are placed in `build/model/clips/`.
+
+`dv/model/run_inter_clips.sh [list] [name-filter]` does the same for P and B
+streams. The default list is `dv/tests/cases/inter_clips.txt` (libx264 CAVLC
+clips), and `dv/tests/cases/inter_gen_streams.txt` holds streams of the
+stream writer `dv/tb/hv_streamgen.cpp`, whose lines start with an option. A
+failing clip is reported with the first differing output frame and
+macroblock. For a monochrome stream only luma is compared, because ffmpeg
+predicts the chroma planes of a 4:0:0 stream with stale weights when explicit
+weighting is on.
+
+The stream writer covers inter syntax that libx264 does not produce.
+
+| Option | Effect |
+| --- | --- |
+| `--inter` | pictures after the IDR are P or B pictures, all of them references (POC type 2) |
+| `--refs N` | max_num_ref_frames, 1 to 15, and the range of the active list sizes |
+| `--weights explicit` | weighted_pred_flag 1 and weighted_bipred_idc 1 with random weights |
+| `--weights implicit` | weighted_bipred_idc 2 |
+| `--direct spatial`, `temporal` | direct_spatial_mv_pred_flag of every B slice (random by default) |
+| `--no-inference` | direct_8x8_inference_flag 0 |
+| `--long-term` | picture 1 becomes long-term frame index 0 through MMCO 4 and 6 |
+| `--far` | one vector difference in five is up to 400 samples |
+| `--skip-pct P` | share of skipped macroblocks |
 
 ## Library interface
 
@@ -110,6 +206,10 @@ and `hv_descriptor.h`. The lower-level headers `hv_bitreader.h`,
 | `H264Model::options` | diagnostic settings, see below |
 | `write_tiled`, `write_nv12` | DPB buffer and NV12 output images |
 | `format_mb(record)` | one line of a record's syntax fields |
+| `format_motion(record)` | the inter fields of a dump line |
+| `H264Model::motion(i)` | motion store of DPB buffer i, empty when it holds no reference frame picture |
+| `motion_store_bytes(motion, out)` | the defined bytes of one macroblock's motion store entry |
+| `pred_luma_rect`, `pred_chroma_rect`, `weight_samples` | inter prediction arithmetic, `hv_inter_pred.h` |
 
 `MbRecord` follows `mb_info_t` and the data blocks of the Microarchitecture
 document, section "Macroblock records". `coef` holds the levels per block in
@@ -130,6 +230,7 @@ values serve as diagnostics.
 | `max_ue_leading_zeros` | 15 | allows another Exp-Golomb prefix length in slice data |
 | `conceal_any_slice` | true | false conceals from neighbours of the same slice only |
 | `epb_state_from_memory` | true | false starts every slice with no zero bytes counted toward an emulation prevention byte |
+| `inter_slices` | false | true decodes P and B slices of frame pictures instead of concealing them |
 
 ## Files
 
@@ -141,11 +242,14 @@ values serve as diagnostics.
 | `hv_job.h` | picture job and slice with reference table |
 | `hv_driver.h`, `hv_driver.cpp` | `H264Driver` |
 | `hv_model.h`, `hv_model.cpp` | `H264Model` with parsing, reconstruction, concealment and loop filter |
+| `hv_model_inter.cpp` | P and B slice parsing, motion derivation, inter reconstruction, boundary strengths and motion store |
+| `hv_inter_pred.h`, `hv_inter_pred.cpp` | interpolation and weighted prediction |
 | `hv_descriptor.h`, `hv_descriptor.cpp` | memory formats, `read_job`, `hw_decode_picture` and output writers |
 | `hv_model_main.cpp` | `hv_model` |
 | `hv_gen_pcm.cpp` | `hv_gen_pcm` |
 | `hv_model_selftest.cpp` | `hv_model_selftest` |
-| `build.sh`, `run_intra_clips.sh` | build and clip comparison |
+| `hv_inter_pred_selftest.cpp` | `hv_inter_pred_selftest` |
+| `build.sh`, `run_intra_clips.sh`, `run_inter_clips.sh` | build and clip comparisons |
 
 ## Coverage
 
@@ -158,5 +262,13 @@ disable_deblocking_filter_idc and offset. The driver handles POC types 0 to
 2, frame and field reference marking and the reference lists of P and B
 slices.
 
-P and B macroblocks, CABAC, MBAFF, 4:2:2 and 4:4:4, bit depths above 8 and
+With `inter_slices` the model decodes CAVLC P and B slices of frame pictures
+exactly. This covers skip runs, every P and B macroblock and sub-macroblock
+type, intra macroblocks in P and B slices, up to 16 references, long-term
+references, spatial and temporal direct with either direct_8x8_inference_flag,
+explicit and implicit weighted prediction and vectors far outside the
+picture. Every clip of both inter lists matches ffmpeg byte for byte (in
+luma only for the monochrome stream).
+
+P and B field pictures, CABAC, MBAFF, 4:2:2 and 4:4:4, bit depths above 8 and
 the parse stage's cycle limit per macroblock are not modelled.
