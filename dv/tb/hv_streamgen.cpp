@@ -659,8 +659,9 @@ void Generator::write_ref_idx(BitWriter& bw, int list) {
     bw.ue(static_cast<uint32_t>(v));
 }
 
-// Far vectors are mostly pulled back by the next vector difference, so
-// the predicted vectors stay within a few hundred samples of the picture.
+// Only one difference in five is far and median prediction follows the
+// neighbours, so vectors stay within about a thousand samples of the
+// picture, well inside the 16-bit range of ffmpeg and the motion store.
 void Generator::write_mvd(BitWriter& bw) {
   for (int c = 0; c < 2; ++c) {
     int v = opt_.far && chance(20) ? rnd(-1600, 1600) : rnd(-24, 24);
