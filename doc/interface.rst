@@ -359,11 +359,14 @@ field picture's macroblock row covers the matching field rows of two
 frame macroblock rows.
 
 The motion store holds per macroblock the list 0 vectors of the 16 4x4
-blocks (bytes 0 to 63, horizontal then vertical as 16-bit values), the
-list 1 vectors (64 to 127), the list 0 and list 1 reference of each 8x8
-block (bytes 128 to 131 and 132 to 135, each [4:0] DPB index, [5] bottom
-field, [6] long-term, [7] valid) and at byte 136 [0] intra and [1] field
-macroblock. Only H.264 reference pictures write it.
+blocks in luma4x4BlkIdx order (bytes 0 to 63, horizontal then vertical
+as 16-bit values), the list 1 vectors (64 to 127), the list 0 and list 1
+reference of each 8x8 block (bytes 128 to 131 and 132 to 135, each [4:0]
+DPB index, [5] bottom field, [6] long-term, [7] valid), at byte 136 [0]
+intra and [1] field macroblock, and the list 0 and list 1 reference
+indices of each 8x8 block (bytes 140 to 143 and 144 to 147, 255 where the
+list is unused), which spatial direct needs for colZeroFlag. A concealed
+macroblock is stored as intra. Only H.264 reference pictures write it.
 
 The row scratch is the hardware's own working storage for the upper-row
 context and is written by H.264 and MPEG-4 pictures. Its contents are not
