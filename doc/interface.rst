@@ -447,10 +447,10 @@ macroblock against 4096 (cycles in which its output is held by the next
 stage are not counted). A ``pcm_alignment_zero_bit`` of 1 and a
 coefficient level outside [-32768, 32767] are syntax errors. An intra prediction mode that needs samples which
 are not available is also a syntax error. In P and B slices an mvd
-component outside [-32768, 32767], a ref_idx whose reference-table entry
-is not valid, and a direct or skipped macroblock whose co-located
-reference has no list 0 index in the co-located map are syntax errors
-too. On an error it discards the rest of the slice,
+component outside [-32768, 32767] and a ref_idx whose reference-table
+entry is not valid are syntax errors too. Temporal direct prediction
+whose co-located reference has no list 0 index in the co-located map
+(255) uses index 0. On an error it discards the rest of the slice,
 conceals the macroblocks up to the first macroblock of the next valid
 slice entry, or to the end of the picture, and completes the picture
 with CONCEALED. Macroblocks that no slice covers are concealed the same
