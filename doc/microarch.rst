@@ -251,8 +251,11 @@ samples.
 hv_interp sends the 24 predicted blocks of every inter macroblock (skipped
 ones included) in block order 0 to 23, with the same block numbering as
 the reconstructed blocks, after the last command of the macroblock
-(``last_in_mb``). Intra and concealed macroblocks have no commands and no
-predicted blocks. hv_ipred pairs the predicted blocks with the residual
+(``last_in_mb``). Intra macroblocks have no commands and no predicted blocks. A concealed
+macroblock of a picture with ``conceal_ref_valid`` is predicted like a
+P_Skip macroblock with a zero vector from ``conceal_ref_dpb``: hv_mvp
+issues one 16x16 list 0 command with default weighting, and hv_interp
+sends its 24 blocks. Other concealed macroblocks have no commands. hv_ipred pairs the predicted blocks with the residual
 blocks of the same index.
 
 The commands of a macroblock must cover all 16 of its 4x4 luma blocks,
