@@ -443,9 +443,15 @@ Errors and concealment
 
 The parse stage checks every syntax element against its legal range, the
 bits consumed against the end of the slice, and its own cycles per
-macroblock against 4096 (cycles in which its output is held by the next
-stage are not counted). A ``pcm_alignment_zero_bit`` of 1 and a
-coefficient level outside [-32768, 32767] are syntax errors. An intra prediction mode that needs samples which
+macroblock against 4096 in CAVLC slices and 16384 in CABAC slices
+(cycles in which its output is held by the next stage are not counted). A ``pcm_alignment_zero_bit`` of 1 and a
+coefficient level outside [-32768, 32767] are syntax errors. A CABAC
+slice ends when end_of_slice_flag is 1. The last bit that the arithmetic
+decoder has read must then be the rbsp_stop_one_bit, and only zero bytes
+or cabac_zero_words may follow the byte that holds it. The other bits of
+that byte, and the bits between the terminate bin and the I_PCM samples,
+are not checked, because libx264 sets one of them. An end_of_slice_flag
+of 0 after the picture's last macroblock is an error. An intra prediction mode that needs samples which
 are not available is also a syntax error. In P and B slices an mvd
 component outside [-32768, 32767] and a ref_idx whose reference-table
 entry is not valid are syntax errors too. Temporal direct prediction
@@ -490,8 +496,10 @@ Cycle bound
 
 With the AXI slave's latency at most 300 cycles and each of its ready
 signals high at least one cycle in four, every picture completes within
-``5000*M + 100000`` cycles, where ``M`` is its macroblock count, whatever
-the bitstream holds. The time is counted from the later of the read of
+``5000*M + 100000`` cycles (``12000*M + 100000`` for a CABAC picture),
+where ``M`` is its macroblock count, whatever the bitstream holds. The
+CABAC figure follows from the standard's limit on bins per NAL unit and
+the length limit of 512 bytes per macroblock. The time is counted from the later of the read of
 its descriptor and the completion of the block's previous picture,
 because a descriptor may be prefetched while another picture decodes.
 

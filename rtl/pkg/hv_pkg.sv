@@ -57,6 +57,7 @@ package hv_pkg;
 
   // limits given by the specification
   localparam int unsigned PARSE_MB_CYCLE_LIMIT = 4096;
+  localparam int unsigned PARSE_MB_CYCLE_LIMIT_CABAC = 16384;
   localparam int unsigned H264_MAX_BYTES_PER_MB = 512;
   localparam int unsigned MPEG_MAX_BYTES_PER_MB = 512;
   localparam int unsigned JPEG_MAX_BYTES_PER_MB = 2048;
