@@ -8,7 +8,7 @@ CXX=${CXX:-g++}
 FLAGS="-std=c++17 -O2 -g -Wall -Wextra -Wno-unused-parameter"
 
 objs=""
-for src in hv_tables hv_syntax hv_driver hv_model hv_descriptor; do
+for src in hv_tables hv_syntax hv_driver hv_model hv_descriptor hv_cabac; do
   $CXX $FLAGS -c "$here/$src.cpp" -o "$out/$src.o"
   objs="$objs $out/$src.o"
 done
@@ -17,4 +17,6 @@ ar rcs "$out/libhv_model.a" $objs
 $CXX $FLAGS "$here/hv_model_main.cpp" -o "$out/hv_model" -L"$out" -lhv_model
 $CXX $FLAGS "$here/hv_gen_pcm.cpp" -o "$out/hv_gen_pcm" -L"$out" -lhv_model
 $CXX $FLAGS "$here/hv_model_selftest.cpp" -o "$out/hv_model_selftest" -L"$out" -lhv_model
+printf 'namespace hv { int cabac_self_test(); }\nint main() { return hv::cabac_self_test() ? 1 : 0; }\n' |
+  $CXX $FLAGS -x c++ - -x none -o "$out/hv_cabac_selftest" -L"$out" -lhv_model
 echo "built $out/hv_model and $out/libhv_model.a"
