@@ -364,6 +364,7 @@ void cabac_init_contexts(CabacCtx* ctx, int slice_type, int cabac_init_idc, int 
 void CabacDecoder::start() {
   range_ = 510;
   offset_ = br_->u(9);
+  last_bit_ = offset_ & 1;
 }
 
 int CabacDecoder::decision(CabacCtx& ctx) {
@@ -381,16 +382,14 @@ int CabacDecoder::decision(CabacCtx& ctx) {
     bin = ctx.mps;
     if (ctx.state < 62) ++ctx.state;
   }
-  while (range_ < 256) {
-    range_ <<= 1;
-    offset_ = (offset_ << 1) | br_->u1();
-  }
+  renorm();
   return bin;
 }
 
 int CabacDecoder::bypass() {
   ++bins_;
-  offset_ = (offset_ << 1) | br_->u1();
+  last_bit_ = (int)br_->u1();
+  offset_ = (offset_ << 1) | (uint32_t)last_bit_;
   if (offset_ >= range_) {
     offset_ -= range_;
     return 1;
@@ -404,11 +403,16 @@ int CabacDecoder::terminate() {
   ++bins_;
   range_ -= 2;
   if (offset_ >= range_) return 1;
+  renorm();
+  return 0;
+}
+
+void CabacDecoder::renorm() {
   while (range_ < 256) {
     range_ <<= 1;
-    offset_ = (offset_ << 1) | br_->u1();
+    last_bit_ = (int)br_->u1();
+    offset_ = (offset_ << 1) | (uint32_t)last_bit_;
   }
-  return 0;
 }
 
 void CabacEncoder::start() {

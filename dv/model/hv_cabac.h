@@ -36,12 +36,17 @@ class CabacDecoder {
   uint32_t range() const { return range_; }
   uint32_t offset() const { return offset_; }
   uint64_t bins() const { return bins_; }
+  // last bit taken from the reader
+  int last_bit() const { return last_bit_; }
 
  private:
+  void renorm();
+
   BitReader* br_ = nullptr;
   uint32_t range_ = 510;
   uint32_t offset_ = 0;
   uint64_t bins_ = 0;
+  int last_bit_ = 0;
 };
 
 // arithmetic encoding engine, clause 9.3.4.2. The output is RBSP bytes

@@ -336,7 +336,7 @@ bool H264Model::decode_slice(const JobSlice& s, int first, int limit, const MemR
     next = addr;
     return false;
   };
-  if (job_->cabac) return fail("CABAC not supported yet");
+  if (job_->cabac && !job_->mbaff()) return decode_slice_cabac(br, s, first, limit, next, res);
   if (job_->mbaff()) return fail("MBAFF not supported yet");
   if (s.slice_type != SLICE_I) return fail("P/B slices not supported yet");
 

@@ -111,6 +111,8 @@ struct ModelOptions {
 // one line of syntax fields
 std::string format_mb(const MbRecord& m);
 
+class CabacSliceDecoder;
+
 class H264Model {
  public:
   H264Model();
@@ -129,6 +131,7 @@ class H264Model {
   const Frame& dpb(int i) const { return dpb_[i]; }
 
  private:
+  friend class CabacSliceDecoder;
   bool decode_slice(const JobSlice& s, int first, int limit, const MemReader& mem, int& next, PictureResult& res);
   bool decode_mb_cavlc(BitReader& br, const JobSlice& s, MbRecord& mb, int& qp_pred, std::string& err);
   bool parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, int mb_type, int& qp_pred, std::string& err);
@@ -138,6 +141,9 @@ class H264Model {
   int nc_chroma(const MbRecord& mb, int comp, int blk) const;
   void reconstruct_intra(MbRecord& mb);
   void reconstruct_pcm(MbRecord& mb);
+  // CABAC slices, hv_model_cabac.cpp
+  bool decode_slice_cabac(BitReader& br, const JobSlice& s, int first, int limit, int& next, PictureResult& res);
+  void fill_unmodelled_inter(MbRecord& mb);
   void conceal_mb(MbRecord& mb, int slice_num, const JobSlice* s);
   void deblock_picture();
   void store_to_dpb();
