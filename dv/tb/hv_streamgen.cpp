@@ -8,6 +8,8 @@
 #include <vector>
 
 #include "hv_bitreader.h"
+#include "hv_cabac.h"
+#include "hv_job.h"
 #include "hv_tables.h"
 
 namespace {
@@ -34,6 +36,8 @@ struct Options {
   int truncate = 0;
   int backward = 0;
   int drop = 0;
+  bool cabac = false;
+  int zero_words = 0;
 };
 
 [[noreturn]] void usage(const char* why) {
@@ -42,7 +46,7 @@ struct Options {
           "usage: hv_streamgen --out FILE [--seed N] [--size WxH] [--frames N] [--mono] [--cip] [--t8x8]\n"
           "                    [--nonref] [--pcm-pct P] [--i16-pct P] [--slices one|rows|mb1|random|N]\n"
           "                    [--deblock 0|1|2] [--qp MIN:MAX] [--crop R:B] [--corrupt K] [--truncate K]\n"
-          "                    [--backward K] [--drop K]\n",
+          "                    [--backward K] [--drop K] [--cabac] [--zero-words N]\n",
           why);
   exit(2);
 }
@@ -175,6 +179,13 @@ struct MbState {
   int modes[16] = {};
   uint8_t total_luma[16] = {};
   uint8_t total_chroma[2][4] = {};
+
+  // CABAC neighbour state
+  int chroma_mode = 0;
+  int cbp = 0;
+  int qp_delta = 0;
+  uint8_t total_luma_dc = 0;
+  uint8_t total_chroma_dc[2] = {};
 };
 
 class Generator {
@@ -213,6 +224,21 @@ class Generator {
   std::vector<int> random_levels(int count, int qp);
   void write_mb(BitWriter& bw, int cur, int& qp);
 
+  // CABAC syntax elements, clause 9.3
+  void cabac_mb_type(int cur, int type);
+  void cabac_chroma_mode(int cur, int mode);
+  void cabac_cbp(int cur, int cbp);
+  void cabac_qp_delta(int cur, int delta);
+  void cabac_residual(int cur, int cat, int comp, int blk, const std::vector<int>& levels, int max_coeff);
+  bool coded_block_cond(int cur, int cat, int comp, int blk, int n) const;
+  void cabac_exp_golomb(int value, int k);
+
+  // syntax elements of either entropy coder
+  void put_chroma_mode(BitWriter& bw, int cur, int mode);
+  void put_qp_delta(BitWriter& bw, int cur, int delta);
+  void put_residual(BitWriter& bw, int cur, int cat, int comp, int blk, const std::vector<int>& levels, int max_coeff,
+                    int nc);
+
   Options opt_;
   std::mt19937_64 rng_;
   VlcTables vlc_;
@@ -221,6 +247,8 @@ class Generator {
   int pic_init_qp_ = 26;
   int chroma_qp_offset_ = 0;
   int second_chroma_qp_offset_ = 0;
+  hv::CabacEncoder enc_;
+  hv::CabacCtx ctx_[hv::CABAC_NUM_CTX];
 };
 
 void Generator::nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp) {
@@ -275,7 +303,7 @@ std::vector<uint8_t> Generator::pps() {
   BitWriter bw;
   bw.ue(0);
   bw.ue(0);
-  bw.u(1, 0);
+  bw.u(1, opt_.cabac);
   bw.u(1, 0);
   bw.ue(0);
   bw.ue(0);
@@ -452,6 +480,215 @@ std::vector<int> Generator::random_levels(int count, int qp) {
   return lv;
 }
 
+// ctxIdxOffset and ctxBlockCat, tables 9-34 and 9-40
+enum {
+  CTX_MB_TYPE_I = 3,
+  CTX_QP_DELTA = 60,
+  CTX_CHROMA_MODE = 64,
+  CTX_PREV_INTRA_MODE = 68,
+  CTX_REM_INTRA_MODE = 69,
+  CTX_CBP_LUMA = 73,
+  CTX_CBP_CHROMA = 77,
+  CTX_CODED_BLOCK = 85,
+  CTX_SIG = 105,
+  CTX_LAST = 166,
+  CTX_ABS_LEVEL = 227,
+  CTX_TRANSFORM_8X8 = 399,
+};
+enum { CAT_LUMA_DC = 0, CAT_LUMA_AC = 1, CAT_LUMA_4X4 = 2, CAT_CHROMA_DC = 3, CAT_CHROMA_AC = 4 };
+const int kCodedBlockCatOffset[5] = {0, 4, 8, 12, 16};
+const int kSigCatOffset[5] = {0, 15, 29, 44, 47};
+const int kAbsCatOffset[5] = {0, 10, 20, 30, 39};
+
+// type 0 I_NxN, 1 to 24 Intra16x16, 25 I_PCM, table 9-36
+void Generator::cabac_mb_type(int cur, int type) {
+  int inc = 0;
+  for (int dx = -1; dx <= 0; ++dx) {
+    int n = nb_addr(cur, dx, dx ? 0 : -1);
+    if (mb_avail(cur, n) && mbs_[n].kind != K_I4X4) ++inc;
+  }
+  enc_.decision(ctx_[CTX_MB_TYPE_I + inc], type != 0);
+  if (type == 0) return;
+  enc_.terminate(type == 25);
+  if (type == 25) return;
+  int chroma = ((type - 1) / 4) % 3;
+  enc_.decision(ctx_[CTX_MB_TYPE_I + 3], type >= 13);
+  enc_.decision(ctx_[CTX_MB_TYPE_I + 4], chroma != 0);
+  if (chroma) enc_.decision(ctx_[CTX_MB_TYPE_I + 5], chroma == 2);
+  int mode = (type - 1) % 4;
+  enc_.decision(ctx_[CTX_MB_TYPE_I + 6], mode >> 1);
+  enc_.decision(ctx_[CTX_MB_TYPE_I + 7], mode & 1);
+}
+
+void Generator::cabac_chroma_mode(int cur, int mode) {
+  int inc = 0;
+  for (int dx = -1; dx <= 0; ++dx) {
+    int n = nb_addr(cur, dx, dx ? 0 : -1);
+    if (mb_avail(cur, n) && mbs_[n].kind != K_PCM && mbs_[n].chroma_mode != 0) ++inc;
+  }
+  enc_.decision(ctx_[CTX_CHROMA_MODE + inc], mode > 0);
+  if (mode > 0) enc_.decision(ctx_[CTX_CHROMA_MODE + 3], mode > 1);
+  if (mode > 1) enc_.decision(ctx_[CTX_CHROMA_MODE + 3], mode > 2);
+}
+
+// prefix bins of the luma 8x8 blocks, then the chroma suffix
+void Generator::cabac_cbp(int cur, int cbp) {
+  int luma = cbp & 15, chroma = cbp >> 4;
+  for (int b8 = 0; b8 < 4; ++b8) {
+    int bx = b8 % 2, by = b8 / 2;
+    int cond[2];
+    for (int n = 0; n < 2; ++n) {
+      int x = bx - (n == 0), y = by - (n == 1);
+      if (x >= 0 && y >= 0) {
+        cond[n] = ((luma >> (2 * y + x)) & 1) == 0;
+        continue;
+      }
+      int m = nb_addr(cur, x < 0 ? -1 : 0, y < 0 ? -1 : 0);
+      int b8n = 2 * (y < 0 ? 1 : y) + (x < 0 ? 1 : x);
+      if (!mb_avail(cur, m) || mbs_[m].kind == K_PCM)
+        cond[n] = 0;
+      else
+        cond[n] = ((mbs_[m].cbp >> b8n) & 1) == 0;
+    }
+    enc_.decision(ctx_[CTX_CBP_LUMA + cond[0] + 2 * cond[1]], (luma >> b8) & 1);
+  }
+  if (opt_.mono) return;
+  int c[2][2];
+  for (int n = 0; n < 2; ++n) {
+    int m = nb_addr(cur, n == 0 ? -1 : 0, n == 0 ? 0 : -1);
+    int v = !mb_avail(cur, m) ? 0 : mbs_[m].kind == K_PCM ? 2 : mbs_[m].cbp >> 4;
+    c[n][0] = v != 0;
+    c[n][1] = v == 2;
+  }
+  enc_.decision(ctx_[CTX_CBP_CHROMA + c[0][0] + 2 * c[1][0]], chroma != 0);
+  if (chroma) enc_.decision(ctx_[CTX_CBP_CHROMA + 4 + c[0][1] + 2 * c[1][1]], chroma == 2);
+}
+
+void Generator::cabac_qp_delta(int cur, int delta) {
+  int prev = cur - 1;
+  int inc = prev >= 0 && mb_avail(cur, prev) && mbs_[prev].kind != K_PCM && mbs_[prev].qp_delta != 0;
+  int mapped = delta > 0 ? 2 * delta - 1 : -2 * delta;
+  for (int k = 0; k <= mapped; ++k) enc_.decision(ctx_[CTX_QP_DELTA + (k == 0 ? inc : k == 1 ? 2 : 3)], k < mapped);
+}
+
+// condTermFlagN of coded_block_flag for neighbour n (0 left, 1 above)
+bool Generator::coded_block_cond(int cur, int cat, int comp, int blk, int n) const {
+  int m = -1, k = 0;
+  if (cat == CAT_LUMA_DC || cat == CAT_CHROMA_DC) {
+    int a = nb_addr(cur, n == 0 ? -1 : 0, n == 0 ? 0 : -1);
+    if (mb_avail(cur, a)) m = a;
+  } else if (cat == CAT_CHROMA_AC) {
+    int x = blk % 2 - (n == 0), y = blk / 2 - (n == 1);
+    if (x >= 0 && y >= 0) {
+      m = cur;
+      k = 2 * y + x;
+    } else {
+      int a = nb_addr(cur, x < 0 ? -1 : 0, y < 0 ? -1 : 0);
+      if (mb_avail(cur, a)) m = a;
+      k = 2 * (y < 0 ? 1 : y) + (x < 0 ? 1 : x);
+    }
+  } else {
+    int bx = 4 * (((blk / 4) % 2) * 2 + (blk % 4) % 2), by = 4 * (((blk / 4) / 2) * 2 + (blk % 4) / 2);
+    if (!luma_avail(cur, bx - (n == 0), by - (n == 1), -1, &m, &k)) m = -1;
+  }
+  if (m < 0) return true;  // the current macroblock is intra
+  const MbState& s = mbs_[m];
+  if (s.kind == K_PCM) return true;
+  switch (cat) {
+    case CAT_LUMA_DC:
+      return s.kind == K_I16X16 && s.total_luma_dc > 0;
+    case CAT_CHROMA_DC:
+      return (s.cbp >> 4) != 0 && s.total_chroma_dc[comp] > 0;
+    case CAT_CHROMA_AC:
+      return (s.cbp >> 4) == 2 && s.total_chroma[comp][k] > 0;
+    default:
+      return ((s.cbp >> (k / 4)) & 1) && s.total_luma[k] > 0;
+  }
+}
+
+void Generator::cabac_exp_golomb(int value, int k) {
+  while (value >= (1 << k)) {
+    enc_.bypass(1);
+    value -= 1 << k;
+    ++k;
+  }
+  enc_.bypass(0);
+  while (k--) enc_.bypass((value >> k) & 1);
+}
+
+// residual_block_cabac of a frame macroblock
+void Generator::cabac_residual(int cur, int cat, int comp, int blk, const std::vector<int>& levels, int max_coeff) {
+  int last = -1;
+  for (int i = 0; i < max_coeff; ++i)
+    if (levels[i]) last = i;
+  int inc = coded_block_cond(cur, cat, comp, blk, 0) + 2 * coded_block_cond(cur, cat, comp, blk, 1);
+  enc_.decision(ctx_[CTX_CODED_BLOCK + kCodedBlockCatOffset[cat] + inc], last >= 0);
+  if (last < 0) return;
+  for (int i = 0; i < max_coeff - 1; ++i) {
+    int ctx_inc = cat == CAT_CHROMA_DC ? (i < 2 ? i : 2) : i;
+    enc_.decision(ctx_[CTX_SIG + kSigCatOffset[cat] + ctx_inc], levels[i] != 0);
+    if (!levels[i]) continue;
+    enc_.decision(ctx_[CTX_LAST + kSigCatOffset[cat] + ctx_inc], i == last);
+    if (i == last) break;
+  }
+  int eq1 = 0, gt1 = 0;
+  int base = CTX_ABS_LEVEL + kAbsCatOffset[cat];
+  for (int i = last; i >= 0; --i) {
+    if (!levels[i]) continue;
+    int abs_minus1 = (levels[i] < 0 ? -levels[i] : levels[i]) - 1;
+    enc_.decision(ctx_[base + (gt1 ? 0 : std::min(4, 1 + eq1))], abs_minus1 > 0);
+    if (abs_minus1 > 0) {
+      int inc1 = 5 + std::min(cat == CAT_CHROMA_DC ? 3 : 4, gt1);
+      for (int k = 1; k < 14; ++k) {
+        enc_.decision(ctx_[base + inc1], k < abs_minus1);
+        if (k >= abs_minus1) break;
+      }
+      if (abs_minus1 >= 14) cabac_exp_golomb(abs_minus1 - 14, 0);
+    }
+    if (abs_minus1)
+      ++gt1;
+    else
+      ++eq1;
+    enc_.bypass(levels[i] < 0);
+  }
+}
+
+void Generator::put_chroma_mode(BitWriter& bw, int cur, int mode) {
+  mbs_[cur].chroma_mode = mode;
+  if (opt_.cabac)
+    cabac_chroma_mode(cur, mode);
+  else
+    bw.ue(static_cast<uint32_t>(mode));
+}
+
+void Generator::put_qp_delta(BitWriter& bw, int cur, int delta) {
+  if (opt_.cabac)
+    cabac_qp_delta(cur, delta);
+  else
+    bw.se(delta);
+  mbs_[cur].qp_delta = delta;
+}
+
+// levels in coding order, the non-zero count goes to the macroblock state
+void Generator::put_residual(BitWriter& bw, int cur, int cat, int comp, int blk, const std::vector<int>& levels,
+                             int max_coeff, int nc) {
+  if (opt_.cabac)
+    cabac_residual(cur, cat, comp, blk, levels, max_coeff);
+  else
+    residual(bw, levels, max_coeff, nc);
+  int t = 0;
+  for (int v : levels) t += v != 0;
+  MbState& mb = mbs_[cur];
+  if (cat == CAT_LUMA_DC)
+    mb.total_luma_dc = static_cast<uint8_t>(t);
+  else if (cat == CAT_CHROMA_DC)
+    mb.total_chroma_dc[comp] = static_cast<uint8_t>(t);
+  else if (cat == CAT_CHROMA_AC)
+    mb.total_chroma[comp][blk] = static_cast<uint8_t>(t);
+  else
+    mb.total_luma[blk] = static_cast<uint8_t>(t);
+}
+
 void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
   MbState& mb = mbs_[cur];
   int a = nb_addr(cur, -1, 0), b = nb_addr(cur, 0, -1), d = nb_addr(cur, -1, -1);
@@ -460,13 +697,29 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
 
   if (chance(opt_.pcm_pct)) {
     mb.kind = K_PCM;
-    bw.ue(25);
-    while (!bw.aligned()) bw.bit(0);
+    if (opt_.cabac) {
+      // the encoder flush ends with a 1 bit before the zero alignment
+      cabac_mb_type(cur, 25);
+      while (!enc_.byte_aligned()) enc_.put_bits(0, 1);
+    } else {
+      bw.ue(25);
+      while (!bw.aligned()) bw.bit(0);
+    }
     int samples = chroma ? 384 : 256;
-    for (int i = 0; i < samples; ++i) bw.u(8, chance(5) ? 0 : static_cast<uint32_t>(rnd(0, 255)));
+    for (int i = 0; i < samples; ++i) {
+      uint32_t v = chance(5) ? 0 : static_cast<uint32_t>(rnd(0, 255));
+      if (opt_.cabac)
+        enc_.put_bits(v, 8);
+      else
+        bw.u(8, v);
+    }
+    if (opt_.cabac) enc_.start();
     for (auto& t : mb.total_luma) t = 16;
     for (auto& c : mb.total_chroma)
       for (auto& t : c) t = 16;
+    mb.total_luma_dc = 16;
+    mb.total_chroma_dc[0] = mb.total_chroma_dc[1] = 16;
+    mb.cbp = 0x2f;
     mb.coded = true;
     return;
   }
@@ -491,27 +744,35 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
     if (av_a && av_b && av_d) ok.push_back(3);
     int mode = ok[rnd(0, static_cast<int>(ok.size()) - 1)];
     bool luma_ac = chance(50);
-    bw.ue(static_cast<uint32_t>(1 + mode + 4 * cbp_chroma + (luma_ac ? 12 : 0)));
-    if (chroma) bw.ue(static_cast<uint32_t>(chroma_mode()));
-    bw.se(delta);
+    int type = 1 + mode + 4 * cbp_chroma + (luma_ac ? 12 : 0);
+    mb.cbp = (luma_ac ? 15 : 0) | (cbp_chroma << 4);
+    if (opt_.cabac)
+      cabac_mb_type(cur, type);
+    else
+      bw.ue(static_cast<uint32_t>(type));
+    if (chroma) put_chroma_mode(bw, cur, chroma_mode());
+    put_qp_delta(bw, cur, delta);
     qp += delta;
-    residual(bw, random_levels(16, qp), 16, nc_luma(cur, 0));
+    put_residual(bw, cur, CAT_LUMA_DC, 0, 0, random_levels(16, qp), 16, nc_luma(cur, 0));
     for (int blk = 0; blk < 16; ++blk) {
       if (!luma_ac) {
         mb.total_luma[blk] = 0;
         continue;
       }
-      std::vector<int> lv = random_levels(15, qp);
-      int nc = nc_luma(cur, blk);
-      residual(bw, lv, 15, nc);
-      int t = 0;
-      for (int v : lv) t += v != 0;
-      mb.total_luma[blk] = static_cast<uint8_t>(t);
+      put_residual(bw, cur, CAT_LUMA_AC, 0, blk, random_levels(15, qp), 15, nc_luma(cur, blk));
     }
   } else {
     mb.kind = K_I4X4;
-    bw.ue(0);
-    if (opt_.t8x8_pps) bw.u(1, 0);
+    if (opt_.cabac) {
+      cabac_mb_type(cur, 0);
+      if (opt_.t8x8_pps) {
+        int inc = 0;  // no I8x8 macroblocks are written
+        enc_.decision(ctx_[CTX_TRANSFORM_8X8 + inc], 0);
+      }
+    } else {
+      bw.ue(0);
+      if (opt_.t8x8_pps) bw.u(1, 0);
+    }
     for (int blk = 0; blk < 16; ++blk) {
       int bx = 4 * (((blk / 4) % 2) * 2 + (blk % 4) % 2), by = 4 * (((blk / 4) / 2) * 2 + (blk % 4) / 2);
       int ma = -1, ba = -1, mbb = -1, bb = -1;
@@ -540,25 +801,35 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
         int mb_mode = mbs_[mbb].kind == K_I4X4 ? mbs_[mbb].modes[bb] : 2;
         pred = ma_mode < mb_mode ? ma_mode : mb_mode;
       }
-      if (mode == pred) {
+      int rem = mode < pred ? mode : mode - 1;
+      if (opt_.cabac) {
+        enc_.decision(ctx_[CTX_PREV_INTRA_MODE], mode == pred);
+        if (mode != pred)
+          for (int k = 0; k < 3; ++k) enc_.decision(ctx_[CTX_REM_INTRA_MODE], (rem >> k) & 1);
+      } else if (mode == pred) {
         bw.u(1, 1);
       } else {
         bw.u(1, 0);
-        bw.u(3, static_cast<uint32_t>(mode < pred ? mode : mode - 1));
+        bw.u(3, static_cast<uint32_t>(rem));
       }
       mb.modes[blk] = mode;
     }
-    if (chroma) bw.ue(static_cast<uint32_t>(chroma_mode()));
+    if (chroma) put_chroma_mode(bw, cur, chroma_mode());
     int cbp_luma = rnd(0, 15);
     int cbp = cbp_luma | (cbp_chroma << 4);
-    const uint8_t* table = chroma ? hv::kCbpIntra420 : hv::kCbpIntraMono;
-    int entries = chroma ? 48 : 16;
-    int code = -1;
-    for (int k = 0; k < entries; ++k)
-      if (table[k] == cbp) code = k;
-    bw.ue(static_cast<uint32_t>(code));
+    if (opt_.cabac) {
+      cabac_cbp(cur, cbp);
+    } else {
+      const uint8_t* table = chroma ? hv::kCbpIntra420 : hv::kCbpIntraMono;
+      int entries = chroma ? 48 : 16;
+      int code = -1;
+      for (int k = 0; k < entries; ++k)
+        if (table[k] == cbp) code = k;
+      bw.ue(static_cast<uint32_t>(code));
+    }
+    mb.cbp = cbp;
     if (cbp) {
-      bw.se(delta);
+      put_qp_delta(bw, cur, delta);
       qp += delta;
     }
     for (int blk = 0; blk < 16; ++blk) {
@@ -566,28 +837,20 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
         mb.total_luma[blk] = 0;
         continue;
       }
-      std::vector<int> lv = random_levels(16, qp);
-      residual(bw, lv, 16, nc_luma(cur, blk));
-      int t = 0;
-      for (int v : lv) t += v != 0;
-      mb.total_luma[blk] = static_cast<uint8_t>(t);
+      put_residual(bw, cur, CAT_LUMA_4X4, 0, blk, random_levels(16, qp), 16, nc_luma(cur, blk));
     }
   }
 
   if (chroma) {
     if (cbp_chroma)
-      for (int comp = 0; comp < 2; ++comp) residual(bw, random_levels(4, qp), 4, -1);
+      for (int comp = 0; comp < 2; ++comp) put_residual(bw, cur, CAT_CHROMA_DC, comp, 0, random_levels(4, qp), 4, -1);
     for (int comp = 0; comp < 2; ++comp)
       for (int blk = 0; blk < 4; ++blk) {
         if (cbp_chroma < 2) {
           mb.total_chroma[comp][blk] = 0;
           continue;
         }
-        std::vector<int> lv = random_levels(15, qp);
-        residual(bw, lv, 15, nc_chroma(cur, comp, blk));
-        int t = 0;
-        for (int v : lv) t += v != 0;
-        mb.total_chroma[comp][blk] = static_cast<uint8_t>(t);
+        put_residual(bw, cur, CAT_CHROMA_AC, comp, blk, random_levels(15, qp), 15, nc_chroma(cur, comp, blk));
       }
   }
   mb.coded = true;
@@ -611,12 +874,29 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
     bw.se(rnd(-6, 6));
     bw.se(rnd(-6, 6));
   }
+  if (!opt_.cabac) {
+    for (int k = 0; k < count; ++k) {
+      mbs_[first + k].slice = first;
+      write_mb(bw, first + k, qp);
+    }
+    bw.trailing();
+    return bw.bytes();
+  }
+
+  // CABAC data follows the header from the next byte on
+  while (!bw.aligned()) bw.bit(1);
+  hv::cabac_init_contexts(ctx_, hv::SLICE_I, 0, qp);
+  enc_ = hv::CabacEncoder();
+  enc_.start();
   for (int k = 0; k < count; ++k) {
     mbs_[first + k].slice = first;
     write_mb(bw, first + k, qp);
+    enc_.terminate(k == count - 1);
   }
-  bw.trailing();
-  return bw.bytes();
+  enc_.finish();
+  std::vector<uint8_t> rbsp = bw.bytes();
+  rbsp.insert(rbsp.end(), enc_.bytes().begin(), enc_.bytes().end());
+  return rbsp;
 }
 
 std::vector<uint8_t> Generator::run() {
@@ -671,7 +951,11 @@ std::vector<uint8_t> Generator::run() {
       int at = rnd(1, static_cast<int>(order.size()) - 1);
       order.insert(order.begin() + at + 1, order[rnd(0, at)]);
     }
-    for (int k : order) nal(out, ref ? 2 : 0, type, slices[k]);
+    for (int k : order) {
+      nal(out, ref ? 2 : 0, type, slices[k]);
+      // cabac_zero_word with its emulation prevention byte
+      for (int z = 0; z < opt_.zero_words; ++z) out.insert(out.end(), {0, 0, 3});
+    }
   }
   return out;
 }
@@ -710,6 +994,8 @@ int main(int argc, char** argv) {
     else if (a == "--truncate") o.truncate = atoi(value().c_str());
     else if (a == "--backward") o.backward = atoi(value().c_str());
     else if (a == "--drop") o.drop = atoi(value().c_str());
+    else if (a == "--cabac") o.cabac = true;
+    else if (a == "--zero-words") o.zero_words = atoi(value().c_str());
     else usage(("unknown option " + a).c_str());
   }
   if (o.out.empty()) usage("no --out given");
