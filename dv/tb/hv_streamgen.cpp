@@ -38,6 +38,7 @@ struct Options {
   int drop = 0;
   bool cabac = false;
   int zero_words = 0;
+  bool field = false;
 };
 
 [[noreturn]] void usage(const char* why) {
@@ -46,7 +47,8 @@ struct Options {
           "usage: hv_streamgen --out FILE [--seed N] [--size WxH] [--frames N] [--mono] [--cip] [--t8x8]\n"
           "                    [--nonref] [--pcm-pct P] [--i16-pct P] [--slices one|rows|mb1|random|N]\n"
           "                    [--deblock 0|1|2] [--qp MIN:MAX] [--crop R:B] [--corrupt K] [--truncate K]\n"
-          "                    [--backward K] [--drop K] [--cabac] [--zero-words N]\n",
+          "                    [--backward K] [--drop K] [--cabac] [--zero-words N]\n"
+          "                    [--field]\n",
           why);
   exit(2);
 }
@@ -204,7 +206,7 @@ class Generator {
   void nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp);
   std::vector<uint8_t> sps();
   std::vector<uint8_t> pps();
-  std::vector<uint8_t> slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num);
+  std::vector<uint8_t> slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num, int parity);
 
   bool mb_avail(int cur, int addr) const {
     return addr >= 0 && addr < cur && mbs_[addr].coded && mbs_[addr].slice == mbs_[cur].slice;
@@ -282,17 +284,19 @@ std::vector<uint8_t> Generator::sps() {
   bw.ue(1);
   bw.u(1, 0);
   bw.ue(static_cast<uint32_t>(w_ - 1));
-  bw.ue(static_cast<uint32_t>(h_ - 1));
-  bw.u(1, 1);
+  bw.ue(static_cast<uint32_t>(opt_.field ? h_ / 2 - 1 : h_ - 1));
+  bw.u(1, !opt_.field);
+  if (opt_.field) bw.u(1, 0);  // mb_adaptive_frame_field_flag
   bw.u(1, 1);
   bool crop = opt_.crop_right || opt_.crop_bottom;
   bw.u(1, crop);
   if (crop) {
     int unit = opt_.mono ? 1 : 2;
+    int unit_y = unit * (opt_.field ? 2 : 1);
     bw.ue(0);
     bw.ue(static_cast<uint32_t>(opt_.crop_right / unit));
     bw.ue(0);
-    bw.ue(static_cast<uint32_t>(opt_.crop_bottom / unit));
+    bw.ue(static_cast<uint32_t>(opt_.crop_bottom / unit_y));
   }
   bw.u(1, 0);
   bw.trailing();
@@ -493,6 +497,8 @@ enum {
   CTX_SIG = 105,
   CTX_LAST = 166,
   CTX_ABS_LEVEL = 227,
+  CTX_SIG_FIELD = 277,
+  CTX_LAST_FIELD = 338,
   CTX_TRANSFORM_8X8 = 399,
 };
 enum { CAT_LUMA_DC = 0, CAT_LUMA_AC = 1, CAT_LUMA_4X4 = 2, CAT_CHROMA_DC = 3, CAT_CHROMA_AC = 4 };
@@ -616,7 +622,7 @@ void Generator::cabac_exp_golomb(int value, int k) {
   while (k--) enc_.bypass((value >> k) & 1);
 }
 
-// residual_block_cabac of a frame macroblock
+// residual_block_cabac
 void Generator::cabac_residual(int cur, int cat, int comp, int blk, const std::vector<int>& levels, int max_coeff) {
   int last = -1;
   for (int i = 0; i < max_coeff; ++i)
@@ -626,9 +632,9 @@ void Generator::cabac_residual(int cur, int cat, int comp, int blk, const std::v
   if (last < 0) return;
   for (int i = 0; i < max_coeff - 1; ++i) {
     int ctx_inc = cat == CAT_CHROMA_DC ? (i < 2 ? i : 2) : i;
-    enc_.decision(ctx_[CTX_SIG + kSigCatOffset[cat] + ctx_inc], levels[i] != 0);
+    enc_.decision(ctx_[(opt_.field ? CTX_SIG_FIELD : CTX_SIG) + kSigCatOffset[cat] + ctx_inc], levels[i] != 0);
     if (!levels[i]) continue;
-    enc_.decision(ctx_[CTX_LAST + kSigCatOffset[cat] + ctx_inc], i == last);
+    enc_.decision(ctx_[(opt_.field ? CTX_LAST_FIELD : CTX_LAST) + kSigCatOffset[cat] + ctx_inc], i == last);
     if (i == last) break;
   }
   int eq1 = 0, gt1 = 0;
@@ -856,12 +862,18 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
   mb.coded = true;
 }
 
-std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num) {
+// parity 0 for a frame, 1 for a top and 2 for a bottom field
+std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num,
+                                      int parity) {
   BitWriter bw;
   bw.ue(static_cast<uint32_t>(first));
   bw.ue(7);
   bw.ue(0);
   bw.u(4, static_cast<uint32_t>(frame_num));
+  if (opt_.field) {
+    bw.u(1, parity != 0);
+    if (parity) bw.u(1, parity == 2);
+  }
   if (idr) bw.ue(static_cast<uint32_t>(pic & 1));
   if (ref) {
     bw.u(1, 0);
@@ -906,55 +918,61 @@ std::vector<uint8_t> Generator::run() {
   pic_init_qp_ = rnd(opt_.qp_min, opt_.qp_max);
   nal(out, 3, 7, sps());
   nal(out, 3, 8, pps());
-  int total = w_ * h_;
+  int total = w_ * h_ / (opt_.field ? 2 : 1);
   int prev_ref_frame_num = 0;
   for (int pic = 0; pic < opt_.frames; ++pic) {
-    bool idr = pic == 0;
-    bool ref = idr || !opt_.nonref || (pic % 2 == 0);
-    int frame_num = idr ? 0 : (prev_ref_frame_num + 1) & 15;
+    bool ref = pic == 0 || opt_.field || !opt_.nonref || (pic % 2 == 0);
+    int frame_num = pic == 0 ? 0 : (prev_ref_frame_num + 1) & 15;
     if (ref) prev_ref_frame_num = frame_num;
-    mbs_.assign(total, MbState());
 
-    // slice layout
-    std::vector<std::pair<int, int>> layout;
-    int pos = 0;
-    while (pos < total) {
-      int n = total;
-      if (opt_.slices == "rows") n = w_;
-      else if (opt_.slices == "mb1") n = 1;
-      else if (opt_.slices == "random") n = rnd(1, 2 * w_);
-      else if (opt_.slices != "one") n = (total + atoi(opt_.slices.c_str()) - 1) / atoi(opt_.slices.c_str());
-      if (n < 1) n = 1;
-      if (pos + n > total) n = total - pos;
-      layout.push_back({pos, n});
-      pos += n;
-    }
+    // a frame, or a top field and a bottom field that is never IDR
+    for (int parity = opt_.field ? 1 : 0; parity <= (opt_.field ? 2 : 0); ++parity) {
+      bool idr = pic == 0 && parity < 2;
+      mbs_.assign(total, MbState());
 
-    std::vector<std::vector<uint8_t>> slices;
-    for (auto& s : layout) slices.push_back(slice(pic, s.first, s.second, rnd(opt_.qp_min, opt_.qp_max), idr, ref, frame_num));
+      // slice layout
+      std::vector<std::pair<int, int>> layout;
+      int pos = 0;
+      while (pos < total) {
+        int n = total;
+        if (opt_.slices == "rows") n = w_;
+        else if (opt_.slices == "mb1") n = 1;
+        else if (opt_.slices == "random") n = rnd(1, 2 * w_);
+        else if (opt_.slices != "one") n = (total + atoi(opt_.slices.c_str()) - 1) / atoi(opt_.slices.c_str());
+        if (n < 1) n = 1;
+        if (pos + n > total) n = total - pos;
+        layout.push_back({pos, n});
+        pos += n;
+      }
 
-    // damage, applied to the RBSP so start codes stay intact
-    int type = idr ? 5 : 1;
-    std::vector<int> order;
-    for (size_t k = 0; k < slices.size(); ++k) order.push_back(static_cast<int>(k));
-    for (int k = 0; k < opt_.corrupt; ++k) {
-      auto& s = slices[rnd(0, static_cast<int>(slices.size()) - 1)];
-      if (s.size() < 4) continue;
-      for (int f = 0; f < 3; ++f) s[rnd(2, static_cast<int>(s.size()) - 1)] ^= static_cast<uint8_t>(1 << rnd(0, 7));
-    }
-    for (int k = 0; k < opt_.truncate; ++k) {
-      auto& s = slices[rnd(0, static_cast<int>(slices.size()) - 1)];
-      if (s.size() > 4) s.resize(s.size() / 2 + 1);
-    }
-    for (int k = 0; k < opt_.drop && order.size() > 1; ++k) order.erase(order.begin() + rnd(1, static_cast<int>(order.size()) - 1));
-    for (int k = 0; k < opt_.backward && order.size() > 1; ++k) {
-      int at = rnd(1, static_cast<int>(order.size()) - 1);
-      order.insert(order.begin() + at + 1, order[rnd(0, at)]);
-    }
-    for (int k : order) {
-      nal(out, ref ? 2 : 0, type, slices[k]);
-      // cabac_zero_word with its emulation prevention byte
-      for (int z = 0; z < opt_.zero_words; ++z) out.insert(out.end(), {0, 0, 3});
+      std::vector<std::vector<uint8_t>> slices;
+      for (auto& s : layout)
+        slices.push_back(slice(pic, s.first, s.second, rnd(opt_.qp_min, opt_.qp_max), idr, ref, frame_num, parity));
+
+      // damage, applied to the RBSP so start codes stay intact
+      int type = idr ? 5 : 1;
+      std::vector<int> order;
+      for (size_t k = 0; k < slices.size(); ++k) order.push_back(static_cast<int>(k));
+      for (int k = 0; k < opt_.corrupt; ++k) {
+        auto& s = slices[rnd(0, static_cast<int>(slices.size()) - 1)];
+        if (s.size() < 4) continue;
+        for (int f = 0; f < 3; ++f) s[rnd(2, static_cast<int>(s.size()) - 1)] ^= static_cast<uint8_t>(1 << rnd(0, 7));
+      }
+      for (int k = 0; k < opt_.truncate; ++k) {
+        auto& s = slices[rnd(0, static_cast<int>(slices.size()) - 1)];
+        if (s.size() > 4) s.resize(s.size() / 2 + 1);
+      }
+      for (int k = 0; k < opt_.drop && order.size() > 1; ++k)
+        order.erase(order.begin() + rnd(1, static_cast<int>(order.size()) - 1));
+      for (int k = 0; k < opt_.backward && order.size() > 1; ++k) {
+        int at = rnd(1, static_cast<int>(order.size()) - 1);
+        order.insert(order.begin() + at + 1, order[rnd(0, at)]);
+      }
+      for (int k : order) {
+        nal(out, ref ? 2 : 0, type, slices[k]);
+        // cabac_zero_word with its emulation prevention byte
+        for (int z = 0; z < opt_.zero_words; ++z) out.insert(out.end(), {0, 0, 3});
+      }
     }
   }
   return out;
@@ -996,10 +1014,12 @@ int main(int argc, char** argv) {
     else if (a == "--drop") o.drop = atoi(value().c_str());
     else if (a == "--cabac") o.cabac = true;
     else if (a == "--zero-words") o.zero_words = atoi(value().c_str());
+    else if (a == "--field") o.field = true;
     else usage(("unknown option " + a).c_str());
   }
   if (o.out.empty()) usage("no --out given");
   if (o.width < 48 || o.height < 48 || o.width % 16 || o.height % 16) usage("--size must be whole macroblocks, at least 48");
+  if (o.field && (o.height < 96 || o.height % 32)) usage("--field needs a height of whole macroblock pairs, at least 96");
   Generator g(o);
   std::vector<uint8_t> bytes = g.run();
   FILE* f = fopen(o.out.c_str(), "wb");
