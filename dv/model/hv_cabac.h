@@ -90,4 +90,9 @@ int cabac_self_test();
 extern const uint8_t kCabacRangeLps[64][4];
 extern const uint8_t kCabacNextLps[64];
 
+// ctxIdxInc of significant_coeff_flag (frame, field) and
+// last_significant_coeff_flag in 8x8 blocks by levelListIdx, table 9-43
+extern const uint8_t kCabacSig8x8[2][63];
+extern const uint8_t kCabacLast8x8[63];
+
 }  // namespace hv

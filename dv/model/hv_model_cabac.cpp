@@ -52,22 +52,6 @@ const int kCodedBlockCatOffset[5] = {0, 4, 8, 12, 16};
 const int kSigCatOffset[5] = {0, 15, 29, 44, 47};
 const int kAbsCatOffset[5] = {0, 10, 20, 30, 39};
 
-// ctxIdxInc of 8x8 blocks by levelListIdx, table 9-43
-const uint8_t kSig8x8Frame[63] = {
-    0,  1,  2,  3,  4,  5,  5,  4,  4,  3,  3,  4,  4,  4,  5,  5,  4,  4,  4,  4,  3,
-    3,  6,  7,  7,  7,  8,  9,  10, 9,  8,  7,  7,  6,  11, 12, 13, 11, 6,  7,  8,  9,
-    14, 10, 9,  8,  6,  11, 12, 13, 11, 6,  9,  14, 10, 9,  11, 12, 13, 11, 14, 10, 12,
-};
-const uint8_t kSig8x8Field[63] = {
-    0,  1,  1,  2,  2,  3,  3,  4,  5,  6,  7,  7,  7,  8,  4,  5,  6,  9,  10, 10, 8,
-    11, 12, 11, 9,  9,  10, 10, 8,  11, 12, 11, 9,  9,  10, 10, 8,  11, 12, 11, 9,  9,
-    10, 10, 8,  13, 13, 9,  9,  10, 10, 8,  13, 13, 9,  9,  10, 10, 14, 14, 14, 14, 14,
-};
-const uint8_t kLast8x8[63] = {
-    0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2,
-    3, 3, 3, 3, 3, 3, 3, 3, 4, 4, 4, 4, 4, 4, 4, 4, 5, 5, 5, 5, 6, 6, 6, 6, 7, 7, 7, 7, 8, 8, 8,
-};
-
 // prediction lists as a mask, bit 0 for list 0 and bit 1 for list 1
 enum { PRED_L0 = 1, PRED_L1 = 2, PRED_BI = 3 };
 
@@ -447,8 +431,8 @@ bool CabacSliceDecoder::residual_block(MbRecord& mb, int cat, int comp, int blk,
   for (int i = 0; i < max_coeff - 1; ++i) {
     int sig_inc, last_inc;
     if (cat == CAT_LUMA_8X8) {
-      sig_inc = field ? kSig8x8Field[i] : kSig8x8Frame[i];
-      last_inc = kLast8x8[i];
+      sig_inc = kCabacSig8x8[field][i];
+      last_inc = kCabacLast8x8[i];
     } else if (cat == CAT_CHROMA_DC) {
       sig_inc = last_inc = std::min(i, 2);
     } else {

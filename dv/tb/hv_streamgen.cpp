@@ -172,7 +172,7 @@ class VlcTables {
   std::map<int, Code> run_before_[8];
 };
 
-enum Kind { K_I4X4, K_I16X16, K_PCM };
+enum Kind { K_I4X4, K_I16X16, K_PCM, K_I8X8 };
 
 struct MbState {
   bool coded = false;
@@ -232,6 +232,7 @@ class Generator {
   void cabac_cbp(int cur, int cbp);
   void cabac_qp_delta(int cur, int delta);
   void cabac_residual(int cur, int cat, int comp, int blk, const std::vector<int>& levels, int max_coeff);
+  void cabac_residual_8x8(const std::vector<int>& levels);
   bool coded_block_cond(int cur, int cat, int comp, int blk, int n) const;
   void cabac_exp_golomb(int value, int k);
 
@@ -500,6 +501,11 @@ enum {
   CTX_SIG_FIELD = 277,
   CTX_LAST_FIELD = 338,
   CTX_TRANSFORM_8X8 = 399,
+  CTX_SIG_8X8 = 402,
+  CTX_LAST_8X8 = 417,
+  CTX_ABS_LEVEL_8X8 = 426,
+  CTX_SIG_8X8_FIELD = 436,
+  CTX_LAST_8X8_FIELD = 451,
 };
 enum { CAT_LUMA_DC = 0, CAT_LUMA_AC = 1, CAT_LUMA_4X4 = 2, CAT_CHROMA_DC = 3, CAT_CHROMA_AC = 4 };
 const int kCodedBlockCatOffset[5] = {0, 4, 8, 12, 16};
@@ -511,7 +517,7 @@ void Generator::cabac_mb_type(int cur, int type) {
   int inc = 0;
   for (int dx = -1; dx <= 0; ++dx) {
     int n = nb_addr(cur, dx, dx ? 0 : -1);
-    if (mb_avail(cur, n) && mbs_[n].kind != K_I4X4) ++inc;
+    if (mb_avail(cur, n) && mbs_[n].kind != K_I4X4 && mbs_[n].kind != K_I8X8) ++inc;
   }
   enc_.decision(ctx_[CTX_MB_TYPE_I + inc], type != 0);
   if (type == 0) return;
@@ -659,6 +665,37 @@ void Generator::cabac_residual(int cur, int cat, int comp, int blk, const std::v
   }
 }
 
+// residual_block_cabac of an 8x8 block, which has no coded_block_flag in 4:2:0
+void Generator::cabac_residual_8x8(const std::vector<int>& levels) {
+  int last = -1;
+  for (int i = 0; i < 64; ++i)
+    if (levels[i]) last = i;
+  for (int i = 0; i < 63; ++i) {
+    enc_.decision(ctx_[(opt_.field ? CTX_SIG_8X8_FIELD : CTX_SIG_8X8) + hv::kCabacSig8x8[opt_.field][i]], levels[i] != 0);
+    if (!levels[i]) continue;
+    enc_.decision(ctx_[(opt_.field ? CTX_LAST_8X8_FIELD : CTX_LAST_8X8) + hv::kCabacLast8x8[i]], i == last);
+    if (i == last) break;
+  }
+  int eq1 = 0, gt1 = 0;
+  for (int i = last; i >= 0; --i) {
+    if (!levels[i]) continue;
+    int abs_minus1 = (levels[i] < 0 ? -levels[i] : levels[i]) - 1;
+    enc_.decision(ctx_[CTX_ABS_LEVEL_8X8 + (gt1 ? 0 : std::min(4, 1 + eq1))], abs_minus1 > 0);
+    if (abs_minus1 > 0) {
+      for (int k = 1; k < 14; ++k) {
+        enc_.decision(ctx_[CTX_ABS_LEVEL_8X8 + 5 + std::min(4, gt1)], k < abs_minus1);
+        if (k >= abs_minus1) break;
+      }
+      if (abs_minus1 >= 14) cabac_exp_golomb(abs_minus1 - 14, 0);
+    }
+    if (abs_minus1)
+      ++gt1;
+    else
+      ++eq1;
+    enc_.bypass(levels[i] < 0);
+  }
+}
+
 void Generator::put_chroma_mode(BitWriter& bw, int cur, int mode) {
   mbs_[cur].chroma_mode = mode;
   if (opt_.cabac)
@@ -768,18 +805,20 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
       put_residual(bw, cur, CAT_LUMA_AC, 0, blk, random_levels(15, qp), 15, nc_luma(cur, blk));
     }
   } else {
-    mb.kind = K_I4X4;
+    // I8x8 macroblocks are written in CABAC streams only
+    bool t8 = opt_.cabac && opt_.t8x8_pps && chance(50);
+    mb.kind = t8 ? K_I8X8 : K_I4X4;
     if (opt_.cabac) {
       cabac_mb_type(cur, 0);
       if (opt_.t8x8_pps) {
-        int inc = 0;  // no I8x8 macroblocks are written
-        enc_.decision(ctx_[CTX_TRANSFORM_8X8 + inc], 0);
+        int inc = (av_a && mbs_[a].kind == K_I8X8) + (av_b && mbs_[b].kind == K_I8X8);
+        enc_.decision(ctx_[CTX_TRANSFORM_8X8 + inc], t8);
       }
     } else {
       bw.ue(0);
       if (opt_.t8x8_pps) bw.u(1, 0);
     }
-    for (int blk = 0; blk < 16; ++blk) {
+    for (int blk = 0; blk < 16; blk += t8 ? 4 : 1) {
       int bx = 4 * (((blk / 4) % 2) * 2 + (blk % 4) % 2), by = 4 * (((blk / 4) / 2) * 2 + (blk % 4) / 2);
       int ma = -1, ba = -1, mbb = -1, bb = -1;
       bool la = luma_avail(cur, bx - 1, by, blk, &ma, &ba);
@@ -802,9 +841,11 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
       }
       int mode = ok[rnd(0, static_cast<int>(ok.size()) - 1)];
       int pred = 2;
+      // an 8x8 neighbour holds its mode in each of its 4x4 blocks
       if (la && lb) {
-        int ma_mode = mbs_[ma].kind == K_I4X4 ? mbs_[ma].modes[ba] : 2;
-        int mb_mode = mbs_[mbb].kind == K_I4X4 ? mbs_[mbb].modes[bb] : 2;
+        auto nxn = [&](int m) { return mbs_[m].kind == K_I4X4 || mbs_[m].kind == K_I8X8; };
+        int ma_mode = nxn(ma) ? mbs_[ma].modes[ba] : 2;
+        int mb_mode = nxn(mbb) ? mbs_[mbb].modes[bb] : 2;
         pred = ma_mode < mb_mode ? ma_mode : mb_mode;
       }
       int rem = mode < pred ? mode : mode - 1;
@@ -818,7 +859,7 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
         bw.u(1, 0);
         bw.u(3, static_cast<uint32_t>(rem));
       }
-      mb.modes[blk] = mode;
+      for (int k = 0; k < (t8 ? 4 : 1); ++k) mb.modes[blk + k] = mode;
     }
     if (chroma) put_chroma_mode(bw, cur, chroma_mode());
     int cbp_luma = rnd(0, 15);
@@ -841,6 +882,19 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
     for (int blk = 0; blk < 16; ++blk) {
       if (!(cbp_luma & (1 << (blk / 4)))) {
         mb.total_luma[blk] = 0;
+        continue;
+      }
+      if (t8) {
+        if (blk % 4) continue;
+        // an 8x8 block has no coded_block_flag, so it carries at least one level
+        std::vector<int> lv = random_levels(64, qp);
+        bool any = false;
+        for (int v : lv) any |= v != 0;
+        if (!any) lv[rnd(0, 63)] = chance(50) ? 1 : -1;
+        cabac_residual_8x8(lv);
+        int t = 0;
+        for (int v : lv) t += v != 0;
+        for (int k = 0; k < 4; ++k) mb.total_luma[blk + k] = static_cast<uint8_t>(t);
         continue;
       }
       put_residual(bw, cur, CAT_LUMA_4X4, 0, blk, random_levels(16, qp), 16, nc_luma(cur, blk));
