@@ -33,9 +33,41 @@ without decoding.
 `H264Model` decodes from the slice data on and never parses headers. The
 start of slice data, syntax errors, skipped slice entries and concealment
 follow the Interface Specification, sections "Decoding" and "Errors and
-concealment". A P or B slice entry is concealed and marks the picture
+concealment". A CAVLC P or B slice entry is concealed and marks the picture
 UNSUPPORTED. After the loop filter the picture is stored in the model's own
 copy of the DPB buffer named by TARGET_DPB.
+
+## CABAC
+
+CABAC slices of I, P and B type are decoded by `CabacSliceDecoder` in
+`hv_model_cabac.cpp` on top of the arithmetic decoder of `hv_cabac.h`. The
+slice data starts with the cabac_alignment_one_bit run, the 460 contexts
+are initialised from SliceQPY and cabac_init_idc, and each macroblock is
+followed by end_of_slice_flag. The syntax of P and B macroblocks (mb_skip_flag,
+partitions, sub_mb_type, ref_idx and mvd) is stored in the `MbRecord`
+inter fields, with `ref_idx` -1 for an unused list or a direct block and
+`partition` 3 for B_Skip and B_Direct_16x16. Motion derivation and inter
+prediction are not modelled yet. An inter macroblock takes the samples of
+the co-located macroblock of the concealment reference (128 without one),
+and its picture is marked UNSUPPORTED, so only the parsing of P and B
+slices is checked today.
+
+The CAVLC error rules apply to CABAC as well. A syntax element outside its
+range, a read past the end of the NAL unit, a cabac_alignment_one_bit of 0
+and a pcm_alignment_zero_bit of 1 are syntax errors. The slice must end
+exactly where its NAL unit does:
+
+* after end_of_slice_flag equal to 1, the last bit that the arithmetic
+  decoder read must be 1 (the rbsp_stop_one_bit), and only zero bytes and
+  cabac_zero_words may follow the byte that holds it;
+* end_of_slice_flag equal to 0 in the last macroblock of the picture is an
+  error.
+
+The bits between the stop bit and the end of its byte are not checked,
+because libx264 sets the last bit of that byte in every other picture.
+libx264 does the same to the byte before the samples of an I_PCM
+macroblock, and there the bit is a syntax error as the Interface
+Specification requires.
 
 ## Build and run
 
@@ -48,6 +80,7 @@ the programs below.
 | `hv_model [options] in.264 out.yuv` | decodes an Annex B stream to cropped yuv420p in output order |
 | `hv_gen_pcm template.264 out.264 [qp] [seed] [field]` | writes a test stream on the parameter sets of a CAVLC template |
 | `hv_model_selftest clip.264...` | serialises every picture job and checks the bytes read back |
+| `hv_cabac_selftest` | checks the CABAC engine and its context initialisation |
 
 `hv_model` decodes every picture through `hw_decode_picture`. A picture that
 the hardware rejects with DESC_ERROR or with UNSUPPORTED and no concealed
@@ -69,6 +102,12 @@ template must have frame_mbs_only_flag 0, and every picture is written as an
 IDR top field and a reference bottom field. These streams cover I_PCM and
 field pictures, which libx264 does not produce in CAVLC intra streams.
 
+`hv_cabac_selftest` codes 200 random runs of decision, bypass and
+terminate bins with an I_PCM break through `CabacEncoder` and
+`CabacDecoder`, and requires equal bins, equal context states and a decoder
+that stops exactly after the stop bit. It also checks m, n, pStateIdx and
+valMPS at 15 points of the tables against values worked out by hand.
+
 `hv_model_selftest` compares every field of each job with the job read back
 by `read_job`, including the reference lists, weights and the co-located map,
 and checks the expected status and the D_BS range. It prints `N passed, M
@@ -85,6 +124,32 @@ Each clip is decoded by ffmpeg and by `hv_model`, and the two yuv420p files
 must be equal byte for byte. The script ends with `N passed, M failed` and
 exits non-zero when a clip fails or when no clip was selected. Clips and logs
 are placed in `build/model/clips/`.
+
+`dv/model/run_cabac_clips.sh [name-filter]` runs the CABAC self-test and
+the three CABAC lists below, with clips and logs in
+`build/model/cabac_clips/`. It ends with `N passed, M failed` and exits
+non-zero on a failure.
+
+| List | Source | Check |
+| --- | --- | --- |
+| `dv/tests/cases/cabac_clips.txt` | libx264 I slices | bit-exact to ffmpeg, no error reported by either |
+| `dv/tests/cases/cabac_pb_clips.txt` | libx264 P and B slices | every slice parses to its end, no macroblock concealed |
+| `dv/tests/cases/cabac_gen_streams.txt` | `hv_streamgen --cabac` | bit-exact to ffmpeg, or for a damaged stream at least one picture with errors |
+
+The first and third lists have the formats of `intra_clips.txt` and
+`gen_streams.txt`, so `dv/tests/make_clips.sh` and `dv/tests/make_gen.sh`
+write them into `build/clips/` as well.
+
+The CABAC streams come from `build/tb/hv_streamgen` (`dv/tb/hv_streamgen.cpp`),
+the testbench's random writer of I streams. `--cabac` sets
+entropy_coding_mode_flag and codes the slice data with `CabacEncoder`,
+including I8x8 macroblocks when `--t8x8` is given and I_PCM samples after
+the encoder flush. `--zero-words N` appends N cabac_zero_words, each stored
+as 0x000003, to every slice NAL unit. `--field` writes every frame as a top
+field (IDR in the first frame) and a reference bottom field, and works with
+either entropy coder. The damage options act on CABAC slices as they do on
+CAVLC slices. Without `--cabac` and `--field` the writer's output is the
+same as before these options existed.
 
 ## Library interface
 
@@ -110,6 +175,27 @@ and `hv_descriptor.h`. The lower-level headers `hv_bitreader.h`,
 | `H264Model::options` | diagnostic settings, see below |
 | `write_tiled`, `write_nv12` | DPB buffer and NV12 output images |
 | `format_mb(record)` | one line of a record's syntax fields |
+
+`hv_cabac.h` is the reference for the arithmetic coding engine of clause
+9.3 and can be used on its own.
+
+| Name | Description |
+| --- | --- |
+| `CABAC_NUM_CTX` | 460 contexts, ctxIdx 0 to 459 |
+| `CabacCtx` | `state` (pStateIdx) and `mps` (valMPS) |
+| `cabac_init_contexts(ctx, slice_type, cabac_init_idc, slice_qp)` | clause 9.3.1.1 for an `HwSliceType` |
+| `cabac_init_mn(ctx_idx, slice_type, cabac_init_idc, m, n)` | m and n of tables 9-12 to 9-33 |
+| `CabacDecoder(br)` | decoder over a `BitReader` with `start()`, `decision(ctx)`, `bypass()`, `terminate()`, `range()` and `offset()` |
+| `CabacEncoder` | encoder with `start()`, `decision(ctx, bin)`, `bypass(bin)`, `terminate(bin)`, `finish()`, `put_bits(value, count)` and `bytes()` |
+| `kCabacRangeLps`, `kCabacNextLps` | rangeTabLPS and transIdxLPS |
+| `kCabacSig8x8`, `kCabacLast8x8` | ctxIdxInc of 8x8 blocks, table 9-43 |
+
+`CabacDecoder::start()` reads 9 bits. `terminate()` reads no bit when it
+returns 1, so the reader then stands right after the last bit of the
+encoder flush, which is where pcm_alignment_zero_bit or the trailing bits
+begin. `CabacEncoder::terminate(1)` performs the flush, and its last bit is
+the rbsp_stop_one_bit after end_of_slice_flag. `bytes()` holds RBSP bytes
+without emulation prevention.
 
 `MbRecord` follows `mb_info_t` and the data blocks of the Microarchitecture
 document, section "Macroblock records". `coef` holds the levels per block in
@@ -141,16 +227,18 @@ values serve as diagnostics.
 | `hv_job.h` | picture job and slice with reference table |
 | `hv_driver.h`, `hv_driver.cpp` | `H264Driver` |
 | `hv_model.h`, `hv_model.cpp` | `H264Model` with parsing, reconstruction, concealment and loop filter |
+| `hv_cabac.h`, `hv_cabac.cpp` | CABAC engine, context tables and `hv_cabac_selftest` |
+| `hv_model_cabac.cpp` | CABAC slice data |
 | `hv_descriptor.h`, `hv_descriptor.cpp` | memory formats, `read_job`, `hw_decode_picture` and output writers |
 | `hv_model_main.cpp` | `hv_model` |
 | `hv_gen_pcm.cpp` | `hv_gen_pcm` |
 | `hv_model_selftest.cpp` | `hv_model_selftest` |
-| `build.sh`, `run_intra_clips.sh` | build and clip comparison |
+| `build.sh`, `run_intra_clips.sh`, `run_cabac_clips.sh` | build and clip comparisons |
 
 ## Coverage
 
-The model decodes CAVLC I slices of 8-bit 4:2:0 and monochrome frame and
-field pictures exactly. This covers every I macroblock type including
+The model decodes CAVLC and CABAC I slices of 8-bit 4:2:0 and monochrome
+frame and field pictures exactly, and parses CABAC P and B slices. This covers every I macroblock type including
 I_PCM, transform_size_8x8_flag, every intra prediction mode with its
 availability rules, constrained_intra_pred_flag, scaling matrices, both
 chroma QP offsets, transform bypass and the loop filter with every
@@ -158,5 +246,6 @@ disable_deblocking_filter_idc and offset. The driver handles POC types 0 to
 2, frame and field reference marking and the reference lists of P and B
 slices.
 
-P and B macroblocks, CABAC, MBAFF, 4:2:2 and 4:4:4, bit depths above 8 and
-the parse stage's cycle limit per macroblock are not modelled.
+Inter reconstruction, CAVLC P and B macroblocks, MBAFF, 4:2:2 and 4:4:4,
+bit depths above 8 and the parse stage's cycle limit per macroblock are
+not modelled.
