@@ -148,8 +148,7 @@ the encoder flush. `--zero-words N` appends N cabac_zero_words, each stored
 as 0x000003, to every slice NAL unit. `--field` writes every frame as a top
 field (IDR in the first frame) and a reference bottom field, and works with
 either entropy coder. The damage options act on CABAC slices as they do on
-CAVLC slices. Without `--cabac` and `--field` the writer's output is the
-same as before these options existed.
+CAVLC slices.
 
 ## Library interface
 
