@@ -43,7 +43,8 @@ summary() {
 }
 
 # pixels: the model and ffmpeg give the same yuv and neither reports an error
-# parse: every slice of the model ends where its NAL unit does
+# parse: every slice of the model ends where its NAL unit does, and the
+# macroblock types agree with ffmpeg
 # damage: the model reports errors, the concealed count is printed
 run_list() {
   list=$1
@@ -75,7 +76,7 @@ run_list() {
     size=$(wc -c <"$f.264")
 
     # decode
-    if ! "$out/hv_model" -v "$f.264" "$f.yuv" 2>"$f.log"; then
+    if ! "$out/hv_model" -v -j --mb-dump "$f.mbs" "$f.264" "$f.yuv" 2>"$f.log"; then
       report "$name" bad "hv_model failed"
       continue
     fi
@@ -101,10 +102,13 @@ run_list() {
         fi
         ;;
       parse)
-        if [ "$pictures" -gt 0 ] && [ "$errors" -eq 0 ] && [ "$concealed" -eq 0 ]; then
-          report "$name" ok "$size bytes, $pictures pictures, parsed to the end of every slice"
-        else
+        ffmpeg -nostdin -hide_banner -threads 1 -debug mb_type -i "$f.264" -f null - 2>"$f.types.log"
+        if [ "$pictures" -eq 0 ] || [ "$errors" -ne 0 ] || [ "$concealed" -ne 0 ]; then
           report "$name" bad "$errors pictures with errors, $concealed macroblocks concealed"
+        elif types=$(awk -f "$here/compare_mb_types.awk" "$f.log" "$f.mbs" "$f.types.log"); then
+          report "$name" ok "$size bytes, $pictures pictures, parsed to the end of every slice, $types with ffmpeg"
+        else
+          report "$name" bad "$(echo "$types" | tr '\n' ' ')"
         fi
         ;;
       damage)

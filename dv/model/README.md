@@ -133,7 +133,7 @@ non-zero on a failure.
 | List | Source | Check |
 | --- | --- | --- |
 | `dv/tests/cases/cabac_clips.txt` | libx264 I slices | bit-exact to ffmpeg, no error reported by either |
-| `dv/tests/cases/cabac_pb_clips.txt` | libx264 P and B slices | every slice parses to its end, no macroblock concealed |
+| `dv/tests/cases/cabac_pb_clips.txt` | libx264 P and B slices | every slice parses to its end, no macroblock concealed, macroblock types and partitions equal to those of `ffmpeg -debug mb_type` |
 | `dv/tests/cases/cabac_gen_streams.txt` | `hv_streamgen --cabac` | bit-exact to ffmpeg, or for a damaged stream at least one picture with errors |
 
 The first and third lists have the formats of `intra_clips.txt` and
@@ -233,6 +233,7 @@ values serve as diagnostics.
 | `hv_gen_pcm.cpp` | `hv_gen_pcm` |
 | `hv_model_selftest.cpp` | `hv_model_selftest` |
 | `build.sh`, `run_intra_clips.sh`, `run_cabac_clips.sh` | build and clip comparisons |
+| `compare_mb_types.awk` | macroblock types of `hv_model` against `ffmpeg -debug mb_type` |
 
 ## Coverage
 
