@@ -69,6 +69,12 @@ libx264 does the same to the byte before the samples of an I_PCM
 macroblock, and there the bit is a syntax error as the Interface
 Specification requires.
 
+The decoder counts its bins (`CabacDecoder::bins()`). Conforming
+macroblocks of libx264 need up to 10107 bins at QP 1 (cabac_i64_q1_noise)
+and 8388 in a B slice at QP 2 (cabac_pb_q2). At one bin per cycle this is
+more than the parse stage's limit of 4096 cycles per macroblock, which the
+model does not apply.
+
 ## Build and run
 
 The model is built with `dv/model/build.sh` into `build/model/` (or into
