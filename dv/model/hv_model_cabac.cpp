@@ -55,7 +55,7 @@ const int kAbsCatOffset[5] = {0, 10, 20, 30, 39};
 // prediction lists as a mask, bit 0 for list 0 and bit 1 for list 1
 enum { PRED_L0 = 1, PRED_L1 = 2, PRED_BI = 3 };
 
-// B mb_type 1 to 21, tables 7-14
+// B mb_type 0 to 21, table 7-14
 struct BPartition {
   int partition;  // 0 16x16, 1 16x8, 2 8x16
   int pred[2];
