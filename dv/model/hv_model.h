@@ -119,6 +119,9 @@ class H264Model {
   ModelOptions options;
   // every macroblock in decoding order, before the loop filter
   std::function<void(const MbRecord&)> on_mb;
+  // every CABAC bin in decoding order with its macroblock address and
+  // ctxIdx, -1 for a bypass bin and 276 for a terminate bin
+  std::function<void(int addr, int ctx_idx, int bin)> on_cabac_bin;
 
   // The filtered picture is stored in DPB frame job.target_dpb.
   PictureResult decode_picture(const PictureJob& job, const MemReader& mem);

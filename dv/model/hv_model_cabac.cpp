@@ -111,7 +111,15 @@ class CabacSliceDecoder {
   bool run(int first, int limit, int& next, PictureResult& res);
 
  private:
-  int decision(int ctx_idx) { return dec_.decision(ctx_[ctx_idx]); }
+  // bins, reported to on_cabac_bin with ctxIdx -1 for bypass bins
+  int decision(int ctx_idx) { return trace(ctx_idx, dec_.decision(ctx_[ctx_idx])); }
+  int bypass() { return trace(-1, dec_.bypass()); }
+  int terminate() { return trace(276, dec_.terminate()); }
+  int trace(int ctx_idx, int bin) {
+    if (model_.on_cabac_bin) model_.on_cabac_bin(addr_, ctx_idx, bin);
+    return bin;
+  }
+
   const MbRecord* neighbour(const MbRecord& mb, int xN, int yN, int& xW, int& yW, int max_w = 16, int max_h = 16) const;
   const MbRecord* left(const MbRecord& mb) const;
   const MbRecord* above(const MbRecord& mb) const;
@@ -147,6 +155,7 @@ class CabacSliceDecoder {
   BitReader& br_;
   CabacDecoder dec_;
   CabacCtx ctx_[CABAC_NUM_CTX];
+  int addr_ = 0;
 };
 
 const MbRecord* CabacSliceDecoder::neighbour(const MbRecord& mb, int xN, int yN, int& xW, int& yW, int max_w,
@@ -178,7 +187,7 @@ bool CabacSliceDecoder::skip_flag(const MbRecord& mb) {
 // shares fewer contexts than the I slice form.
 int CabacSliceDecoder::intra_mb_type(int ctx_offset, bool intra_slice, int ctx_inc) {
   if (!decision(ctx_offset + ctx_inc)) return 0;
-  if (dec_.terminate()) return 25;
+  if (terminate()) return 25;
   int luma_inc = intra_slice ? 3 : 1, chroma_inc = intra_slice ? 4 : 2, chroma2_inc = intra_slice ? 5 : 2;
   int mode1_inc = intra_slice ? 6 : 3, mode0_inc = intra_slice ? 7 : 3;
   int type = 1 + 12 * decision(ctx_offset + luma_inc);
@@ -326,14 +335,14 @@ bool CabacSliceDecoder::ref_idx(const MbRecord& mb, int list, int x, int y, int&
 
 int CabacSliceDecoder::unary_exp_golomb_suffix(int k, bool& ok) {
   int value = 0;
-  while (dec_.bypass()) {
+  while (bypass()) {
     value += 1 << k;
     if (++k > 24) {
       ok = false;
       return 0;
     }
   }
-  while (k--) value += dec_.bypass() << k;
+  while (k--) value += bypass() << k;
   return value;
 }
 
@@ -356,7 +365,7 @@ bool CabacSliceDecoder::mvd(const MbRecord& mb, int list, int comp, int x, int y
   int abs_value = prefix;
   if (prefix == 9) abs_value += unary_exp_golomb_suffix(3, ok);
   if (!ok) return false;
-  value = abs_value && dec_.bypass() ? -abs_value : abs_value;
+  value = abs_value && bypass() ? -abs_value : abs_value;
   return value >= -32768 && value <= 32767;
 }
 
@@ -471,7 +480,7 @@ bool CabacSliceDecoder::residual_block(MbRecord& mb, int cat, int comp, int blk,
     else
       ++gt1;
     int level = abs_minus1 + 1;
-    if (dec_.bypass()) level = -level;
+    if (bypass()) level = -level;
     if (level > 32767) {
       err = "coefficient level out of range";
       return false;
@@ -877,6 +886,7 @@ bool CabacSliceDecoder::run(int first, int limit, int& next, PictureResult& res)
 
   int qp_pred = slice_.slice_qp;
   for (;;) {
+    addr_ = addr;
     MbRecord& mb = model_.mbs_[addr];
     int a = mb.addr, x = mb.mb_x, y = mb.mb_y;
     mb = MbRecord();
@@ -926,7 +936,7 @@ bool CabacSliceDecoder::run(int first, int limit, int& next, PictureResult& res)
     mb.decoded = true;
 
     // end_of_slice_flag, whose last bit read is the rbsp_stop_one_bit
-    int end = dec_.terminate();
+    int end = terminate();
     if (br_.overrun()) return fail("read past the end of the NAL unit");
     ++addr;
     if (end) {

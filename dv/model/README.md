@@ -174,6 +174,7 @@ and `hv_descriptor.h`. The lower-level headers `hv_bitreader.h`,
 | `hw_decode_picture(model, mem, desc_addr, stream_cfg, out, out_cfg, job_out)` | one picture as the hardware decodes it, optionally writing NV12 and tiled output into `out` |
 | `H264Model::decode_picture(job, mem)` | decodes a job directly and returns macroblock and concealment counts |
 | `H264Model::on_mb` | called for every macroblock in decoding order, before the loop filter |
+| `H264Model::on_cabac_bin` | called for every CABAC bin with the macroblock address, ctxIdx (-1 for bypass, 276 for terminate) and value |
 | `H264Model::records()` | macroblock records of the last picture, indexed by address |
 | `H264Model::unfiltered()`, `filtered()` | last picture before and after the loop filter (a field alone) |
 | `H264Model::dpb(i)` | DPB frame i (0 to 16) |
@@ -208,7 +209,9 @@ raster order with the block indices of `mb_syn_t`, and I_PCM samples in blocks
 0 to 15 and 19 to 26. `res` holds the residual saturated to [-256, 255] and
 `pix` the reconstruction before the loop filter. `intra_modes` repeats an
 Intra8x8PredMode over its four blocks and holds 2 for other kinds. `qp_y` of
-an I_PCM macroblock is the running QPY, and its TotalCoeff counts are 16. The
+an I_PCM macroblock is the running QPY, and its TotalCoeff counts are 16.
+In a CABAC macroblock with the 8x8 transform the four counts of an 8x8
+block hold its number of non-zero levels. The
 `coef_sent` mask names the coded blocks and `res_sent` the blocks with a
 non-zero residual input, so records should be compared by value rather than
 by mask.
