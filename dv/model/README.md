@@ -52,6 +52,25 @@ the co-located macroblock of the concealment reference (128 without one),
 and its picture is marked UNSUPPORTED, so only the parsing of P and B
 slices is checked today.
 
+The ctxIdxInc of clause 9.3.3.1.1 reads the following state of the left
+and upper neighbours (A and B). Only the sum of the two absolute mvd
+values is compared, against 3 and 32, so each can be held saturated at 33.
+
+| Syntax element | State of neighbour A and B |
+| --- | --- |
+| mb_skip_flag | skipped |
+| mb_type in I slices | I_NxN |
+| mb_type in B slices | B_Skip or B_Direct_16x16 |
+| transform_size_8x8_flag | transform_size_8x8_flag |
+| intra_chroma_pred_mode | intra other than I_PCM, with a mode other than DC |
+| coded_block_pattern | CBP bit of the adjacent 8x8 block, chroma CBP |
+| ref_idx | ref_idx above 0 in the adjacent 8x8 block, which is not direct |
+| mvd | absolute mvd of the adjacent 4x4 block for the same list and component |
+| coded_block_flag | the adjacent block's flag (through the CBP bit for 8x8 blocks), I_PCM, skip, and whether the current macroblock is intra when the neighbour is missing |
+
+mb_qp_delta depends on the mb_qp_delta of the previous macroblock of the
+slice instead.
+
 The CAVLC error rules apply to CABAC as well. A syntax element outside its
 range, a read past the end of the NAL unit, a cabac_alignment_one_bit of 0
 and a pcm_alignment_zero_bit of 1 are syntax errors. The slice must end
