@@ -50,7 +50,9 @@ inter fields, with `ref_idx` -1 for an unused list or a direct block and
 prediction are not modelled yet. An inter macroblock takes the samples of
 the co-located macroblock of the concealment reference (128 without one),
 and its picture is marked UNSUPPORTED, so only the parsing of P and B
-slices is checked today.
+slices is checked today. `hw_decode_picture` still completes a CABAC
+descriptor with UNSUPPORTED, as the hardware build does, so `hv_model`
+decodes CABAC pictures from the job directly.
 
 The ctxIdxInc of clause 9.3.3.1.1 reads the following state of the left
 and upper neighbours (A and B). Only the sum of the two absolute mvd
@@ -83,7 +85,8 @@ exactly where its NAL unit does:
   error.
 
 The bits between the stop bit and the end of its byte are not checked,
-because libx264 sets the last bit of that byte in every other picture.
+because libx264 sets the last bit of that byte in about half of its
+pictures.
 libx264 does the same to the byte before the samples of an I_PCM
 macroblock, and there the bit is a syntax error as the Interface
 Specification requires.
