@@ -89,7 +89,9 @@ because libx264 sets the last bit of that byte in about half of its
 pictures.
 libx264 does the same to the byte before the samples of an I_PCM
 macroblock, and there the bit is a syntax error as the Interface
-Specification requires.
+Specification requires. libx264 writes I_PCM macroblocks only in lossless
+streams, and cabac_i64_lossless_pcm, where two of the four pictures carry
+the bit, fails its comparison with ffmpeg for this reason.
 
 The decoder counts its bins (`CabacDecoder::bins()`). Conforming
 macroblocks of libx264 need up to 10107 bins at QP 1 (cabac_i64_q1_noise)
