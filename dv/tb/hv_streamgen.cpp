@@ -39,6 +39,7 @@ struct Options {
   bool cabac = false;
   int zero_words = 0;
   bool field = false;
+  bool p_slices = false;
 };
 
 [[noreturn]] void usage(const char* why) {
@@ -48,7 +49,7 @@ struct Options {
           "                    [--nonref] [--pcm-pct P] [--i16-pct P] [--slices one|rows|mb1|random|N]\n"
           "                    [--deblock 0|1|2] [--qp MIN:MAX] [--crop R:B] [--corrupt K] [--truncate K]\n"
           "                    [--backward K] [--drop K] [--cabac] [--zero-words N]\n"
-          "                    [--field]\n",
+          "                    [--field] [--p-slices]\n",
           why);
   exit(2);
 }
@@ -252,6 +253,7 @@ class Generator {
   int second_chroma_qp_offset_ = 0;
   hv::CabacEncoder enc_;
   hv::CabacCtx ctx_[hv::CABAC_NUM_CTX];
+  bool p_slice_ = false;
 };
 
 void Generator::nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp) {
@@ -488,6 +490,9 @@ std::vector<int> Generator::random_levels(int count, int qp) {
 // ctxIdxOffset and ctxBlockCat, tables 9-34 and 9-40
 enum {
   CTX_MB_TYPE_I = 3,
+  CTX_SKIP_P = 11,
+  CTX_MB_TYPE_P = 14,
+  CTX_MB_TYPE_P_INTRA = 17,
   CTX_QP_DELTA = 60,
   CTX_CHROMA_MODE = 64,
   CTX_PREV_INTRA_MODE = 68,
@@ -512,8 +517,23 @@ const int kCodedBlockCatOffset[5] = {0, 4, 8, 12, 16};
 const int kSigCatOffset[5] = {0, 15, 29, 44, 47};
 const int kAbsCatOffset[5] = {0, 10, 20, 30, 39};
 
-// type 0 I_NxN, 1 to 24 Intra16x16, 25 I_PCM, table 9-36
+// type 0 I_NxN, 1 to 24 Intra16x16, 25 I_PCM, tables 9-36 and 9-37
 void Generator::cabac_mb_type(int cur, int type) {
+  if (p_slice_) {
+    // intra prefix, then the suffix with its own contexts
+    enc_.decision(ctx_[CTX_MB_TYPE_P], 1);
+    enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA], type != 0);
+    if (type == 0) return;
+    enc_.terminate(type == 25);
+    if (type == 25) return;
+    int chroma = ((type - 1) / 4) % 3, mode = (type - 1) % 4;
+    enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA + 1], type >= 13);
+    enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA + 2], chroma != 0);
+    if (chroma) enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA + 2], chroma == 2);
+    enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA + 3], mode >> 1);
+    enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA + 3], mode & 1);
+    return;
+  }
   int inc = 0;
   for (int dx = -1; dx <= 0; ++dx) {
     int n = nb_addr(cur, dx, dx ? 0 : -1);
@@ -738,6 +758,9 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
   bool av_a = mb_avail(cur, a), av_b = mb_avail(cur, b), av_d = mb_avail(cur, d);
   bool chroma = !opt_.mono;
 
+  // P slices hold intra macroblocks only, none of them skipped
+  if (p_slice_) enc_.decision(ctx_[CTX_SKIP_P + av_a + av_b], 0);
+
   if (chance(opt_.pcm_pct)) {
     mb.kind = K_PCM;
     if (opt_.cabac) {
@@ -920,8 +943,9 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
 std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num,
                                       int parity) {
   BitWriter bw;
+  p_slice_ = opt_.p_slices && !idr;
   bw.ue(static_cast<uint32_t>(first));
-  bw.ue(7);
+  bw.ue(p_slice_ ? 5 : 7);
   bw.ue(0);
   bw.u(4, static_cast<uint32_t>(frame_num));
   if (opt_.field) {
@@ -929,10 +953,16 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
     if (parity) bw.u(1, parity == 2);
   }
   if (idr) bw.ue(static_cast<uint32_t>(pic & 1));
+  if (p_slice_) {
+    bw.u(1, 0);  // num_ref_idx_active_override_flag
+    bw.u(1, 0);  // ref_pic_list_modification_flag_l0
+  }
   if (ref) {
     bw.u(1, 0);
     if (idr) bw.u(1, 0);
   }
+  int cabac_init_idc = p_slice_ ? rnd(0, 2) : 0;
+  if (p_slice_) bw.ue(static_cast<uint32_t>(cabac_init_idc));
   bw.se(qp - pic_init_qp_);
   int idc = opt_.deblock >= 0 ? opt_.deblock : rnd(0, 2);
   bw.ue(static_cast<uint32_t>(idc));
@@ -951,7 +981,7 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
 
   // CABAC data follows the header from the next byte on
   while (!bw.aligned()) bw.bit(1);
-  hv::cabac_init_contexts(ctx_, hv::SLICE_I, 0, qp);
+  hv::cabac_init_contexts(ctx_, p_slice_ ? hv::SLICE_P : hv::SLICE_I, cabac_init_idc, qp);
   enc_ = hv::CabacEncoder();
   enc_.start();
   for (int k = 0; k < count; ++k) {
@@ -1069,11 +1099,13 @@ int main(int argc, char** argv) {
     else if (a == "--cabac") o.cabac = true;
     else if (a == "--zero-words") o.zero_words = atoi(value().c_str());
     else if (a == "--field") o.field = true;
+    else if (a == "--p-slices") o.p_slices = true;
     else usage(("unknown option " + a).c_str());
   }
   if (o.out.empty()) usage("no --out given");
   if (o.width < 48 || o.height < 48 || o.width % 16 || o.height % 16) usage("--size must be whole macroblocks, at least 48");
   if (o.field && (o.height < 96 || o.height % 32)) usage("--field needs a height of whole macroblock pairs, at least 96");
+  if (o.p_slices && !o.cabac) usage("--p-slices needs --cabac");
   Generator g(o);
   std::vector<uint8_t> bytes = g.run();
   FILE* f = fopen(o.out.c_str(), "wb");

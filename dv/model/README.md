@@ -177,8 +177,11 @@ including I8x8 macroblocks when `--t8x8` is given and I_PCM samples after
 the encoder flush. `--zero-words N` appends N cabac_zero_words, each stored
 as 0x000003, to every slice NAL unit. `--field` writes every frame as a top
 field (IDR in the first frame) and a reference bottom field, and works with
-either entropy coder. The damage options act on CABAC slices as they do on
-CAVLC slices.
+either entropy coder. `--p-slices` codes every picture after the first
+IDR picture or field as P slices of intra macroblocks with a random
+cabac_init_idc, which checks the context tables of P and B slices,
+including those of field pictures, without inter prediction. The damage
+options act on CABAC slices as they do on CAVLC slices.
 
 ## Library interface
 
