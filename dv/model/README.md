@@ -171,7 +171,7 @@ The first and third lists have the formats of `intra_clips.txt` and
 write them into `build/clips/` as well.
 
 The CABAC streams come from `build/tb/hv_streamgen` (`dv/tb/hv_streamgen.cpp`),
-the testbench's random writer of I streams. `--cabac` sets
+the testbench's random writer of intra streams. `--cabac` sets
 entropy_coding_mode_flag and codes the slice data with `CabacEncoder`,
 including I8x8 macroblocks when `--t8x8` is given and I_PCM samples after
 the encoder flush. `--zero-words N` appends N cabac_zero_words, each stored
