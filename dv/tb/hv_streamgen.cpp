@@ -40,6 +40,7 @@ struct Options {
   int zero_words = 0;
   bool field = false;
   bool p_slices = false;
+  bool b_slices = false;
 };
 
 [[noreturn]] void usage(const char* why) {
@@ -49,7 +50,7 @@ struct Options {
           "                    [--nonref] [--pcm-pct P] [--i16-pct P] [--slices one|rows|mb1|random|N]\n"
           "                    [--deblock 0|1|2] [--qp MIN:MAX] [--crop R:B] [--corrupt K] [--truncate K]\n"
           "                    [--backward K] [--drop K] [--cabac] [--zero-words N]\n"
-          "                    [--field] [--p-slices]\n",
+          "                    [--field] [--p-slices] [--b-slices]\n",
           why);
   exit(2);
 }
@@ -254,6 +255,7 @@ class Generator {
   hv::CabacEncoder enc_;
   hv::CabacCtx ctx_[hv::CABAC_NUM_CTX];
   bool p_slice_ = false;
+  bool b_slice_ = false;
 };
 
 void Generator::nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp) {
@@ -493,6 +495,9 @@ enum {
   CTX_SKIP_P = 11,
   CTX_MB_TYPE_P = 14,
   CTX_MB_TYPE_P_INTRA = 17,
+  CTX_SKIP_B = 24,
+  CTX_MB_TYPE_B = 27,
+  CTX_MB_TYPE_B_INTRA = 32,
   CTX_QP_DELTA = 60,
   CTX_CHROMA_MODE = 64,
   CTX_PREV_INTRA_MODE = 68,
@@ -519,19 +524,27 @@ const int kAbsCatOffset[5] = {0, 10, 20, 30, 39};
 
 // type 0 I_NxN, 1 to 24 Intra16x16, 25 I_PCM, tables 9-36 and 9-37
 void Generator::cabac_mb_type(int cur, int type) {
-  if (p_slice_) {
+  if (p_slice_ || b_slice_) {
     // intra prefix, then the suffix with its own contexts
-    enc_.decision(ctx_[CTX_MB_TYPE_P], 1);
-    enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA], type != 0);
+    int base = CTX_MB_TYPE_P_INTRA;
+    if (p_slice_) {
+      enc_.decision(ctx_[CTX_MB_TYPE_P], 1);
+    } else {
+      int inc = mb_avail(cur, nb_addr(cur, -1, 0)) + mb_avail(cur, nb_addr(cur, 0, -1));
+      static const int kBins[6] = {1, 1, 1, 1, 0, 1};
+      for (int k = 0; k < 6; ++k) enc_.decision(ctx_[CTX_MB_TYPE_B + (k == 0 ? inc : k < 3 ? k + 2 : 5)], kBins[k]);
+      base = CTX_MB_TYPE_B_INTRA;
+    }
+    enc_.decision(ctx_[base], type != 0);
     if (type == 0) return;
     enc_.terminate(type == 25);
     if (type == 25) return;
     int chroma = ((type - 1) / 4) % 3, mode = (type - 1) % 4;
-    enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA + 1], type >= 13);
-    enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA + 2], chroma != 0);
-    if (chroma) enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA + 2], chroma == 2);
-    enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA + 3], mode >> 1);
-    enc_.decision(ctx_[CTX_MB_TYPE_P_INTRA + 3], mode & 1);
+    enc_.decision(ctx_[base + 1], type >= 13);
+    enc_.decision(ctx_[base + 2], chroma != 0);
+    if (chroma) enc_.decision(ctx_[base + 2], chroma == 2);
+    enc_.decision(ctx_[base + 3], mode >> 1);
+    enc_.decision(ctx_[base + 3], mode & 1);
     return;
   }
   int inc = 0;
@@ -758,8 +771,8 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
   bool av_a = mb_avail(cur, a), av_b = mb_avail(cur, b), av_d = mb_avail(cur, d);
   bool chroma = !opt_.mono;
 
-  // P slices hold intra macroblocks only, none of them skipped
-  if (p_slice_) enc_.decision(ctx_[CTX_SKIP_P + av_a + av_b], 0);
+  // P and B slices hold intra macroblocks only, none of them skipped
+  if (p_slice_ || b_slice_) enc_.decision(ctx_[(p_slice_ ? CTX_SKIP_P : CTX_SKIP_B) + av_a + av_b], 0);
 
   if (chance(opt_.pcm_pct)) {
     mb.kind = K_PCM;
@@ -943,9 +956,12 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp) {
 std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num,
                                       int parity) {
   BitWriter bw;
-  p_slice_ = opt_.p_slices && !idr;
+  // with both options P and B pictures alternate
+  bool inter = !idr && (opt_.p_slices || opt_.b_slices);
+  b_slice_ = inter && opt_.b_slices && (!opt_.p_slices || pic % 2 == 0);
+  p_slice_ = inter && !b_slice_;
   bw.ue(static_cast<uint32_t>(first));
-  bw.ue(p_slice_ ? 5 : 7);
+  bw.ue(p_slice_ ? 5 : b_slice_ ? 6 : 7);
   bw.ue(0);
   bw.u(4, static_cast<uint32_t>(frame_num));
   if (opt_.field) {
@@ -953,16 +969,18 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
     if (parity) bw.u(1, parity == 2);
   }
   if (idr) bw.ue(static_cast<uint32_t>(pic & 1));
-  if (p_slice_) {
+  if (b_slice_) bw.u(1, 1);  // direct_spatial_mv_pred_flag
+  if (p_slice_ || b_slice_) {
     bw.u(1, 0);  // num_ref_idx_active_override_flag
     bw.u(1, 0);  // ref_pic_list_modification_flag_l0
   }
+  if (b_slice_) bw.u(1, 0);  // ref_pic_list_modification_flag_l1
   if (ref) {
     bw.u(1, 0);
     if (idr) bw.u(1, 0);
   }
-  int cabac_init_idc = p_slice_ ? rnd(0, 2) : 0;
-  if (p_slice_) bw.ue(static_cast<uint32_t>(cabac_init_idc));
+  int cabac_init_idc = inter ? rnd(0, 2) : 0;
+  if (inter) bw.ue(static_cast<uint32_t>(cabac_init_idc));
   bw.se(qp - pic_init_qp_);
   int idc = opt_.deblock >= 0 ? opt_.deblock : rnd(0, 2);
   bw.ue(static_cast<uint32_t>(idc));
@@ -981,7 +999,7 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
 
   // CABAC data follows the header from the next byte on
   while (!bw.aligned()) bw.bit(1);
-  hv::cabac_init_contexts(ctx_, p_slice_ ? hv::SLICE_P : hv::SLICE_I, cabac_init_idc, qp);
+  hv::cabac_init_contexts(ctx_, p_slice_ ? hv::SLICE_P : b_slice_ ? hv::SLICE_B : hv::SLICE_I, cabac_init_idc, qp);
   enc_ = hv::CabacEncoder();
   enc_.start();
   for (int k = 0; k < count; ++k) {
@@ -1100,12 +1118,13 @@ int main(int argc, char** argv) {
     else if (a == "--zero-words") o.zero_words = atoi(value().c_str());
     else if (a == "--field") o.field = true;
     else if (a == "--p-slices") o.p_slices = true;
+    else if (a == "--b-slices") o.b_slices = true;
     else usage(("unknown option " + a).c_str());
   }
   if (o.out.empty()) usage("no --out given");
   if (o.width < 48 || o.height < 48 || o.width % 16 || o.height % 16) usage("--size must be whole macroblocks, at least 48");
   if (o.field && (o.height < 96 || o.height % 32)) usage("--field needs a height of whole macroblock pairs, at least 96");
-  if (o.p_slices && !o.cabac) usage("--p-slices needs --cabac");
+  if ((o.p_slices || o.b_slices) && !o.cabac) usage("--p-slices and --b-slices need --cabac");
   Generator g(o);
   std::vector<uint8_t> bytes = g.run();
   FILE* f = fopen(o.out.c_str(), "wb");

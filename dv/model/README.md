@@ -177,10 +177,14 @@ including I8x8 macroblocks when `--t8x8` is given and I_PCM samples after
 the encoder flush. `--zero-words N` appends N cabac_zero_words, each stored
 as 0x000003, to every slice NAL unit. `--field` writes every frame as a top
 field (IDR in the first frame) and a reference bottom field, and works with
-either entropy coder. `--p-slices` codes every picture after the first
-IDR picture or field as P slices of intra macroblocks with a random
-cabac_init_idc, which checks the context tables of P and B slices,
-including those of field pictures, without inter prediction. The damage
+either entropy coder. `--p-slices` and `--b-slices` code every picture
+after the first IDR picture or field as P or B slices (alternating when
+both are given) of intra macroblocks with a random cabac_init_idc. These
+check the context tables of P and B slices, including those of field
+pictures, without inter prediction. Together with the libx264 clips they
+use every context of the four tables except ctxIdx 0 to 2 (SI slices),
+70 to 72 (MBAFF) and, in P and B slices, 236 and 246 (a fifth level above
+1 in a luma DC or Intra16x16 AC block). The damage
 options act on CABAC slices as they do on CAVLC slices.
 
 ## Library interface
