@@ -183,8 +183,8 @@ both are given) of intra macroblocks with a random cabac_init_idc. These
 check the context tables of P and B slices, including those of field
 pictures, without inter prediction. Together with the libx264 clips they
 use every context that I, P and B slices can reach under each table,
-except ctxIdx 70 to 72 (MBAFF) and, in P and B slices, 236 and 246 (a
-fifth level above 1 in a luma DC or Intra16x16 AC block). The damage
+except ctxIdx 70 to 72 (MBAFF) and ctxIdx 236 of cabac_init_idc 1 (a
+fifth level above 1 in an Intra16x16 DC block). The damage
 options act on CABAC slices as they do on CAVLC slices.
 
 ## Library interface
