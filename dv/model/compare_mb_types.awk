@@ -48,7 +48,10 @@ file == 3 {
 }
 END {
   bad = 0
-  if (frames[last] != outputs) { print "ffmpeg shows " frames[last] " pictures, the model outputs " outputs; exit 1 }
+  if (frames[last] != outputs) {
+    print "ffmpeg shows " frames[last] " pictures, the model outputs " outputs
+    exit 1
+  }
   for (k = 0; k < outputs; k++) {
     m = code[order[k]]; f = ff[last, k + 1]
     if (length(m) != length(f)) { print "picture " order[k] ": " length(m) / 2 " macroblocks, ffmpeg " length(f) / 2; exit 1 }

@@ -665,7 +665,8 @@ void check_engine(uint32_t seed, int count) {
   expect(dec.terminate() == 1, "end of slice");
   expect(br.bits_consumed() == stop_bit, "decoder stops after the stop bit");
   expect(!br.more_rbsp_data(), "nothing after the stop bit");
-  for (int i = 0; i < 16; ++i) expect(enc_ctx[i].state == dec_ctx[i].state && enc_ctx[i].mps == dec_ctx[i].mps, "context states");
+  for (int i = 0; i < 16; ++i)
+    expect(enc_ctx[i].state == dec_ctx[i].state && enc_ctx[i].mps == dec_ctx[i].mps, "context states");
 }
 
 }  // namespace

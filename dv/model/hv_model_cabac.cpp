@@ -658,7 +658,8 @@ bool CabacSliceDecoder::inter_prediction(MbRecord& mb, std::string& err) {
     for (int k = 0; k < 4; ++k) mb.sub_mb_type[k] = b_slice ? sub_mb_type_b() : sub_mb_type_p();
 
     // ref_idx per 8x8 block, then mvd per sub-macroblock partition
-    for (int k = 0; k < 4; ++k) pred8[k] = b_slice ? kBSubTypes[mb.sub_mb_type[k]].pred : kPSubTypes[mb.sub_mb_type[k]].pred;
+    for (int k = 0; k < 4; ++k)
+      pred8[k] = b_slice ? kBSubTypes[mb.sub_mb_type[k]].pred : kPSubTypes[mb.sub_mb_type[k]].pred;
     for (int l = 0; l < 2; ++l)
       for (int k = 0; k < 4; ++k) {
         if (!(pred8[k] & (1 << l))) continue;
@@ -771,7 +772,8 @@ bool CabacSliceDecoder::residual(MbRecord& mb, int& qp_pred, bool i16, int cbp_l
       int r8[64];
       for (int k = 0; k < 64; ++k) r8[scan8[k]] = lv[k];
       for (int q = 0; q < 4; ++q) {
-        for (int k = 0; k < 16; ++k) mb.coef[b8 * 4 + q][k] = (int16_t)r8[((q / 2) * 4 + k / 4) * 8 + (q % 2) * 4 + k % 4];
+        for (int k = 0; k < 16; ++k)
+          mb.coef[b8 * 4 + q][k] = (int16_t)r8[((q / 2) * 4 + k / 4) * 8 + (q % 2) * 4 + k % 4];
         mb.total_luma[b8 * 4 + q] = (uint8_t)count;
         mb.coef_sent |= 1u << (b8 * 4 + q);
       }
@@ -978,7 +980,8 @@ void H264Model::fill_unmodelled_inter(MbRecord& mb) {
   for (int c = 0; c < 2; ++c)
     for (int yy = 0; yy < 8; ++yy)
       for (int xx = 0; xx < 8; ++xx) {
-        uint8_t v = copy && job.chroma != 0 ? (c ? rf.cr : rf.cb)[((mb.mb_y * 8 + yy) * fs + fo) * rf.cwidth + mb.mb_x * 8 + xx] : 128;
+        const std::vector<uint8_t>& plane = c ? rf.cr : rf.cb;
+        uint8_t v = copy && job.chroma != 0 ? plane[((mb.mb_y * 8 + yy) * fs + fo) * rf.cwidth + mb.mb_x * 8 + xx] : 128;
         C(c, mb.mb_x * 8 + xx, mb.mb_y * 8 + yy) = v;
         mb.pix[BLK_CB + 4 * c + 2 * (yy / 4) + xx / 4][(yy % 4) * 4 + xx % 4] = v;
       }

@@ -39,7 +39,8 @@ fi
 
 # counts from the summary line of hv_model -v
 summary() {
-  sed -n 's/^\([0-9]*\) pictures decoded, [0-9]* frames written, \([0-9]*\) macroblocks concealed, \([0-9]*\) pictures with errors$/\1 \2 \3/p' "$1"
+  sed -n 's/^\([0-9]*\) pictures decoded, [0-9]* frames written, \([0-9]*\) macroblocks concealed, \([0-9]*\) pictures with errors$/\1 \2 \3/p' \
+    "$1"
 }
 
 # pixels: the model and ffmpeg give the same yuv and neither reports an error

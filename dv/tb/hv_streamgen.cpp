@@ -704,7 +704,8 @@ void Generator::cabac_residual_8x8(const std::vector<int>& levels) {
   for (int i = 0; i < 64; ++i)
     if (levels[i]) last = i;
   for (int i = 0; i < 63; ++i) {
-    enc_.decision(ctx_[(opt_.field ? CTX_SIG_8X8_FIELD : CTX_SIG_8X8) + hv::kCabacSig8x8[opt_.field][i]], levels[i] != 0);
+    int sig = (opt_.field ? CTX_SIG_8X8_FIELD : CTX_SIG_8X8) + hv::kCabacSig8x8[opt_.field][i];
+    enc_.decision(ctx_[sig], levels[i] != 0);
     if (!levels[i]) continue;
     enc_.decision(ctx_[(opt_.field ? CTX_LAST_8X8_FIELD : CTX_LAST_8X8) + hv::kCabacLast8x8[i]], i == last);
     if (i == last) break;
@@ -1123,7 +1124,8 @@ int main(int argc, char** argv) {
   }
   if (o.out.empty()) usage("no --out given");
   if (o.width < 48 || o.height < 48 || o.width % 16 || o.height % 16) usage("--size must be whole macroblocks, at least 48");
-  if (o.field && (o.height < 96 || o.height % 32)) usage("--field needs a height of whole macroblock pairs, at least 96");
+  if (o.field && (o.height < 96 || o.height % 32))
+    usage("--field needs a height of whole macroblock pairs, at least 96");
   if ((o.p_slices || o.b_slices) && !o.cabac) usage("--p-slices and --b-slices need --cabac");
   Generator g(o);
   std::vector<uint8_t> bytes = g.run();
