@@ -130,12 +130,17 @@ void idct8x8(const int* d, int* r);
 std::string format_mb(const MbRecord& m);
 std::string format_motion(const MbRecord& m);
 
+class CabacSliceDecoder;
+
 class H264Model {
  public:
   H264Model();
   ModelOptions options;
   // every macroblock in decoding order, before the loop filter
   std::function<void(const MbRecord&)> on_mb;
+  // every CABAC bin in decoding order with its macroblock address and
+  // ctxIdx, -1 for a bypass bin and 276 for a terminate bin
+  std::function<void(int addr, int ctx_idx, int bin)> on_cabac_bin;
 
   // The filtered picture is stored in DPB frame job.target_dpb.
   PictureResult decode_picture(const PictureJob& job, const MemReader& mem);
@@ -149,6 +154,7 @@ class H264Model {
   const std::vector<MbMotion>& motion(int i) const { return motion_[i]; }
 
  private:
+  friend class CabacSliceDecoder;
   bool decode_slice(const JobSlice& s, int first, int limit, const MemReader& mem, int& next, PictureResult& res);
   bool decode_mb_cavlc(BitReader& br, const JobSlice& s, MbRecord& mb, int& qp_pred, std::string& err);
   bool parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, int mb_type, int& qp_pred, std::string& err);
@@ -159,6 +165,9 @@ class H264Model {
   int nc_chroma(const MbRecord& mb, int comp, int blk) const;
   void reconstruct_intra(MbRecord& mb);
   void reconstruct_pcm(MbRecord& mb);
+  // CABAC slices, hv_model_cabac.cpp
+  bool decode_slice_cabac(BitReader& br, const JobSlice& s, int first, int limit, int& next, PictureResult& res);
+  void fill_unmodelled_inter(MbRecord& mb);
   void conceal_mb(MbRecord& mb, int slice_num, const JobSlice* s);
   void deblock_picture();
   void store_to_dpb();

@@ -9,6 +9,8 @@
 #include <vector>
 
 #include "hv_bitreader.h"
+#include "hv_cabac.h"
+#include "hv_job.h"
 #include "hv_tables.h"
 
 namespace {
@@ -43,6 +45,11 @@ struct Options {
   bool long_term = false;
   bool far = false;
   int skip_pct = 25;
+  bool cabac = false;
+  int zero_words = 0;
+  bool field = false;
+  bool p_slices = false;
+  bool b_slices = false;
 };
 
 [[noreturn]] void usage(const char* why) {
@@ -53,7 +60,7 @@ struct Options {
           "                    [--deblock 0|1|2] [--qp MIN:MAX] [--crop R:B] [--corrupt K] [--truncate K]\n"
           "                    [--backward K] [--drop K] [--inter] [--refs N] [--weights none|explicit|implicit]\n"
           "                    [--direct spatial|temporal|random] [--no-inference] [--long-term] [--far]\n"
-          "                    [--skip-pct P]\n",
+          "                    [--skip-pct P] [--cabac] [--zero-words N] [--field] [--p-slices] [--b-slices]\n",
           why);
   exit(2);
 }
@@ -177,7 +184,7 @@ class VlcTables {
   std::map<int, Code> run_before_[8];
 };
 
-enum Kind { K_I4X4, K_I16X16, K_PCM, K_INTER };
+enum Kind { K_I4X4, K_I16X16, K_PCM, K_I8X8, K_INTER };
 enum PicType { PIC_P = 0, PIC_B = 1, PIC_I = 2 };
 
 struct MbState {
@@ -187,6 +194,13 @@ struct MbState {
   int modes[16] = {};
   uint8_t total_luma[16] = {};
   uint8_t total_chroma[2][4] = {};
+
+  // CABAC neighbour state
+  int chroma_mode = 0;
+  int cbp = 0;
+  int qp_delta = 0;
+  uint8_t total_luma_dc = 0;
+  uint8_t total_chroma_dc[2] = {};
 };
 
 class Generator {
@@ -205,7 +219,7 @@ class Generator {
   void nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp);
   std::vector<uint8_t> sps();
   std::vector<uint8_t> pps();
-  std::vector<uint8_t> slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num);
+  std::vector<uint8_t> slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num, int parity);
   void pred_weight_table(BitWriter& bw);
   void write_ref_idx(BitWriter& bw, int list);
   void write_mvd(BitWriter& bw);
@@ -230,6 +244,22 @@ class Generator {
   std::vector<int> random_levels(int count, int qp);
   void write_mb(BitWriter& bw, int cur, int& qp, int type_offset);
 
+  // CABAC syntax elements, clause 9.3
+  void cabac_mb_type(int cur, int type);
+  void cabac_chroma_mode(int cur, int mode);
+  void cabac_cbp(int cur, int cbp);
+  void cabac_qp_delta(int cur, int delta);
+  void cabac_residual(int cur, int cat, int comp, int blk, const std::vector<int>& levels, int max_coeff);
+  void cabac_residual_8x8(const std::vector<int>& levels);
+  bool coded_block_cond(int cur, int cat, int comp, int blk, int n) const;
+  void cabac_exp_golomb(int value, int k);
+
+  // syntax elements of either entropy coder
+  void put_chroma_mode(BitWriter& bw, int cur, int mode);
+  void put_qp_delta(BitWriter& bw, int cur, int delta);
+  void put_residual(BitWriter& bw, int cur, int cat, int comp, int blk, const std::vector<int>& levels, int max_coeff,
+                    int nc);
+
   Options opt_;
   std::mt19937_64 rng_;
   VlcTables vlc_;
@@ -245,6 +275,8 @@ class Generator {
   int ref_frames_ = 0;  // reference frames decoded so far, at most opt_.refs
   bool direct_spatial_ = true;
   bool long_term_marked_ = false;
+  hv::CabacEncoder enc_;
+  hv::CabacCtx ctx_[hv::CABAC_NUM_CTX];
 };
 
 void Generator::nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp) {
@@ -278,17 +310,19 @@ std::vector<uint8_t> Generator::sps() {
   bw.ue(static_cast<uint32_t>(opt_.inter ? opt_.refs : 1));
   bw.u(1, 0);
   bw.ue(static_cast<uint32_t>(w_ - 1));
-  bw.ue(static_cast<uint32_t>(h_ - 1));
-  bw.u(1, 1);
+  bw.ue(static_cast<uint32_t>(opt_.field ? h_ / 2 - 1 : h_ - 1));
+  bw.u(1, !opt_.field);
+  if (opt_.field) bw.u(1, 0);  // mb_adaptive_frame_field_flag
   bw.u(1, opt_.no_inference ? 0 : 1);
   bool crop = opt_.crop_right || opt_.crop_bottom;
   bw.u(1, crop);
   if (crop) {
     int unit = opt_.mono ? 1 : 2;
+    int unit_y = unit * (opt_.field ? 2 : 1);
     bw.ue(0);
     bw.ue(static_cast<uint32_t>(opt_.crop_right / unit));
     bw.ue(0);
-    bw.ue(static_cast<uint32_t>(opt_.crop_bottom / unit));
+    bw.ue(static_cast<uint32_t>(opt_.crop_bottom / unit_y));
   }
   bw.u(1, 0);
   bw.trailing();
@@ -299,7 +333,7 @@ std::vector<uint8_t> Generator::pps() {
   BitWriter bw;
   bw.ue(0);
   bw.ue(0);
-  bw.u(1, 0);
+  bw.u(1, opt_.cabac);
   bw.u(1, 0);
   bw.ue(0);
   bw.ue(0);
@@ -476,21 +510,318 @@ std::vector<int> Generator::random_levels(int count, int qp) {
   return lv;
 }
 
+// ctxIdxOffset and ctxBlockCat, tables 9-34 and 9-40
+enum {
+  CTX_MB_TYPE_I = 3,
+  CTX_SKIP_P = 11,
+  CTX_MB_TYPE_P = 14,
+  CTX_MB_TYPE_P_INTRA = 17,
+  CTX_SKIP_B = 24,
+  CTX_MB_TYPE_B = 27,
+  CTX_MB_TYPE_B_INTRA = 32,
+  CTX_QP_DELTA = 60,
+  CTX_CHROMA_MODE = 64,
+  CTX_PREV_INTRA_MODE = 68,
+  CTX_REM_INTRA_MODE = 69,
+  CTX_CBP_LUMA = 73,
+  CTX_CBP_CHROMA = 77,
+  CTX_CODED_BLOCK = 85,
+  CTX_SIG = 105,
+  CTX_LAST = 166,
+  CTX_ABS_LEVEL = 227,
+  CTX_SIG_FIELD = 277,
+  CTX_LAST_FIELD = 338,
+  CTX_TRANSFORM_8X8 = 399,
+  CTX_SIG_8X8 = 402,
+  CTX_LAST_8X8 = 417,
+  CTX_ABS_LEVEL_8X8 = 426,
+  CTX_SIG_8X8_FIELD = 436,
+  CTX_LAST_8X8_FIELD = 451,
+};
+enum { CAT_LUMA_DC = 0, CAT_LUMA_AC = 1, CAT_LUMA_4X4 = 2, CAT_CHROMA_DC = 3, CAT_CHROMA_AC = 4 };
+const int kCodedBlockCatOffset[5] = {0, 4, 8, 12, 16};
+const int kSigCatOffset[5] = {0, 15, 29, 44, 47};
+const int kAbsCatOffset[5] = {0, 10, 20, 30, 39};
+
+// type 0 I_NxN, 1 to 24 Intra16x16, 25 I_PCM, tables 9-36 and 9-37
+void Generator::cabac_mb_type(int cur, int type) {
+  if (pic_type_ != PIC_I) {
+    // intra prefix, then the suffix with its own contexts
+    int base = CTX_MB_TYPE_P_INTRA;
+    if (pic_type_ == PIC_P) {
+      enc_.decision(ctx_[CTX_MB_TYPE_P], 1);
+    } else {
+      int inc = mb_avail(cur, nb_addr(cur, -1, 0)) + mb_avail(cur, nb_addr(cur, 0, -1));
+      static const int kBins[6] = {1, 1, 1, 1, 0, 1};
+      for (int k = 0; k < 6; ++k) enc_.decision(ctx_[CTX_MB_TYPE_B + (k == 0 ? inc : k < 3 ? k + 2 : 5)], kBins[k]);
+      base = CTX_MB_TYPE_B_INTRA;
+    }
+    enc_.decision(ctx_[base], type != 0);
+    if (type == 0) return;
+    enc_.terminate(type == 25);
+    if (type == 25) return;
+    int chroma = ((type - 1) / 4) % 3, mode = (type - 1) % 4;
+    enc_.decision(ctx_[base + 1], type >= 13);
+    enc_.decision(ctx_[base + 2], chroma != 0);
+    if (chroma) enc_.decision(ctx_[base + 2], chroma == 2);
+    enc_.decision(ctx_[base + 3], mode >> 1);
+    enc_.decision(ctx_[base + 3], mode & 1);
+    return;
+  }
+  int inc = 0;
+  for (int dx = -1; dx <= 0; ++dx) {
+    int n = nb_addr(cur, dx, dx ? 0 : -1);
+    if (mb_avail(cur, n) && mbs_[n].kind != K_I4X4 && mbs_[n].kind != K_I8X8) ++inc;
+  }
+  enc_.decision(ctx_[CTX_MB_TYPE_I + inc], type != 0);
+  if (type == 0) return;
+  enc_.terminate(type == 25);
+  if (type == 25) return;
+  int chroma = ((type - 1) / 4) % 3;
+  enc_.decision(ctx_[CTX_MB_TYPE_I + 3], type >= 13);
+  enc_.decision(ctx_[CTX_MB_TYPE_I + 4], chroma != 0);
+  if (chroma) enc_.decision(ctx_[CTX_MB_TYPE_I + 5], chroma == 2);
+  int mode = (type - 1) % 4;
+  enc_.decision(ctx_[CTX_MB_TYPE_I + 6], mode >> 1);
+  enc_.decision(ctx_[CTX_MB_TYPE_I + 7], mode & 1);
+}
+
+void Generator::cabac_chroma_mode(int cur, int mode) {
+  int inc = 0;
+  for (int dx = -1; dx <= 0; ++dx) {
+    int n = nb_addr(cur, dx, dx ? 0 : -1);
+    if (mb_avail(cur, n) && mbs_[n].kind != K_PCM && mbs_[n].chroma_mode != 0) ++inc;
+  }
+  enc_.decision(ctx_[CTX_CHROMA_MODE + inc], mode > 0);
+  if (mode > 0) enc_.decision(ctx_[CTX_CHROMA_MODE + 3], mode > 1);
+  if (mode > 1) enc_.decision(ctx_[CTX_CHROMA_MODE + 3], mode > 2);
+}
+
+// prefix bins of the luma 8x8 blocks, then the chroma suffix
+void Generator::cabac_cbp(int cur, int cbp) {
+  int luma = cbp & 15, chroma = cbp >> 4;
+  for (int b8 = 0; b8 < 4; ++b8) {
+    int bx = b8 % 2, by = b8 / 2;
+    int cond[2];
+    for (int n = 0; n < 2; ++n) {
+      int x = bx - (n == 0), y = by - (n == 1);
+      if (x >= 0 && y >= 0) {
+        cond[n] = ((luma >> (2 * y + x)) & 1) == 0;
+        continue;
+      }
+      int m = nb_addr(cur, x < 0 ? -1 : 0, y < 0 ? -1 : 0);
+      int b8n = 2 * (y < 0 ? 1 : y) + (x < 0 ? 1 : x);
+      if (!mb_avail(cur, m) || mbs_[m].kind == K_PCM)
+        cond[n] = 0;
+      else
+        cond[n] = ((mbs_[m].cbp >> b8n) & 1) == 0;
+    }
+    enc_.decision(ctx_[CTX_CBP_LUMA + cond[0] + 2 * cond[1]], (luma >> b8) & 1);
+  }
+  if (opt_.mono) return;
+  int c[2][2];
+  for (int n = 0; n < 2; ++n) {
+    int m = nb_addr(cur, n == 0 ? -1 : 0, n == 0 ? 0 : -1);
+    int v = !mb_avail(cur, m) ? 0 : mbs_[m].kind == K_PCM ? 2 : mbs_[m].cbp >> 4;
+    c[n][0] = v != 0;
+    c[n][1] = v == 2;
+  }
+  enc_.decision(ctx_[CTX_CBP_CHROMA + c[0][0] + 2 * c[1][0]], chroma != 0);
+  if (chroma) enc_.decision(ctx_[CTX_CBP_CHROMA + 4 + c[0][1] + 2 * c[1][1]], chroma == 2);
+}
+
+void Generator::cabac_qp_delta(int cur, int delta) {
+  int prev = cur - 1;
+  int inc = prev >= 0 && mb_avail(cur, prev) && mbs_[prev].kind != K_PCM && mbs_[prev].qp_delta != 0;
+  int mapped = delta > 0 ? 2 * delta - 1 : -2 * delta;
+  for (int k = 0; k <= mapped; ++k) enc_.decision(ctx_[CTX_QP_DELTA + (k == 0 ? inc : k == 1 ? 2 : 3)], k < mapped);
+}
+
+// condTermFlagN of coded_block_flag for neighbour n (0 left, 1 above)
+bool Generator::coded_block_cond(int cur, int cat, int comp, int blk, int n) const {
+  int m = -1, k = 0;
+  if (cat == CAT_LUMA_DC || cat == CAT_CHROMA_DC) {
+    int a = nb_addr(cur, n == 0 ? -1 : 0, n == 0 ? 0 : -1);
+    if (mb_avail(cur, a)) m = a;
+  } else if (cat == CAT_CHROMA_AC) {
+    int x = blk % 2 - (n == 0), y = blk / 2 - (n == 1);
+    if (x >= 0 && y >= 0) {
+      m = cur;
+      k = 2 * y + x;
+    } else {
+      int a = nb_addr(cur, x < 0 ? -1 : 0, y < 0 ? -1 : 0);
+      if (mb_avail(cur, a)) m = a;
+      k = 2 * (y < 0 ? 1 : y) + (x < 0 ? 1 : x);
+    }
+  } else {
+    int bx = 4 * (((blk / 4) % 2) * 2 + (blk % 4) % 2), by = 4 * (((blk / 4) / 2) * 2 + (blk % 4) / 2);
+    if (!luma_avail(cur, bx - (n == 0), by - (n == 1), -1, &m, &k)) m = -1;
+  }
+  if (m < 0) return true;  // the current macroblock is intra
+  const MbState& s = mbs_[m];
+  if (s.kind == K_PCM) return true;
+  switch (cat) {
+    case CAT_LUMA_DC:
+      return s.kind == K_I16X16 && s.total_luma_dc > 0;
+    case CAT_CHROMA_DC:
+      return (s.cbp >> 4) != 0 && s.total_chroma_dc[comp] > 0;
+    case CAT_CHROMA_AC:
+      return (s.cbp >> 4) == 2 && s.total_chroma[comp][k] > 0;
+    default:
+      return ((s.cbp >> (k / 4)) & 1) && s.total_luma[k] > 0;
+  }
+}
+
+void Generator::cabac_exp_golomb(int value, int k) {
+  while (value >= (1 << k)) {
+    enc_.bypass(1);
+    value -= 1 << k;
+    ++k;
+  }
+  enc_.bypass(0);
+  while (k--) enc_.bypass((value >> k) & 1);
+}
+
+// residual_block_cabac
+void Generator::cabac_residual(int cur, int cat, int comp, int blk, const std::vector<int>& levels, int max_coeff) {
+  int last = -1;
+  for (int i = 0; i < max_coeff; ++i)
+    if (levels[i]) last = i;
+  int inc = coded_block_cond(cur, cat, comp, blk, 0) + 2 * coded_block_cond(cur, cat, comp, blk, 1);
+  enc_.decision(ctx_[CTX_CODED_BLOCK + kCodedBlockCatOffset[cat] + inc], last >= 0);
+  if (last < 0) return;
+  for (int i = 0; i < max_coeff - 1; ++i) {
+    int ctx_inc = cat == CAT_CHROMA_DC ? (i < 2 ? i : 2) : i;
+    enc_.decision(ctx_[(opt_.field ? CTX_SIG_FIELD : CTX_SIG) + kSigCatOffset[cat] + ctx_inc], levels[i] != 0);
+    if (!levels[i]) continue;
+    enc_.decision(ctx_[(opt_.field ? CTX_LAST_FIELD : CTX_LAST) + kSigCatOffset[cat] + ctx_inc], i == last);
+    if (i == last) break;
+  }
+  int eq1 = 0, gt1 = 0;
+  int base = CTX_ABS_LEVEL + kAbsCatOffset[cat];
+  for (int i = last; i >= 0; --i) {
+    if (!levels[i]) continue;
+    int abs_minus1 = (levels[i] < 0 ? -levels[i] : levels[i]) - 1;
+    enc_.decision(ctx_[base + (gt1 ? 0 : std::min(4, 1 + eq1))], abs_minus1 > 0);
+    if (abs_minus1 > 0) {
+      int inc1 = 5 + std::min(cat == CAT_CHROMA_DC ? 3 : 4, gt1);
+      for (int k = 1; k < 14; ++k) {
+        enc_.decision(ctx_[base + inc1], k < abs_minus1);
+        if (k >= abs_minus1) break;
+      }
+      if (abs_minus1 >= 14) cabac_exp_golomb(abs_minus1 - 14, 0);
+    }
+    if (abs_minus1)
+      ++gt1;
+    else
+      ++eq1;
+    enc_.bypass(levels[i] < 0);
+  }
+}
+
+// residual_block_cabac of an 8x8 block, which has no coded_block_flag in 4:2:0
+void Generator::cabac_residual_8x8(const std::vector<int>& levels) {
+  int last = -1;
+  for (int i = 0; i < 64; ++i)
+    if (levels[i]) last = i;
+  for (int i = 0; i < 63; ++i) {
+    int sig = (opt_.field ? CTX_SIG_8X8_FIELD : CTX_SIG_8X8) + hv::kCabacSig8x8[opt_.field][i];
+    enc_.decision(ctx_[sig], levels[i] != 0);
+    if (!levels[i]) continue;
+    enc_.decision(ctx_[(opt_.field ? CTX_LAST_8X8_FIELD : CTX_LAST_8X8) + hv::kCabacLast8x8[i]], i == last);
+    if (i == last) break;
+  }
+  int eq1 = 0, gt1 = 0;
+  for (int i = last; i >= 0; --i) {
+    if (!levels[i]) continue;
+    int abs_minus1 = (levels[i] < 0 ? -levels[i] : levels[i]) - 1;
+    enc_.decision(ctx_[CTX_ABS_LEVEL_8X8 + (gt1 ? 0 : std::min(4, 1 + eq1))], abs_minus1 > 0);
+    if (abs_minus1 > 0) {
+      for (int k = 1; k < 14; ++k) {
+        enc_.decision(ctx_[CTX_ABS_LEVEL_8X8 + 5 + std::min(4, gt1)], k < abs_minus1);
+        if (k >= abs_minus1) break;
+      }
+      if (abs_minus1 >= 14) cabac_exp_golomb(abs_minus1 - 14, 0);
+    }
+    if (abs_minus1)
+      ++gt1;
+    else
+      ++eq1;
+    enc_.bypass(levels[i] < 0);
+  }
+}
+
+void Generator::put_chroma_mode(BitWriter& bw, int cur, int mode) {
+  mbs_[cur].chroma_mode = mode;
+  if (opt_.cabac)
+    cabac_chroma_mode(cur, mode);
+  else
+    bw.ue(static_cast<uint32_t>(mode));
+}
+
+void Generator::put_qp_delta(BitWriter& bw, int cur, int delta) {
+  if (opt_.cabac)
+    cabac_qp_delta(cur, delta);
+  else
+    bw.se(delta);
+  mbs_[cur].qp_delta = delta;
+}
+
+// levels in coding order, the non-zero count goes to the macroblock state
+void Generator::put_residual(BitWriter& bw, int cur, int cat, int comp, int blk, const std::vector<int>& levels,
+                             int max_coeff, int nc) {
+  if (opt_.cabac)
+    cabac_residual(cur, cat, comp, blk, levels, max_coeff);
+  else
+    residual(bw, levels, max_coeff, nc);
+  int t = 0;
+  for (int v : levels) t += v != 0;
+  MbState& mb = mbs_[cur];
+  if (cat == CAT_LUMA_DC)
+    mb.total_luma_dc = static_cast<uint8_t>(t);
+  else if (cat == CAT_CHROMA_DC)
+    mb.total_chroma_dc[comp] = static_cast<uint8_t>(t);
+  else if (cat == CAT_CHROMA_AC)
+    mb.total_chroma[comp][blk] = static_cast<uint8_t>(t);
+  else
+    mb.total_luma[blk] = static_cast<uint8_t>(t);
+}
+
 void Generator::write_mb(BitWriter& bw, int cur, int& qp, int type_offset) {
   MbState& mb = mbs_[cur];
   int a = nb_addr(cur, -1, 0), b = nb_addr(cur, 0, -1), d = nb_addr(cur, -1, -1);
   bool av_a = mb_avail(cur, a), av_b = mb_avail(cur, b), av_d = mb_avail(cur, d);
   bool chroma = !opt_.mono;
 
+  // CABAC P and B slices hold intra macroblocks only, none of them skipped
+  if (opt_.cabac && pic_type_ != PIC_I)
+    enc_.decision(ctx_[(pic_type_ == PIC_P ? CTX_SKIP_P : CTX_SKIP_B) + av_a + av_b], 0);
+
   if (chance(opt_.pcm_pct)) {
     mb.kind = K_PCM;
-    bw.ue(static_cast<uint32_t>(type_offset + 25));
-    while (!bw.aligned()) bw.bit(0);
+    if (opt_.cabac) {
+      // the encoder flush ends with a 1 bit before the zero alignment
+      cabac_mb_type(cur, 25);
+      while (!enc_.byte_aligned()) enc_.put_bits(0, 1);
+    } else {
+      bw.ue(static_cast<uint32_t>(type_offset + 25));
+      while (!bw.aligned()) bw.bit(0);
+    }
     int samples = chroma ? 384 : 256;
-    for (int i = 0; i < samples; ++i) bw.u(8, chance(5) ? 0 : static_cast<uint32_t>(rnd(0, 255)));
+    for (int i = 0; i < samples; ++i) {
+      uint32_t v = chance(5) ? 0 : static_cast<uint32_t>(rnd(0, 255));
+      if (opt_.cabac)
+        enc_.put_bits(v, 8);
+      else
+        bw.u(8, v);
+    }
+    if (opt_.cabac) enc_.start();
     for (auto& t : mb.total_luma) t = 16;
     for (auto& c : mb.total_chroma)
       for (auto& t : c) t = 16;
+    mb.total_luma_dc = 16;
+    mb.total_chroma_dc[0] = mb.total_chroma_dc[1] = 16;
+    mb.cbp = 0x2f;
     mb.coded = true;
     return;
   }
@@ -515,28 +846,38 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp, int type_offset) {
     if (av_a && av_b && av_d) ok.push_back(3);
     int mode = ok[rnd(0, static_cast<int>(ok.size()) - 1)];
     bool luma_ac = chance(50);
-    bw.ue(static_cast<uint32_t>(type_offset + 1 + mode + 4 * cbp_chroma + (luma_ac ? 12 : 0)));
-    if (chroma) bw.ue(static_cast<uint32_t>(chroma_mode()));
-    bw.se(delta);
+    int type = 1 + mode + 4 * cbp_chroma + (luma_ac ? 12 : 0);
+    mb.cbp = (luma_ac ? 15 : 0) | (cbp_chroma << 4);
+    if (opt_.cabac)
+      cabac_mb_type(cur, type);
+    else
+      bw.ue(static_cast<uint32_t>(type_offset + type));
+    if (chroma) put_chroma_mode(bw, cur, chroma_mode());
+    put_qp_delta(bw, cur, delta);
     qp += delta;
-    residual(bw, random_levels(16, qp), 16, nc_luma(cur, 0));
+    put_residual(bw, cur, CAT_LUMA_DC, 0, 0, random_levels(16, qp), 16, nc_luma(cur, 0));
     for (int blk = 0; blk < 16; ++blk) {
       if (!luma_ac) {
         mb.total_luma[blk] = 0;
         continue;
       }
-      std::vector<int> lv = random_levels(15, qp);
-      int nc = nc_luma(cur, blk);
-      residual(bw, lv, 15, nc);
-      int t = 0;
-      for (int v : lv) t += v != 0;
-      mb.total_luma[blk] = static_cast<uint8_t>(t);
+      put_residual(bw, cur, CAT_LUMA_AC, 0, blk, random_levels(15, qp), 15, nc_luma(cur, blk));
     }
   } else {
-    mb.kind = K_I4X4;
-    bw.ue(static_cast<uint32_t>(type_offset));
-    if (opt_.t8x8_pps) bw.u(1, 0);
-    for (int blk = 0; blk < 16; ++blk) {
+    // I8x8 macroblocks are written in CABAC streams only
+    bool t8 = opt_.cabac && opt_.t8x8_pps && chance(50);
+    mb.kind = t8 ? K_I8X8 : K_I4X4;
+    if (opt_.cabac) {
+      cabac_mb_type(cur, 0);
+      if (opt_.t8x8_pps) {
+        int inc = (av_a && mbs_[a].kind == K_I8X8) + (av_b && mbs_[b].kind == K_I8X8);
+        enc_.decision(ctx_[CTX_TRANSFORM_8X8 + inc], t8);
+      }
+    } else {
+      bw.ue(static_cast<uint32_t>(type_offset));
+      if (opt_.t8x8_pps) bw.u(1, 0);
+    }
+    for (int blk = 0; blk < 16; blk += t8 ? 4 : 1) {
       int bx = 4 * (((blk / 4) % 2) * 2 + (blk % 4) % 2), by = 4 * (((blk / 4) / 2) * 2 + (blk % 4) / 2);
       int ma = -1, ba = -1, mbb = -1, bb = -1;
       bool la = luma_avail(cur, bx - 1, by, blk, &ma, &ba);
@@ -559,30 +900,42 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp, int type_offset) {
       }
       int mode = ok[rnd(0, static_cast<int>(ok.size()) - 1)];
       int pred = 2;
+      // an 8x8 neighbour holds its mode in each of its 4x4 blocks
       if (la && lb) {
-        int ma_mode = mbs_[ma].kind == K_I4X4 ? mbs_[ma].modes[ba] : 2;
-        int mb_mode = mbs_[mbb].kind == K_I4X4 ? mbs_[mbb].modes[bb] : 2;
+        auto nxn = [&](int m) { return mbs_[m].kind == K_I4X4 || mbs_[m].kind == K_I8X8; };
+        int ma_mode = nxn(ma) ? mbs_[ma].modes[ba] : 2;
+        int mb_mode = nxn(mbb) ? mbs_[mbb].modes[bb] : 2;
         pred = ma_mode < mb_mode ? ma_mode : mb_mode;
       }
-      if (mode == pred) {
+      int rem = mode < pred ? mode : mode - 1;
+      if (opt_.cabac) {
+        enc_.decision(ctx_[CTX_PREV_INTRA_MODE], mode == pred);
+        if (mode != pred)
+          for (int k = 0; k < 3; ++k) enc_.decision(ctx_[CTX_REM_INTRA_MODE], (rem >> k) & 1);
+      } else if (mode == pred) {
         bw.u(1, 1);
       } else {
         bw.u(1, 0);
-        bw.u(3, static_cast<uint32_t>(mode < pred ? mode : mode - 1));
+        bw.u(3, static_cast<uint32_t>(rem));
       }
-      mb.modes[blk] = mode;
+      for (int k = 0; k < (t8 ? 4 : 1); ++k) mb.modes[blk + k] = mode;
     }
-    if (chroma) bw.ue(static_cast<uint32_t>(chroma_mode()));
+    if (chroma) put_chroma_mode(bw, cur, chroma_mode());
     int cbp_luma = rnd(0, 15);
     int cbp = cbp_luma | (cbp_chroma << 4);
-    const uint8_t* table = chroma ? hv::kCbpIntra420 : hv::kCbpIntraMono;
-    int entries = chroma ? 48 : 16;
-    int code = -1;
-    for (int k = 0; k < entries; ++k)
-      if (table[k] == cbp) code = k;
-    bw.ue(static_cast<uint32_t>(code));
+    if (opt_.cabac) {
+      cabac_cbp(cur, cbp);
+    } else {
+      const uint8_t* table = chroma ? hv::kCbpIntra420 : hv::kCbpIntraMono;
+      int entries = chroma ? 48 : 16;
+      int code = -1;
+      for (int k = 0; k < entries; ++k)
+        if (table[k] == cbp) code = k;
+      bw.ue(static_cast<uint32_t>(code));
+    }
+    mb.cbp = cbp;
     if (cbp) {
-      bw.se(delta);
+      put_qp_delta(bw, cur, delta);
       qp += delta;
     }
     for (int blk = 0; blk < 16; ++blk) {
@@ -590,28 +943,33 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp, int type_offset) {
         mb.total_luma[blk] = 0;
         continue;
       }
-      std::vector<int> lv = random_levels(16, qp);
-      residual(bw, lv, 16, nc_luma(cur, blk));
-      int t = 0;
-      for (int v : lv) t += v != 0;
-      mb.total_luma[blk] = static_cast<uint8_t>(t);
+      if (t8) {
+        if (blk % 4) continue;
+        // an 8x8 block has no coded_block_flag, so it carries at least one level
+        std::vector<int> lv = random_levels(64, qp);
+        bool any = false;
+        for (int v : lv) any |= v != 0;
+        if (!any) lv[rnd(0, 63)] = chance(50) ? 1 : -1;
+        cabac_residual_8x8(lv);
+        int t = 0;
+        for (int v : lv) t += v != 0;
+        for (int k = 0; k < 4; ++k) mb.total_luma[blk + k] = static_cast<uint8_t>(t);
+        continue;
+      }
+      put_residual(bw, cur, CAT_LUMA_4X4, 0, blk, random_levels(16, qp), 16, nc_luma(cur, blk));
     }
   }
 
   if (chroma) {
     if (cbp_chroma)
-      for (int comp = 0; comp < 2; ++comp) residual(bw, random_levels(4, qp), 4, -1);
+      for (int comp = 0; comp < 2; ++comp) put_residual(bw, cur, CAT_CHROMA_DC, comp, 0, random_levels(4, qp), 4, -1);
     for (int comp = 0; comp < 2; ++comp)
       for (int blk = 0; blk < 4; ++blk) {
         if (cbp_chroma < 2) {
           mb.total_chroma[comp][blk] = 0;
           continue;
         }
-        std::vector<int> lv = random_levels(15, qp);
-        residual(bw, lv, 15, nc_chroma(cur, comp, blk));
-        int t = 0;
-        for (int v : lv) t += v != 0;
-        mb.total_chroma[comp][blk] = static_cast<uint8_t>(t);
+        put_residual(bw, cur, CAT_CHROMA_AC, comp, blk, random_levels(15, qp), 15, nc_chroma(cur, comp, blk));
       }
   }
   mb.coded = true;
@@ -768,18 +1126,35 @@ void Generator::write_inter_residual(BitWriter& bw, int cur, int& qp, int cbp, b
   mb.coded = true;
 }
 
-std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num) {
+// parity 0 for a frame, 1 for a top and 2 for a bottom field
+std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, bool idr, bool ref, int frame_num,
+                                      int parity) {
   BitWriter bw;
+
+  // intra-only P and B slices of CABAC streams, with both options P and B pictures alternate
+  bool intra_inter = !idr && (opt_.p_slices || opt_.b_slices);
+  if (opt_.p_slices || opt_.b_slices) {
+    bool b = intra_inter && opt_.b_slices && (!opt_.p_slices || pic % 2 == 0);
+    pic_type_ = !intra_inter ? PIC_I : b ? PIC_B : PIC_P;
+    num_ref_[0] = num_ref_[1] = 1;
+  }
+
   bw.ue(static_cast<uint32_t>(first));
   bw.ue(static_cast<uint32_t>(5 + pic_type_));
   bw.ue(0);
   bw.u(4, static_cast<uint32_t>(frame_num));
+  if (opt_.field) {
+    bw.u(1, parity != 0);
+    if (parity) bw.u(1, parity == 2);
+  }
   if (idr) bw.ue(static_cast<uint32_t>(pic & 1));
-  if (pic_type_ == PIC_B) bw.u(1, direct_spatial_);
+  if (pic_type_ == PIC_B) bw.u(1, intra_inter ? 1 : direct_spatial_);
   if (pic_type_ != PIC_I) {
-    bw.u(1, 1);
-    bw.ue(static_cast<uint32_t>(num_ref_[0] - 1));
-    if (pic_type_ == PIC_B) bw.ue(static_cast<uint32_t>(num_ref_[1] - 1));
+    bw.u(1, !intra_inter);
+    if (!intra_inter) {
+      bw.ue(static_cast<uint32_t>(num_ref_[0] - 1));
+      if (pic_type_ == PIC_B) bw.ue(static_cast<uint32_t>(num_ref_[1] - 1));
+    }
     bw.u(1, 0);
     if (pic_type_ == PIC_B) bw.u(1, 0);
   }
@@ -800,6 +1175,8 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
       bw.u(1, 0);
     }
   }
+  int cabac_init_idc = opt_.cabac && pic_type_ != PIC_I ? rnd(0, 2) : 0;
+  if (opt_.cabac && pic_type_ != PIC_I) bw.ue(static_cast<uint32_t>(cabac_init_idc));
   bw.se(qp - pic_init_qp_);
   int idc = opt_.deblock >= 0 ? opt_.deblock : rnd(0, 2);
   bw.ue(static_cast<uint32_t>(idc));
@@ -807,12 +1184,19 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
     bw.se(rnd(-6, 6));
     bw.se(rnd(-6, 6));
   }
-  if (pic_type_ == PIC_I) {
+
+  // CAVLC intra slices
+  if (!opt_.cabac && pic_type_ == PIC_I) {
     for (int k = 0; k < count; ++k) {
       mbs_[first + k].slice = first;
       write_mb(bw, first + k, qp, 0);
     }
-  } else {
+    bw.trailing();
+    return bw.bytes();
+  }
+
+  // CAVLC inter slices
+  if (!opt_.cabac) {
     int run = 0;
     for (int k = 0; k < count; ++k) {
       MbState& mb = mbs_[first + k];
@@ -828,9 +1212,25 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
       if (!write_inter_mb(bw, first + k, qp)) write_mb(bw, first + k, qp, pic_type_ == PIC_B ? 23 : 5);
     }
     if (run) bw.ue(static_cast<uint32_t>(run));
+    bw.trailing();
+    return bw.bytes();
   }
-  bw.trailing();
-  return bw.bytes();
+
+  // CABAC data follows the header from the next byte on
+  while (!bw.aligned()) bw.bit(1);
+  int kind = pic_type_ == PIC_P ? hv::SLICE_P : pic_type_ == PIC_B ? hv::SLICE_B : hv::SLICE_I;
+  hv::cabac_init_contexts(ctx_, kind, cabac_init_idc, qp);
+  enc_ = hv::CabacEncoder();
+  enc_.start();
+  for (int k = 0; k < count; ++k) {
+    mbs_[first + k].slice = first;
+    write_mb(bw, first + k, qp, 0);
+    enc_.terminate(k == count - 1);
+  }
+  enc_.finish();
+  std::vector<uint8_t> rbsp = bw.bytes();
+  rbsp.insert(rbsp.end(), enc_.bytes().begin(), enc_.bytes().end());
+  return rbsp;
 }
 
 std::vector<uint8_t> Generator::run() {
@@ -840,16 +1240,16 @@ std::vector<uint8_t> Generator::run() {
   pic_init_qp_ = rnd(opt_.qp_min, opt_.qp_max);
   nal(out, 3, 7, sps());
   nal(out, 3, 8, pps());
-  int total = w_ * h_;
+  int total = w_ * h_ / (opt_.field ? 2 : 1);
   int prev_ref_frame_num = 0;
   for (int pic = 0; pic < opt_.frames; ++pic) {
-    bool idr = pic == 0;
-    bool ref = idr || !opt_.nonref || (pic % 2 == 0);
-    int frame_num = idr ? 0 : (prev_ref_frame_num + 1) & 15;
+    bool ref = pic == 0 || opt_.field || !opt_.nonref || (pic % 2 == 0);
+    int frame_num = pic == 0 ? 0 : (prev_ref_frame_num + 1) & 15;
     if (ref) prev_ref_frame_num = frame_num;
-    mbs_.assign(total, MbState());
+
+    // picture type and reference counts of an inter stream
     pic_type_ = PIC_I;
-    if (opt_.inter && !idr) {
+    if (opt_.inter && pic > 0) {
       pic_type_ = chance(50) ? PIC_B : PIC_P;
       num_ref_[0] = rnd(1, ref_frames_);
       num_ref_[1] = pic_type_ == PIC_B ? rnd(1, ref_frames_) : 0;
@@ -859,44 +1259,56 @@ std::vector<uint8_t> Generator::run() {
       direct_spatial_ = opt_.direct == "spatial" || (opt_.direct == "random" && chance(50));
     }
 
-    // slice layout
-    std::vector<std::pair<int, int>> layout;
-    int pos = 0;
-    while (pos < total) {
-      int n = total;
-      if (opt_.slices == "rows") n = w_;
-      else if (opt_.slices == "mb1") n = 1;
-      else if (opt_.slices == "random") n = rnd(1, 2 * w_);
-      else if (opt_.slices != "one") n = (total + atoi(opt_.slices.c_str()) - 1) / atoi(opt_.slices.c_str());
-      if (n < 1) n = 1;
-      if (pos + n > total) n = total - pos;
-      layout.push_back({pos, n});
-      pos += n;
-    }
+    // a frame, or a top field and a bottom field that is never IDR
+    for (int parity = opt_.field ? 1 : 0; parity <= (opt_.field ? 2 : 0); ++parity) {
+      bool idr = pic == 0 && parity < 2;
+      mbs_.assign(total, MbState());
 
-    std::vector<std::vector<uint8_t>> slices;
-    for (auto& s : layout) slices.push_back(slice(pic, s.first, s.second, rnd(opt_.qp_min, opt_.qp_max), idr, ref, frame_num));
+      // slice layout
+      std::vector<std::pair<int, int>> layout;
+      int pos = 0;
+      while (pos < total) {
+        int n = total;
+        if (opt_.slices == "rows") n = w_;
+        else if (opt_.slices == "mb1") n = 1;
+        else if (opt_.slices == "random") n = rnd(1, 2 * w_);
+        else if (opt_.slices != "one") n = (total + atoi(opt_.slices.c_str()) - 1) / atoi(opt_.slices.c_str());
+        if (n < 1) n = 1;
+        if (pos + n > total) n = total - pos;
+        layout.push_back({pos, n});
+        pos += n;
+      }
 
-    // damage, applied to the RBSP so start codes stay intact
-    int type = idr ? 5 : 1;
-    std::vector<int> order;
-    for (size_t k = 0; k < slices.size(); ++k) order.push_back(static_cast<int>(k));
-    for (int k = 0; k < opt_.corrupt; ++k) {
-      auto& s = slices[rnd(0, static_cast<int>(slices.size()) - 1)];
-      if (s.size() < 4) continue;
-      for (int f = 0; f < 3; ++f) s[rnd(2, static_cast<int>(s.size()) - 1)] ^= static_cast<uint8_t>(1 << rnd(0, 7));
+      std::vector<std::vector<uint8_t>> slices;
+      for (auto& s : layout)
+        slices.push_back(slice(pic, s.first, s.second, rnd(opt_.qp_min, opt_.qp_max), idr, ref, frame_num, parity));
+
+      // damage, applied to the RBSP so start codes stay intact
+      int type = idr ? 5 : 1;
+      std::vector<int> order;
+      for (size_t k = 0; k < slices.size(); ++k) order.push_back(static_cast<int>(k));
+      for (int k = 0; k < opt_.corrupt; ++k) {
+        auto& s = slices[rnd(0, static_cast<int>(slices.size()) - 1)];
+        if (s.size() < 4) continue;
+        for (int f = 0; f < 3; ++f) s[rnd(2, static_cast<int>(s.size()) - 1)] ^= static_cast<uint8_t>(1 << rnd(0, 7));
+      }
+      for (int k = 0; k < opt_.truncate; ++k) {
+        auto& s = slices[rnd(0, static_cast<int>(slices.size()) - 1)];
+        if (s.size() > 4) s.resize(s.size() / 2 + 1);
+      }
+      for (int k = 0; k < opt_.drop && order.size() > 1; ++k)
+        order.erase(order.begin() + rnd(1, static_cast<int>(order.size()) - 1));
+      for (int k = 0; k < opt_.backward && order.size() > 1; ++k) {
+        int at = rnd(1, static_cast<int>(order.size()) - 1);
+        order.insert(order.begin() + at + 1, order[rnd(0, at)]);
+      }
+      for (int k : order) {
+        nal(out, ref ? 2 : 0, type, slices[k]);
+        // cabac_zero_word with its emulation prevention byte
+        for (int z = 0; z < opt_.zero_words; ++z) out.insert(out.end(), {0, 0, 3});
+      }
     }
-    for (int k = 0; k < opt_.truncate; ++k) {
-      auto& s = slices[rnd(0, static_cast<int>(slices.size()) - 1)];
-      if (s.size() > 4) s.resize(s.size() / 2 + 1);
-    }
-    for (int k = 0; k < opt_.drop && order.size() > 1; ++k) order.erase(order.begin() + rnd(1, static_cast<int>(order.size()) - 1));
-    for (int k = 0; k < opt_.backward && order.size() > 1; ++k) {
-      int at = rnd(1, static_cast<int>(order.size()) - 1);
-      order.insert(order.begin() + at + 1, order[rnd(0, at)]);
-    }
-    for (int k : order) nal(out, ref ? 2 : 0, type, slices[k]);
-    if (idr) ref_frames_ = 0;
+    if (pic == 0) ref_frames_ = 0;
     if (ref && ref_frames_ < opt_.refs) ++ref_frames_;
   }
   return out;
@@ -944,14 +1356,23 @@ int main(int argc, char** argv) {
     else if (a == "--long-term") o.long_term = true;
     else if (a == "--far") o.far = true;
     else if (a == "--skip-pct") o.skip_pct = atoi(value().c_str());
+    else if (a == "--cabac") o.cabac = true;
+    else if (a == "--zero-words") o.zero_words = atoi(value().c_str());
+    else if (a == "--field") o.field = true;
+    else if (a == "--p-slices") o.p_slices = true;
+    else if (a == "--b-slices") o.b_slices = true;
     else usage(("unknown option " + a).c_str());
   }
   if (o.out.empty()) usage("no --out given");
   if (o.inter && (o.cip || o.nonref)) usage("--inter does not combine with --cip or --nonref");
+  if (o.inter && (o.cabac || o.field)) usage("--inter writes CAVLC frames only");
   // frame_num has four bits, so a sixteenth short-term frame would repeat the current frame_num
   if (o.refs < 1 || o.refs > 15) usage("--refs must be 1 to 15");
   if (o.long_term && o.refs < 2) usage("--long-term needs --refs 2 or more");
   if (o.width < 48 || o.height < 48 || o.width % 16 || o.height % 16) usage("--size must be whole macroblocks, at least 48");
+  if (o.field && (o.height < 96 || o.height % 32))
+    usage("--field needs a height of whole macroblock pairs, at least 96");
+  if ((o.p_slices || o.b_slices) && !o.cabac) usage("--p-slices and --b-slices need --cabac");
   Generator g(o);
   std::vector<uint8_t> bytes = g.run();
   FILE* f = fopen(o.out.c_str(), "wb");
