@@ -202,7 +202,7 @@ uint64_t serialise_job(PictureJob& job, MemImage& mem, uint64_t desc_addr, uint6
   return align16(a);
 }
 
-int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob& j, std::string& err) {
+int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob& j, std::string& err, bool cabac) {
   // descriptor
   j = PictureJob();
   uint32_t w[64];
@@ -338,7 +338,7 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
     err = "standard not decoded by this build";
     return STATUS_UNSUPPORTED;
   }
-  if (j.cabac) {
+  if (j.cabac && !cabac) {
     err = "CABAC";
     return STATUS_UNSUPPORTED;
   }
@@ -403,7 +403,7 @@ Completion hw_decode_picture(H264Model& model, const MemReader& mem, uint64_t de
   Completion c;
   PictureJob job;
   std::string err;
-  int st = read_job(mem, desc_addr, sc, job, err);
+  int st = read_job(mem, desc_addr, sc, job, err, model.options.hw_cabac);
   c.mbs = job.field() ? job.width_mbs * job.height_mbs / 2 : job.width_mbs * job.height_mbs;
   if (job_out) *job_out = job;
   if (st != STATUS_OK) {

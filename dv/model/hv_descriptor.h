@@ -73,8 +73,10 @@ std::vector<uint8_t> ref_table_bytes(const PictureJob& job, const JobSlice& s);
 uint64_t serialise_job(PictureJob& job, MemImage& mem, uint64_t desc_addr, uint64_t area_addr);
 
 // Returns STATUS_OK, STATUS_DESC_ERROR or STATUS_UNSUPPORTED with the reason
-// in err. The job is filled as far as it could be read.
-int read_job(const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc, PictureJob& job, std::string& err);
+// in err. The job is filled as far as it could be read. A CABAC descriptor
+// is UNSUPPORTED unless cabac is set.
+int read_job(const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc, PictureJob& job, std::string& err,
+             bool cabac = false);
 
 struct Completion {
   uint32_t seq = 0;

@@ -108,6 +108,8 @@ struct ModelOptions {
   bool epb_state_from_memory = true;
   // false conceals P and B slice entries and reports UNSUPPORTED
   bool inter_slices = false;
+  // true lets hw_decode_picture decode CABAC descriptors instead of completing them with UNSUPPORTED
+  bool hw_cabac = false;
 };
 
 // motion store of one macroblock, as a DPB buffer holds it
@@ -116,11 +118,10 @@ struct MbMotion {
   uint8_t ref[2][4] = {};  // [4:0] DPB index, [5] bottom field, [6] long-term, [7] valid
   bool intra = true;
   bool field = false;
-  // refIdxCol of the standard, which the layout does not hold
   int8_t ref_idx[2][4] = {{-1, -1, -1, -1}, {-1, -1, -1, -1}};
 };
 
-// the first 137 bytes of a macroblock's motion store entry, blocks in luma4x4BlkIdx order
+// the first 148 bytes of a macroblock's motion store entry, blocks in luma4x4BlkIdx order
 void motion_store_bytes(const MbMotion& m, uint8_t* out);
 
 void idct4x4(const int* d, int* r);

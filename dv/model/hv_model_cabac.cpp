@@ -81,6 +81,9 @@ const SubPartition kBSubTypes[13] = {
 };
 const int kShapeParts[4] = {1, 2, 2, 4};
 
+// At one bin per cycle a macroblock with more bins exceeds the parse stage's cycle limit.
+const uint64_t kParseCycleLimit = 16384;
+
 // luma4x4BlkIdx to upper-left sample
 const int kBlkX[16] = {0, 4, 0, 4, 8, 12, 8, 12, 0, 4, 0, 4, 8, 12, 8, 12};
 const int kBlkY[16] = {0, 0, 4, 4, 0, 0, 4, 4, 8, 8, 12, 12, 8, 8, 12, 12};
@@ -553,12 +556,8 @@ bool CabacSliceDecoder::intra_macroblock(MbRecord& mb, int mb_type, int& qp_pred
   int xW, yW;
   if (mb_type == 25) {
     mb.kind = MB_IPCM;
-    while (!br_.byte_aligned()) {
-      if (br_.u1() != 0) {
-        err = "pcm_alignment_zero_bit is not zero";
-        return false;
-      }
-    }
+    // libx264 sets one of these bits, so they are skipped unchecked
+    while (!br_.byte_aligned()) br_.u1();
     for (int i = 0; i < 256; ++i) {
       int x = i % 16, y = i / 16;
       mb.coef[blk_index(x, y)][(y % 4) * 4 + (x % 4)] = (int16_t)br_.u(8);
@@ -672,6 +671,10 @@ bool CabacSliceDecoder::inter_prediction(MbRecord& mb, std::string& err) {
           err = "ref_idx out of range";
           return false;
         }
+        if (!slice_.ref_list[l][v].valid) {
+          err = "ref_idx names an invalid reference";
+          return false;
+        }
         mb.ref_idx[l][k] = v;
       }
     for (int k = 0; k < 4; ++k) {
@@ -706,6 +709,10 @@ bool CabacSliceDecoder::inter_prediction(MbRecord& mb, std::string& err) {
         }
         if (v >= num_ref[l]) {
           err = "ref_idx out of range";
+          return false;
+        }
+        if (!slice_.ref_list[l][v].valid) {
+          err = "ref_idx names an invalid reference";
           return false;
         }
         for (int y = q.y / 2; y < (q.y + q.h) / 2; ++y)
@@ -884,11 +891,13 @@ bool CabacSliceDecoder::run(int first, int limit, int& next, PictureResult& res)
   }
   cabac_init_contexts(ctx_, slice_.slice_type, slice_.cabac_init_idc, slice_.slice_qp);
   dec_.start();
-  if (slice_.slice_type != SLICE_I) res.unsupported = true;
+  bool inter_modelled = model_.options.inter_slices && !job_.field();
+  if (slice_.slice_type != SLICE_I && !inter_modelled) res.unsupported = true;
 
   int qp_pred = slice_.slice_qp;
   for (;;) {
     addr_ = addr;
+    uint64_t first_bin = dec_.bins();
     MbRecord& mb = model_.mbs_[addr];
     int a = mb.addr, x = mb.mb_x, y = mb.mb_y;
     mb = MbRecord();
@@ -921,6 +930,10 @@ bool CabacSliceDecoder::run(int first, int limit, int& next, PictureResult& res)
       ok = false;
       err = "read past the end of the NAL unit";
     }
+    if (ok && dec_.bins() - first_bin > kParseCycleLimit) {
+      ok = false;
+      err = "macroblock needs more bins than the parse cycle limit";
+    }
     if (!ok) {
       mb = MbRecord();
       mb.addr = a;
@@ -929,12 +942,16 @@ bool CabacSliceDecoder::run(int first, int limit, int& next, PictureResult& res)
       return fail(err);
     }
 
-    if (mb.pcm())
+    if (mb.pcm()) {
       model_.reconstruct_pcm(mb);
-    else if (is_intra_coded(mb))
+    } else if (is_intra_coded(mb)) {
       model_.reconstruct_intra(mb);
-    else
+    } else if (inter_modelled) {
+      model_.derive_motion(slice_, mb);
+      model_.reconstruct_inter(slice_, mb);
+    } else {
       model_.fill_unmodelled_inter(mb);
+    }
     mb.decoded = true;
 
     // end_of_slice_flag, whose last bit read is the rbsp_stop_one_bit
@@ -962,8 +979,9 @@ bool H264Model::decode_slice_cabac(BitReader& br, const JobSlice& s, int first, 
   return slice.run(first, limit, next, res);
 }
 
-// Inter prediction is not modelled here. The macroblock keeps its syntax and
-// takes the samples of the concealment reference, or 128 without one.
+// Inter macroblocks of field pictures, and of every picture without
+// inter_slices, keep their syntax and take the samples of the concealment
+// reference, or 128 without one.
 void H264Model::fill_unmodelled_inter(MbRecord& mb) {
   const PictureJob& job = *job_;
   bool copy = job.conceal_ref_valid && dpb_[job.conceal_ref_dpb].width == job.width_mbs * 16 &&

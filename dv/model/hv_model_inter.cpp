@@ -194,6 +194,11 @@ bool H264Model::parse_inter_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
     }
     return true;
   };
+  auto check_ref = [&](int l, int v) {
+    if (s.ref_list[l][v].valid) return true;
+    err = "ref_idx names an invalid reference";
+    return false;
+  };
   auto read_mvd = [&](int l, int blk, int w, int h) {
     int x = br.se(lz);
     int y = br.se(lz);
@@ -237,6 +242,7 @@ bool H264Model::parse_inter_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
         if (st.pred == PRED_DIRECT || !(st.pred & (1 << l))) continue;
         int v = 0;
         if (num_ref[l] > 1 && !(!b_slice && mb_type == P_8X8REF0) && !read_ref(l, v)) return false;
+        if (!check_ref(l, v)) return false;
         mb.ref_idx[l][i] = v;
       }
     for (int l = 0; l < 2; ++l)
@@ -280,6 +286,7 @@ bool H264Model::parse_inter_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
         if (!(pred[i] & (1 << l))) continue;
         int v = 0;
         if (num_ref[l] > 1 && !read_ref(l, v)) return false;
+        if (!check_ref(l, v)) return false;
         int q[4], n = blocks(i, q);
         for (int k = 0; k < n; ++k) mb.ref_idx[l][q[k]] = v;
       }
@@ -847,7 +854,7 @@ void H264Model::store_motion() {
 }
 
 void motion_store_bytes(const MbMotion& m, uint8_t* out) {
-  memset(out, 0, 137);
+  memset(out, 0, 148);
   for (int l = 0; l < 2; ++l) {
     for (int b = 0; b < 16; ++b)
       for (int c = 0; c < 2; ++c) {
@@ -855,7 +862,10 @@ void motion_store_bytes(const MbMotion& m, uint8_t* out) {
         out[64 * l + 4 * b + 2 * c] = (uint8_t)v;
         out[64 * l + 4 * b + 2 * c + 1] = (uint8_t)(v >> 8);
       }
-    for (int q = 0; q < 4; ++q) out[128 + 4 * l + q] = m.ref[l][q];
+    for (int q = 0; q < 4; ++q) {
+      out[128 + 4 * l + q] = m.ref[l][q];
+      out[140 + 4 * l + q] = m.ref_idx[l][q] < 0 ? 255 : (uint8_t)m.ref_idx[l][q];
+    }
   }
   out[136] = (uint8_t)((m.intra ? 1 : 0) | (m.field ? 2 : 0));
 }

@@ -55,6 +55,7 @@ int main(int argc, char** argv) {
   H264Driver drv;
   H264Model model;
   model.options.inter_slices = true;
+  model.options.hw_cabac = true;
   FILE* dump = nullptr;
   if (mb_dump) {
     dump = fopen(mb_dump, "w");

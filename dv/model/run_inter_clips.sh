@@ -21,7 +21,7 @@ fi
 "$here/build.sh" >/dev/null || exit 1
 cd "$root" || exit 1
 writer=$out/hv_streamgen
-${CXX:-g++} -std=c++17 -O2 -Idv/model dv/tb/hv_streamgen.cpp dv/model/hv_tables.cpp -o "$writer" || exit 1
+${CXX:-g++} -std=c++17 -O2 -Idv/model dv/tb/hv_streamgen.cpp dv/model/hv_tables.cpp dv/model/hv_cabac.cpp -o "$writer" || exit 1
 
 # output frame and macroblock of the first differing byte of two yuv420p files
 first_difference() {
