@@ -44,8 +44,7 @@ summary() {
 }
 
 # pixels: the model and ffmpeg give the same yuv and neither reports an error
-# parse: every slice of the model ends where its NAL unit does, and the
-# macroblock types agree with ffmpeg
+# inter: pixels, and the macroblock types agree with ffmpeg as well
 # damage: the model reports errors, the concealed count is printed
 run_list() {
   list=$1
@@ -59,7 +58,7 @@ run_list() {
     fi
     f=$clips/$name
     check=pixels
-    [ "$source" = ffmpeg-parse ] && check=parse
+    [ "$source" = ffmpeg-inter ] && check=inter
 
     # encode
     if [ "$source" = writer ]; then
@@ -90,26 +89,25 @@ run_list() {
     concealed=$2
     errors=$3
     case $check in
-      pixels)
+      pixels | inter)
         ffmpeg -nostdin -hide_banner -loglevel error -y -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv" 2>"$f.ref.log"
+        types=""
+        if [ $check = inter ]; then
+          ffmpeg -nostdin -hide_banner -threads 1 -debug mb_type -i "$f.264" -f null - 2>"$f.types.log"
+          types=$(awk -f "$here/compare_mb_types.awk" "$f.log" "$f.mbs" "$f.types.log") || types="bad $types"
+        fi
         if [ -s "$f.ref.log" ]; then
           report "$name" bad "ffmpeg: $(head -1 "$f.ref.log")"
-        elif [ "$errors" -ne 0 ] || [ "$concealed" -ne 0 ]; then
+        elif [ "$pictures" -eq 0 ] || [ "$errors" -ne 0 ] || [ "$concealed" -ne 0 ]; then
           report "$name" bad "$errors pictures with errors, $concealed macroblocks concealed"
-        elif cmp -s "$f.yuv" "$f.ref.yuv"; then
-          report "$name" ok "$size bytes, $pictures pictures, bit-exact"
-        else
+        elif ! cmp -s "$f.yuv" "$f.ref.yuv"; then
           report "$name" bad "$(cmp "$f.yuv" "$f.ref.yuv" 2>&1 | head -1)"
-        fi
-        ;;
-      parse)
-        ffmpeg -nostdin -hide_banner -threads 1 -debug mb_type -i "$f.264" -f null - 2>"$f.types.log"
-        if [ "$pictures" -eq 0 ] || [ "$errors" -ne 0 ] || [ "$concealed" -ne 0 ]; then
-          report "$name" bad "$errors pictures with errors, $concealed macroblocks concealed"
-        elif types=$(awk -f "$here/compare_mb_types.awk" "$f.log" "$f.mbs" "$f.types.log"); then
-          report "$name" ok "$size bytes, $pictures pictures, parsed to the end of every slice, $types with ffmpeg"
+        elif [ "${types%% *}" = bad ]; then
+          report "$name" bad "$(echo "${types#bad }" | tr '\n' ' ')"
+        elif [ -n "$types" ]; then
+          report "$name" ok "$size bytes, $pictures pictures, bit-exact, $types with ffmpeg"
         else
-          report "$name" bad "$(echo "$types" | tr '\n' ' ')"
+          report "$name" ok "$size bytes, $pictures pictures, bit-exact"
         fi
         ;;
       damage)
@@ -124,7 +122,7 @@ run_list() {
 }
 
 run_list "$cases/cabac_clips.txt" ffmpeg
-run_list "$cases/cabac_pb_clips.txt" ffmpeg-parse
+run_list "$cases/cabac_pb_clips.txt" ffmpeg-inter
 run_list "$cases/cabac_gen_streams.txt" writer
 
 [ -n "$failed" ] && echo "failed:$failed"
