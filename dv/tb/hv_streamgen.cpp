@@ -201,6 +201,12 @@ struct MbState {
   int qp_delta = 0;
   uint8_t total_luma_dc = 0;
   uint8_t total_chroma_dc[2] = {};
+  bool skip = false;
+  bool direct16 = false;
+  bool transform_8x8 = false;
+  bool direct8[4] = {};
+  int ref_idx[2][4] = {{-1, -1, -1, -1}, {-1, -1, -1, -1}};
+  int mvd[2][16][2] = {};
 };
 
 class Generator {
@@ -253,6 +259,12 @@ class Generator {
   void cabac_residual_8x8(const std::vector<int>& levels);
   bool coded_block_cond(int cur, int cat, int comp, int blk, int n) const;
   void cabac_exp_golomb(int value, int k);
+  void cabac_skip(int cur, bool skip);
+  void cabac_inter_mb_type(int cur, int type);
+  void cabac_sub_mb_type(int type);
+  void cabac_ref_idx(int cur, int list, int x, int y, int value);
+  void cabac_mvd(int cur, int list, int x, int y, int w, int h);
+  bool cabac_inter_mb(int cur, int& qp);
 
   // syntax elements of either entropy coder
   void put_chroma_mode(BitWriter& bw, int cur, int mode);
@@ -519,6 +531,11 @@ enum {
   CTX_SKIP_B = 24,
   CTX_MB_TYPE_B = 27,
   CTX_MB_TYPE_B_INTRA = 32,
+  CTX_SUB_TYPE_P = 21,
+  CTX_SUB_TYPE_B = 36,
+  CTX_MVD_X = 40,
+  CTX_MVD_Y = 47,
+  CTX_REF_IDX = 54,
   CTX_QP_DELTA = 60,
   CTX_CHROMA_MODE = 64,
   CTX_PREV_INTRA_MODE = 68,
@@ -551,7 +568,11 @@ void Generator::cabac_mb_type(int cur, int type) {
     if (pic_type_ == PIC_P) {
       enc_.decision(ctx_[CTX_MB_TYPE_P], 1);
     } else {
-      int inc = mb_avail(cur, nb_addr(cur, -1, 0)) + mb_avail(cur, nb_addr(cur, 0, -1));
+      int inc = 0;
+      for (int dx = -1; dx <= 0; ++dx) {
+        int n = nb_addr(cur, dx, dx ? 0 : -1);
+        if (mb_avail(cur, n) && !mbs_[n].skip && !mbs_[n].direct16) ++inc;
+      }
       static const int kBins[6] = {1, 1, 1, 1, 0, 1};
       for (int k = 0; k < 6; ++k) enc_.decision(ctx_[CTX_MB_TYPE_B + (k == 0 ? inc : k < 3 ? k + 2 : 5)], kBins[k]);
       base = CTX_MB_TYPE_B_INTRA;
@@ -657,7 +678,7 @@ bool Generator::coded_block_cond(int cur, int cat, int comp, int blk, int n) con
     int bx = 4 * (((blk / 4) % 2) * 2 + (blk % 4) % 2), by = 4 * (((blk / 4) / 2) * 2 + (blk % 4) / 2);
     if (!luma_avail(cur, bx - (n == 0), by - (n == 1), -1, &m, &k)) m = -1;
   }
-  if (m < 0) return true;  // the current macroblock is intra
+  if (m < 0) return mbs_[cur].kind != K_INTER;
   const MbState& s = mbs_[m];
   if (s.kind == K_PCM) return true;
   switch (cat) {
@@ -751,6 +772,228 @@ void Generator::cabac_residual_8x8(const std::vector<int>& levels) {
   }
 }
 
+void Generator::cabac_skip(int cur, bool skip) {
+  int inc = 0;
+  for (int dx = -1; dx <= 0; ++dx) {
+    int n = nb_addr(cur, dx, dx ? 0 : -1);
+    if (mb_avail(cur, n) && !mbs_[n].skip) ++inc;
+  }
+  enc_.decision(ctx_[(pic_type_ == PIC_P ? CTX_SKIP_P : CTX_SKIP_B) + inc], skip);
+}
+
+// inter mb_type of P slices (0 to 3) and B slices (0 to 22), table 9-37
+void Generator::cabac_inter_mb_type(int cur, int type) {
+  if (pic_type_ == PIC_P) {
+    static const int kBins[4][2] = {{0, 0}, {1, 1}, {1, 0}, {0, 1}};
+    enc_.decision(ctx_[CTX_MB_TYPE_P], 0);
+    enc_.decision(ctx_[CTX_MB_TYPE_P + 1], kBins[type][0]);
+    enc_.decision(ctx_[CTX_MB_TYPE_P + (kBins[type][0] ? 3 : 2)], kBins[type][1]);
+    return;
+  }
+  int inc = 0;
+  for (int dx = -1; dx <= 0; ++dx) {
+    int n = nb_addr(cur, dx, dx ? 0 : -1);
+    if (mb_avail(cur, n) && !mbs_[n].skip && !mbs_[n].direct16) ++inc;
+  }
+  enc_.decision(ctx_[CTX_MB_TYPE_B + inc], type != 0);
+  if (type == 0) return;
+  enc_.decision(ctx_[CTX_MB_TYPE_B + 3], type > 2);
+  if (type <= 2) {
+    enc_.decision(ctx_[CTX_MB_TYPE_B + 5], type - 1);
+    return;
+  }
+  int bits = type <= 10 ? type - 3 : type == 11 ? 14 : type == 22 ? 15 : (type + 4) >> 1;
+  enc_.decision(ctx_[CTX_MB_TYPE_B + 4], (bits >> 3) & 1);
+  for (int k = 2; k >= 0; --k) enc_.decision(ctx_[CTX_MB_TYPE_B + 5], (bits >> k) & 1);
+  if (type >= 12 && type <= 21) enc_.decision(ctx_[CTX_MB_TYPE_B + 5], (type + 4) & 1);
+}
+
+// sub_mb_type, table 9-38
+void Generator::cabac_sub_mb_type(int type) {
+  if (pic_type_ == PIC_P) {
+    enc_.decision(ctx_[CTX_SUB_TYPE_P], type == 0);
+    if (type == 0) return;
+    enc_.decision(ctx_[CTX_SUB_TYPE_P + 1], type != 1);
+    if (type != 1) enc_.decision(ctx_[CTX_SUB_TYPE_P + 2], type == 2);
+    return;
+  }
+  enc_.decision(ctx_[CTX_SUB_TYPE_B], type != 0);
+  if (type == 0) return;
+  enc_.decision(ctx_[CTX_SUB_TYPE_B + 1], type > 2);
+  if (type <= 2) {
+    enc_.decision(ctx_[CTX_SUB_TYPE_B + 3], type - 1);
+    return;
+  }
+  enc_.decision(ctx_[CTX_SUB_TYPE_B + 2], type >= 7);
+  if (type >= 11) {
+    enc_.decision(ctx_[CTX_SUB_TYPE_B + 3], 1);
+    enc_.decision(ctx_[CTX_SUB_TYPE_B + 3], type - 11);
+    return;
+  }
+  int rest = type >= 7 ? type - 7 : type - 3;
+  if (type >= 7) enc_.decision(ctx_[CTX_SUB_TYPE_B + 3], 0);
+  enc_.decision(ctx_[CTX_SUB_TYPE_B + 3], rest >> 1);
+  enc_.decision(ctx_[CTX_SUB_TYPE_B + 3], rest & 1);
+}
+
+// ref_idx of the partition whose upper-left luma sample is (x, y)
+void Generator::cabac_ref_idx(int cur, int list, int x, int y, int value) {
+  int inc = 0;
+  for (int n = 0; n < 2; ++n) {
+    int m = -1, k = 0;
+    if (!luma_avail(cur, x - (n == 0), y - (n == 1), -1, &m, &k)) continue;
+    const MbState& s = mbs_[m];
+    if (s.kind == K_INTER && !s.skip && !s.direct8[k / 4] && s.ref_idx[list][k / 4] > 0) inc += n ? 2 : 1;
+  }
+  for (int k = 0; k <= value; ++k)
+    enc_.decision(ctx_[CTX_REF_IDX + (k == 0 ? inc : k == 1 ? 4 : 5)], k < value);
+}
+
+// Only one difference in five is far, as in the CAVLC writer.
+void Generator::cabac_mvd(int cur, int list, int x, int y, int w, int h) {
+  MbState& mb = mbs_[cur];
+  int value[2];
+  for (int c = 0; c < 2; ++c) value[c] = opt_.far && chance(20) ? rnd(-1600, 1600) : rnd(-24, 24);
+  for (int c = 0; c < 2; ++c) {
+    int sum = 0;
+    for (int n = 0; n < 2; ++n) {
+      int m = -1, k = 0;
+      if (!luma_avail(cur, x - (n == 0), y - (n == 1), -1, &m, &k)) continue;
+      if (mbs_[m].kind == K_INTER) sum += std::abs(mbs_[m].mvd[list][k][c]);
+    }
+    int base = c ? CTX_MVD_Y : CTX_MVD_X;
+    int abs_value = std::abs(value[c]);
+    int prefix = std::min(abs_value, 9);
+    for (int k = 0; k <= prefix && k < 9; ++k) {
+      int ctx = k == 0 ? (sum < 3 ? 0 : sum > 32 ? 2 : 1) : k < 4 ? k + 2 : 6;
+      enc_.decision(ctx_[base + ctx], k < prefix);
+    }
+    if (abs_value >= 9) cabac_exp_golomb(abs_value - 9, 3);
+    if (abs_value) enc_.bypass(value[c] < 0);
+  }
+  for (int yy = y; yy < y + h; yy += 4)
+    for (int xx = x; xx < x + w; xx += 4) {
+      int b = 4 * ((yy / 8) * 2 + xx / 8) + ((yy % 8) / 4) * 2 + (xx % 8) / 4;
+      mb.mvd[list][b][0] = value[0];
+      mb.mvd[list][b][1] = value[1];
+    }
+}
+
+// false leaves the macroblock to the intra writer
+bool Generator::cabac_inter_mb(int cur, int& qp) {
+  if (chance(15)) return false;
+  static const int kBPred[22][2] = {{0, 0}, {1, 0}, {2, 0}, {3, 0}, {1, 1}, {1, 1}, {2, 2}, {2, 2},
+                                    {1, 2}, {1, 2}, {2, 1}, {2, 1}, {1, 3}, {1, 3}, {2, 3}, {2, 3},
+                                    {3, 1}, {3, 1}, {3, 2}, {3, 2}, {3, 3}, {3, 3}};
+  static const int kBSubPred[13] = {0, 1, 2, 3, 1, 1, 2, 2, 3, 3, 1, 2, 3};
+  static const int kSubShape[2][13] = {{0, 1, 2, 3}, {0, 0, 0, 0, 1, 2, 1, 2, 1, 2, 3, 3, 3}};
+  static const int kShapeW[4] = {8, 8, 4, 4};
+  static const int kShapeH[4] = {8, 4, 8, 4};
+  MbState& mb = mbs_[cur];
+  bool b = pic_type_ == PIC_B;
+  int mb_type = b ? rnd(0, 22) : rnd(0, 3);
+  mb.kind = K_INTER;
+  cabac_skip(cur, false);
+  cabac_inter_mb_type(cur, mb_type);
+  bool allow_t8x8 = true;
+
+  if ((!b && mb_type == 3) || (b && mb_type == 22)) {
+    int sub[4];
+    for (int i = 0; i < 4; ++i) {
+      sub[i] = b ? rnd(0, 12) : rnd(0, 3);
+      cabac_sub_mb_type(sub[i]);
+      mb.direct8[i] = b && sub[i] == 0;
+      int shape = kSubShape[b][sub[i]];
+      if (shape != 0 || (mb.direct8[i] && opt_.no_inference)) allow_t8x8 = false;
+    }
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < 4; ++i) {
+        int pred = b ? kBSubPred[sub[i]] : 1;
+        if (!(pred & (1 << l))) continue;
+        int v = num_ref_[l] > 1 ? rnd(0, num_ref_[l] - 1) : 0;
+        if (num_ref_[l] > 1) cabac_ref_idx(cur, l, (i % 2) * 8, (i / 2) * 8, v);
+        mb.ref_idx[l][i] = v;
+      }
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < 4; ++i) {
+        int pred = b ? kBSubPred[sub[i]] : 1;
+        if (!(pred & (1 << l))) continue;
+        int shape = kSubShape[b][sub[i]], w = kShapeW[shape], h = kShapeH[shape];
+        for (int y = 0; y < 8; y += h)
+          for (int x = 0; x < 8; x += w) cabac_mvd(cur, l, (i % 2) * 8 + x, (i / 2) * 8 + y, w, h);
+      }
+  } else if (b && mb_type == 0) {
+    mb.direct16 = true;
+    for (auto& d : mb.direct8) d = true;
+    if (opt_.no_inference) allow_t8x8 = false;
+  } else {
+    int partition = b ? (mb_type <= 3 ? 0 : 1 + mb_type % 2) : mb_type;
+    int parts = partition == 0 ? 1 : 2;
+    int w = partition == 2 ? 8 : 16, h = partition == 1 ? 8 : 16;
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < parts; ++i) {
+        if (!((b ? kBPred[mb_type][i] : 1) & (1 << l))) continue;
+        int x = partition == 2 ? 8 * i : 0, y = partition == 1 ? 8 * i : 0;
+        int v = num_ref_[l] > 1 ? rnd(0, num_ref_[l] - 1) : 0;
+        if (num_ref_[l] > 1) cabac_ref_idx(cur, l, x, y, v);
+        for (int b8 = 0; b8 < 4; ++b8)
+          if ((b8 % 2) * 8 >= x && (b8 % 2) * 8 < x + w && (b8 / 2) * 8 >= y && (b8 / 2) * 8 < y + h)
+            mb.ref_idx[l][b8] = v;
+      }
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < parts; ++i)
+        if ((b ? kBPred[mb_type][i] : 1) & (1 << l))
+          cabac_mvd(cur, l, partition == 2 ? 8 * i : 0, partition == 1 ? 8 * i : 0, w, h);
+  }
+
+  // coded_block_pattern, transform size and residual
+  int cbp = rnd(0, 15) | ((opt_.mono ? 0 : rnd(0, 2)) << 4);
+  if (chance(20)) cbp = 0;
+  int cbp_luma = cbp % 16, cbp_chroma = cbp / 16;
+  cabac_cbp(cur, cbp);
+  mb.cbp = cbp;
+  if (cbp_luma && opt_.t8x8_pps && allow_t8x8) {
+    int a = nb_addr(cur, -1, 0), above = nb_addr(cur, 0, -1);
+    int inc = (mb_avail(cur, a) && mbs_[a].transform_8x8) + (mb_avail(cur, above) && mbs_[above].transform_8x8);
+    mb.transform_8x8 = chance(50);
+    enc_.decision(ctx_[CTX_TRANSFORM_8X8 + inc], mb.transform_8x8);
+  }
+  if (cbp) {
+    int delta = chance(30) ? rnd(-4, 4) : 0;
+    if (qp + delta < 0 || qp + delta > 51) delta = 0;
+    cabac_qp_delta(cur, delta);
+    mb.qp_delta = delta;
+    qp += delta;
+  }
+  BitWriter unused;
+  for (int blk = 0; blk < 16; ++blk) {
+    if (!(cbp_luma & (1 << (blk / 4)))) continue;
+    if (mb.transform_8x8) {
+      if (blk % 4) continue;
+      std::vector<int> lv = random_levels(64, qp);
+      bool any = false;
+      for (int v : lv) any |= v != 0;
+      if (!any) lv[rnd(0, 63)] = chance(50) ? 1 : -1;
+      cabac_residual_8x8(lv);
+      int count = 0;
+      for (int v : lv) count += v != 0;
+      for (int k = 0; k < 4; ++k) mb.total_luma[blk + k] = static_cast<uint8_t>(count);
+      continue;
+    }
+    put_residual(unused, cur, CAT_LUMA_4X4, 0, blk, random_levels(16, qp), 16, 0);
+  }
+  if (!opt_.mono) {
+    if (cbp_chroma)
+      for (int comp = 0; comp < 2; ++comp) put_residual(unused, cur, CAT_CHROMA_DC, comp, 0, random_levels(4, qp), 4, -1);
+    if (cbp_chroma == 2)
+      for (int comp = 0; comp < 2; ++comp)
+        for (int blk = 0; blk < 4; ++blk)
+          put_residual(unused, cur, CAT_CHROMA_AC, comp, blk, random_levels(15, qp), 15, 0);
+  }
+  mb.coded = true;
+  return true;
+}
+
 void Generator::put_chroma_mode(BitWriter& bw, int cur, int mode) {
   mbs_[cur].chroma_mode = mode;
   if (opt_.cabac)
@@ -793,9 +1036,7 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp, int type_offset) {
   bool av_a = mb_avail(cur, a), av_b = mb_avail(cur, b), av_d = mb_avail(cur, d);
   bool chroma = !opt_.mono;
 
-  // CABAC P and B slices hold intra macroblocks only, none of them skipped
-  if (opt_.cabac && pic_type_ != PIC_I)
-    enc_.decision(ctx_[(pic_type_ == PIC_P ? CTX_SKIP_P : CTX_SKIP_B) + av_a + av_b], 0);
+  if (opt_.cabac && pic_type_ != PIC_I) cabac_skip(cur, false);
 
   if (chance(opt_.pcm_pct)) {
     mb.kind = K_PCM;
@@ -867,10 +1108,11 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp, int type_offset) {
     // I8x8 macroblocks are written in CABAC streams only
     bool t8 = opt_.cabac && opt_.t8x8_pps && chance(50);
     mb.kind = t8 ? K_I8X8 : K_I4X4;
+    mb.transform_8x8 = t8;
     if (opt_.cabac) {
       cabac_mb_type(cur, 0);
       if (opt_.t8x8_pps) {
-        int inc = (av_a && mbs_[a].kind == K_I8X8) + (av_b && mbs_[b].kind == K_I8X8);
+        int inc = (av_a && mbs_[a].transform_8x8) + (av_b && mbs_[b].transform_8x8);
         enc_.decision(ctx_[CTX_TRANSFORM_8X8 + inc], t8);
       }
     } else {
@@ -1223,8 +1465,20 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
   enc_ = hv::CabacEncoder();
   enc_.start();
   for (int k = 0; k < count; ++k) {
-    mbs_[first + k].slice = first;
-    write_mb(bw, first + k, qp, 0);
+    MbState& mb = mbs_[first + k];
+    mb.slice = first;
+    if (!opt_.inter || pic_type_ == PIC_I) {
+      write_mb(bw, first + k, qp, 0);
+    } else if (chance(opt_.skip_pct)) {
+      cabac_skip(first + k, true);
+      mb.kind = K_INTER;
+      mb.skip = true;
+      mb.direct16 = pic_type_ == PIC_B;
+      for (auto& d : mb.direct8) d = mb.direct16;
+      mb.coded = true;
+    } else if (!cabac_inter_mb(first + k, qp)) {
+      write_mb(bw, first + k, qp, 0);
+    }
     enc_.terminate(k == count - 1);
   }
   enc_.finish();
@@ -1365,7 +1619,7 @@ int main(int argc, char** argv) {
   }
   if (o.out.empty()) usage("no --out given");
   if (o.inter && (o.cip || o.nonref)) usage("--inter does not combine with --cip or --nonref");
-  if (o.inter && (o.cabac || o.field)) usage("--inter writes CAVLC frames only");
+  if (o.inter && (o.field || o.p_slices || o.b_slices)) usage("--inter writes frames, without --p-slices or --b-slices");
   // frame_num has four bits, so a sixteenth short-term frame would repeat the current frame_num
   if (o.refs < 1 || o.refs > 15) usage("--refs must be 1 to 15");
   if (o.long_term && o.refs < 2) usage("--long-term needs --refs 2 or more");
