@@ -61,6 +61,14 @@ int main(int argc, char** argv) {
         bool desc_error = a.width_mbs < 3 || a.height_mbs < 3 || (uint64_t)a.bs_len > (uint64_t)a.pic_mbs * 512 + 1024;
         int expect = desc_error ? STATUS_DESC_ERROR : supported ? STATUS_OK : STATUS_UNSUPPORTED;
         check(st == expect, path, s, "read_job status " + std::to_string(st) + " " + err);
+
+        // status with CABAC decoding enabled
+        PictureJob c;
+        std::string cabac_err;
+        int cabac_st = read_job(img, desc, sc, c, cabac_err, true);
+        bool cabac_supported = a.structure == PIC_FRAME && a.chroma <= 1 && !a.transform_bypass;
+        int cabac_expect = desc_error ? STATUS_DESC_ERROR : cabac_supported ? STATUS_OK : STATUS_UNSUPPORTED;
+        check(cabac_st == cabac_expect, path, s, "read_job status with CABAC " + std::to_string(cabac_st) + " " + cabac_err);
         if (desc_error) {
           ++desc_errors;
           continue;
@@ -171,6 +179,33 @@ int main(int argc, char** argv) {
     drv.flush();
     run();
   }
+
+  // motion store layout of one macroblock
+  MbMotion m;
+  m.intra = false;
+  for (int l = 0; l < 2; ++l)
+    for (int b = 0; b < 16; ++b)
+      for (int c = 0; c < 2; ++c) m.mv[l][b][c] = (int16_t)(1000 * l - 37 * b + c - 300);
+  for (int q = 0; q < 4; ++q) {
+    m.ref[0][q] = (uint8_t)(0x80 | (q + 3));
+    m.ref_idx[0][q] = (int8_t)(q == 2 ? -1 : 3 * q);
+    m.ref_idx[1][q] = (int8_t)(q == 0 ? 15 : -1);
+  }
+  uint8_t bytes[148];
+  memset(bytes, 0xa5, sizeof bytes);
+  motion_store_bytes(m, bytes);
+  bool layout = bytes[136] == 0 && bytes[137] == 0 && bytes[138] == 0 && bytes[139] == 0;
+  for (int l = 0; l < 2; ++l)
+    for (int b = 0; b < 16; ++b)
+      for (int c = 0; c < 2; ++c) {
+        int off = 64 * l + 4 * b + 2 * c;
+        layout = layout && (int16_t)(bytes[off] | (bytes[off + 1] << 8)) == m.mv[l][b][c];
+      }
+  for (int q = 0; q < 4; ++q) {
+    layout = layout && bytes[128 + q] == m.ref[0][q] && bytes[132 + q] == 0;
+    layout = layout && bytes[140 + q] == (q == 2 ? 255 : 3 * q) && bytes[144 + q] == (q == 0 ? 15 : 255);
+  }
+  check(layout, "motion store", 0, "bytes of one macroblock");
 
   fprintf(stderr, "slices starting after zero bytes: %d, pictures with DESC_ERROR: %d\n", zeros_cases, desc_errors);
   printf("%d passed, %d failed\n", passed, failed);
