@@ -35,8 +35,8 @@ start of slice data, syntax errors, skipped slice entries and concealment
 follow the Interface Specification, sections "Decoding" and "Errors and
 concealment". With the default options a P or B slice entry is concealed
 and marks the picture UNSUPPORTED, as the current build does. With
-`inter_slices` set, which `hv_model` does, P and B slices are decoded as
-described under "Inter prediction". After the loop filter the picture is
+`inter_slices` set, which `hv_model` does, CAVLC and CABAC P and B slices
+of frame pictures are decoded as described under "Inter prediction". After the loop filter the picture is
 stored in the model's own copy of the DPB buffer named by TARGET_DPB, and
 the motion of a reference frame picture in the model's copy of its motion
 store.
@@ -44,14 +44,17 @@ store.
 ## Inter prediction
 
 Parsing and motion derivation are separate. The CAVLC parser of P and B
-slices (`decode_inter_slice`, `parse_inter_mb`) fills the syntax fields of
-`MbRecord`, and `derive_motion` and `reconstruct_inter` take a parsed record,
-so a CABAC parser can fill the same fields and reuse both. `ref_idx` holds
+slices (`decode_inter_slice`, `parse_inter_mb`) and the CABAC parser
+(`CabacSliceDecoder`) fill the syntax fields of `MbRecord`, and
+`derive_motion` and `reconstruct_inter` take a parsed record from either.
+`ref_idx` holds
 the reference index in use per 8x8 block, including the inferred index of
 P_8x8ref0 and P_Skip and the derived indices of direct blocks, and -1 for an
 unused list. `mvd` is repeated over the 4x4 blocks of its partition. `mv` and
 `ref_pic` (a DPB index, -1 for an unused list) are the derived motion per
-luma4x4BlkIdx.
+luma4x4BlkIdx. A ref_idx whose reference-table entry is not valid is a
+syntax error, whether it is coded or inferred because the list holds one
+entry.
 
 `derive_motion` follows clause 8.4.1 for frame pictures. A neighbouring
 partition inside the current macroblock is available only when it precedes
@@ -62,8 +65,9 @@ from the model's motion store of RefPicList1[0], at the corner block of each
 8x8 block when direct_8x8_inference_flag is 1. Temporal direct maps the
 co-located reference to list 0 with the rule of the co-located map of the
 reference table (the lowest list 0 index that refers to the same DPB
-buffer). A co-located picture with no stored motion (never decoded at this
-size, or a field picture) reads as intra.
+buffer), and uses index 0 when no list 0 entry refers to that buffer. A
+co-located picture with no stored motion (never decoded at this size, or a
+field picture) reads as intra.
 
 Prediction uses the interface of `hv_inter_pred.h`, which is the arithmetic
 of hv_interp. The reference rectangle is fetched with the margin rule of the
@@ -93,10 +97,9 @@ quarter samples. Mixed frame and field edges are not modelled.
 The motion store of a reference frame picture is kept per DPB buffer as
 `MbMotion`, with the layout of the Interface Specification, section "Buffers
 in memory". Vectors are stored per luma4x4BlkIdx, and a concealed
-macroblock is stored as intra. `motion_store_bytes` writes the 137 defined
-bytes of a macroblock. The reference index of each 8x8 block is kept as well,
-because the colZeroFlag of spatial direct needs it and the layout does not
-hold it.
+macroblock is stored as intra. `motion_store_bytes` writes the 148 defined
+bytes of a macroblock, including the reference indices of each 8x8 block
+that the colZeroFlag of spatial direct needs.
 
 ## CABAC
 
@@ -106,14 +109,19 @@ slice data starts with the cabac_alignment_one_bit run, the 460 contexts
 are initialised from SliceQPY and cabac_init_idc, and each macroblock is
 followed by end_of_slice_flag. The syntax of P and B macroblocks (mb_skip_flag,
 partitions, sub_mb_type, ref_idx and mvd) is stored in the `MbRecord`
-inter fields, with `ref_idx` -1 for an unused list or a direct block and
-`partition` 3 for B_Skip and B_Direct_16x16. Motion derivation and inter
-prediction are not modelled yet. An inter macroblock takes the samples of
-the co-located macroblock of the concealment reference (128 without one),
-and its picture is marked UNSUPPORTED, so only the parsing of P and B
-slices is checked today. `hw_decode_picture` still completes a CABAC
-descriptor with UNSUPPORTED, as the hardware build does, so `hv_model`
-decodes CABAC pictures from the job directly.
+inter fields, with `partition` 3 for B_Skip and B_Direct_16x16. The parser
+leaves `ref_idx` at -1 for a direct block, and `derive_motion` then fills in
+the derived index. Each inter macroblock is derived and predicted before the
+next one is parsed, because the ctxIdxInc of later macroblocks reads its
+state. In field pictures, and without `inter_slices`, an inter macroblock
+takes the samples of the co-located macroblock of the concealment reference
+(128 without one) and its picture is marked UNSUPPORTED.
+
+`hw_decode_picture` completes a CABAC descriptor with UNSUPPORTED, as the
+hardware build does, unless `ModelOptions::hw_cabac` is set. A testbench
+sets it on its `H264Model` (`model.options.hw_cabac = true`) once the RTL
+decodes CABAC. `hv_model` sets it, so CABAC frame pictures are decoded
+through their descriptors.
 
 The ctxIdxInc of clause 9.3.3.1.1 reads the following state of the left
 and upper neighbours (A and B). Only the sum of the two absolute mvd
@@ -135,9 +143,8 @@ mb_qp_delta depends on the mb_qp_delta of the previous macroblock of the
 slice instead.
 
 The CAVLC error rules apply to CABAC as well. A syntax element outside its
-range, a read past the end of the NAL unit, a cabac_alignment_one_bit of 0
-and a pcm_alignment_zero_bit of 1 are syntax errors. The slice must end
-exactly where its NAL unit does:
+range, a read past the end of the NAL unit and a cabac_alignment_one_bit of
+0 are syntax errors. The slice must end exactly where its NAL unit does:
 
 * after end_of_slice_flag equal to 1, the last bit that the arithmetic
   decoder read must be 1 (the rbsp_stop_one_bit), and only zero bytes and
@@ -145,20 +152,19 @@ exactly where its NAL unit does:
 * end_of_slice_flag equal to 0 in the last macroblock of the picture is an
   error.
 
-The bits between the stop bit and the end of its byte are not checked,
-because libx264 sets the last bit of that byte in about half of its
-pictures.
-libx264 does the same to the byte before the samples of an I_PCM
-macroblock, and there the bit is a syntax error as the Interface
-Specification requires. libx264 writes I_PCM macroblocks only in lossless
-streams, and cabac_i64_lossless_pcm, where two of the four pictures carry
-the bit, fails its comparison with ffmpeg for this reason.
+The bits between the stop bit and the end of its byte are not checked, nor
+are the bits between the terminate bin of an I_PCM mb_type and its samples.
+libx264 sets the last bit of that byte in about half of its pictures, and
+does the same before the samples of an I_PCM macroblock in lossless streams
+(cabac_i64_lossless_pcm).
 
-The decoder counts its bins (`CabacDecoder::bins()`). Conforming
-macroblocks of libx264 need up to 10107 bins at QP 1 (cabac_i64_q1_noise)
-and 8388 in a B slice at QP 2 (cabac_pb_q2). At one bin per cycle this is
-more than the parse stage's limit of 4096 cycles per macroblock, which the
-model does not apply.
+The decoder counts its bins (`CabacDecoder::bins()`). Because the parse
+stage decodes at most one bin per cycle, a macroblock of more than 16384
+bins must exceed the parse cycle limit of CABAC slices, and the model
+reports it as a syntax error. Below that count the model cannot tell
+whether the hardware keeps to the limit. Conforming macroblocks of libx264
+need up to 10107 bins at QP 1 (cabac_i64_q1_noise) and 8388 in a B slice
+at QP 2 (cabac_pb_q2).
 
 ## Build and run
 
@@ -229,15 +235,25 @@ exits non-zero when a clip fails or when no clip was selected. Clips and logs
 are placed in `build/model/clips/`.
 
 `dv/model/run_inter_clips.sh [list] [name-filter]` does the same for P and B
-streams. The default list is `dv/tests/cases/inter_clips.txt` (libx264 CAVLC
-clips), and `dv/tests/cases/inter_gen_streams.txt` holds streams of the
-stream writer `dv/tb/hv_streamgen.cpp`, whose lines start with an option. A
+streams. It takes four lists:
+
+| List | Streams |
+| --- | --- |
+| `dv/tests/cases/inter_clips.txt` (default) | libx264 CAVLC clips |
+| `dv/tests/cases/inter_gen_streams.txt` | CAVLC streams of the stream writer |
+| `dv/tests/cases/cabac_inter_clips.txt` | the same libx264 clips coded with CABAC, and the usage clip of the requirements |
+| `dv/tests/cases/cabac_inter_gen_streams.txt` | the writer streams coded with CABAC |
+
+Lines of the stream writer `dv/tb/hv_streamgen.cpp` start with an option. A
 failing clip is reported with the first differing output frame and
 macroblock. For a monochrome stream only luma is compared, because ffmpeg
 predicts the chroma planes of a 4:0:0 stream with stale weights when explicit
 weighting is on.
 
-The stream writer covers inter syntax that libx264 does not produce.
+The stream writer covers inter syntax that libx264 does not produce. With
+`--cabac` the P and B pictures are coded with CABAC, including skipped
+macroblocks, every inter mb_type and sub_mb_type of the CABAC tables and
+mvd values beyond the prefix of nine bins.
 
 | Option | Effect |
 | --- | --- |
@@ -259,7 +275,7 @@ non-zero on a failure.
 | List | Source | Check |
 | --- | --- | --- |
 | `dv/tests/cases/cabac_clips.txt` | libx264 I slices | bit-exact to ffmpeg, no error reported by either |
-| `dv/tests/cases/cabac_pb_clips.txt` | libx264 P and B slices | every slice parses to its end, no macroblock concealed, macroblock types and partitions equal to those of `ffmpeg -debug mb_type` |
+| `dv/tests/cases/cabac_pb_clips.txt` | libx264 P and B slices | bit-exact to ffmpeg, no error reported by either, macroblock types and partitions equal to those of `ffmpeg -debug mb_type` |
 | `dv/tests/cases/cabac_gen_streams.txt` | `hv_streamgen --cabac` | bit-exact to ffmpeg, or for a damaged stream at least one picture with errors |
 
 The first and third lists have the formats of `intra_clips.txt` and
@@ -267,7 +283,7 @@ The first and third lists have the formats of `intra_clips.txt` and
 write them into `build/clips/` as well.
 
 The CABAC streams come from `build/tb/hv_streamgen` (`dv/tb/hv_streamgen.cpp`),
-the testbench's random writer of intra streams. `--cabac` sets
+the testbench's random stream writer. `--cabac` sets
 entropy_coding_mode_flag and codes the slice data with `CabacEncoder`,
 including I8x8 macroblocks when `--t8x8` is given and I_PCM samples after
 the encoder flush. `--zero-words N` appends N cabac_zero_words, each stored
@@ -277,7 +293,7 @@ either entropy coder. `--p-slices` and `--b-slices` code every picture
 after the first IDR picture or field as P or B slices (alternating when
 both are given) of intra macroblocks with a random cabac_init_idc. These
 check the context tables of P and B slices, including those of field
-pictures, without inter prediction. Together with the libx264 clips they
+pictures, and do not combine with `--inter`. Together with the libx264 clips they
 use every context that I, P and B slices can reach under each table,
 except ctxIdx 70 to 72 (MBAFF) and ctxIdx 236 of cabac_init_idc 1 (a
 fifth level above 1 in an Intra16x16 DC block). The damage
@@ -356,6 +372,7 @@ values serve as diagnostics.
 | `conceal_any_slice` | true | false conceals from neighbours of the same slice only |
 | `epb_state_from_memory` | true | false starts every slice with no zero bytes counted toward an emulation prevention byte |
 | `inter_slices` | false | true decodes P and B slices of frame pictures instead of concealing them |
+| `hw_cabac` | false | true lets `hw_decode_picture` decode CABAC descriptors |
 
 ## Files
 
@@ -382,7 +399,7 @@ values serve as diagnostics.
 ## Coverage
 
 The model decodes CAVLC and CABAC I slices of 8-bit 4:2:0 and monochrome
-frame and field pictures exactly, and parses CABAC P and B slices. This covers every I macroblock type including
+frame and field pictures exactly. This covers every I macroblock type including
 I_PCM, transform_size_8x8_flag, every intra prediction mode with its
 availability rules, constrained_intra_pred_flag, scaling matrices, both
 chroma QP offsets, transform bypass and the loop filter with every
@@ -390,13 +407,14 @@ disable_deblocking_filter_idc and offset. The driver handles POC types 0 to
 2, frame and field reference marking and the reference lists of P and B
 slices.
 
-With `inter_slices` the model decodes CAVLC P and B slices of frame pictures
-exactly. This covers skip runs, every P and B macroblock and sub-macroblock
+With `inter_slices` the model decodes CAVLC and CABAC P and B slices of
+frame pictures exactly. This covers skip runs, every P and B macroblock and sub-macroblock
 type, intra macroblocks in P and B slices, up to 16 references, long-term
 references, spatial and temporal direct with either direct_8x8_inference_flag,
 explicit and implicit weighted prediction and vectors far outside the
-picture. Every clip of both inter lists matches ffmpeg byte for byte (in
-luma only for the monochrome stream).
+picture. Every clip of the four inter lists and of `cabac_pb_clips.txt`
+matches ffmpeg byte for byte (in luma only for the monochrome streams).
 
-P and B field pictures, CABAC, MBAFF, 4:2:2 and 4:4:4, bit depths above 8 and
-the parse stage's cycle limit per macroblock are not modelled.
+P and B field pictures, MBAFF, 4:2:2 and 4:4:4 and bit depths above 8 are
+not modelled. Of the parse stage's cycle limit per macroblock only the bin
+count of CABAC macroblocks is checked.
