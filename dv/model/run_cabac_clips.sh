@@ -45,7 +45,8 @@ summary() {
 
 # pixels: the model and ffmpeg give the same yuv and neither reports an error
 # inter: pixels, and the macroblock types agree with ffmpeg as well
-# damage: the model reports errors, the concealed count is printed
+# damage: the model reports errors, and the expected one for a stream written
+# to break a rule, the concealed count is printed
 run_list() {
   list=$1
   source=$2
@@ -59,10 +60,17 @@ run_list() {
     f=$clips/$name
     check=pixels
     [ "$source" = ffmpeg-inter ] && check=inter
+    expect=""
 
     # encode
     if [ "$source" = writer ]; then
       case " $args " in *" --corrupt "* | *" --truncate "* | *" --backward "* | *" --drop "*) check=damage ;; esac
+      case " $args " in
+        *" --mvd-overflow "*) expect="mvd out of range" ;;
+        *" --invalid-ref "*) expect="ref_idx names an invalid reference" ;;
+        *" --huge-levels "*) expect="more bins than the parse cycle limit" ;;
+      esac
+      [ -n "$expect" ] && check=damage
       # shellcheck disable=SC2086
       "$writer" --out "$f.264" $args >"$f.enc.log" 2>&1
     else
@@ -111,7 +119,9 @@ run_list() {
         fi
         ;;
       damage)
-        if [ "$errors" -gt 0 ]; then
+        if [ -n "$expect" ] && ! grep -q "$expect" "$f.log"; then
+          report "$name" bad "no error \"$expect\""
+        elif [ "$errors" -gt 0 ]; then
           report "$name" ok "$size bytes, $pictures pictures, $errors with errors, $concealed macroblocks concealed"
         else
           report "$name" bad "damage went unnoticed"

@@ -45,6 +45,9 @@ struct Options {
   bool long_term = false;
   bool far = false;
   int skip_pct = 25;
+  bool mvd_overflow = false;
+  bool invalid_ref = false;
+  bool huge_levels = false;
   bool cabac = false;
   int zero_words = 0;
   bool field = false;
@@ -60,7 +63,8 @@ struct Options {
           "                    [--deblock 0|1|2] [--qp MIN:MAX] [--crop R:B] [--corrupt K] [--truncate K]\n"
           "                    [--backward K] [--drop K] [--inter] [--refs N] [--weights none|explicit|implicit]\n"
           "                    [--direct spatial|temporal|random] [--no-inference] [--long-term] [--far]\n"
-          "                    [--skip-pct P] [--cabac] [--zero-words N] [--field] [--p-slices] [--b-slices]\n",
+          "                    [--skip-pct P] [--cabac] [--zero-words N] [--field] [--p-slices] [--b-slices]\n"
+          "                    [--mvd-overflow] [--invalid-ref] [--huge-levels]\n",
           why);
   exit(2);
 }
@@ -509,6 +513,12 @@ void Generator::residual(BitWriter& bw, const std::vector<int>& levels, int max_
 }
 
 std::vector<int> Generator::random_levels(int count, int qp) {
+  if (opt_.huge_levels) {
+    std::vector<int> lv(count);
+    for (auto& v : lv) v = chance(50) ? 32767 : -32768;
+    return lv;
+  }
+
   // keep every dequantised value small so no intermediate of the inverse transform overflows
   int max_level = 40 >> (qp / 6);
   if (max_level < 1) max_level = 1;
@@ -854,6 +864,7 @@ void Generator::cabac_mvd(int cur, int list, int x, int y, int w, int h) {
   MbState& mb = mbs_[cur];
   int value[2];
   for (int c = 0; c < 2; ++c) value[c] = opt_.far && chance(20) ? rnd(-1600, 1600) : rnd(-24, 24);
+  if (opt_.mvd_overflow && chance(5)) value[rnd(0, 1)] = chance(50) ? rnd(32768, 40000) : rnd(-40000, -32769);
   for (int c = 0; c < 2; ++c) {
     int sum = 0;
     for (int n = 0; n < 2; ++n) {
@@ -1511,6 +1522,8 @@ std::vector<uint8_t> Generator::run() {
       if (opt_.long_term && chance(50)) num_ref_[0] = num_ref_[1] = ref_frames_;
       if (pic_type_ != PIC_B) num_ref_[1] = 0;
       direct_spatial_ = opt_.direct == "spatial" || (opt_.direct == "random" && chance(50));
+      // one list 0 entry past the decoded references, which the reference table marks invalid
+      if (opt_.invalid_ref) num_ref_[0] = ref_frames_ + 1;
     }
 
     // a frame, or a top field and a bottom field that is never IDR
@@ -1609,6 +1622,9 @@ int main(int argc, char** argv) {
     else if (a == "--no-inference") o.no_inference = true;
     else if (a == "--long-term") o.long_term = true;
     else if (a == "--far") o.far = true;
+    else if (a == "--mvd-overflow") o.mvd_overflow = true;
+    else if (a == "--invalid-ref") o.invalid_ref = true;
+    else if (a == "--huge-levels") o.huge_levels = true;
     else if (a == "--skip-pct") o.skip_pct = atoi(value().c_str());
     else if (a == "--cabac") o.cabac = true;
     else if (a == "--zero-words") o.zero_words = atoi(value().c_str());
@@ -1627,6 +1643,8 @@ int main(int argc, char** argv) {
   if (o.field && (o.height < 96 || o.height % 32))
     usage("--field needs a height of whole macroblock pairs, at least 96");
   if ((o.p_slices || o.b_slices) && !o.cabac) usage("--p-slices and --b-slices need --cabac");
+  if (o.mvd_overflow && !(o.inter && o.cabac)) usage("--mvd-overflow needs --inter and --cabac");
+  if (o.invalid_ref && !o.inter) usage("--invalid-ref needs --inter");
   Generator g(o);
   std::vector<uint8_t> bytes = g.run();
   FILE* f = fopen(o.out.c_str(), "wb");

@@ -266,6 +266,9 @@ mvd values beyond the prefix of nine bins.
 | `--long-term` | picture 1 becomes long-term frame index 0 through MMCO 4 and 6 |
 | `--far` | one vector difference in five is up to 400 samples |
 | `--skip-pct P` | share of skipped macroblocks |
+| `--invalid-ref` | list 0 holds one entry more than there are decoded references |
+| `--mvd-overflow` | one vector difference in twenty is outside [-32768, 32767] (CABAC only) |
+| `--huge-levels` | every coefficient level of a coded block is 32767 or -32768 |
 
 `dv/model/run_cabac_clips.sh [name-filter]` runs the CABAC self-test and
 the three CABAC lists below, with clips and logs in
@@ -276,7 +279,7 @@ non-zero on a failure.
 | --- | --- | --- |
 | `dv/tests/cases/cabac_clips.txt` | libx264 I slices | bit-exact to ffmpeg, no error reported by either |
 | `dv/tests/cases/cabac_pb_clips.txt` | libx264 P and B slices | bit-exact to ffmpeg, no error reported by either, macroblock types and partitions equal to those of `ffmpeg -debug mb_type` |
-| `dv/tests/cases/cabac_gen_streams.txt` | `hv_streamgen --cabac` | bit-exact to ffmpeg, or for a damaged stream at least one picture with errors |
+| `dv/tests/cases/cabac_gen_streams.txt` | `hv_streamgen --cabac` | bit-exact to ffmpeg, or for a damaged stream at least one picture with errors, which for the last three options above must include the error they provoke |
 
 The first and third lists have the formats of `intra_clips.txt` and
 `gen_streams.txt`, so `dv/tests/make_clips.sh` and `dv/tests/make_gen.sh`
