@@ -111,9 +111,9 @@ followed by end_of_slice_flag. The syntax of P and B macroblocks (mb_skip_flag,
 partitions, sub_mb_type, ref_idx and mvd) is stored in the `MbRecord`
 inter fields, with `partition` 3 for B_Skip and B_Direct_16x16. The parser
 leaves `ref_idx` at -1 for a direct block, and `derive_motion` then fills in
-the derived index. Each inter macroblock is derived and predicted before the
-next one is parsed, because the ctxIdxInc of later macroblocks reads its
-state. In field pictures, and without `inter_slices`, an inter macroblock
+the derived index, which the ctxIdxInc of ref_idx does not read. Each inter
+macroblock is derived and predicted before the next one is parsed, as in
+CAVLC slices. In field pictures, and without `inter_slices`, an inter macroblock
 takes the samples of the co-located macroblock of the concealment reference
 (128 without one) and its picture is marked UNSUPPORTED.
 
