@@ -1,0 +1,636 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vhv_mcf_tb.h"
+#include "verilated.h"
+
+namespace {
+
+std::mt19937_64 rng;
+uint64_t cycle = 0;
+
+int rnd(int n) { return n <= 1 ? 0 : static_cast<int>(rng() % static_cast<uint64_t>(n)); }
+int rnd_range(int lo, int hi) { return lo + rnd(hi - lo + 1); }
+bool pct(int p) { return rnd(100) < p; }
+int clamp(int v, int lo, int hi) { return v < lo ? lo : (v > hi ? hi : v); }
+
+#define CHECK(cond, ...)                                                          \
+  do {                                                                            \
+    if (!(cond)) {                                                                \
+      std::fprintf(stderr, "FAIL cycle %llu: ", static_cast<unsigned long long>(cycle)); \
+      std::fprintf(stderr, __VA_ARGS__);                                          \
+      std::fprintf(stderr, "\n");                                                 \
+      std::exit(1);                                                               \
+    }                                                                             \
+  } while (0)
+
+constexpr int kMaxDpb = 17;
+constexpr int kRowSamples = 24;
+constexpr int kMaxFills = 32;
+
+uint64_t mix(uint64_t v) {
+  v += 0x9e3779b97f4a7c15ull;
+  v = (v ^ (v >> 30)) * 0xbf58476d1ce4e5b9ull;
+  v = (v ^ (v >> 27)) * 0x94d049bb133111ebull;
+  return v ^ (v >> 31);
+}
+
+// reference pictures are a function of address and picture epoch
+uint8_t mem_byte(uint64_t addr, uint32_t epoch) { return static_cast<uint8_t>(mix(addr ^ (uint64_t(epoch) << 44)) >> 17); }
+
+struct Picture {
+  int width_mbs = 0;
+  int height_mbs = 0;
+  bool interlaced = false;
+  int num_dpb = 1;
+  uint64_t base[kMaxDpb] = {};
+  uint64_t chroma_offset = 0;
+  uint32_t epoch = 0;
+  int error_permille = 0;
+};
+
+Picture pic;
+Picture prev_pic;
+
+bool row_has_error(uint64_t row_addr) {
+  if (pic.error_permille == 0) return false;
+  return static_cast<int>(mix(row_addr * 7 + pic.epoch) % 1000) < pic.error_permille;
+}
+
+struct Cmd {
+  int dpb = 0;
+  bool chroma = false;
+  bool field = false;
+  bool bottom = false;
+  int x = 0, y = 0, width = 4, height = 4;
+};
+
+struct Row {
+  uint8_t pix[kRowSamples];
+  bool last;
+  bool error;
+  Cmd cmd;
+  int index;
+};
+
+// expected rows from the picture, clamped as the standard pads the reference
+void expect_rows(const Cmd& c, std::deque<Row>& out) {
+  int mb_h = c.chroma ? 8 : 16;
+  int plane_w = (c.chroma ? 8 : 16) * pic.width_mbs;
+  bool field_access = pic.interlaced && c.field;
+  int access_h = mb_h * pic.height_mbs / (field_access ? 2 : 1);
+  for (int t = 0; t < c.height; t++) {
+    int yy = clamp(c.y + t, 0, access_h - 1);
+    int frame_row = field_access ? 2 * yy + (c.bottom ? 1 : 0) : yy;
+    int m = frame_row / mb_h;
+    int r = frame_row % mb_h;
+    int slot = pic.interlaced ? r / 2 + (r % 2) * (mb_h / 2) : r;
+    Row row{};
+    for (int j = 0; j < kRowSamples; j++) {
+      int unit = c.chroma ? j / 2 : j;
+      if (unit >= c.width) continue;
+      int xx = clamp(c.x + unit, 0, plane_w - 1);
+      uint64_t addr;
+      if (c.chroma) {
+        addr = pic.base[c.dpb] + pic.chroma_offset + 128ull * (uint64_t(m) * pic.width_mbs + xx / 8) + 16 * slot +
+               2 * (xx % 8) + (j % 2);
+      } else {
+        addr = pic.base[c.dpb] + 256ull * (uint64_t(m) * pic.width_mbs + xx / 16) + 16 * slot + (xx % 16);
+      }
+      row.pix[j] = mem_byte(addr, pic.epoch);
+      row.error = row.error || row_has_error(addr & ~15ull);
+    }
+    row.last = (t == c.height - 1);
+    row.cmd = c;
+    row.index = t;
+    out.push_back(row);
+  }
+}
+
+// memory client port of hv_mif: in-order bursts after a random latency
+struct Burst {
+  uint64_t addr;
+  int beats;
+  uint32_t epoch;
+  uint64_t due;
+};
+
+struct Memory {
+  std::deque<Burst> bursts;
+  int beat = 0;
+  int lat_min = 1, lat_max = 300;
+  int ready_pct = 80;
+  int gap_pct = 20;
+  bool hold = false;
+  uint64_t bytes = 0;
+  uint64_t count = 0;
+
+  void reset() {
+    bursts.clear();
+    beat = 0;
+  }
+
+  // requests offered before a picture start may still be taken after it
+  bool in_range(uint64_t lo, uint64_t hi) const { return in_picture(pic, lo, hi) || in_picture(prev_pic, lo, hi); }
+
+  static bool in_picture(const Picture& pic, uint64_t lo, uint64_t hi) {
+    for (int d = 0; d < pic.num_dpb; d++) {
+      uint64_t luma = pic.base[d];
+      uint64_t luma_end = luma + 256ull * pic.width_mbs * pic.height_mbs;
+      uint64_t chroma = luma + pic.chroma_offset;
+      uint64_t chroma_end = chroma + 128ull * pic.width_mbs * pic.height_mbs;
+      if (lo >= luma && hi <= luma_end) return true;
+      if (lo >= chroma && hi <= chroma_end) return true;
+    }
+    return false;
+  }
+
+  void accept(uint64_t addr, int len) {
+    int beats = len + 1;
+    if (std::getenv("MCF_TRACE")) std::printf("%llu req %llx %d\n", (unsigned long long)cycle, (unsigned long long)addr, beats);
+    CHECK((addr & 15) == 0, "fill address %llx not on a beat", (unsigned long long)addr);
+    CHECK(beats <= 16, "fill of %d beats", beats);
+    CHECK((addr >> 12) == ((addr + 16 * beats - 1) >> 12), "fill at %llx crosses 4 KB", (unsigned long long)addr);
+    if (!in_range(addr, addr + 16ull * beats)) {
+      std::fprintf(stderr, "picture %dx%d interlaced %d dpb %d chroma offset %llx\n", pic.width_mbs, pic.height_mbs,
+                   pic.interlaced, pic.num_dpb, (unsigned long long)pic.chroma_offset);
+      for (int d = 0; d < pic.num_dpb; d++) std::fprintf(stderr, "  base %d %llx\n", d, (unsigned long long)pic.base[d]);
+    }
+    CHECK(in_range(addr, addr + 16ull * beats), "fill at %llx of %d beats outside every reference plane",
+          (unsigned long long)addr, beats);
+    CHECK(static_cast<int>(bursts.size()) < kMaxFills, "more than %d fills outstanding", kMaxFills);
+    uint64_t due = cycle + rnd_range(lat_min, lat_max);
+    if (!bursts.empty()) due = std::max(due, bursts.back().due + 1);
+    bursts.push_back({addr, beats, pic.epoch, due});
+    bytes += 16ull * beats;
+    count++;
+  }
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* ctx) : top(new Vhv_mcf_tb(ctx)) {}
+
+  std::unique_ptr<Vhv_mcf_tb> top;
+  Memory mem;
+  std::deque<Cmd> to_send;
+  std::deque<Row> expected;
+  int row_ready_pct = 80;
+  int fetch_valid_pct = 80;
+  bool pic_start_now = false;
+  bool eng_clear_now = false;
+  bool in_reset = false;
+  uint64_t rows_out = 0;
+  uint64_t rows_checked_error = 0;
+  uint64_t last_row_cycle = 0;
+  bool fetch_valid_q = false;
+
+  void tick() {
+    auto* t = top.get();
+    t->rst_n = !in_reset;
+    t->pic_start = pic_start_now;
+    t->eng_clear = eng_clear_now;
+    t->width_mbs = pic.width_mbs;
+    t->height_mbs = pic.height_mbs;
+    t->interlaced = pic.interlaced;
+    t->chroma_offset = pic.chroma_offset;
+    for (int w = 0; w < (kMaxDpb * 40 + 31) / 32; w++) t->dpb_bases[w] = 0;
+    for (int d = 0; d < kMaxDpb; d++) {
+      for (int b = 0; b < 40; b++) {
+        if ((pic.base[d] >> b) & 1) t->dpb_bases[(d * 40 + b) / 32] |= 1u << ((d * 40 + b) % 32);
+      }
+    }
+
+    // fetch commands, held once offered
+    bool offer = !to_send.empty() && !in_reset && (fetch_valid_q || pct(fetch_valid_pct));
+    t->fetch_valid = offer;
+    if (offer) {
+      const Cmd& c = to_send.front();
+      t->fetch_dpb = c.dpb;
+      t->fetch_chroma = c.chroma;
+      t->fetch_field = c.field;
+      t->fetch_bottom = c.bottom;
+      t->fetch_x = static_cast<uint16_t>(c.x);
+      t->fetch_y = static_cast<uint16_t>(c.y);
+      t->fetch_width = c.width;
+      t->fetch_height = c.height;
+    }
+    t->row_ready = pct(row_ready_pct);
+    t->req_ready = !mem.hold && pct(mem.ready_pct);
+
+    // response beat
+    bool beat = false;
+    if (!mem.bursts.empty() && mem.bursts.front().due <= cycle && !pct(mem.gap_pct) && !in_reset) {
+      const Burst& b = mem.bursts.front();
+      uint64_t addr = b.addr + 16ull * mem.beat;
+      for (int w = 0; w < 4; w++) {
+        uint32_t word = 0;
+        for (int k = 0; k < 4; k++) word |= uint32_t(mem_byte(addr + 4 * w + k, b.epoch)) << (8 * k);
+        t->rsp_data[w] = word;
+      }
+      Picture saved = pic;
+      pic.epoch = b.epoch;
+      t->rsp_error = row_has_error(addr);
+      pic = saved;
+      t->rsp_last = (mem.beat == b.beats - 1);
+      beat = true;
+    }
+    t->rsp_valid = beat;
+
+    t->clk = 0;
+    t->eval();
+
+    // handshakes of this cycle
+    if (!in_reset) {
+      fetch_valid_q = offer && !t->fetch_ready;
+      if (offer && t->fetch_ready) {
+        if (std::getenv("MCF_TRACE")) {
+          const Cmd& c = to_send.front();
+          std::printf("%llu cmd dpb %d chroma %d field %d bottom %d x %d y %d w %d h %d\n", (unsigned long long)cycle, c.dpb,
+                      c.chroma, c.field, c.bottom, c.x, c.y, c.width, c.height);
+        }
+        expect_rows(to_send.front(), expected);
+        to_send.pop_front();
+      }
+      if (t->row_valid && t->row_ready) check_row();
+      if (t->req_valid && t->req_ready) mem.accept(t->req_addr, t->req_len);
+      if (beat) {
+        if (++mem.beat == mem.bursts.front().beats) {
+          mem.bursts.pop_front();
+          mem.beat = 0;
+        }
+      }
+      if (pic_start_now || eng_clear_now) expected.clear();
+    }
+
+    t->clk = 1;
+    t->eval();
+    cycle++;
+  }
+
+  void check_row() {
+    auto* t = top.get();
+    CHECK(!expected.empty(), "row without a command");
+    const Row& e = expected.front();
+    const Cmd& c = e.cmd;
+    char what[160];
+    std::snprintf(what, sizeof what, "picture %dx%d interlaced %d: dpb %d chroma %d field %d bottom %d x %d y %d w %d h %d row %d",
+                  pic.width_mbs, pic.height_mbs, pic.interlaced, c.dpb, c.chroma, c.field, c.bottom, c.x, c.y, c.width,
+                  c.height, e.index);
+    const uint8_t* got = reinterpret_cast<const uint8_t*>(&t->row_pix[0]);
+    if (std::memcmp(got, e.pix, kRowSamples) != 0) {
+      std::deque<Row> rows;
+      Cmd probe = c;
+      probe.y -= 40;
+      probe.height = 24;
+      for (int k = 0; k < 4; k++) {
+        rows.clear();
+        expect_rows(probe, rows);
+        for (size_t i = 0; i < rows.size(); i++) {
+          if (std::memcmp(rows[i].pix, got, c.chroma ? 2 * c.width : c.width) == 0)
+            std::fprintf(stderr, "got matches row y %d\n", probe.y + static_cast<int>(i));
+        }
+        probe.y += 24;
+      }
+      for (int j = 0; j < kRowSamples; j++) std::fprintf(stderr, "%02x/%02x ", got[j], e.pix[j]);
+      std::fprintf(stderr, "\n");
+    }
+    for (int j = 0; j < kRowSamples; j++) {
+      CHECK(got[j] == e.pix[j], "row %llu sample %d is %02x, expected %02x (%s)", (unsigned long long)rows_out, j,
+            got[j], e.pix[j], what);
+    }
+    CHECK(t->row_last == e.last, "row %llu last %d, expected %d (%s)", (unsigned long long)rows_out, t->row_last,
+          e.last, what);
+    CHECK(t->row_error == e.error, "row %llu error %d, expected %d (%s)", (unsigned long long)rows_out, t->row_error,
+          e.error, what);
+    rows_checked_error += e.error;
+    expected.pop_front();
+    rows_out++;
+    last_row_cycle = cycle;
+  }
+
+  // everything sent has come back and the unit reports idle
+  void drain(uint64_t limit = 400000) {
+    uint64_t start = cycle;
+    while (!to_send.empty() || !expected.empty() || !top->idle) {
+      tick();
+      CHECK(cycle - start < limit, "no progress: %zu commands to send, %zu rows expected, idle %d", to_send.size(),
+            expected.size(), top->idle);
+    }
+    CHECK(mem.bursts.empty(), "idle with fills outstanding");
+  }
+
+  void reset(int cycles) {
+    in_reset = true;
+    for (int i = 0; i < cycles; i++) tick();
+    in_reset = false;
+    mem.reset();
+    expected.clear();
+    fetch_valid_q = false;
+  }
+
+  void start_picture() {
+    pic_start_now = true;
+    tick();
+    pic_start_now = false;
+  }
+};
+
+// a new picture with its own buffers; the last buffer may be reassigned
+void new_picture(Bench& bench, int width_mbs, int height_mbs, bool interlaced, int num_dpb, int error_permille) {
+  prev_pic = pic;
+  pic.width_mbs = width_mbs;
+  pic.height_mbs = height_mbs;
+  pic.interlaced = interlaced;
+  pic.num_dpb = num_dpb;
+  pic.error_permille = error_permille;
+  pic.epoch++;
+  int stream_w = width_mbs + rnd(3);
+  int stream_h = height_mbs + rnd(3);
+  uint64_t n = uint64_t(stream_w) * stream_h;
+  pic.chroma_offset = 256 * n;
+  uint64_t bytes = 640 * n + 512ull * stream_w;
+  uint64_t addr = (uint64_t(rnd(1 << 20)) << 12) | (uint64_t(rnd(16)) << 8);
+  for (int d = 0; d < kMaxDpb; d++) {
+    pic.base[d] = addr;
+    addr += (bytes + 255) / 256 * 256 + 256ull * rnd(4);
+  }
+  // reverse the order now and then so a buffer index names another address
+  if (pct(50)) std::reverse(pic.base, pic.base + num_dpb);
+  bench.start_picture();
+}
+
+// random commands over every edge, set and buffer
+struct Mix {
+  int cursor_x = 0, cursor_y = 0;
+  std::vector<Cmd> recent;
+
+  Cmd make() {
+    Cmd c;
+    c.dpb = rnd(pic.num_dpb);
+    c.chroma = pct(30);
+    c.width = c.chroma ? rnd_range(2, 12) : rnd_range(4, 21);
+    c.height = c.chroma ? rnd_range(2, 12) : rnd_range(4, 21);
+    if (pic.interlaced && pct(50)) {
+      c.field = true;
+      c.bottom = pct(50);
+    }
+    int scale = c.chroma ? 8 : 16;
+    int plane_w = scale * pic.width_mbs;
+    int plane_h = scale * pic.height_mbs;
+    int kind = rnd(100);
+    if (kind < 15 && !recent.empty()) {
+      c = recent[rnd(static_cast<int>(recent.size()))];
+      c.dpb %= pic.num_dpb;
+      c.field = c.field && pic.interlaced;
+      if (pct(50)) {
+        c.x += rnd_range(-3, 3);
+        c.y += rnd_range(-3, 3);
+      }
+    } else if (kind < 27) {
+      // far outside one or two edges
+      int far = rnd_range(1, 30000);
+      switch (rnd(8)) {
+        case 0: c.x = -far; c.y = rnd(plane_h); break;
+        case 1: c.x = std::min(32000, plane_w + far); c.y = rnd(plane_h); break;
+        case 2: c.y = -far; c.x = rnd(plane_w); break;
+        case 3: c.y = std::min(32000, plane_h + far); c.x = rnd(plane_w); break;
+        case 4: c.x = -far; c.y = -rnd_range(1, 30000); break;
+        case 5: c.x = std::min(32000, plane_w + far); c.y = std::min(32000, plane_h + rnd(30000)); break;
+        case 6: c.x = -32768; c.y = 32767 - 24; break;
+        default: c.x = plane_w - rnd(c.width); c.y = plane_h - rnd(c.height); break;
+      }
+    } else if (kind < 42) {
+      // the same sets through other buffers, rows and columns
+      int col = (cursor_x / scale) % 4 + 4 * rnd(std::max(1, pic.width_mbs / 4));
+      int line = rnd(4) + 16 * rnd(std::max(1, pic.height_mbs / 4));
+      c.x = col * scale + rnd(scale);
+      c.y = line * 4 % std::max(1, plane_h);
+    } else {
+      if (pct(10)) {
+        cursor_x = rnd(plane_w);
+        cursor_y = rnd(plane_h);
+      }
+      cursor_x = (cursor_x + rnd_range(0, 16)) % std::max(1, plane_w);
+      c.x = cursor_x + rnd_range(-12, 12);
+      c.y = cursor_y + rnd_range(-12, 12);
+    }
+    c.x = clamp(c.x, -32768, 32767 - 24);
+    c.y = clamp(c.y, -32768, 32767 - 24);
+    recent.push_back(c);
+    if (recent.size() > 8) recent.erase(recent.begin());
+    return c;
+  }
+};
+
+void run_random(Bench& bench, int pictures) {
+  Mix mix;
+  for (int p = 0; p < pictures; p++) {
+    bool small = pct(50);
+    int w = small ? rnd_range(3, 8) : rnd_range(3, 80);
+    int h = small ? rnd_range(3, 8) : rnd_range(3, 45);
+    bool interlaced = pct(35);
+    if (interlaced) h += h % 2;
+    new_picture(bench, w, h, interlaced, rnd_range(1, kMaxDpb), pct(50) ? 0 : rnd_range(1, 30));
+    bench.mem.lat_min = 1;
+    bench.mem.lat_max = pct(50) ? 300 : 40;
+    bench.mem.ready_pct = rnd_range(30, 100);
+    bench.mem.gap_pct = rnd(40);
+    bench.row_ready_pct = rnd_range(20, 100);
+    bench.fetch_valid_pct = rnd_range(20, 100);
+    int count = rnd_range(200, 1500);
+    for (int i = 0; i < count; i++) bench.to_send.push_back(mix.make());
+    // a third of the pictures end with fills outstanding
+    if (pct(33)) {
+      uint64_t stop = cycle + rnd_range(50, 3000);
+      while (cycle < stop && !(bench.to_send.empty() && bench.expected.empty())) bench.tick();
+      while (bench.mem.bursts.empty() && !(bench.to_send.empty() && bench.expected.empty())) bench.tick();
+      bench.to_send.clear();
+      bench.start_picture();
+      continue;
+    }
+    bench.drain();
+  }
+  bench.to_send.clear();
+}
+
+// the engine clear follows a drain of the memory client
+void run_engine_clear(Bench& bench) {
+  Mix mix;
+  for (int i = 0; i < 300; i++) bench.to_send.push_back(mix.make());
+  uint64_t stop = cycle + rnd_range(100, 2000);
+  while (cycle < stop) bench.tick();
+  bench.mem.hold = true;
+  while (!bench.mem.bursts.empty()) bench.tick();
+  bench.to_send.clear();
+  bench.eng_clear_now = true;
+  bench.tick();
+  bench.eng_clear_now = false;
+  bench.mem.hold = false;
+  CHECK(bench.top->bytes_read == 0 && bench.top->bursts == 0, "counters kept over the engine clear");
+  bench.mem.bytes = 0;
+  bench.mem.count = 0;
+  new_picture(bench, rnd_range(3, 20), rnd_range(3, 20), false, rnd_range(1, kMaxDpb), 0);
+  for (int i = 0; i < 300; i++) bench.to_send.push_back(mix.make());
+  bench.drain();
+}
+
+void run_reset(Bench& bench) {
+  Mix mix;
+  for (int i = 0; i < 400; i++) bench.to_send.push_back(mix.make());
+  uint64_t stop = cycle + rnd_range(100, 3000);
+  while (cycle < stop) bench.tick();
+  bench.to_send.clear();
+  bench.reset(rnd_range(1, 6));
+  bench.mem.bytes = 0;
+  bench.mem.count = 0;
+  // a command in the first cycle after reset
+  bench.fetch_valid_pct = 100;
+  for (int i = 0; i < 300; i++) bench.to_send.push_back(mix.make());
+  bench.drain();
+}
+
+// rows per cycle while every line hits
+void run_hit_rate(Bench& bench) {
+  new_picture(bench, 80, 45, false, 2, 0);
+  bench.row_ready_pct = 100;
+  bench.fetch_valid_pct = 100;
+  bench.mem.ready_pct = 100;
+  bench.mem.gap_pct = 0;
+  Cmd c;
+  c.dpb = 1;
+  c.x = 37;
+  c.y = 21;
+  c.width = 16;
+  c.height = 16;
+  bench.to_send.push_back(c);
+  bench.drain();
+  const int blocks = 64;
+  for (int i = 0; i < blocks; i++) {
+    c.width = (i % 2) ? 8 : 16;
+    c.height = (i % 2) ? 8 : 16;
+    bench.to_send.push_back(c);
+  }
+  uint64_t first = 0;
+  uint64_t rows_before = bench.rows_out;
+  uint64_t start = cycle;
+  while (bench.rows_out == rows_before) bench.tick();
+  first = bench.last_row_cycle;
+  bench.drain();
+  uint64_t rows = bench.rows_out - rows_before;
+  double rate = double(rows - 1) / double(bench.last_row_cycle - first);
+  std::printf("hit rows per cycle %.3f (%llu rows, first row %llu cycles after the first command)\n", rate,
+              (unsigned long long)rows, (unsigned long long)(first - start));
+  CHECK(rate >= 0.99, "hits give %.3f rows per cycle", rate);
+}
+
+// 720p stream of 16x16 and 8x8 blocks with small vectors, one or two lists
+void run_perf(Bench& bench, uint32_t seed_tag) {
+  new_picture(bench, 80, 45, false, 4, 0);
+  bench.row_ready_pct = 100;
+  bench.fetch_valid_pct = 100;
+  bench.mem.lat_min = 60;
+  bench.mem.lat_max = 300;
+  bench.mem.ready_pct = 100;
+  bench.mem.gap_pct = 10;
+  uint64_t bytes0 = bench.top->bytes_read;
+  uint64_t bursts0 = bench.top->bursts;
+  uint64_t start = cycle;
+  uint64_t requested = 0;
+  int gx = rnd_range(-24, 24), gy = rnd_range(-12, 12);
+  int mbs = 0;
+  for (int my = 0; my < pic.height_mbs; my++) {
+    for (int mx = 0; mx < pic.width_mbs; mx++) {
+      bool split = pct(40);
+      bool bi = pct(50);
+      int parts = split ? 4 : 1;
+      int size = split ? 8 : 16;
+      for (int part = 0; part < parts; part++) {
+        int bx = mx * 16 + (part % 2) * 8;
+        int by = my * 16 + (part / 2) * 8;
+        for (int list = 0; list < (bi ? 2 : 1); list++) {
+          int mvx = 4 * gx + rnd_range(-16, 16);
+          int mvy = 4 * gy + rnd_range(-16, 16);
+          Cmd l;
+          l.dpb = list == 0 ? rnd(2) : 2 + rnd(2);
+          bool fx = (mvx & 3) != 0, fy = (mvy & 3) != 0;
+          l.x = bx + (mvx >> 2) - (fx ? 2 : 0);
+          l.y = by + (mvy >> 2) - (fy ? 2 : 0);
+          l.width = size + (fx ? 5 : 0);
+          l.height = size + (fy ? 5 : 0);
+          Cmd ch = l;
+          ch.chroma = true;
+          bool cfx = (mvx & 7) != 0, cfy = (mvy & 7) != 0;
+          ch.x = bx / 2 + (mvx >> 3);
+          ch.y = by / 2 + (mvy >> 3);
+          ch.width = size / 2 + (cfx ? 1 : 0);
+          ch.height = size / 2 + (cfy ? 1 : 0);
+          bench.to_send.push_back(l);
+          bench.to_send.push_back(ch);
+          requested += l.width * l.height + 2 * ch.width * ch.height;
+        }
+      }
+      mbs++;
+      if (bench.to_send.size() > 256) {
+        while (bench.to_send.size() > 64) bench.tick();
+      }
+    }
+  }
+  bench.drain(4000000);
+  uint64_t bytes = bench.top->bytes_read - bytes0;
+  uint64_t bursts = bench.top->bursts - bursts0;
+  double per_pixel = double(bytes) / (256.0 * mbs);
+  double per_sample = double(bytes) / double(requested);
+  double beats = double(bytes) / 16.0 / double(bursts);
+  double cycles = double(cycle - start) / mbs;
+  std::printf("perf seed %u: 1280x720, %d macroblocks, %llu bytes in %llu bursts\n", seed_tag, mbs,
+              (unsigned long long)bytes, (unsigned long long)bursts);
+  std::printf("perf bytes per output luma pixel %.3f, bytes per requested sample %.3f, mean burst %.2f beats, "
+              "%.1f cycles per macroblock\n",
+              per_pixel, per_sample, beats, cycles);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  uint64_t seed = 1;
+  const char* arg = ctx->commandArgsPlusMatch("seed=");
+  if (arg && *arg) seed = std::strtoull(arg + 6, nullptr, 0);
+  const char* mode_arg = ctx->commandArgsPlusMatch("perf");
+  bool perf = mode_arg && *mode_arg;
+  rng.seed(seed);
+
+  Bench bench(ctx.get());
+  pic.width_mbs = 3;
+  pic.height_mbs = 3;
+  bench.reset(4);
+
+  if (perf) {
+    run_perf(bench, static_cast<uint32_t>(seed));
+  } else {
+    run_random(bench, 12);
+    run_reset(bench);
+    run_random(bench, 4);
+    run_engine_clear(bench);
+    run_hit_rate(bench);
+    run_random(bench, 4);
+    CHECK(bench.top->bytes_read == bench.mem.bytes, "byte counter %u, memory saw %llu", bench.top->bytes_read,
+          (unsigned long long)bench.mem.bytes);
+    CHECK(bench.top->bursts == bench.mem.count, "burst counter %u, memory saw %llu", bench.top->bursts,
+          (unsigned long long)bench.mem.count);
+  }
+  bench.top->final();
+  std::printf("PASS seed %llu: %llu rows checked (%llu with the error flag), %llu cycles\n",
+              (unsigned long long)seed, (unsigned long long)bench.rows_out,
+              (unsigned long long)bench.rows_checked_error, (unsigned long long)cycle);
+  return 0;
+}

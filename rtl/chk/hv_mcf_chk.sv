@@ -1,0 +1,177 @@
+// assertions sample the reset synchronously through disable iff, which is harmless
+/* verilator lint_off SYNCASYNCNET */
+module hv_mcf_chk
+  import hv_pkg::*;
+  import hv_mcf_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   flush,
+    input logic                                   clear,
+    input logic                                   fetch_valid,
+    input logic                                   fetch_ready,
+    input fetch_cmd_t                             fetch,
+    input logic                                   row_valid,
+    input logic                                   row_ready,
+    input ref_row_t                               row,
+    input logic                                   req_valid,
+    input logic                                   req_ready,
+    input mem_req_t                               req,
+    input logic                                   rsp_valid,
+    input logic [FILL_PTR_W-1:0]                  fill_wr_ptr,
+    input logic [FILL_PTR_W-1:0]                  fill_ret_ptr,
+    input logic                                   probe_fire,
+    input logic                                   probe_used,
+    input logic                                   probe_hit,
+    input logic [SET_W-1:0]                       probe_set,
+    input logic [CMD_SEQ_W-2:0]                   probe_slot,
+    input logic [WAY_W-1:0]                       probe_way,
+    input logic [NUM_WAYS-1:0]                    probe_way_valid,
+    input logic                                   issue_valid,
+    input logic                                   issue_last,
+    input logic [CMD_SEQ_W-2:0]                   issue_slot,
+    input logic [NUM_BANKS-1:0]                   ram_rd_en,
+    input logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0]  ram_rd_addr,
+    input logic                                   ram_wr_en,
+    input logic [BANK_W-1:0]                      ram_wr_bank,
+    input logic [BANK_ADDR_W-1:0]                 ram_wr_addr
+);
+
+  localparam int unsigned LINES = NUM_SETS * NUM_WAYS;
+  localparam int unsigned LINE_W = SET_W + WAY_W;
+
+  // handshakes hold until taken; a picture start drops what the unit holds
+  a_fetch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      fetch_valid && !fetch_ready |=> fetch_valid && $stable(
+      fetch
+  ));
+  a_row_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      row_valid && !row_ready |=> row_valid && $stable(
+      row
+  ));
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      req_valid && !req_ready |=> req_valid && $stable(
+      req
+  ));
+
+  // bursts of whole beats inside one 4 KB page
+  a_req_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid |-> req.addr[3:0] == '0 && req.len < LEN_W'(MAX_BURST_BEATS) &&
+      (9'(req.addr[11:4]) + 9'(req.len)) < 9'd256);
+
+  // fill queue: at most 32 runs between creation and return, and no data without a request
+  logic [FILL_PTR_W-1:0] accepted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted <= '0;
+    end else if (clear) begin
+      accepted <= '0;
+    end else if (req_valid && req_ready) begin
+      accepted <= accepted + 1'b1;
+    end
+  end
+
+  a_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      FILL_PTR_W'(fill_wr_ptr - fill_ret_ptr) <= FILL_PTR_W'(FILL_DEPTH));
+  a_rsp_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      rsp_valid |-> accepted != fill_ret_ptr);
+  a_accepted_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      FILL_PTR_W'(accepted - fill_ret_ptr) <= FILL_PTR_W'(FILL_DEPTH));
+
+  // lines each queued command reads, from its lookup until its last row is read
+  logic [CMD_DEPTH-1:0][LINES-1:0] pending;
+  logic [LINES-1:0] pending_any;
+  logic [LINE_W-1:0] probe_line;
+
+  assign probe_line = {probe_set, probe_way};
+
+  always_comb begin
+    pending_any = '0;
+    for (int c = 0; c < CMD_DEPTH; c++) pending_any |= pending[c];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else if (flush) begin
+      pending <= '0;
+    end else begin
+      if (probe_fire && probe_used) pending[probe_slot][probe_line] <= 1'b1;
+      if (issue_valid && issue_last) pending[issue_slot] <= '0;
+    end
+  end
+
+  a_victim_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      probe_fire && probe_used && !probe_hit && probe_way_valid[probe_way] |-> !pending_any[probe_line]);
+
+  // rows written since the last invalidation
+  logic [NUM_BANKS-1:0][BANK_DEPTH-1:0] filled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled <= '0;
+    end else if (flush) begin
+      filled <= '0;
+    end else if (ram_wr_en) begin
+      filled[ram_wr_bank][ram_wr_addr] <= 1'b1;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic [LINE_W-1:0] read_line;
+
+    assign read_line = {ram_rd_addr[b][BANK_ADDR_W-1-:SET_ROW_W], BANK_W'(b), ram_rd_addr[b][2+:WAY_W]};
+
+    a_read_pinned :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+        ram_rd_en[b] |-> pending[issue_slot][read_line]);
+    a_read_filled :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+        ram_rd_en[b] |-> filled[b][ram_rd_addr[b]]);
+  end
+
+endmodule
+
+bind hv_mcf hv_mcf_chk u_hv_mcf_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .clear          (cmd_eng_clear),
+    .fetch_valid    (mvp_mcf_fetch_valid),
+    .fetch_ready    (mcf_mvp_fetch_ready),
+    .fetch          (mvp_mcf_fetch),
+    .row_valid      (mcf_interp_row_valid),
+    .row_ready      (interp_mcf_row_ready),
+    .row            (mcf_interp_row),
+    .req_valid      (mcf_mif_rd_req_valid),
+    .req_ready      (mif_mcf_rd_req_ready),
+    .req            (mcf_mif_rd_req),
+    .rsp_valid      (mif_mcf_rd_rsp_valid),
+    .fill_wr_ptr    (u_fill.wr_ptr),
+    .fill_ret_ptr   (u_fill.ret_ptr),
+    .probe_fire     (u_tag.probe_fire),
+    .probe_used     (u_tag.used),
+    .probe_hit      (u_tag.hit),
+    .probe_set      (u_tag.probe.set),
+    .probe_slot     (u_tag.probe.seq[CMD_SEQ_W-2:0]),
+    .probe_way      (u_tag.way),
+    .probe_way_valid(u_tag.way_valid),
+    .issue_valid    (u_data.issue_valid),
+    .issue_last     (u_data.issue_last),
+    .issue_slot     (u_data.issue_slot),
+    .ram_rd_en      (ram_rd_en),
+    .ram_rd_addr    (ram_rd_addr),
+    .ram_wr_en      (ram_wr_en),
+    .ram_wr_bank    (ram_wr_bank),
+    .ram_wr_addr    (ram_wr_addr)
+);
+/* verilator lint_on SYNCASYNCNET */

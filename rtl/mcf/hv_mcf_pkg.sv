@@ -1,0 +1,102 @@
+package hv_mcf_pkg;
+  import hv_pkg::*;
+
+  // cache geometry
+  localparam int unsigned NUM_WAYS = 4;
+  localparam int unsigned WAY_W = 2;
+  localparam int unsigned NUM_BANKS = 4;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned SET_ROW_W = 4;
+  localparam int unsigned SET_W = SET_ROW_W + BANK_W;
+  localparam int unsigned NUM_SETS = 1 << SET_W;
+  localparam int unsigned ROWS_PER_LINE = 4;
+  localparam int unsigned BANK_DEPTH = (1 << SET_ROW_W) * NUM_WAYS * ROWS_PER_LINE;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned LINE_ROW_W = 10;
+  localparam int unsigned TAG_W = DPB_IDX_W + 1 + (LINE_ROW_W - SET_ROW_W) + (MB_X_W - BANK_W);
+
+  // a command spans at most three line columns and four macroblock rows
+  localparam int unsigned MAX_COLS = 3;
+  localparam int unsigned MAX_MB_ROWS = 4;
+  localparam int unsigned LINES_PER_MB = 4;
+  localparam int unsigned WINDOW_BYTES = MAX_COLS * BEAT_BYTES;
+
+  // queues
+  localparam int unsigned CMD_DEPTH = 8;
+  localparam int unsigned CMD_SEQ_W = $clog2(CMD_DEPTH) + 1;
+  localparam int unsigned FILL_DEPTH = 32;
+  localparam int unsigned FILL_PTR_W = 9;
+  localparam int unsigned OUT_DEPTH = 8;
+
+  localparam int unsigned ROW_BYTES = REF_ROW_SAMPLES;
+  localparam int unsigned WIN_IDX_W = $clog2(WINDOW_BYTES);
+
+  typedef enum logic [1:0] {
+    MAP_FRAME = 2'd0,
+    MAP_FIELD = 2'd1,
+    MAP_SPLIT = 2'd2
+  } map_e;
+
+  // everything the row side needs about one command
+  typedef struct packed {
+    logic                          chroma;
+    map_e                          map;
+    logic                          bottom;
+    logic [3:0]                    hash;
+    logic [MB_Y_W-1:0]             m0;
+    logic [BANK_W-1:0]             c0_bank;
+    logic [1:0]                    ncol_m1;
+    logic signed [REF_COORD_W-1:0] y;
+    logic [4:0]                    height;
+    logic [PIX_DIM_W-1:0]          y_max;
+    logic signed [7:0]             x_pos;
+    logic [5:0]                    x_max;
+    logic [4:0]                    width;
+  } row_cmd_t;
+
+  // a command after clamping, as the tag side walks it
+  typedef struct packed {
+    logic [DPB_IDX_W-1:0] dpb;
+    logic [MB_Y_W-1:0]    m1;
+    logic [1:0]           k_first;
+    logic [1:0]           k_last;
+    logic [1:0]           k_min;
+    logic [1:0]           k_max;
+    logic [MB_X_W-1:0]    c0;
+    logic [PIX_DIM_W-1:0] y_lo;
+    logic [PIX_DIM_W-1:0] y_hi;
+    logic [ADDR_W-1:0]    mb_addr;
+    row_cmd_t             row;
+  } walk_cmd_t;
+
+  // one line of a command after its tag lookup
+  typedef struct packed {
+    logic [CMD_SEQ_W-1:0]     seq;
+    logic [1:0]           col;
+    logic [1:0]           m_off;
+    logic [1:0]           k;
+    logic [WAY_W-1:0]     way;
+    logic                 used;
+    logic                 miss;
+    logic [1:0]           miss_first;
+    logic [1:0]           miss_last;
+    logic [ADDR_W-1:0]    mb_addr;
+    logic [SET_ROW_W-1:0] base_row;
+    logic [3:0]           hash;
+    logic [BANK_W-1:0]    bank;
+    logic                 last_in_col;
+    logic                 last_in_cmd;
+  } step_t;
+
+  // one burst of missing rows inside a macroblock
+  typedef struct packed {
+    logic [ADDR_W-1:0]                addr;
+    logic [3:0]                       beats_m1;
+    logic [3:0]                       slot;
+    logic [BANK_W-1:0]                bank;
+    logic [SET_ROW_W-1:0]             base_row;
+    logic [3:0]                       hash;
+    logic [LINES_PER_MB-1:0][WAY_W-1:0] ways;
+  } fill_t;
+
+endpackage
