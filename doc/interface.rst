@@ -390,6 +390,13 @@ and to ``[D_OUT_CHROMA, D_OUT_CHROMA + pitch*R)``, where R is the number
 of chroma rows. A write burst outside them is
 suppressed and the picture completes with FENCE_ERROR.
 
+Reference pixels are read (ARID 4) only from the luma and chroma planes of
+the stream's DPB buffers, and only from the macroblocks of the current
+picture's size. Positions outside the picture read its edge samples. Each
+read is a burst of 1 to 16 beats inside one macroblock. The block keeps a
+cache of reference samples that is emptied at every picture start, so a
+DPB buffer rewritten or reassigned between two pictures is read afresh.
+
 Decoding
 --------
 

@@ -255,6 +255,96 @@ the reconstructed blocks, after the last command of the macroblock
 predicted blocks. hv_ipred pairs the predicted blocks with the residual
 blocks of the same index.
 
+Reference cache
+~~~~~~~~~~~~~~~
+
+hv_mcf holds 16 KB of reference samples in 256 lines of 64 bytes. A line
+is one 16x4 tile of a luma plane, or 8 Cb/Cr pairs by 4 rows of the chroma
+plane, so it is 64 contiguous bytes of the macroblock-tiled layout. In a
+stream with field-separated macroblocks a line holds four storage rows of
+one parity, and frame and field accesses to the same buffer share its
+lines. Lines are indexed by buffer, plane, line column (the macroblock
+column) and line row (four storage rows of a macroblock, two for
+chroma).
+
+The cache is 4-way set-associative with 64 sets. The set index is the
+low two bits of the line column and the low four bits of the line row,
+the latter XORed with the low three bits of the DPB index and the plane
+bit. A command reads at most three line columns and spans less than 16
+line rows, so its lines always fall into different sets. The data sits
+in four banks of ``hv_ram_1r1w`` (256 words of 128 bits), one per line
+column modulo four, so every row of a command is read from up to three
+banks in one cycle. Tags, per-row valid bits, the last user of each line
+and the row error flags are held in flops.
+
+============================== =================================================
+Parameter                      Value
+============================== =================================================
+line                           16 luma samples or 8 chroma pairs by 4 rows
+sets, ways                     64, 4
+data banks                     4 of 256 x 128 bits
+fetch command queue            16 commands, then 8 looked-up commands
+outstanding fills              32 bursts of 1 to 16 beats
+output queue                   8 rows
+============================== =================================================
+
+A command passes three stages. The first clamps the rectangle to the
+picture, finds its line columns and macroblock rows and forms the address
+of its first macroblock. The tag stage then walks the command's lines one
+per cycle, column by column and top to bottom, and for each line compares
+the four ways of its set. A hit marks the rows the command needs as valid
+and records the command as the line's last user. A miss takes an empty
+way or else a way whose last user has already been served, in rotating
+order. The rows that were missing are requested, from the first to the
+last missing row of the line, so a valid row between two missing ones is
+read again. Missing rows of consecutive lines of one macroblock are merged
+into one burst (at most 16 beats for luma, 8 for chroma). Every burst is
+placed in a 32-entry fill queue in request order, and its beats are
+written into the banks as they return.
+
+The tag stage runs up to eight commands ahead of the row side, so the
+fills of the next commands are issued while the rows of the current one
+are read. A line whose last user is still queued is pinned and is never
+chosen as a victim. When every way of a set is pinned the lookup waits,
+and because the oldest queued command never waits for a later one, the
+wait ends once the row side has served the commands ahead. A command
+records the fill queue position after its own bursts, and the row side
+starts it only when every burst up to that position has been written.
+It then sends one row per cycle, so a block 8 or more samples wide
+delivers at least eight samples per cycle.
+
+Each row is clamped to the picture before the line address is formed,
+and each sample is clamped in the same way, so a vector far outside the
+picture returns the edge samples and no read leaves the planes of the
+named buffer. A ``field`` command reads field rows only when the picture
+configuration marks the stream interlaced. A row carries ``error`` when
+one of the stored rows it used was written from a beat with an error
+response. Widths of up to 24 luma samples or 12 chroma pairs, and heights
+of up to 24 rows, are supported.
+
+``cmd_pic_start`` invalidates every line and drops every command, lookup
+and row that hv_mcf holds, together with fills that are not yet
+requested. Bursts already requested still return, and their beats are
+dropped, so no line of the new picture is written from them.
+``cmd_eng_clear`` does the same and also clears the counters. hv_mcf is
+idle when it holds no command or row and no burst is outstanding.
+
+====================== ===== ==================================================
+Port                   Dir.  Content
+====================== ===== ==================================================
+``mvp_mcf_fetch``      in    ``fetch_cmd_t`` with ``_valid`` and ``_ready``
+``mcf_interp_row``     out   ``ref_row_t`` with ``_valid`` and ``_ready``
+``mcf_mif_rd_req``     out   ``mem_req_t`` with ``_valid`` and ``_ready``
+``mif_mcf_rd_rsp``     in    ``mem_rdata_t`` with ``_valid``, taken every cycle
+``mcf_bytes_read``     out   bytes of every burst accepted by hv_mif, 32 bits
+``mcf_bursts``         out   bursts accepted by hv_mif, 32 bits
+``mcf_cmd_idle``       out   no work held and no fill outstanding
+====================== ===== ==================================================
+
+hv_mif should accept up to 32 outstanding reads from ``RD_MCF``. The fill
+queue raises a request whenever it holds one and takes every beat without
+a ready, so a lower limit only delays fills.
+
 Memory clients
 --------------
 

@@ -18,6 +18,7 @@ module hv_mcf_chk
     input logic                                   req_ready,
     input mem_req_t                               req,
     input logic                                   rsp_valid,
+    input logic                                   req_load,
     input logic [FILL_PTR_W-1:0]                  fill_wr_ptr,
     input logic [FILL_PTR_W-1:0]                  fill_ret_ptr,
     input logic                                   probe_fire,
@@ -113,7 +114,57 @@ module hv_mcf_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       probe_fire && probe_used && !probe_hit && probe_way_valid[probe_way] |-> !pending_any[probe_line]);
 
-  // rows written since the last invalidation
+  // beats of bursts requested before the last invalidation, counted apart from the unit
+  localparam int unsigned BEATS_W = 10;
+
+  logic [BEATS_W-1:0] beats_out;
+  logic [BEATS_W-1:0] beats_out_next;
+  logic [BEATS_W-1:0] stale_beats;
+  logic               stale_req;
+  logic               beat_stale;
+  logic               write_stale;
+  logic               write_valid;
+
+  assign beats_out_next = beats_out + ((req_valid && req_ready) ? BEATS_W'(req.len) + 1'b1 : '0) -
+      BEATS_W'(rsp_valid);
+  assign beat_stale = rsp_valid && (stale_beats != '0 || flush);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_out <= '0;
+      stale_beats <= '0;
+      stale_req <= 1'b0;
+      write_stale <= 1'b0;
+      write_valid <= 1'b0;
+    end else if (clear) begin
+      beats_out <= '0;
+      stale_beats <= '0;
+      stale_req <= 1'b0;
+      write_stale <= 1'b0;
+      write_valid <= 1'b0;
+    end else begin
+      beats_out <= beats_out_next;
+      write_valid <= rsp_valid;
+      write_stale <= beat_stale;
+      if (flush) begin
+        stale_beats <= beats_out_next;
+        stale_req <= (req_valid && !req_ready) || req_load;
+      end else begin
+        stale_beats <= stale_beats - BEATS_W'(rsp_valid && stale_beats != '0) +
+            ((req_valid && req_ready && stale_req) ? BEATS_W'(req.len) + 1'b1 : '0);
+        if (req_valid && req_ready) stale_req <= 1'b0;
+      end
+    end
+  end
+
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      write_valid && write_stale |-> !ram_wr_en);
+  a_write_has_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      ram_wr_en |-> write_valid);
+
+  // rows written by fills requested since the last invalidation
   logic [NUM_BANKS-1:0][BANK_DEPTH-1:0] filled;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,7 +172,7 @@ module hv_mcf_chk
       filled <= '0;
     end else if (flush) begin
       filled <= '0;
-    end else if (ram_wr_en) begin
+    end else if (ram_wr_en && !write_stale) begin
       filled[ram_wr_bank][ram_wr_addr] <= 1'b1;
     end
   end
@@ -156,6 +207,7 @@ bind hv_mcf hv_mcf_chk u_hv_mcf_chk (
     .req_ready      (mif_mcf_rd_req_ready),
     .req            (mcf_mif_rd_req),
     .rsp_valid      (mif_mcf_rd_rsp_valid),
+    .req_load       (u_fill.req_load),
     .fill_wr_ptr    (u_fill.wr_ptr),
     .fill_ret_ptr   (u_fill.ret_ptr),
     .probe_fire     (u_tag.probe_fire),

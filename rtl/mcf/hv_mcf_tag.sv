@@ -53,9 +53,9 @@ module hv_mcf_tag
   probe_t               probe;
   logic                 probe_fire;
   logic                 probe_take;
-  logic [TAG_W-1:0]     tag_q[NUM_SETS][NUM_WAYS];
+  logic [TAG_W-1:0]     way_tag[NUM_WAYS];
+  logic [CMD_SEQ_W-1:0] way_use[NUM_WAYS];
   logic [3:0]           rows_q[NUM_SETS][NUM_WAYS];
-  logic [CMD_SEQ_W-1:0]     use_q[NUM_SETS][NUM_WAYS];
   logic [1:0]           victim_start;
 
   logic                 walk_last_in_col;
@@ -207,8 +207,8 @@ module hv_mcf_tag
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
       way_valid[w] = (rows_q[probe.set][w] != '0);
-      way_hit[w] = way_valid[w] && (tag_q[probe.set][w] == probe.tag);
-      way_pinned[w] = way_valid[w] && (CMD_SEQ_W'(use_q[probe.set][w] - done_seq) < window);
+      way_hit[w] = way_valid[w] && (way_tag[w] == probe.tag);
+      way_pinned[w] = way_valid[w] && (CMD_SEQ_W'(way_use[w] - done_seq) < window);
     end
     hit = |way_hit;
     hit_way = '0;
@@ -259,11 +259,19 @@ module hv_mcf_tag
   end
 
   // tags and last users need no reset, an empty line is never compared
-  always_ff @(posedge clk) begin
-    if (probe_fire && used) begin
-      tag_q[probe.set][way] <= probe.tag;
-      use_q[probe.set][way] <= probe.seq;
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+    logic [TAG_W-1:0]     tags[NUM_SETS];
+    logic [CMD_SEQ_W-1:0] users[NUM_SETS];
+
+    always_ff @(posedge clk) begin
+      if (probe_fire && used && way == WAY_W'(w)) begin
+        tags[probe.set] <= probe.tag;
+        users[probe.set] <= probe.seq;
+      end
     end
+
+    assign way_tag[w] = tags[probe.set];
+    assign way_use[w] = users[probe.set];
   end
 
   // step register

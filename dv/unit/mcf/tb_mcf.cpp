@@ -531,8 +531,10 @@ void run_hit_rate(Bench& bench) {
   CHECK(rate >= 0.99, "hits give %.3f rows per cycle", rate);
 }
 
-// 720p stream of 16x16 and 8x8 blocks with small vectors, one or two lists
-void run_perf(Bench& bench, uint32_t seed_tag) {
+// 720p stream of 16x16 and 8x8 blocks with small vectors, one or two lists.
+// The mixed stream draws the reference and vector of every partition afresh,
+// the uniform one moves the whole picture by one vector.
+void run_perf(Bench& bench, uint32_t seed_tag, bool mixed, bool simple = false) {
   new_picture(bench, 80, 45, false, 4, 0);
   bench.row_ready_pct = 100;
   bench.fetch_valid_pct = 100;
@@ -548,18 +550,25 @@ void run_perf(Bench& bench, uint32_t seed_tag) {
   int mbs = 0;
   for (int my = 0; my < pic.height_mbs; my++) {
     for (int mx = 0; mx < pic.width_mbs; mx++) {
-      bool split = pct(40);
-      bool bi = pct(50);
+      bool split = simple ? false : pct(40);
+      bool bi = simple ? false : pct(50);
       int parts = split ? 4 : 1;
       int size = split ? 8 : 16;
+      int mb_ref[2] = {pct(80) || simple ? 0 : 1, pct(80) || simple ? 2 : 3};
+      int mb_mvx[2] = {4 * gx + rnd_range(-8, 8), 4 * gx + rnd_range(-8, 8)};
+      int mb_mvy[2] = {4 * gy + rnd_range(-8, 8), 4 * gy + rnd_range(-8, 8)};
       for (int part = 0; part < parts; part++) {
         int bx = mx * 16 + (part % 2) * 8;
         int by = my * 16 + (part / 2) * 8;
         for (int list = 0; list < (bi ? 2 : 1); list++) {
-          int mvx = 4 * gx + rnd_range(-16, 16);
-          int mvy = 4 * gy + rnd_range(-16, 16);
+          int mvx = mixed ? 4 * gx + rnd_range(-16, 16) : mb_mvx[list] + rnd_range(-4, 4);
+          int mvy = mixed ? 4 * gy + rnd_range(-16, 16) : mb_mvy[list] + rnd_range(-4, 4);
+          if (simple) {
+            mvx = 4 * gx + 1;
+            mvy = 4 * gy + 1;
+          }
           Cmd l;
-          l.dpb = list == 0 ? rnd(2) : 2 + rnd(2);
+          l.dpb = mixed ? (list == 0 ? rnd(2) : 2 + rnd(2)) : mb_ref[list];
           bool fx = (mvx & 3) != 0, fy = (mvy & 3) != 0;
           l.x = bx + (mvx >> 2) - (fx ? 2 : 0);
           l.y = by + (mvy >> 2) - (fy ? 2 : 0);
@@ -590,7 +599,8 @@ void run_perf(Bench& bench, uint32_t seed_tag) {
   double per_sample = double(bytes) / double(requested);
   double beats = double(bytes) / 16.0 / double(bursts);
   double cycles = double(cycle - start) / mbs;
-  std::printf("perf seed %u: 1280x720, %d macroblocks, %llu bytes in %llu bursts\n", seed_tag, mbs,
+  std::printf("perf seed %u, %s stream: 1280x720, %d macroblocks, %llu bytes in %llu bursts\n", seed_tag,
+              simple ? "uniform" : (mixed ? "mixed" : "realistic"), mbs,
               (unsigned long long)bytes, (unsigned long long)bursts);
   std::printf("perf bytes per output luma pixel %.3f, bytes per requested sample %.3f, mean burst %.2f beats, "
               "%.1f cycles per macroblock\n",
@@ -605,8 +615,8 @@ int main(int argc, char** argv) {
   uint64_t seed = 1;
   const char* arg = ctx->commandArgsPlusMatch("seed=");
   if (arg && *arg) seed = std::strtoull(arg + 6, nullptr, 0);
-  const char* mode_arg = ctx->commandArgsPlusMatch("perf");
-  bool perf = mode_arg && *mode_arg;
+  const char* mode_arg = ctx->commandArgsPlusMatch("perf=");
+  int perf = (mode_arg && *mode_arg) ? std::atoi(mode_arg + 6) : 0;
   rng.seed(seed);
 
   Bench bench(ctx.get());
@@ -615,7 +625,7 @@ int main(int argc, char** argv) {
   bench.reset(4);
 
   if (perf) {
-    run_perf(bench, static_cast<uint32_t>(seed));
+    run_perf(bench, static_cast<uint32_t>(seed), perf == 2, perf == 3);
   } else {
     run_random(bench, 12);
     run_reset(bench);
