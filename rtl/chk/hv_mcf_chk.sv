@@ -4,38 +4,40 @@ module hv_mcf_chk
   import hv_pkg::*;
   import hv_mcf_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   flush,
-    input logic                                   clear,
-    input logic                                   fetch_valid,
-    input logic                                   fetch_ready,
-    input fetch_cmd_t                             fetch,
-    input logic                                   row_valid,
-    input logic                                   row_ready,
-    input ref_row_t                               row,
-    input logic                                   req_valid,
-    input logic                                   req_ready,
-    input mem_req_t                               req,
-    input logic                                   rsp_valid,
-    input logic                                   req_load,
-    input logic [FILL_PTR_W-1:0]                  fill_wr_ptr,
-    input logic [FILL_PTR_W-1:0]                  fill_ret_ptr,
-    input logic                                   probe_fire,
-    input logic                                   probe_used,
-    input logic                                   probe_hit,
-    input logic [SET_W-1:0]                       probe_set,
-    input logic [CMD_SEQ_W-2:0]                   probe_slot,
-    input logic [WAY_W-1:0]                       probe_way,
-    input logic [NUM_WAYS-1:0]                    probe_way_valid,
-    input logic                                   issue_valid,
-    input logic                                   issue_last,
-    input logic [CMD_SEQ_W-2:0]                   issue_slot,
-    input logic [NUM_BANKS-1:0]                   ram_rd_en,
-    input logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0]  ram_rd_addr,
-    input logic                                   ram_wr_en,
-    input logic [BANK_W-1:0]                      ram_wr_bank,
-    input logic [BANK_ADDR_W-1:0]                 ram_wr_addr
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          flush,
+    input logic                                          clear,
+    input logic                                          fetch_valid,
+    input logic                                          fetch_ready,
+    input fetch_cmd_t                                    fetch,
+    input logic                                          row_valid,
+    input logic                                          row_ready,
+    input ref_row_t                                      row,
+    input logic                                          req_valid,
+    input logic                                          req_ready,
+    input mem_req_t                                      req,
+    input logic                                          rsp_valid,
+    input logic                                          req_load,
+    input logic       [ FILL_PTR_W-1:0]                  fill_wr_ptr,
+    input logic       [ FILL_PTR_W-1:0]                  fill_ret_ptr,
+    input logic                                          probe_valid,
+    input logic                                          probe_victim_found,
+    input logic                                          probe_fire,
+    input logic                                          probe_used,
+    input logic                                          probe_hit,
+    input logic       [      SET_W-1:0]                  probe_set,
+    input logic       [  CMD_SEQ_W-2:0]                  probe_slot,
+    input logic       [      WAY_W-1:0]                  probe_way,
+    input logic       [   NUM_WAYS-1:0]                  probe_way_valid,
+    input logic                                          issue_valid,
+    input logic                                          issue_last,
+    input logic       [  CMD_SEQ_W-2:0]                  issue_slot,
+    input logic       [  NUM_BANKS-1:0]                  ram_rd_en,
+    input logic       [  NUM_BANKS-1:0][BANK_ADDR_W-1:0] ram_rd_addr,
+    input logic                                          ram_wr_en,
+    input logic       [     BANK_W-1:0]                  ram_wr_bank,
+    input logic       [BANK_ADDR_W-1:0]                  ram_wr_addr
 );
 
   localparam int unsigned LINES = NUM_SETS * NUM_WAYS;
@@ -131,24 +133,24 @@ module hv_mcf_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beats_out <= '0;
+      beats_out   <= '0;
       stale_beats <= '0;
-      stale_req <= 1'b0;
+      stale_req   <= 1'b0;
       write_stale <= 1'b0;
       write_valid <= 1'b0;
     end else if (clear) begin
-      beats_out <= '0;
+      beats_out   <= '0;
       stale_beats <= '0;
-      stale_req <= 1'b0;
+      stale_req   <= 1'b0;
       write_stale <= 1'b0;
       write_valid <= 1'b0;
     end else begin
-      beats_out <= beats_out_next;
+      beats_out   <= beats_out_next;
       write_valid <= rsp_valid;
       write_stale <= beat_stale;
       if (flush) begin
         stale_beats <= beats_out_next;
-        stale_req <= (req_valid && !req_ready) || req_load;
+        stale_req   <= (req_valid && !req_ready) || req_load;
       end else begin
         stale_beats <= stale_beats - BEATS_W'(rsp_valid && stale_beats != '0) +
             ((req_valid && req_ready && stale_req) ? BEATS_W'(req.len) + 1'b1 : '0);
@@ -161,8 +163,7 @@ module hv_mcf_chk
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       write_valid && write_stale |-> !ram_wr_en);
   a_write_has_beat :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      ram_wr_en |-> write_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || clear) ram_wr_en |-> write_valid);
 
   // rows written by fills requested since the last invalidation
   logic [NUM_BANKS-1:0][BANK_DEPTH-1:0] filled;
@@ -180,7 +181,9 @@ module hv_mcf_chk
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [LINE_W-1:0] read_line;
 
-    assign read_line = {ram_rd_addr[b][BANK_ADDR_W-1-:SET_ROW_W], BANK_W'(b), ram_rd_addr[b][2+:WAY_W]};
+    assign read_line = {
+      ram_rd_addr[b][BANK_ADDR_W-1-:SET_ROW_W], BANK_W'(b), ram_rd_addr[b][2+:WAY_W]
+    };
 
     a_read_pinned :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -190,40 +193,69 @@ module hv_mcf_chk
         ram_rd_en[b] |-> filled[b][ram_rd_addr[b]]);
   end
 
+  // how often the rare cases occurred, printed at the end of a run
+  int unsigned set_full_waits;
+  int unsigned valid_victims;
+  int unsigned stale_writes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_full_waits <= 0;
+      valid_victims  <= 0;
+      stale_writes   <= 0;
+    end else begin
+      if (probe_valid && probe_used && !probe_hit && !probe_victim_found)
+        set_full_waits <= set_full_waits + 1;
+      if (probe_fire && probe_used && !probe_hit && probe_way_valid[probe_way])
+        valid_victims <= valid_victims + 1;
+      if (write_valid && write_stale) stale_writes <= stale_writes + 1;
+    end
+  end
+
+  final
+    $display(
+        "hv_mcf_chk: %0d cycles with a set fully pinned, %0d lines replaced, %0d stale beats dropped",
+        set_full_waits,
+        valid_victims,
+        stale_writes
+    );
+
 endmodule
 
 bind hv_mcf hv_mcf_chk u_hv_mcf_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (flush),
-    .clear          (cmd_eng_clear),
-    .fetch_valid    (mvp_mcf_fetch_valid),
-    .fetch_ready    (mcf_mvp_fetch_ready),
-    .fetch          (mvp_mcf_fetch),
-    .row_valid      (mcf_interp_row_valid),
-    .row_ready      (interp_mcf_row_ready),
-    .row            (mcf_interp_row),
-    .req_valid      (mcf_mif_rd_req_valid),
-    .req_ready      (mif_mcf_rd_req_ready),
-    .req            (mcf_mif_rd_req),
-    .rsp_valid      (mif_mcf_rd_rsp_valid),
-    .req_load       (u_fill.req_load),
-    .fill_wr_ptr    (u_fill.wr_ptr),
-    .fill_ret_ptr   (u_fill.ret_ptr),
-    .probe_fire     (u_tag.probe_fire),
-    .probe_used     (u_tag.used),
-    .probe_hit      (u_tag.hit),
-    .probe_set      (u_tag.probe.set),
-    .probe_slot     (u_tag.probe.seq[CMD_SEQ_W-2:0]),
-    .probe_way      (u_tag.way),
-    .probe_way_valid(u_tag.way_valid),
-    .issue_valid    (u_data.issue_valid),
-    .issue_last     (u_data.issue_last),
-    .issue_slot     (u_data.issue_slot),
-    .ram_rd_en      (ram_rd_en),
-    .ram_rd_addr    (ram_rd_addr),
-    .ram_wr_en      (ram_wr_en),
-    .ram_wr_bank    (ram_wr_bank),
-    .ram_wr_addr    (ram_wr_addr)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .flush             (flush),
+    .clear             (cmd_eng_clear),
+    .fetch_valid       (mvp_mcf_fetch_valid),
+    .fetch_ready       (mcf_mvp_fetch_ready),
+    .fetch             (mvp_mcf_fetch),
+    .row_valid         (mcf_interp_row_valid),
+    .row_ready         (interp_mcf_row_ready),
+    .row               (mcf_interp_row),
+    .req_valid         (mcf_mif_rd_req_valid),
+    .req_ready         (mif_mcf_rd_req_ready),
+    .req               (mcf_mif_rd_req),
+    .rsp_valid         (mif_mcf_rd_rsp_valid),
+    .req_load          (u_fill.req_load),
+    .fill_wr_ptr       (u_fill.wr_ptr),
+    .fill_ret_ptr      (u_fill.ret_ptr),
+    .probe_valid       (u_tag.probe_valid),
+    .probe_victim_found(u_tag.victim_found),
+    .probe_fire        (u_tag.probe_fire),
+    .probe_used        (u_tag.used),
+    .probe_hit         (u_tag.hit),
+    .probe_set         (u_tag.probe.set),
+    .probe_slot        (u_tag.probe.seq[CMD_SEQ_W-2:0]),
+    .probe_way         (u_tag.way),
+    .probe_way_valid   (u_tag.way_valid),
+    .issue_valid       (u_data.issue_valid),
+    .issue_last        (u_data.issue_last),
+    .issue_slot        (u_data.issue_slot),
+    .ram_rd_en         (ram_rd_en),
+    .ram_rd_addr       (ram_rd_addr),
+    .ram_wr_en         (ram_wr_en),
+    .ram_wr_bank       (ram_wr_bank),
+    .ram_wr_addr       (ram_wr_addr)
 );
 /* verilator lint_on SYNCASYNCNET */

@@ -2,33 +2,33 @@ module hv_mcf
   import hv_pkg::*;
   import hv_mcf_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic       cmd_pic_start,
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              cmd_pic_start,
     // only the size, the interlace flag and the plane offset are needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pic_cfg_t   cmd_pic_cfg,
-    input  fence_cfg_t cmd_fence_cfg,
+    input  pic_cfg_t          cmd_pic_cfg,
+    input  fence_cfg_t        cmd_fence_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       cmd_eng_clear,
-    output logic       mcf_cmd_idle,
+    input  logic              cmd_eng_clear,
+    output logic              mcf_cmd_idle,
     // fetch commands
-    input  logic       mvp_mcf_fetch_valid,
-    output logic       mcf_mvp_fetch_ready,
-    input  fetch_cmd_t mvp_mcf_fetch,
+    input  logic              mvp_mcf_fetch_valid,
+    output logic              mcf_mvp_fetch_ready,
+    input  fetch_cmd_t        mvp_mcf_fetch,
     // reference rows
-    output logic       mcf_interp_row_valid,
-    input  logic       interp_mcf_row_ready,
-    output ref_row_t   mcf_interp_row,
+    output logic              mcf_interp_row_valid,
+    input  logic              interp_mcf_row_ready,
+    output ref_row_t          mcf_interp_row,
     // line fills
-    output logic       mcf_mif_rd_req_valid,
-    input  logic       mif_mcf_rd_req_ready,
-    output mem_req_t   mcf_mif_rd_req,
-    input  logic       mif_mcf_rd_rsp_valid,
-    input  mem_rdata_t mif_mcf_rd_rsp,
+    output logic              mcf_mif_rd_req_valid,
+    input  logic              mif_mcf_rd_req_ready,
+    output mem_req_t          mcf_mif_rd_req,
+    input  logic              mif_mcf_rd_rsp_valid,
+    input  mem_rdata_t        mif_mcf_rd_rsp,
     // traffic counters
-    output logic [31:0] mcf_bytes_read,
-    output logic [31:0] mcf_bursts
+    output logic       [31:0] mcf_bytes_read,
+    output logic       [31:0] mcf_bursts
 );
 
   localparam int unsigned CMD_FIFO_DEPTH = 16;
@@ -48,11 +48,11 @@ module hv_mcf
   end
 
   // command queue
-  logic       fifo_in_ready;
-  logic       fifo_out_valid;
-  logic       fifo_out_ready;
-  fetch_cmd_t fifo_out;
-  logic [$clog2(CMD_FIFO_DEPTH+1)-1:0] fifo_count;
+  logic                                      fifo_in_ready;
+  logic                                      fifo_out_valid;
+  logic                                      fifo_out_ready;
+  fetch_cmd_t                                fifo_out;
+  logic       [$clog2(CMD_FIFO_DEPTH+1)-1:0] fifo_count;
 
   assign mcf_mvp_fetch_ready = fifo_in_ready && !flush;
 
@@ -97,14 +97,14 @@ module hv_mcf
   );
 
   // tag lookup
-  logic             slot_free;
-  logic [CMD_SEQ_W-1:0] slot_seq;
-  logic             slot_alloc;
-  logic [CMD_SEQ_W-1:0] done_seq;
-  logic             step_valid;
-  logic             step_ready;
-  step_t            step;
-  logic             tag_busy;
+  logic                  slot_free;
+  logic  [CMD_SEQ_W-1:0] slot_seq;
+  logic                  slot_alloc;
+  logic  [CMD_SEQ_W-1:0] done_seq;
+  logic                  step_valid;
+  logic                  step_ready;
+  step_t                 step;
+  logic                  tag_busy;
 
   hv_mcf_tag u_tag (
       .clk          (clk),
@@ -125,12 +125,12 @@ module hv_mcf
   );
 
   // fills
-  logic [FILL_PTR_W-1:0]  fill_ticket;
-  logic [FILL_PTR_W-1:0]  fill_done;
+  logic [ FILL_PTR_W-1:0] fill_ticket;
+  logic [ FILL_PTR_W-1:0] fill_done;
   logic                   ram_wr_valid;
-  logic [BANK_W-1:0]      ram_wr_bank;
+  logic [     BANK_W-1:0] ram_wr_bank;
   logic [BANK_ADDR_W-1:0] ram_wr_addr;
-  logic [DATA_W-1:0]      ram_wr_data;
+  logic [     DATA_W-1:0] ram_wr_data;
   logic                   ram_wr_error;
   logic                   ram_wr_drop;
   logic                   ram_wr_en;
@@ -167,7 +167,7 @@ module hv_mcf
   // row reads
   logic [NUM_BANKS-1:0]                  ram_rd_en;
   logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] ram_rd_addr;
-  logic [NUM_BANKS-1:0][DATA_W-1:0]      ram_rd_data;
+  logic [NUM_BANKS-1:0][     DATA_W-1:0] ram_rd_data;
   logic                                  data_busy;
 
   hv_mcf_data u_data (

@@ -11,8 +11,8 @@ module hv_mcf_fill
     /* verilator lint_off UNUSEDSIGNAL */
     input  step_t                        step,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [       FILL_PTR_W-1:0] fill_ticket,
-    output logic [       FILL_PTR_W-1:0] fill_done,
+    output logic       [ FILL_PTR_W-1:0] fill_ticket,
+    output logic       [ FILL_PTR_W-1:0] fill_done,
     output logic                         mcf_mif_rd_req_valid,
     input  logic                         mif_mcf_rd_req_ready,
     output mem_req_t                     mcf_mif_rd_req,
@@ -22,13 +22,13 @@ module hv_mcf_fill
     input  mem_rdata_t                   mif_mcf_rd_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                         ram_wr_valid,
-    output logic [           BANK_W-1:0] ram_wr_bank,
-    output logic [      BANK_ADDR_W-1:0] ram_wr_addr,
-    output logic [           DATA_W-1:0] ram_wr_data,
+    output logic       [     BANK_W-1:0] ram_wr_bank,
+    output logic       [BANK_ADDR_W-1:0] ram_wr_addr,
+    output logic       [     DATA_W-1:0] ram_wr_data,
     output logic                         ram_wr_error,
     output logic                         ram_wr_drop,
-    output logic [                 31:0] bytes_read,
-    output logic [                 31:0] bursts,
+    output logic       [           31:0] bytes_read,
+    output logic       [           31:0] bursts,
     output logic                         busy
 );
 
@@ -36,20 +36,20 @@ module hv_mcf_fill
   localparam int unsigned DROP_W = $clog2(FILL_DEPTH + 1);
 
   // open run of the column being walked
-  logic                 run_valid;
-  fill_t                run;
-  logic [3:0]           run_end;
-  logic [1:0]           run_m_off;
+  logic                   run_valid;
+  fill_t                  run;
+  logic  [           3:0] run_end;
+  logic  [           1:0] run_m_off;
 
   // queue pointers: written, requested, returning and written back
-  fill_t                queue[FILL_DEPTH];
-  logic [FILL_PTR_W-1:0] wr_ptr;
-  logic [FILL_PTR_W-1:0] req_ptr;
-  logic [FILL_PTR_W-1:0] ret_ptr;
-  logic [FILL_PTR_W-1:0] done_ptr;
-  logic [FILL_PTR_W-1:0] used;
-  logic [3:0]           beat;
-  logic [DROP_W-1:0]    drop_count;
+  fill_t                  queue      [FILL_DEPTH];
+  logic  [FILL_PTR_W-1:0] wr_ptr;
+  logic  [FILL_PTR_W-1:0] req_ptr;
+  logic  [FILL_PTR_W-1:0] ret_ptr;
+  logic  [FILL_PTR_W-1:0] done_ptr;
+  logic  [FILL_PTR_W-1:0] used;
+  logic  [           3:0] beat;
+  logic  [    DROP_W-1:0] drop_count;
 
   assign used = wr_ptr - ret_ptr;
   assign step_ready = (used <= FILL_PTR_W'(FILL_DEPTH - 2));
@@ -57,17 +57,17 @@ module hv_mcf_fill
   assign busy = (wr_ptr != done_ptr) || run_valid;
 
   // merge the missing rows of consecutive lines of one macroblock
-  logic       step_take;
-  logic [3:0] seg_first;
-  logic [3:0] seg_last;
-  logic       merge;
-  fill_t      seg;
-  logic       push_old;
-  logic       push_new;
-  fill_t      next_run;
-  logic       next_run_valid;
-  fill_t      push_data[2];
-  logic [1:0] push_count;
+  logic        step_take;
+  logic  [3:0] seg_first;
+  logic  [3:0] seg_last;
+  logic        merge;
+  fill_t       seg;
+  logic        push_old;
+  logic        push_new;
+  fill_t       next_run;
+  logic        next_run_valid;
+  fill_t       push_data      [2];
+  logic  [1:0] push_count;
 
   assign step_take = step_valid && step_ready;
   assign seg_first = {step.k, step.miss_first};
@@ -135,13 +135,13 @@ module hv_mcf_fill
   end
 
   // requests, registered
-  logic req_load;
+  logic  req_load;
   /* verilator lint_off UNUSEDSIGNAL */
   fill_t req_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign req_entry = queue[INDEX_W'(req_ptr)];
-  assign req_load = (!mcf_mif_rd_req_valid || mif_mcf_rd_req_ready) && (req_ptr != wr_ptr);
+  assign req_load  = (!mcf_mif_rd_req_valid || mif_mcf_rd_req_ready) && (req_ptr != wr_ptr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,8 +156,8 @@ module hv_mcf_fill
     end else begin
       if (req_load) begin
         mcf_mif_rd_req_valid <= 1'b1;
-        mcf_mif_rd_req.addr <= req_entry.addr;
-        mcf_mif_rd_req.len <= LEN_W'(req_entry.beats_m1);
+        mcf_mif_rd_req.addr  <= req_entry.addr;
+        mcf_mif_rd_req.len   <= LEN_W'(req_entry.beats_m1);
       end else if (mif_mcf_rd_req_ready) begin
         mcf_mif_rd_req_valid <= 1'b0;
       end
@@ -170,16 +170,16 @@ module hv_mcf_fill
 
   // returning beats to the line rows their run was allocated to
   /* verilator lint_off UNUSEDSIGNAL */
-  fill_t      ret_entry;
+  fill_t       ret_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [3:0] ret_slot;
-  logic [1:0] ret_line;
-  logic       ret_last;
+  logic  [3:0] ret_slot;
+  logic  [1:0] ret_line;
+  logic        ret_last;
 
   assign ret_entry = queue[INDEX_W'(ret_ptr)];
-  assign ret_slot = ret_entry.slot + beat;
-  assign ret_line = ret_slot[3:2];
-  assign ret_last = (beat == ret_entry.beats_m1);
+  assign ret_slot  = ret_entry.slot + beat;
+  assign ret_line  = ret_slot[3:2];
+  assign ret_last  = (beat == ret_entry.beats_m1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,7 +191,7 @@ module hv_mcf_fill
       beat <= '0;
     end else begin
       ram_wr_valid <= mif_mcf_rd_rsp_valid;
-      ram_wr_drop <= (drop_count != '0) || flush;
+      ram_wr_drop  <= (drop_count != '0) || flush;
       if (mif_mcf_rd_rsp_valid) begin
         beat <= ret_last ? '0 : beat + 1'b1;
       end
@@ -201,8 +201,11 @@ module hv_mcf_fill
   always_ff @(posedge clk) begin
     if (mif_mcf_rd_rsp_valid) begin
       ram_wr_bank <= ret_entry.bank;
-      ram_wr_addr <= {(ret_entry.base_row | SET_ROW_W'(ret_line)) ^ ret_entry.hash,
-                      ret_entry.ways[ret_line], ret_slot[1:0]};
+      ram_wr_addr <= {
+        (ret_entry.base_row | SET_ROW_W'(ret_line)) ^ ret_entry.hash,
+        ret_entry.ways[ret_line],
+        ret_slot[1:0]
+      };
       ram_wr_data <= mif_mcf_rd_rsp.data;
       ram_wr_error <= mif_mcf_rd_rsp.error;
     end

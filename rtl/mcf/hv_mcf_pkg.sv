@@ -71,7 +71,7 @@ package hv_mcf_pkg;
 
   // one line of a command after its tag lookup
   typedef struct packed {
-    logic [CMD_SEQ_W-1:0]     seq;
+    logic [CMD_SEQ_W-1:0] seq;
     logic [1:0]           col;
     logic [1:0]           m_off;
     logic [1:0]           k;
@@ -90,12 +90,12 @@ package hv_mcf_pkg;
 
   // one burst of missing rows inside a macroblock
   typedef struct packed {
-    logic [ADDR_W-1:0]                addr;
-    logic [3:0]                       beats_m1;
-    logic [3:0]                       slot;
-    logic [BANK_W-1:0]                bank;
-    logic [SET_ROW_W-1:0]             base_row;
-    logic [3:0]                       hash;
+    logic [ADDR_W-1:0]                  addr;
+    logic [3:0]                         beats_m1;
+    logic [3:0]                         slot;
+    logic [BANK_W-1:0]                  bank;
+    logic [SET_ROW_W-1:0]               base_row;
+    logic [3:0]                         hash;
     logic [LINES_PER_MB-1:0][WAY_W-1:0] ways;
   } fill_t;
 

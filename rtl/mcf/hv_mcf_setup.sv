@@ -2,24 +2,24 @@ module hv_mcf_setup
   import hv_pkg::*;
   import hv_mcf_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           flush,
-    input  logic       [     MB_DIM_W-1:0] cfg_width_mbs,
-    input  logic       [     MB_DIM_W-1:0] cfg_height_mbs,
-    input  logic                           cfg_interlaced,
-    input  logic       [       ADDR_W-1:0] cfg_chroma_offset,
-    input  logic       [NUM_DPB-1:0][ADDR_W-1:0] cfg_dpb_base,
-    input  logic                           in_valid,
-    output logic                           in_ready,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  flush,
+    input  logic       [MB_DIM_W-1:0]             cfg_width_mbs,
+    input  logic       [MB_DIM_W-1:0]             cfg_height_mbs,
+    input  logic                                  cfg_interlaced,
+    input  logic       [  ADDR_W-1:0]             cfg_chroma_offset,
+    input  logic       [ NUM_DPB-1:0][ADDR_W-1:0] cfg_dpb_base,
+    input  logic                                  in_valid,
+    output logic                                  in_ready,
     // the command's own end-of-macroblock flag is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fetch_cmd_t                     in_cmd,
+    input  fetch_cmd_t                            in_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                           out_valid,
-    input  logic                           out_ready,
-    output walk_cmd_t                      out_cmd,
-    output logic                           busy
+    output logic                                  out_valid,
+    input  logic                                  out_ready,
+    output walk_cmd_t                             out_cmd,
+    output logic                                  busy
 );
 
   typedef struct packed {
@@ -44,28 +44,28 @@ module hv_mcf_setup
   localparam logic signed [COORD_EXT_W-1:0] X_POS_MIN = -32;
   localparam logic signed [COORD_EXT_W-1:0] X_POS_MAX = 63;
 
-  logic                          advance;
-  logic                          s1_valid;
-  logic                          s2_valid;
-  clamp_t                        s1;
-  walk_cmd_t                     s2;
-  logic        [MB_INDEX_W-1:0]  s2_mb_index;
-  logic        [    ADDR_W-1:0]  s2_plane_base;
+  logic                       advance;
+  logic                       s1_valid;
+  logic                       s2_valid;
+  clamp_t                     s1;
+  walk_cmd_t                  s2;
+  logic      [MB_INDEX_W-1:0] s2_mb_index;
+  logic      [    ADDR_W-1:0] s2_plane_base;
 
   assign advance = !out_valid || out_ready;
   assign in_ready = advance;
   assign busy = s1_valid || s2_valid || out_valid;
 
   // clamp limits of the access
-  logic                         in_chroma;
-  logic                         in_field;
-  logic [PIX_DIM_W-1:0]         in_x_max;
-  logic [PIX_DIM_W-1:0]         in_y_max;
+  logic                          in_chroma;
+  logic                          in_field;
+  logic        [  PIX_DIM_W-1:0] in_x_max;
+  logic        [  PIX_DIM_W-1:0] in_y_max;
   logic signed [COORD_EXT_W-1:0] in_x_end;
   logic signed [COORD_EXT_W-1:0] in_y_end;
 
   assign in_chroma = (in_cmd.plane == FETCH_CHROMA);
-  assign in_field = cfg_interlaced && in_cmd.field;
+  assign in_field  = cfg_interlaced && in_cmd.field;
 
   always_comb begin
     in_x_max = PIX_DIM_W'({cfg_width_mbs, 4'b0} - 1'b1);

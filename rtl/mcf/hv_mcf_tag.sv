@@ -2,25 +2,25 @@ module hv_mcf_tag
   import hv_pkg::*;
   import hv_mcf_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    flush,
-    input  logic [    MB_DIM_W-1:0] cfg_width_mbs,
-    input  logic                    cmd_valid,
-    output logic                    cmd_ready,
-    input  walk_cmd_t               cmd,
-    input  logic                    slot_free,
-    input  logic [       CMD_SEQ_W-1:0] slot_seq,
-    output logic                    slot_alloc,
-    input  logic [       CMD_SEQ_W-1:0] done_seq,
-    output logic                    step_valid,
-    input  logic                    step_ready,
-    output step_t                   step,
-    output logic                    busy
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      flush,
+    input  logic      [ MB_DIM_W-1:0] cfg_width_mbs,
+    input  logic                      cmd_valid,
+    output logic                      cmd_ready,
+    input  walk_cmd_t                 cmd,
+    input  logic                      slot_free,
+    input  logic      [CMD_SEQ_W-1:0] slot_seq,
+    output logic                      slot_alloc,
+    input  logic      [CMD_SEQ_W-1:0] done_seq,
+    output logic                      step_valid,
+    input  logic                      step_ready,
+    output step_t                     step,
+    output logic                      busy
 );
 
   typedef struct packed {
-    logic [CMD_SEQ_W-1:0]     seq;
+    logic [CMD_SEQ_W-1:0] seq;
     logic [SET_W-1:0]     set;
     logic [TAG_W-1:0]     tag;
     logic [3:0]           need;
@@ -35,35 +35,35 @@ module hv_mcf_tag
   } probe_t;
 
   // walk state
-  logic                 walk_active;
+  logic                      walk_active;
   // the row side fields travel past the walk unused
   /* verilator lint_off UNUSEDSIGNAL */
-  walk_cmd_t            walk;
+  walk_cmd_t                 walk;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CMD_SEQ_W-1:0]     walk_seq;
-  logic [1:0]           walk_col;
-  logic [MB_Y_W-1:0]    walk_m;
-  logic [1:0]           walk_m_off;
-  logic [1:0]           walk_k;
-  logic [ADDR_W-1:0]    walk_mb_addr;
-  logic [ADDR_W-1:0]    walk_col_addr;
+  logic      [CMD_SEQ_W-1:0] walk_seq;
+  logic      [          1:0] walk_col;
+  logic      [   MB_Y_W-1:0] walk_m;
+  logic      [          1:0] walk_m_off;
+  logic      [          1:0] walk_k;
+  logic      [   ADDR_W-1:0] walk_mb_addr;
+  logic      [   ADDR_W-1:0] walk_col_addr;
 
   // probe and tag arrays
-  logic                 probe_valid;
-  probe_t               probe;
-  logic                 probe_fire;
-  logic                 probe_take;
-  logic [TAG_W-1:0]     way_tag[NUM_WAYS];
-  logic [CMD_SEQ_W-1:0] way_use[NUM_WAYS];
-  logic [3:0]           rows_q[NUM_SETS][NUM_WAYS];
-  logic [1:0]           victim_start;
+  logic                      probe_valid;
+  probe_t                    probe;
+  logic                      probe_fire;
+  logic                      probe_take;
+  logic      [    TAG_W-1:0] way_tag          [NUM_WAYS];
+  logic      [CMD_SEQ_W-1:0] way_use          [NUM_WAYS];
+  logic      [          3:0] rows_q           [NUM_SETS] [NUM_WAYS];
+  logic      [          1:0] victim_start;
 
-  logic                 walk_last_in_col;
-  logic                 walk_last_in_cmd;
-  logic                 walk_advance;
-  logic                 walk_load;
-  logic [ADDR_W-1:0]    row_bytes;
-  logic [ADDR_W-1:0]    mb_bytes;
+  logic                      walk_last_in_col;
+  logic                      walk_last_in_cmd;
+  logic                      walk_advance;
+  logic                      walk_load;
+  logic      [   ADDR_W-1:0] row_bytes;
+  logic      [   ADDR_W-1:0] mb_bytes;
 
   assign row_bytes = walk.row.chroma ? ADDR_W'({cfg_width_mbs, 7'b0}) :
       ADDR_W'({cfg_width_mbs, 8'b0});
@@ -97,7 +97,7 @@ module hv_mcf_tag
             parity_ok = (slot[2] == walk.row.bottom);
           end
           MAP_SPLIT: coord = PIX_DIM_W'({walk_m, slot[1:0], slot[2]});
-          default: coord = PIX_DIM_W'({walk_m, slot[2:0]});
+          default:   coord = PIX_DIM_W'({walk_m, slot[2:0]});
         endcase
       end else begin
         case (walk.row.map)
@@ -106,7 +106,7 @@ module hv_mcf_tag
             parity_ok = (slot[3] == walk.row.bottom);
           end
           MAP_SPLIT: coord = PIX_DIM_W'({walk_m, slot[2:0], slot[3]});
-          default: coord = PIX_DIM_W'({walk_m, slot});
+          default:   coord = PIX_DIM_W'({walk_m, slot});
         endcase
       end
       walk_need[r] = parity_ok && (coord >= walk.y_lo) && (coord <= walk.y_hi);
@@ -174,7 +174,9 @@ module hv_mcf_tag
     if (walk_advance) begin
       probe.seq <= walk_seq;
       probe.set <= {walk_line[SET_ROW_W-1:0] ^ walk.row.hash, walk_c[BANK_W-1:0]};
-      probe.tag <= {walk.dpb, walk.row.chroma, walk_line[LINE_ROW_W-1:SET_ROW_W], walk_c[MB_X_W-1:BANK_W]};
+      probe.tag <= {
+        walk.dpb, walk.row.chroma, walk_line[LINE_ROW_W-1:SET_ROW_W], walk_c[MB_X_W-1:BANK_W]
+      };
       probe.need <= walk_need;
       probe.col <= walk_col;
       probe.m_off <= walk_m_off;
@@ -202,7 +204,7 @@ module hv_mcf_tag
   logic used;
 
   assign window = probe.seq - done_seq;
-  assign used = (probe.need != '0);
+  assign used   = (probe.need != '0);
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
@@ -218,13 +220,13 @@ module hv_mcf_tag
 
     // an empty way first, otherwise the first free way after a rotating start
     victim_found = 1'b0;
-    victim_way = '0;
+    victim_way   = '0;
     for (int i = NUM_WAYS - 1; i >= 0; i--) begin
       logic [WAY_W-1:0] w;
       w = victim_start + WAY_W'(i);
       if (!way_pinned[w]) begin
         victim_found = 1'b1;
-        victim_way = w;
+        victim_way   = w;
       end
     end
     for (int w = NUM_WAYS - 1; w >= 0; w--) begin
@@ -260,12 +262,12 @@ module hv_mcf_tag
 
   // tags and last users need no reset, an empty line is never compared
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
-    logic [TAG_W-1:0]     tags[NUM_SETS];
+    logic [    TAG_W-1:0] tags [NUM_SETS];
     logic [CMD_SEQ_W-1:0] users[NUM_SETS];
 
     always_ff @(posedge clk) begin
       if (probe_fire && used && way == WAY_W'(w)) begin
-        tags[probe.set] <= probe.tag;
+        tags[probe.set]  <= probe.tag;
         users[probe.set] <= probe.seq;
       end
     end

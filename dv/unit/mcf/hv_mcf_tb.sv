@@ -1,41 +1,41 @@
 module hv_mcf_tb
   import hv_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    pic_start,
-    input  logic                                    eng_clear,
-    input  logic [                      MB_DIM_W-1:0] width_mbs,
-    input  logic [                      MB_DIM_W-1:0] height_mbs,
-    input  logic                                    interlaced,
-    input  logic [                        ADDR_W-1:0] chroma_offset,
-    input  logic [               NUM_DPB*ADDR_W-1:0] dpb_bases,
-    output logic                                    idle,
-    input  logic                                    fetch_valid,
-    output logic                                    fetch_ready,
-    input  logic [                     DPB_IDX_W-1:0] fetch_dpb,
-    input  logic                                    fetch_chroma,
-    input  logic                                    fetch_field,
-    input  logic                                    fetch_bottom,
-    input  logic [                   REF_COORD_W-1:0] fetch_x,
-    input  logic [                   REF_COORD_W-1:0] fetch_y,
-    input  logic [                               4:0] fetch_width,
-    input  logic [                               4:0] fetch_height,
-    output logic                                    row_valid,
-    input  logic                                    row_ready,
-    output logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0]   row_pix,
-    output logic                                    row_last,
-    output logic                                    row_error,
-    output logic                                    req_valid,
-    input  logic                                    req_ready,
-    output logic [                        ADDR_W-1:0] req_addr,
-    output logic [                         LEN_W-1:0] req_len,
-    input  logic                                    rsp_valid,
-    input  logic [                        DATA_W-1:0] rsp_data,
-    input  logic                                    rsp_error,
-    input  logic                                    rsp_last,
-    output logic [                              31:0] bytes_read,
-    output logic [                              31:0] bursts
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  pic_start,
+    input  logic                                  eng_clear,
+    input  logic [       MB_DIM_W-1:0]            width_mbs,
+    input  logic [       MB_DIM_W-1:0]            height_mbs,
+    input  logic                                  interlaced,
+    input  logic [         ADDR_W-1:0]            chroma_offset,
+    input  logic [ NUM_DPB*ADDR_W-1:0]            dpb_bases,
+    output logic                                  idle,
+    input  logic                                  fetch_valid,
+    output logic                                  fetch_ready,
+    input  logic [      DPB_IDX_W-1:0]            fetch_dpb,
+    input  logic                                  fetch_chroma,
+    input  logic                                  fetch_field,
+    input  logic                                  fetch_bottom,
+    input  logic [    REF_COORD_W-1:0]            fetch_x,
+    input  logic [    REF_COORD_W-1:0]            fetch_y,
+    input  logic [                4:0]            fetch_width,
+    input  logic [                4:0]            fetch_height,
+    output logic                                  row_valid,
+    input  logic                                  row_ready,
+    output logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0] row_pix,
+    output logic                                  row_last,
+    output logic                                  row_error,
+    output logic                                  req_valid,
+    input  logic                                  req_ready,
+    output logic [         ADDR_W-1:0]            req_addr,
+    output logic [          LEN_W-1:0]            req_len,
+    input  logic                                  rsp_valid,
+    input  logic [         DATA_W-1:0]            rsp_data,
+    input  logic                                  rsp_error,
+    input  logic                                  rsp_last,
+    output logic [               31:0]            bytes_read,
+    output logic [               31:0]            bursts
 );
 
   pic_cfg_t   pic_cfg;
@@ -73,14 +73,14 @@ module hv_mcf_tb
     fetch.height = fetch_height;
   end
 
-  assign row_pix = row.pix;
-  assign row_last = row.last;
+  assign row_pix   = row.pix;
+  assign row_last  = row.last;
   assign row_error = row.error;
-  assign req_addr = req.addr;
-  assign req_len = req.len;
-  assign rsp.data = rsp_data;
+  assign req_addr  = req.addr;
+  assign req_len   = req.len;
+  assign rsp.data  = rsp_data;
   assign rsp.error = rsp_error;
-  assign rsp.last = rsp_last;
+  assign rsp.last  = rsp_last;
 
   hv_mcf u_mcf (
       .clk                 (clk),
