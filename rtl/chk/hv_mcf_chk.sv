@@ -43,7 +43,7 @@ module hv_mcf_chk
   localparam int unsigned LINES = NUM_SETS * NUM_WAYS;
   localparam int unsigned LINE_W = SET_W + WAY_W;
 
-  // handshakes hold until taken; a picture start drops what the unit holds
+  // handshakes hold until taken, except across a picture start
   a_fetch_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       fetch_valid && !fetch_ready |=> fetch_valid && $stable(
@@ -66,7 +66,7 @@ module hv_mcf_chk
       req_valid |-> req.addr[3:0] == '0 && req.len < LEN_W'(MAX_BURST_BEATS) &&
       (9'(req.addr[11:4]) + 9'(req.len)) < 9'd256);
 
-  // fill queue: at most 32 runs between creation and return, and no data without a request
+  // at most 32 runs between creation and return, none returned unrequested
   logic [FILL_PTR_W-1:0] accepted;
 
   always_ff @(posedge clk or negedge rst_n) begin

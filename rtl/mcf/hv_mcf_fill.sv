@@ -41,7 +41,7 @@ module hv_mcf_fill
   logic  [           3:0] run_end;
   logic  [           1:0] run_m_off;
 
-  // queue pointers: written, requested, returning and written back
+  // queue pointers of written, requested, returning and written-back runs
   fill_t                  queue      [FILL_DEPTH];
   logic  [FILL_PTR_W-1:0] wr_ptr;
   logic  [FILL_PTR_W-1:0] req_ptr;

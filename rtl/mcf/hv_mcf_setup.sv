@@ -89,7 +89,7 @@ module hv_mcf_setup
     return PIX_DIM_W'(value);
   endfunction
 
-  // stage 1: clamp to the picture
+  // clamp to the picture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -119,7 +119,7 @@ module hv_mcf_setup
     end
   end
 
-  // stage 2: line columns, macroblock rows and the macroblock index
+  // line columns, macroblock rows and macroblock index
   logic [MB_X_W-1:0] s1_c0;
   logic [MB_X_W-1:0] s1_c1;
   logic [PIX_DIM_W-1:0] s1_base_x;
@@ -234,7 +234,7 @@ module hv_mcf_setup
     end
   end
 
-  // stage 3: address of the first macroblock
+  // first macroblock address
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;

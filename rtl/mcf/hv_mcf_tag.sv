@@ -189,7 +189,7 @@ module hv_mcf_tag
     end
   end
 
-  // lookup: hit, or a way that no queued command still reads
+  // hit, or a way that no queued command still reads
   logic [NUM_WAYS-1:0] way_valid;
   logic [NUM_WAYS-1:0] way_hit;
   logic [NUM_WAYS-1:0] way_pinned;
