@@ -319,8 +319,8 @@ picture returns the edge samples and no read leaves the planes of the
 named buffer. A ``field`` command reads field rows only when the picture
 configuration marks the stream interlaced. A row carries ``error`` when
 one of the stored rows it used was written from a beat with an error
-response. Widths of up to 24 luma samples or 12 chroma pairs, and heights
-of up to 24 rows, are supported.
+response. A command may be up to 24 luma samples or 12 chroma pairs wide
+and up to 24 luma or 12 chroma rows high.
 
 ``cmd_pic_start`` invalidates every line and drops every command, lookup
 and row that hv_mcf holds, together with fills that are not yet
