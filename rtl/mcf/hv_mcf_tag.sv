@@ -34,6 +34,11 @@ module hv_mcf_tag
     logic                 last_in_cmd;
   } probe_t;
 
+  // next command, held so the lookup does not reach back into the clamp stages
+  logic                      next_valid;
+  walk_cmd_t                 next_cmd;
+  logic      [CMD_SEQ_W-1:0] next_seq;
+
   // walk state
   logic                      walk_active;
   // the row side fields travel past the walk unused
@@ -73,10 +78,10 @@ module hv_mcf_tag
   assign walk_last_in_cmd = walk_last_in_col && (walk_col == walk.row.ncol_m1);
   assign probe_take = !probe_valid || probe_fire;
   assign walk_advance = walk_active && probe_take;
-  assign walk_load = !flush && (!walk_active || (walk_advance && walk_last_in_cmd)) && cmd_valid && slot_free;
-  assign cmd_ready = walk_load;
-  assign slot_alloc = walk_load;
-  assign busy = walk_active || probe_valid;
+  assign cmd_ready = !flush && !next_valid && slot_free;
+  assign slot_alloc = cmd_valid && cmd_ready;
+  assign walk_load = !flush && (!walk_active || (walk_advance && walk_last_in_cmd)) && next_valid;
+  assign busy = next_valid || walk_active || probe_valid;
 
   // slots of the line being walked and the rows the command needs from them
   logic [3:0] walk_need;
@@ -117,6 +122,25 @@ module hv_mcf_tag
   assign walk_line = walk.row.chroma ? LINE_ROW_W'({walk_m, walk_k[0]}) :
       LINE_ROW_W'({walk_m, walk_k});
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+    end else if (flush) begin
+      next_valid <= 1'b0;
+    end else if (slot_alloc) begin
+      next_valid <= 1'b1;
+    end else if (walk_load) begin
+      next_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_alloc) begin
+      next_cmd <= cmd;
+      next_seq <= slot_seq;
+    end
+  end
+
   // walk over columns, then macroblock rows, then lines
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,14 +156,14 @@ module hv_mcf_tag
 
   always_ff @(posedge clk) begin
     if (walk_load) begin
-      walk <= cmd;
-      walk_seq <= slot_seq;
+      walk <= next_cmd;
+      walk_seq <= next_seq;
       walk_col <= '0;
-      walk_m <= cmd.row.m0;
+      walk_m <= next_cmd.row.m0;
       walk_m_off <= '0;
-      walk_k <= cmd.k_first;
-      walk_mb_addr <= cmd.mb_addr;
-      walk_col_addr <= cmd.mb_addr;
+      walk_k <= next_cmd.k_first;
+      walk_mb_addr <= next_cmd.mb_addr;
+      walk_col_addr <= next_cmd.mb_addr;
     end else if (walk_advance) begin
       if (walk_last_in_col) begin
         walk_col <= walk_col + 1'b1;
