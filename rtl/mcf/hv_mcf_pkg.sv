@@ -1,3 +1,5 @@
+// each submodule uses a part of these constants
+/* verilator lint_off UNUSEDPARAM */
 package hv_mcf_pkg;
   import hv_pkg::*;
 
@@ -100,3 +102,4 @@ package hv_mcf_pkg;
   } fill_t;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */
