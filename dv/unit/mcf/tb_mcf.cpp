@@ -6,6 +6,7 @@
 #include <deque>
 #include <memory>
 #include <random>
+#include <unordered_set>
 #include <vector>
 
 #include "Vhv_mcf_tb.h"
@@ -59,6 +60,10 @@ struct Picture {
 Picture pic;
 Picture prev_pic;
 
+// stored rows that the commands name, for the lower bounds of the traffic
+std::unordered_set<uint64_t>* touched_picture = nullptr;
+std::unordered_set<uint64_t>* touched_mb_row = nullptr;
+
 bool row_has_error(uint64_t row_addr) {
   if (pic.error_permille == 0) return false;
   return static_cast<int>(mix(row_addr * 7 + pic.epoch) % 1000) < pic.error_permille;
@@ -105,6 +110,8 @@ void expect_rows(const Cmd& c, std::deque<Row>& out) {
         addr = pic.base[c.dpb] + 256ull * (uint64_t(m) * pic.width_mbs + xx / 16) + 16 * slot + (xx % 16);
       }
       row.pix[j] = mem_byte(addr, pic.epoch);
+      if (touched_picture) touched_picture->insert(addr & ~15ull);
+      if (touched_mb_row) touched_mb_row->insert(addr & ~15ull);
       row.error = row.error || row_has_error(addr & ~15ull);
     }
     row.last = (t == c.height - 1);
@@ -548,7 +555,13 @@ void run_perf(Bench& bench, uint32_t seed_tag, bool mixed, bool simple = false) 
   uint64_t requested = 0;
   int gx = rnd_range(-24, 24), gy = rnd_range(-12, 12);
   int mbs = 0;
+  std::unordered_set<uint64_t> picture_rows, mb_row_rows;
+  uint64_t mb_row_bytes = 0;
+  touched_picture = &picture_rows;
+  touched_mb_row = &mb_row_rows;
   for (int my = 0; my < pic.height_mbs; my++) {
+    mb_row_bytes += 16 * mb_row_rows.size();
+    mb_row_rows.clear();
     for (int mx = 0; mx < pic.width_mbs; mx++) {
       bool split = simple ? false : pct(40);
       bool bi = simple ? false : pct(50);
@@ -593,6 +606,9 @@ void run_perf(Bench& bench, uint32_t seed_tag, bool mixed, bool simple = false) 
     }
   }
   bench.drain(4000000);
+  mb_row_bytes += 16 * mb_row_rows.size();
+  touched_picture = nullptr;
+  touched_mb_row = nullptr;
   uint64_t bytes = bench.top->bytes_read - bytes0;
   uint64_t bursts = bench.top->bursts - bursts0;
   double per_pixel = double(bytes) / (256.0 * mbs);
@@ -605,6 +621,8 @@ void run_perf(Bench& bench, uint32_t seed_tag, bool mixed, bool simple = false) 
   std::printf("perf bytes per output luma pixel %.3f, bytes per requested sample %.3f, mean burst %.2f beats, "
               "%.1f cycles per macroblock\n",
               per_pixel, per_sample, beats, cycles);
+  std::printf("perf bound: every stored row named once per picture %.3f, once per macroblock row %.3f bytes per pixel\n",
+              16.0 * picture_rows.size() / (256.0 * mbs), double(mb_row_bytes) / (256.0 * mbs));
 }
 
 }  // namespace
