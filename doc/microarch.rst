@@ -283,7 +283,7 @@ Parameter                      Value
 line                           16 luma samples or 8 chroma pairs by 4 rows
 sets, ways                     64, 4
 data banks                     4 of 256 x 128 bits
-fetch command queue            16 commands, then 8 looked-up commands
+fetch command queue            16 commands, then 16 looked-up commands
 outstanding fills              32 bursts of 1 to 16 beats
 output queue                   8 rows
 ============================== =================================================
@@ -302,7 +302,7 @@ into one burst (at most 16 beats for luma, 8 for chroma). Every burst is
 placed in a 32-entry fill queue in request order, and its beats are
 written into the banks as they return.
 
-The tag stage runs up to eight commands ahead of the row side, so the
+The tag stage runs up to 16 commands ahead of the row side, so the
 fills of the next commands are issued while the rows of the current one
 are read. A line whose last user is still queued is pinned and is never
 chosen as a victim. When every way of a set is pinned the lookup waits,

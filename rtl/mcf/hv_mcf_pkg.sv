@@ -24,7 +24,7 @@ package hv_mcf_pkg;
   localparam int unsigned WINDOW_BYTES = MAX_COLS * BEAT_BYTES;
 
   // queues
-  localparam int unsigned CMD_DEPTH = 8;
+  localparam int unsigned CMD_DEPTH = 16;
   localparam int unsigned CMD_SEQ_W = $clog2(CMD_DEPTH) + 1;
   localparam int unsigned FILL_DEPTH = 32;
   localparam int unsigned FILL_PTR_W = 9;

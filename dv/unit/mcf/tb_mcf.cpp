@@ -136,6 +136,7 @@ struct Memory {
   int ready_pct = 80;
   int gap_pct = 20;
   bool hold = false;
+  int max_out = kMaxFills;
   uint64_t bytes = 0;
   uint64_t count = 0;
 
@@ -230,7 +231,7 @@ class Bench {
       t->fetch_height = c.height;
     }
     t->row_ready = pct(row_ready_pct);
-    t->req_ready = !mem.hold && pct(mem.ready_pct);
+    t->req_ready = !mem.hold && pct(mem.ready_pct) && static_cast<int>(mem.bursts.size()) < mem.max_out;
 
     // response beat
     bool beat = false;
@@ -638,6 +639,8 @@ int main(int argc, char** argv) {
   rng.seed(seed);
 
   Bench bench(ctx.get());
+  const char* limit_arg = ctx->commandArgsPlusMatch("max_fills=");
+  if (limit_arg && *limit_arg) bench.mem.max_out = std::atoi(limit_arg + 11);
   pic.width_mbs = 3;
   pic.height_mbs = 3;
   bench.reset(4);
