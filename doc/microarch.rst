@@ -264,8 +264,8 @@ plane, so it is 64 contiguous bytes of the macroblock-tiled layout. In a
 stream with field-separated macroblocks a line holds four storage rows of
 one parity, and frame and field accesses to the same buffer share its
 lines. Lines are indexed by buffer, plane, line column (the macroblock
-column) and line row (four storage rows of a macroblock, two for
-chroma).
+column) and line row. A luma macroblock holds four line rows and a chroma
+macroblock two.
 
 The cache is 4-way set-associative with 64 sets. The set index is the
 low two bits of the line column and the low four bits of the line row,
@@ -323,23 +323,28 @@ response. A command may be up to 24 luma samples or 12 chroma pairs wide
 and up to 24 luma or 12 chroma rows high.
 
 ``cmd_pic_start`` invalidates every line and drops every command, lookup
-and row that hv_mcf holds, together with fills that are not yet
-requested. Bursts already requested still return, and their beats are
+and row that hv_mcf holds, a row on offer to hv_interp included, together
+with fills that are not yet requested. Bursts already requested still return, and their beats are
 dropped, so no line of the new picture is written from them.
 ``cmd_eng_clear`` does the same and also clears the counters. hv_mcf is
 idle when it holds no command or row and no burst is outstanding.
 
-====================== ===== ==================================================
-Port                   Dir.  Content
-====================== ===== ==================================================
-``mvp_mcf_fetch``      in    ``fetch_cmd_t`` with ``_valid`` and ``_ready``
-``mcf_interp_row``     out   ``ref_row_t`` with ``_valid`` and ``_ready``
-``mcf_mif_rd_req``     out   ``mem_req_t`` with ``_valid`` and ``_ready``
-``mif_mcf_rd_rsp``     in    ``mem_rdata_t`` with ``_valid``, taken every cycle
-``mcf_bytes_read``     out   bytes of every burst accepted by hv_mif, 32 bits
-``mcf_bursts``         out   bursts accepted by hv_mif, 32 bits
-``mcf_cmd_idle``       out   no work held and no fill outstanding
-====================== ===== ==================================================
+======================= ===== ===================================================
+Port                    Dir.  Content
+======================= ===== ===================================================
+``mvp_mcf_fetch``       in    ``fetch_cmd_t``, with ``mvp_mcf_fetch_valid`` and
+                              ``mcf_mvp_fetch_ready``
+``mcf_interp_row``      out   ``ref_row_t``, with ``mcf_interp_row_valid`` and
+                              ``interp_mcf_row_ready``
+``mcf_mif_rd_req``      out   ``mem_req_t``, with ``mcf_mif_rd_req_valid`` and
+                              ``mif_mcf_rd_req_ready``
+``mif_mcf_rd_rsp``      in    ``mem_rdata_t``, with ``mif_mcf_rd_rsp_valid``
+``cmd_pic_cfg``         in    picture size, interlace flag and chroma plane offset
+``cmd_fence_cfg``       in    DPB buffer bases
+``mcf_bytes_read``      out   bytes of the bursts accepted by hv_mif, 32 bits
+``mcf_bursts``          out   bursts accepted by hv_mif, 32 bits
+``mcf_cmd_idle``        out   no work held and no fill outstanding
+======================= ===== ===================================================
 
 hv_mif should accept up to 32 outstanding reads from ``RD_MCF``. The fill
 queue raises a request whenever it holds one and takes every beat without
