@@ -257,6 +257,7 @@ class Bench {
 
     // handshakes of this cycle
     if (!in_reset) {
+      CHECK(expected.empty() || !t->idle, "idle with %zu rows still to deliver", expected.size());
       fetch_valid_q = offer && !t->fetch_ready;
       if (offer && t->fetch_ready) {
         if (std::getenv("MCF_TRACE")) {
