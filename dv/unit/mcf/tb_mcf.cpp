@@ -385,8 +385,10 @@ struct Mix {
     Cmd c;
     c.dpb = rnd(pic.num_dpb);
     c.chroma = pct(30);
-    c.width = c.chroma ? rnd_range(2, 12) : rnd_range(4, 21);
-    c.height = c.chroma ? rnd_range(2, 12) : rnd_range(4, 21);
+    // blocks of 4 to 21 with their margins, and now and then the largest rectangle allowed
+    int largest = pct(10) ? 24 : 21;
+    c.width = c.chroma ? rnd_range(2, 12) : rnd_range(4, largest);
+    c.height = c.chroma ? rnd_range(2, 12) : rnd_range(4, largest);
     if (pic.interlaced && pct(50)) {
       c.field = true;
       c.bottom = pct(50);
