@@ -121,7 +121,7 @@ void expect_rows(const Cmd& c, std::deque<Row>& out) {
   }
 }
 
-// memory client port of hv_mif: in-order bursts after a random latency
+// memory client port of hv_mif, bursts in order after a random latency
 struct Burst {
   uint64_t addr;
   int beats;
@@ -352,7 +352,7 @@ class Bench {
   }
 };
 
-// a new picture with its own buffers; the last buffer may be reassigned
+// a new picture with its own buffers
 void new_picture(Bench& bench, int width_mbs, int height_mbs, bool interlaced, int num_dpb, int error_permille) {
   prev_pic = pic;
   pic.width_mbs = width_mbs;
