@@ -18,6 +18,7 @@ vld/hv_vld_ctx.sv
 vld/hv_vld_mb.sv
 vld/hv_vld_out.sv
 vld/hv_vld_rec.sv
+vld/hv_vld_level.sv
 vld/hv_vld_res.sv
 vld/hv_vld_slice.sv
 vld/hv_vld_run_before.sv

@@ -33,10 +33,12 @@ module hv_bsf_window
 
   localparam int unsigned LZ_SPAN = 16;
   localparam int unsigned MAX_CONSUME = 32;
+  localparam int unsigned REACH = MAX_CONSUME + VIEW_ZERO_OFFSETS;
+  localparam int unsigned LOW_W = 6;
 
   logic [WIN_W-1:0] window;
   logic [CNT_W-1:0] fill;
-  logic [4:0] head_zeros;
+  logic [VIEW_ZERO_OFFSETS-1:0][4:0] zeros;
   logic [2:0] skip_bits;
   logic [2:0] bit_pos;
   logic signed [LEFT_W-1:0] bits_left;
@@ -54,7 +56,7 @@ module hv_bsf_window
   assign joined = window | (take ? ({word_bytes, (WIN_W - WORD_W)'(0)} >> fill) : '0);
   assign joined_fill = fill + (take ? CNT_W'({word_count, 3'b000}) : '0);
 
-  // leading zeros for every head position a consume can reach
+  // leading zeros at every position a consume and a view offset can reach together
   function automatic logic [4:0] zeros16(input logic [LZ_SPAN-1:0] bits);
     logic [4:0] count;
     count = 5'(LZ_SPAN);
@@ -66,33 +68,65 @@ module hv_bsf_window
     return count;
   endfunction
 
-  logic [MAX_CONSUME:0][4:0] zeros_at;
+  logic [REACH-1:0][4:0] joined_zeros;
   always_comb begin
-    for (int shift = 0; shift <= MAX_CONSUME; shift++) begin
-      zeros_at[shift] = zeros16(joined[WIN_W-1-shift-:LZ_SPAN]);
+    for (int position = 0; position < REACH; position++) begin
+      joined_zeros[position] = zeros16(joined[WIN_W-1-position-:LZ_SPAN]);
     end
   end
 
-  // consume, the start bit offset is dropped internally first
+  // view ready for every consume size
+  logic [MAX_CONSUME:0] full_after;
+  always_comb begin
+    for (int size = 0; size <= MAX_CONSUME; size++) begin
+      full_after[size] = joined_fill >= CNT_W'(MAX_CONSUME + size);
+    end
+  end
+
+  // end of data against the low bits of the consume only, the upper bits are settled early
   logic skipping;
   logic [5:0] shift_bits;
   logic [5:0] counted_bits;
   logic signed [LEFT_W-1:0] end_adjust;
+  logic signed [LEFT_W-1:0] left_before;
   logic signed [LEFT_W-1:0] trail_distance;
+  logic [LOW_W:0] left_low;
+  logic [LEFT_W-LOW_W-1:0] left_high_less;
+  logic left_below_64;
+  logic trail_near;
 
   assign skipping = (skip_bits != '0) && (fill >= CNT_W'(8));
-  assign shift_bits = skipping ? {3'b000, skip_bits} : (consume_valid ? consume_bits : '0);
-  assign counted_bits = skipping ? '0 : shift_bits;
   assign end_adjust = (end_known && !end_applied) ? LEFT_W'(end_dropped_bits) : '0;
+  assign left_before = bits_left - end_adjust;
+  assign trail_distance = left_before - LEFT_W'(end_tail_bits);
+  assign left_high_less = left_before[LEFT_W-1:LOW_W] - 1'b1;
+  assign left_below_64 = (left_before[LEFT_W-1:LOW_W] == '0);
+  assign trail_near = end_known && end_has_stop && (trail_distance[LEFT_W-1:LOW_W] == '0);
 
-  // distance of the head to the stop bit, compared with the consume late in the cycle
-  assign trail_distance = bits_left - end_adjust - LEFT_W'(end_tail_bits);
+  // late part, the consume count only selects and shifts from here on
+  logic [REACH-1:0][4:0] zeros_shifted;
+
+  assign shift_bits = skipping ? {3'b000, skip_bits} : (consume_valid ? consume_bits : '0);
+  assign counted_bits = (consume_valid && !skipping) ? consume_bits : '0;
+  assign left_low = {1'b0, left_before[LOW_W-1:0]} - {1'b0, counted_bits};
+
+  always_comb begin
+    zeros_shifted = joined_zeros;
+    for (int stage = 0; stage < 6; stage++) begin
+      if (shift_bits[stage]) begin
+        for (int position = 0; position < REACH; position++) begin
+          zeros_shifted[position] = (position + (1 << stage) < REACH)
+              ? zeros_shifted[position+(1<<stage)] : 5'(LZ_SPAN);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window <= '0;
       fill <= '0;
-      head_zeros <= '0;
+      zeros <= '0;
       skip_bits <= '0;
       bit_pos <= '0;
       view_valid <= 1'b0;
@@ -103,7 +137,7 @@ module hv_bsf_window
     end else if (launch || flush) begin
       window <= '0;
       fill <= '0;
-      head_zeros <= '0;
+      zeros <= '0;
       skip_bits <= launch ? launch_bit_offset : '0;
       bit_pos <= '0;
       view_valid <= 1'b0;
@@ -113,34 +147,38 @@ module hv_bsf_window
       overrun <= 1'b0;
     end else begin
       window <= joined << shift_bits;
-      fill <= joined_fill - CNT_W'(shift_bits);
-      head_zeros <= zeros_at[shift_bits];
+      fill   <= joined_fill - CNT_W'(shift_bits);
+      zeros  <= zeros_shifted[VIEW_ZERO_OFFSETS-1:0];
       if (skipping) begin
         skip_bits <= '0;
       end
       bit_pos <= bit_pos + shift_bits[2:0];
-      view_valid <= (joined_fill - CNT_W'(shift_bits) >= CNT_W'(MAX_CONSUME)) && !skipping
-          && (skip_bits == '0);
-      bits_left <= bits_left - end_adjust - LEFT_W'(counted_bits);
+      view_valid <= full_after[shift_bits] && !skipping && (skip_bits == '0);
+      bits_left <= {
+        left_low[LOW_W] ? left_high_less : left_before[LEFT_W-1:LOW_W], left_low[LOW_W-1:0]
+      };
       if (end_known) begin
         end_applied <= 1'b1;
       end
-      trailing <= end_known && end_has_stop && (trail_distance == LEFT_W'(counted_bits));
-      overrun  <= overrun || (bits_left - end_adjust < LEFT_W'(counted_bits));
+      trailing <= trail_near && (trail_distance[LOW_W-1:0] == counted_bits);
+      overrun  <= overrun || left_before[LEFT_W-1] || (left_below_64 && left_low[LOW_W]);
     end
   end
 
   // view, Exp-Golomb fields decoded from the registered head
+  logic [4:0] head_zeros;
   logic [WORD_W-1:0] head_word;
   logic [WORD_W-1:0] code_value;
   logic [15:0] code_half;
 
+  assign head_zeros = zeros[0];
   assign head_word  = window[WIN_W-1-:WORD_W];
   assign code_value = head_word >> (5'd31 - {head_zeros[3:0], 1'b0});
   assign code_half  = code_value[16:1];
 
   always_comb begin
     view.window = window[WIN_W-1-:VIEW_W];
+    view.zeros = zeros;
     view.bit_pos = bit_pos;
     view.bits_left = (bits_left < 0) ? '0
                    : (bits_left > LEFT_W'(16'hffff)) ? 16'hffff : bits_left[15:0];

@@ -154,6 +154,6 @@ bind hv_vld hv_vld_chk u_hv_vld_chk (
     .res_step             (u_res.step),
     .res_pair_take        (u_res.pair_take),
     .res_next_suffix_len  (u_res.next_suffix_len),
-    .res_pair_suffix_len  (u_res.pair_suffix_len)
+    .res_pair_suffix_len  (u_res.u_level.pair_suffix_len)
 );
 /* verilator lint_on SYNCASYNCNET */

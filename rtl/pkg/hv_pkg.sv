@@ -268,8 +268,11 @@ package hv_pkg;
     logic [ADDR_W-1:0] end_addr;
   } bsf_start_t;
 
+  localparam int unsigned VIEW_ZERO_OFFSETS = 32;
+
   typedef struct packed {
     logic [63:0] window;
+    logic [VIEW_ZERO_OFFSETS-1:0][4:0] zeros;
     logic [2:0]  bit_pos;
     logic [15:0] bits_left;
     logic        bits_left_exact;

@@ -183,18 +183,34 @@ module hv_vld_mb
   assign i16_type  = ue_code - 5'd1;
   assign i16_group = i16_type[4:2];
 
-  // four prediction mode elements, each a flag or a flag and three bits
+  // four prediction mode elements, each a flag or a flag and three bits, matched against the
+  // sixteen flag patterns so that no element waits for the length of the one before
   logic [5:0] mode_bits;
   assign mode_8x8 = transform_8x8;
 
   always_comb begin
     mode_bits = '0;
-    for (int member = 0; member < 4; member++) begin
-      logic [3:0] element;
-      element = 4'(view.window << mode_bits >> 60);
-      mode_flag[member] = element[3];
-      mode_rem[member] = element[2:0];
-      mode_bits = mode_bits + (element[3] ? 6'd1 : 6'd4);
+    mode_flag = '0;
+    mode_rem  = '0;
+    for (int pattern = 0; pattern < 16; pattern++) begin
+      int offset;
+      logic match;
+      logic [3:0][2:0] rem;
+      offset = 0;
+      match = 1'b1;
+      rem = '0;
+      for (int member = 0; member < 4; member++) begin
+        match = match && (view.window[63-offset] == pattern[member]);
+        if (!pattern[member]) begin
+          rem[member] = view.window[62-offset-:3];
+        end
+        offset = offset + (pattern[member] ? 1 : 4);
+      end
+      if (match) begin
+        mode_bits = mode_bits | 6'(offset);
+        mode_flag = mode_flag | 4'(pattern);
+        mode_rem  = mode_rem | rem;
+      end
     end
   end
 
@@ -278,26 +294,38 @@ module hv_vld_mb
   assign job_valid = (state == ST_RESIDUAL);
 
   // coded_block_pattern behind intra_chroma_pred_mode, whose valid codes are 1, 3 or 5 bits, read
-  // in the same cycle when its own code is at most 11 bits
+  // in the same cycle when its own code is at most 11 bits; both lengths are added for each
+  // chroma code length ahead of the selection
   logic [15:0] cbp_head;
   logic [4:0] cbp_zeros;
   logic [10:0] cbp_bits;
   logic [5:0] cbp_value;
-  logic [5:0] cbp_len;
+  logic [2:0][5:0] pair_len_at;
+  logic [5:0] pair_len;
   logic cbp_take;
 
   always_comb begin
-    cbp_head  = 16'(view.window << view.ue_len >> 48);
-    cbp_zeros = 5'd16;
-    for (int b = 0; b < 16; b++) begin
-      if (cbp_head[b]) begin
-        cbp_zeros = 5'(15 - b);
-      end
+    for (int zeros = 0; zeros < 3; zeros++) begin
+      pair_len_at[zeros] = 6'(2 * zeros + 2) + {view.zeros[2*zeros+1], 1'b0};
     end
+    unique case (view.zeros[0])
+      5'd0: begin
+        cbp_zeros = view.zeros[1];
+        pair_len  = pair_len_at[0];
+      end
+      5'd1: begin
+        cbp_zeros = view.zeros[3];
+        pair_len  = pair_len_at[1];
+      end
+      default: begin
+        cbp_zeros = view.zeros[5];
+        pair_len  = pair_len_at[2];
+      end
+    endcase
+    cbp_head = 16'(view.window << view.ue_len >> 48);
     cbp_bits = 11'(cbp_head >> (5'd15 - {cbp_zeros[3:0], 1'b0}));
     cbp_value = 6'(cbp_bits - 11'd1);
-    cbp_len = {cbp_zeros, 1'b1};
-    cbp_take  = (state == ST_CHROMA) && (kind != MB_I16X16) && (view.ue_len <= 6'd5)
+    cbp_take = (state == ST_CHROMA) && (kind != MB_I16X16) && (view.zeros[0] <= 5'd2)
         && (cbp_zeros <= 5'd5);
   end
 
@@ -318,7 +346,7 @@ module hv_vld_mb
       unique case (state)
         ST_MB_TYPE, ST_CHROMA, ST_CBP, ST_QP: begin
           header_consume = view.ue_valid;
-          header_bits = cbp_take ? view.ue_len + cbp_len : view.ue_len;
+          header_bits = cbp_take ? pair_len : view.ue_len;
         end
         ST_TRANSFORM: begin
           header_consume = 1'b1;
@@ -581,7 +609,8 @@ module hv_vld_mb
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{view.bits_left, view.bits_left_exact, view.ue_value[31:6], cmd_pic_cfg};
+  assign unused_inputs = ^{view.bits_left, view.bits_left_exact, view.ue_value[31:6], view.zeros,
+                         cmd_pic_cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -169,6 +169,20 @@ module tb_bsf;
                exp_window);
       errors++;
     end
+    // a zero count is exact while its one lies in the 32 known bits, beyond them unknown bits
+    // read as zero and can only lengthen it
+    for (int offset = 0; offset < VIEW_ZERO_OFFSETS; offset++) begin
+      int zeros;
+      zeros = 0;
+      while (zeros < 16 && !exp_window[63-offset-zeros]) zeros++;
+      if ((offset + zeros < 32) ? (int'(bsf_vld_view.zeros[offset]) != zeros)
+                                : (int'(bsf_vld_view.zeros[offset]) < zeros
+                                   || int'(bsf_vld_view.zeros[offset]) > 16)) begin
+        $display("ERROR %0d: pos %0d zeros at %0d are %0d expected %0d", cycle, pos, offset,
+                 bsf_vld_view.zeros[offset], zeros);
+        errors++;
+      end
+    end
     if (int'(bsf_vld_view.bit_pos) != (bit0 + pos) % 8) begin
       $display("ERROR %0d: pos %0d bit_pos %0d", cycle, pos, bsf_vld_view.bit_pos);
       errors++;
