@@ -19,6 +19,7 @@ vld/hv_vld_mb.sv
 vld/hv_vld_out.sv
 vld/hv_vld_rec.sv
 vld/hv_vld_level.sv
+vld/hv_vld_runs.sv
 vld/hv_vld_res.sv
 vld/hv_vld_slice.sv
 vld/hv_vld_run_before.sv

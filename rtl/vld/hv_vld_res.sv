@@ -148,71 +148,35 @@ module hv_vld_res
       .total_zeros(zeros_value)
   );
 
-  // run_before at the head, and a second one behind it while at most six zeros are left, taken
-  // only when the block goes on behind them so the second level is the lower range of the
-  // operation
+  // run_before, with the zero runs ahead of it or a second code behind it
+  logic [5:0] run_bits;
+  logic batch_all;
+  logic [4:0] runs_left;
+  logic [4:0] zero_runs;
   logic run_valid;
-  logic [3:0] run_len;
   logic [3:0] run_value;
-  logic [2:0] second_head;
-  logic [3:0] second_zeros_left;
-  logic second_valid;
-  logic [3:0] second_len;
+  logic second_take;
   logic [3:0] second_value;
   logic [4:0] second_position;
-  logic second_take;
 
-  hv_vld_run_before u_run_before (
-      .zeros_left(zeros_left),
-      .head_zeros(head_zeros),
-      .head      (view.window[63:61]),
-      .code_valid(run_valid),
-      .code_len  (run_len),
-      .run_before(run_value)
+  assign runs_left = total - 5'd1 - {1'b0, index};
+
+  hv_vld_runs u_runs (
+      .zeros_left  (zeros_left),
+      .runs_left   (runs_left),
+      .second_room ((state == RES_RUN) && ({1'b0, index} + 5'd3 < total)),
+      .window      (view.window),
+      .zeros       (view.zeros),
+      .code_bits   (run_bits),
+      .batch_all   (batch_all),
+      .zero_runs   (zero_runs),
+      .run_valid   (run_valid),
+      .run_value   (run_value),
+      .second_take (second_take),
+      .second_value(second_value)
   );
 
-  always_comb begin
-    unique case (run_len)
-      4'd1: second_head = view.window[62:60];
-      4'd2: second_head = view.window[61:59];
-      default: second_head = view.window[60:58];
-    endcase
-    second_zeros_left = zeros_left - run_value;
-    second_position   = position - 5'd1 - {1'b0, run_value};
-  end
-
-  hv_vld_run_before u_second_run (
-      .zeros_left(second_zeros_left),
-      .head_zeros(5'd0),
-      .head      (second_head),
-      .code_valid(second_valid),
-      .code_len  (second_len),
-      .run_before(second_value)
-  );
-
-  // every remaining run is zero, each coded 1, 11 or 111 by the zeros left
-  logic [4:0] runs_left;
-  logic [4:0] batch_bits;
-  logic [15:0] batch_mask;
-  logic batch_all;
-  logic [4:0] zero_runs;
-
-  always_comb begin
-    runs_left = total - 5'd1 - {1'b0, index};
-    if (zeros_left <= 4'd2) begin
-      batch_bits = runs_left;
-    end else if (zeros_left <= 4'd6) begin
-      batch_bits = runs_left << 1;
-    end else begin
-      batch_bits = (runs_left << 1) + runs_left;
-    end
-    batch_mask = ~(16'hffff >> batch_bits[3:0]);
-    if (batch_bits == 5'd16) begin
-      batch_mask = 16'hffff;
-    end
-    batch_all = (batch_bits <= 5'd16) && ((view.window[63:48] & batch_mask) == batch_mask);
-    zero_runs = batch_all ? runs_left : '0;
-  end
+  assign second_position = position - 5'd1 - {1'b0, run_value};
 
   // decoding step
   logic [5:0] bits;
@@ -227,9 +191,6 @@ module hv_vld_res
   assign first_position = {4'b0000, job.start} + total + {1'b0, zeros_value} - 1'b1;
   assign run_index = {1'b0, index} + zero_runs + 5'd1;
   assign next_position = position - zero_runs - 5'd1 - {1'b0, run_value};
-  assign second_take = (state == RES_RUN) && (zeros_left <= 4'd6) && run_valid
-      && (run_value < zeros_left) && ({1'b0, index} + 5'd3 < total) && second_valid
-      && (second_value < second_zeros_left);
 
   always_comb begin
     bits = '0;
@@ -296,11 +257,10 @@ module hv_vld_res
             low: position - zero_runs,
             high: position
         };
+        bits = run_bits;
         if (batch_all) begin
-          bits = {1'b0, batch_bits};
           done = 1'b1;
         end else if (second_take) begin
-          bits = {2'b00, run_len} + {2'b00, second_len};
           op_next.lower = '{
               valid: 1'b1,
               base: second_position + {1'b0, index} + 5'd1,
@@ -308,7 +268,6 @@ module hv_vld_res
               high: second_position
           };
         end else begin
-          bits = run_valid ? {2'b00, run_len} : 6'd1;
           error = !run_valid || (run_value > zeros_left);
           done = (run_value == zeros_left) || (run_index + 5'd1 == total);
           op_next.lower = '{
@@ -381,7 +340,7 @@ module hv_vld_res
           end
           default: begin
             if (second_take) begin
-              zeros_left <= second_zeros_left - second_value;
+              zeros_left <= zeros_left - run_value - second_value;
               position <= second_position - 5'd1 - {1'b0, second_value};
               index <= index + 4'd2;
             end else begin
