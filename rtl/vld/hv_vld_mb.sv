@@ -83,76 +83,6 @@ module hv_vld_mb
   localparam int unsigned LIMIT_W = $clog2(PARSE_MB_CYCLE_LIMIT + 1);
   localparam logic [QP_W-1:0] QP_DEFAULT = QP_W'(26);
 
-  // coded_block_pattern for intra macroblocks (ITU-T H.264, table 9-4)
-  localparam logic [47:0][5:0] CBP_INTRA_420 = {
-    6'd41,
-    6'd38,
-    6'd40,
-    6'd36,
-    6'd34,
-    6'd33,
-    6'd32,
-    6'd25,
-    6'd22,
-    6'd9,
-    6'd6,
-    6'd24,
-    6'd20,
-    6'd18,
-    6'd17,
-    6'd8,
-    6'd4,
-    6'd2,
-    6'd1,
-    6'd44,
-    6'd42,
-    6'd37,
-    6'd35,
-    6'd28,
-    6'd26,
-    6'd21,
-    6'd19,
-    6'd12,
-    6'd10,
-    6'd5,
-    6'd3,
-    6'd16,
-    6'd46,
-    6'd45,
-    6'd43,
-    6'd39,
-    6'd14,
-    6'd13,
-    6'd11,
-    6'd7,
-    6'd30,
-    6'd29,
-    6'd27,
-    6'd23,
-    6'd0,
-    6'd15,
-    6'd31,
-    6'd47
-  };
-  localparam logic [15:0][3:0] CBP_INTRA_MONO = {
-    4'd9,
-    4'd6,
-    4'd8,
-    4'd4,
-    4'd2,
-    4'd1,
-    4'd12,
-    4'd10,
-    4'd5,
-    4'd3,
-    4'd14,
-    4'd13,
-    4'd11,
-    4'd7,
-    4'd0,
-    4'd15
-  };
-
   state_e state;
   bsf_view_t view;
   logic view_valid;
@@ -293,41 +223,23 @@ module hv_vld_mb
 
   assign job_valid = (state == ST_RESIDUAL);
 
-  // coded_block_pattern behind intra_chroma_pred_mode, whose valid codes are 1, 3 or 5 bits, read
-  // in the same cycle when its own code is at most 11 bits; both lengths are added for each
-  // chroma code length ahead of the selection
-  logic [15:0] cbp_head;
-  logic [4:0] cbp_zeros;
-  logic [10:0] cbp_bits;
-  logic [5:0] cbp_value;
-  logic [2:0][5:0] pair_len_at;
-  logic [5:0] pair_len;
+  // coded_block_pattern, alone or behind intra_chroma_pred_mode
   logic cbp_take;
+  logic [5:0] pair_len;
+  logic cbp_behind_bad;
+  logic [5:0] cbp_code;
+  logic [5:0] cbp_code_behind;
 
-  always_comb begin
-    for (int zeros = 0; zeros < 3; zeros++) begin
-      pair_len_at[zeros] = 6'(2 * zeros + 2) + {view.zeros[2*zeros+1], 1'b0};
-    end
-    unique case (view.zeros[0])
-      5'd0: begin
-        cbp_zeros = view.zeros[1];
-        pair_len  = pair_len_at[0];
-      end
-      5'd1: begin
-        cbp_zeros = view.zeros[3];
-        pair_len  = pair_len_at[1];
-      end
-      default: begin
-        cbp_zeros = view.zeros[5];
-        pair_len  = pair_len_at[2];
-      end
-    endcase
-    cbp_head = 16'(view.window << view.ue_len >> 48);
-    cbp_bits = 11'(cbp_head >> (5'd15 - {cbp_zeros[3:0], 1'b0}));
-    cbp_value = 6'(cbp_bits - 11'd1);
-    cbp_take = (state == ST_CHROMA) && (kind != MB_I16X16) && (view.zeros[0] <= 5'd2)
-        && (cbp_zeros <= 5'd5);
-  end
+  hv_vld_cbp u_cbp (
+      .mono           (mono),
+      .pair_allowed   ((state == ST_CHROMA) && (kind != MB_I16X16)),
+      .view           (view),
+      .cbp_take       (cbp_take),
+      .pair_len       (pair_len),
+      .cbp_behind_bad (cbp_behind_bad),
+      .cbp_code       (cbp_code),
+      .cbp_code_behind(cbp_code_behind)
+  );
 
   // consumption by the header states
   logic parse_state;
@@ -404,7 +316,7 @@ module hv_vld_mb
         ST_PRED: syntax_error = mode_bad;
         ST_CHROMA:
         syntax_error = !ue_ok || (ue_code > 5'd3) || planar_missing(ue_code[1:0], 2'd2, 2'd1) ||
-            (cbp_take && cbp_value > 6'd47);
+            (cbp_take && cbp_behind_bad);
         ST_CBP: syntax_error = !view.ue_valid || (view.ue_value > (mono ? 32'd15 : 32'd47));
         ST_QP: syntax_error = !qp_delta_ok;
         ST_PCM_ALIGN:
@@ -441,10 +353,6 @@ module hv_vld_mb
   assign pcm_index = pcm_count;
   assign pcm_plane = pcm_plane_q;
 
-  logic [5:0] cbp_code;
-  logic [5:0] cbp_code_behind;
-  assign cbp_code = mono ? {2'b00, CBP_INTRA_MONO[view.ue_value[3:0]]} : CBP_INTRA_420[view.ue_value[5:0]];
-  assign cbp_code_behind = CBP_INTRA_420[cbp_value];
 
   // a bank is busy from the hand-over until the output stage has read it
   always_ff @(posedge clk or negedge rst_n) begin
