@@ -136,6 +136,19 @@ false). ``ue_len``, ``ue_value`` and ``se_value`` decode the Exp-Golomb
 code at the head of the window. ``ue_valid`` is low when the code has 16
 or more leading zeros, which no element of slice data may use.
 
+``zeros`` holds, for each of the first 32 window positions, the number of
+leading zeros in the 16 bits that start there (16 when all are zero), so
+the prefix of a code behind another one is found by a select instead of a
+count. A count is exact when its one lies in the 32 known bits. Unknown
+bits beyond them read as zero and can only make a count longer, which
+never changes a code that ends within the first 32 bits.
+
+The consume closes a loop from the window register through the consumer
+and back within one cycle. ``window``, ``zeros``, ``bit_pos``,
+``trailing``, ``overrun`` and ``ue_len`` come straight from registers, and
+inside hv_bsf the consume size only selects and shifts values prepared
+from registered state.
+
 Upper-row context
 -----------------
 
