@@ -39,6 +39,9 @@ module hv_bsf_window
   logic [WIN_W-1:0] window;
   logic [CNT_W-1:0] fill;
   logic [VIEW_ZERO_OFFSETS-1:0][4:0] zeros;
+  // the Exp-Golomb fields have their own copy of the head zero count, which keeps their loads
+  // off the count that consumers compare late in the consume loop
+  (* keep *) logic [4:0] ue_zeros;
   logic [2:0] skip_bits;
   logic [2:0] bit_pos;
   logic signed [LEFT_W-1:0] bits_left;
@@ -127,6 +130,7 @@ module hv_bsf_window
       window <= '0;
       fill <= '0;
       zeros <= '0;
+      ue_zeros <= '0;
       skip_bits <= '0;
       bit_pos <= '0;
       view_valid <= 1'b0;
@@ -138,6 +142,7 @@ module hv_bsf_window
       window <= '0;
       fill <= '0;
       zeros <= '0;
+      ue_zeros <= '0;
       skip_bits <= launch ? launch_bit_offset : '0;
       bit_pos <= '0;
       view_valid <= 1'b0;
@@ -147,8 +152,9 @@ module hv_bsf_window
       overrun <= 1'b0;
     end else begin
       window <= joined << shift_bits;
-      fill   <= joined_fill - CNT_W'(shift_bits);
-      zeros  <= zeros_shifted[VIEW_ZERO_OFFSETS-1:0];
+      fill <= joined_fill - CNT_W'(shift_bits);
+      zeros <= zeros_shifted[VIEW_ZERO_OFFSETS-1:0];
+      ue_zeros <= zeros_shifted[0];
       if (skipping) begin
         skip_bits <= '0;
       end
@@ -171,7 +177,7 @@ module hv_bsf_window
   logic [WORD_W-1:0] code_value;
   logic [15:0] code_half;
 
-  assign head_zeros = zeros[0];
+  assign head_zeros = ue_zeros;
   assign head_word  = window[WIN_W-1-:WORD_W];
   assign code_value = head_word >> (5'd31 - {head_zeros[3:0], 1'b0});
   assign code_half  = code_value[16:1];

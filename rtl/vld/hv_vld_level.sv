@@ -8,6 +8,7 @@ module hv_vld_level
 
     input logic [63:0] window,
     input logic [VIEW_ZERO_OFFSETS-1:0][4:0] zeros,
+    input logic [4:0] value_zeros,
 
     output logic        [       5:0] code_bits,
     output logic                     pair_take,
@@ -109,10 +110,10 @@ module hv_vld_level
   logic [LEVEL_CODE_W-1:0] level_magnitude;
 
   always_comb begin
-    prefix = escape ? 5'd16 + head_zeros : head_zeros;
-    level_size = size_at[head_zeros[3:0]];
-    level_len = len_at[head_zeros[3:0]];
-    after_prefix = 16'(window << (head_zeros + 1'b1) >> 48);
+    prefix = escape ? 5'd16 + value_zeros : value_zeros;
+    level_size = size_at[value_zeros[3:0]];
+    level_len = len_at[value_zeros[3:0]];
+    after_prefix = 16'(window << (value_zeros + 1'b1) >> 48);
     suffix = after_prefix >> (5'd16 - level_size);
 
     level_code = LEVEL_CODE_W'(((prefix >= 5'd15) ? 5'd15 : prefix)) << suffix_len;
@@ -147,8 +148,8 @@ module hv_vld_level
   logic [ 9:0] pair_code;
 
   always_comb begin
-    pair_zeros = second_zeros_at[head_zeros[3:0]];
-    pair_suffix_len = pair_short_len + 3'(long_at[head_zeros[3:0]]);
+    pair_zeros = second_zeros_at[value_zeros[3:0]];
+    pair_suffix_len = pair_short_len + 3'(long_at[value_zeros[3:0]]);
     pair_head = 32'(window << level_len >> 32);
     pair_after = 16'(pair_head << (pair_zeros + 1'b1) >> 16);
     pair_code = (10'(pair_zeros) << pair_suffix_len)

@@ -44,14 +44,19 @@ module hv_vld_res
 
   logic [4:0] head_zeros;
   logic [PREFIXES:0] head_is;
+  logic [4:0] value_zeros;
+  logic [PREFIXES:0] value_is;
   logic step;
 
+  // the head zero count comes twice, the copy in ue_len takes the loads outside the code length
   assign head_zeros = view.zeros[0];
+  assign value_zeros = view.ue_len[5:1];
   assign step = job_valid && view_valid;
 
   always_comb begin
     for (int prefix = 0; prefix <= PREFIXES; prefix++) begin
-      head_is[prefix] = (head_zeros == 5'(prefix));
+      head_is[prefix]  = (head_zeros == 5'(prefix));
+      value_is[prefix] = (value_zeros == 5'(prefix));
     end
   end
 
@@ -91,12 +96,14 @@ module hv_vld_res
     token_ones  = '0;
     token_bits  = '0;
     for (int prefix = 0; prefix <= PREFIXES; prefix++) begin
-      if (head_is[prefix]) begin
+      if (value_is[prefix]) begin
         token_valid = token_valid | token_valid_at[prefix];
         token_len   = token_len | token_len_at[prefix];
         token_total = token_total | token_total_at[prefix];
         token_ones  = token_ones | token_ones_at[prefix];
-        token_bits  = token_bits | token_bits_at[prefix];
+      end
+      if (head_is[prefix]) begin
+        token_bits = token_bits | token_bits_at[prefix];
       end
     end
   end
@@ -125,6 +132,7 @@ module hv_vld_res
       .pair_allowed        (pair_allowed),
       .window              (view.window),
       .zeros               (view.zeros),
+      .value_zeros         (value_zeros),
       .code_bits           (level_bits),
       .pair_take           (pair_take),
       .level_value         (level_value),
@@ -214,10 +222,10 @@ module hv_vld_res
       end
       RES_LEVEL, RES_ESCAPE: begin
         bits = level_bits;
-        if (state == RES_LEVEL && head_zeros == 5'd16) begin
+        if (state == RES_LEVEL && value_zeros == 5'd16) begin
           error = 1'b0;
         end else begin
-          error = (state == RES_ESCAPE && head_zeros > 5'd3) || !level_in_range;
+          error = (state == RES_ESCAPE && value_zeros > 5'd3) || !level_in_range;
           if ({1'b0, index} + (pair_take ? 5'd2 : 5'd1) == total && total == job.max_coeff) begin
             done = 1'b1;
             op_next_valid = 1'b1;
@@ -320,7 +328,7 @@ module hv_vld_res
             end
           end
           RES_LEVEL, RES_ESCAPE: begin
-            if (state == RES_LEVEL && head_zeros == 5'd16) begin
+            if (state == RES_LEVEL && value_zeros == 5'd16) begin
               state <= RES_ESCAPE;
             end else if (pair_take) begin
               suffix_len <= pair_next_suffix_len;
@@ -361,7 +369,7 @@ module hv_vld_res
         levels[one] <= sign_bits[2-one] ? COEF_W'(-1) : COEF_W'(1);
       end
     end else if (step && (state == RES_LEVEL || state == RES_ESCAPE) && !(state == RES_LEVEL
-                 && head_zeros == 5'd16)) begin
+                 && value_zeros == 5'd16)) begin
       levels[index] <= level_value;
       if (pair_take) begin
         levels[index+1'b1] <= pair_value;
@@ -387,7 +395,7 @@ module hv_vld_res
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_view;
   assign unused_view = ^{view.bit_pos, view.bits_left, view.bits_left_exact, view.trailing,
-                         view.overrun, view.ue_valid, view.ue_len, view.ue_value, view.se_value,
+                         view.overrun, view.ue_valid, view.ue_len[0], view.ue_value, view.se_value,
                          view.zeros[VIEW_ZERO_OFFSETS-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
