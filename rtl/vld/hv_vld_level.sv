@@ -53,14 +53,16 @@ module hv_vld_level
     end
   end
 
-  // second level behind the first, its prefix is read from the zero counts of the view at the
-  // offset the first prefix gives; the first magnitude only matters through its prefix because
-  // the code reaches three times the suffix size from prefix 3 on, or from prefix 2 for a first
-  // level with its bonus of two
+  // second level behind the first. Its prefix is read from the zero counts at the offset the
+  // first prefix gives, which below prefix 14 is the prefix plus a fixed step, so the counts are
+  // shifted once by the suffix length. The first magnitude only matters through its prefix,
+  // because the code reaches three times the suffix size from prefix 3 on, or from prefix 2 for
+  // a first level with its bonus of two.
   logic [2:0] pair_short_len;
   logic [PREFIXES-1:0] long_at;
   logic [PREFIXES-1:0][5:0] reach_at;
   logic [PREFIXES-1:0][4:0] second_zeros_at;
+  logic [PREFIXES-1:0][4:0] zeros_behind;
   logic [PREFIXES-1:0][5:0] end_at;
   logic [PREFIXES-1:0] fits_at;
   logic [PREFIXES-1:0][5:0] bits_at;
@@ -75,7 +77,14 @@ module hv_vld_level
         long_at[prefix] = (suffix_len < 3'd6) && ((prefix >= 3) || (first_level && prefix == 2));
       end
       reach_at[prefix] = len_at[prefix] + 6'd1 + {3'b000, pair_short_len} + 6'(long_at[prefix]);
-      second_zeros_at[prefix] = zeros[len_at[prefix][4:0]];
+      zeros_behind[prefix] = zeros[5'(prefix+1)+{2'b00, suffix_len}];
+      if (prefix == 15) begin
+        second_zeros_at[prefix] = zeros[28];
+      end else if (prefix == 14 && suffix_len == '0) begin
+        second_zeros_at[prefix] = zeros[19];
+      end else begin
+        second_zeros_at[prefix] = zeros_behind[prefix];
+      end
       end_at[prefix] = reach_at[prefix] + {1'b0, second_zeros_at[prefix]};
       fits_at[prefix] = pair_allowed && !escape && (len_at[prefix] < 6'd31)
           && (reach_at[prefix] <= MAX_BITS) && (second_zeros_at[prefix] < 5'd15)
