@@ -139,14 +139,26 @@ module hv_vld_level
 
     // even codes are positive, odd codes negative
     level_magnitude = (level_code + LEVEL_CODE_W'(2) - LEVEL_CODE_W'(level_code[0])) >> 1;
-    level_in_range = level_code[0] ? (level_magnitude <= LEVEL_CODE_W'(32768))
-                                   : (level_magnitude <= LEVEL_CODE_W'(32767));
     level_value = level_code[0] ? COEF_W'(-level_magnitude) : COEF_W'(level_magnitude);
+  end
 
-    next_suffix_len = (suffix_len == '0) ? 3'd1 : suffix_len;
-    if (level_magnitude > (LEVEL_CODE_W'(3) << (next_suffix_len - 1'b1)) && next_suffix_len < 3'd6) begin
-      next_suffix_len = next_suffix_len + 1'b1;
+  // only an escape code can leave the 16-bit range, its code is in range up to 65535 except
+  // 65534, so the suffix is compared with a limit set by the prefix and the state
+  localparam int unsigned ESCAPE_PREFIXES = 4;
+  logic [ESCAPE_PREFIXES-1:0] escape_in_range_at;
+
+  always_comb begin
+    for (int extra = 0; extra < ESCAPE_PREFIXES; extra++) begin
+      logic [15:0] escape_suffix;
+      logic [16:0] limit;
+      escape_suffix = window[62-extra-:16] >> (3 - extra);
+      limit = 17'(65535 + 4096 - (1 << (13 + extra))) - (17'(15) << suffix_len)
+          - ((suffix_len == '0) ? 17'd15 : 17'd0) - (first_level ? 17'd2 : 17'd0);
+      escape_in_range_at[extra] = ({1'b0, escape_suffix} <= limit)
+          && ({1'b0, escape_suffix} != limit - 1'b1);
     end
+    level_in_range = !escape || (value_zeros >= 5'(ESCAPE_PREFIXES))
+        || escape_in_range_at[value_zeros[1:0]];
   end
 
   // second level value
@@ -172,6 +184,15 @@ module hv_vld_level
     pair_next_suffix_len = pair_suffix_len;
     if (pair_zeros >= 5'd3 && pair_suffix_len < 3'd6) begin
       pair_next_suffix_len = pair_suffix_len + 1'b1;
+    end
+  end
+
+  // the suffix length a level leaves depends on its prefix alone, an escape always raises it
+  always_comb begin
+    if (escape) begin
+      next_suffix_len = (pair_short_len < 3'd6) ? pair_short_len + 1'b1 : pair_short_len;
+    end else begin
+      next_suffix_len = pair_suffix_len;
     end
   end
 

@@ -163,6 +163,7 @@ module hv_vld_res
   logic [4:0] zero_runs;
   logic run_valid;
   logic [3:0] run_value;
+  logic [4:0] run_skip;
   logic second_take;
   logic [3:0] second_value;
   logic [4:0] second_position;
@@ -180,6 +181,7 @@ module hv_vld_res
       .zero_runs   (zero_runs),
       .run_valid   (run_valid),
       .run_value   (run_value),
+      .run_skip    (run_skip),
       .second_take (second_take),
       .second_value(second_value)
   );
@@ -198,7 +200,7 @@ module hv_vld_res
 
   assign first_position = {4'b0000, job.start} + total + {1'b0, zeros_value} - 1'b1;
   assign run_index = {1'b0, index} + zero_runs + 5'd1;
-  assign next_position = position - zero_runs - 5'd1 - {1'b0, run_value};
+  assign next_position = position - 5'd1 - run_skip;
 
   always_comb begin
     bits = '0;

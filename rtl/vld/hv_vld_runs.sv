@@ -13,6 +13,7 @@ module hv_vld_runs
     output logic [4:0] zero_runs,
     output logic       run_valid,
     output logic [3:0] run_value,
+    output logic [4:0] run_skip,
     output logic       second_take,
     output logic [3:0] second_value
 );
@@ -59,6 +60,7 @@ module hv_vld_runs
   logic [HEAD_ONES:0][3:0] len_at;
   logic [HEAD_ONES:0][3:0] value_at;
   logic [HEAD_ONES:0][5:0] bits_at;
+  logic [HEAD_ONES:0][4:0] skip_at;
 
   always_comb begin
     for (int count = 0; count <= HEAD_ONES; count++) begin
@@ -85,6 +87,8 @@ module hv_vld_runs
         .run_before(value_at[count])
     );
 
+    assign skip_at[count] = 5'(count) + {1'b0, value_at[count]};
+
     assign bits_at[count] = {1'b0, offset_at[count]} + (valid_at[count] ? {2'b00, len_at[count]} : 6'd1);
   end
 
@@ -94,12 +98,14 @@ module hv_vld_runs
     zero_runs = '0;
     run_valid = 1'b0;
     run_value = '0;
+    run_skip = '0;
     batched_bits = '0;
     for (int count = 0; count <= HEAD_ONES; count++) begin
       if (runs_are[count]) begin
         zero_runs = zero_runs | 5'(count);
         run_valid = run_valid | valid_at[count];
         run_value = run_value | value_at[count];
+        run_skip = run_skip | skip_at[count];
         batched_bits = batched_bits | bits_at[count];
       end
     end
