@@ -37,10 +37,10 @@ module hv_vld_chk
     input logic                                coef_rd_en,
     input logic                                coef_rd_bank,
     input logic [BLK_IDX_W-1:0]                coef_rd_blk,
-    input logic                                res_step,
-    input logic                                res_pair_take,
-    input logic [          2:0]                res_next_suffix_len,
-    input logic [          2:0]                res_pair_suffix_len
+    input logic                                res_level_done,
+    input logic [          2:0]                res_suffix_len,
+    input logic [         17:0]                res_level_magnitude,
+    input logic [          2:0]                res_next_suffix_len
 );
 
   // producers hold their payload until taken
@@ -110,50 +110,61 @@ module hv_vld_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       coef_rd_en |-> (read_hits_start == '0) && (read_hits_pending == '0));
 
-  // the second level of a pair is read with the suffix length the first one leaves
-  a_pair_suffix :
+  // the suffix length taken from the prefix agrees with the magnitude rule of the standard
+  logic [2:0] suffix_from_magnitude;
+
+  always_comb begin
+    suffix_from_magnitude = (res_suffix_len == '0) ? 3'd1 : res_suffix_len;
+    if (res_level_magnitude > (18'd3 << (suffix_from_magnitude - 1'b1))
+        && suffix_from_magnitude < 3'd6) begin
+      suffix_from_magnitude = suffix_from_magnitude + 1'b1;
+    end
+  end
+
+  a_suffix_from_prefix :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_step && res_pair_take |-> res_pair_suffix_len == res_next_suffix_len);
+      res_level_done |-> res_next_suffix_len == suffix_from_magnitude);
 
 endmodule
 
 bind hv_vld hv_vld_chk u_hv_vld_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .cmd_eng_clear        (cmd_eng_clear),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_eng_clear(cmd_eng_clear),
     .vld_bsf_consume_valid(vld_bsf_consume_valid),
-    .vld_bsf_consume_bits (vld_bsf_consume_bits),
-    .bsf_vld_view_valid   (bsf_vld_view_valid),
-    .vld_itq_coef_valid   (vld_itq_coef_valid),
-    .itq_vld_coef_ready   (itq_vld_coef_ready),
-    .vld_itq_coef         (vld_itq_coef),
-    .vld_itq_mb_valid     (vld_itq_mb_valid),
-    .itq_vld_mb_ready     (itq_vld_mb_ready),
-    .vld_itq_mb           (vld_itq_mb),
-    .vld_nbr_syn_wr_valid (vld_nbr_syn_wr_valid),
-    .nbr_vld_syn_wr_ready (nbr_vld_syn_wr_ready),
-    .vld_nbr_syn_wr       (vld_nbr_syn_wr),
-    .vld_bsf_start_valid  (vld_bsf_start_valid),
-    .bsf_vld_start_ready  (bsf_vld_start_ready),
-    .vld_bsf_start        (vld_bsf_start),
-    .parse_abort          (parse_abort),
-    .parse_bank           (bank),
-    .push_valid           (push_valid),
-    .push_has_bank        (push_entry.has_bank),
-    .coef_write_start     (u_coef.start_write),
-    .coef_start_pending   (u_coef.start_pending),
-    .coef_start_blk       (u_coef.start_blk),
-    .coef_start_bank      (u_coef.start_bank),
-    .coef_write_pending   (u_coef.write_pending),
-    .coef_write_now       (u_coef.write_now),
-    .coef_write_blk       (u_coef.write_blk),
-    .coef_write_bank      (u_coef.write_bank),
-    .coef_rd_en           (u_coef.rd_en),
-    .coef_rd_bank         (u_coef.rd_bank),
-    .coef_rd_blk          (u_coef.rd_blk),
-    .res_step             (u_res.step),
-    .res_pair_take        (u_res.pair_take),
-    .res_next_suffix_len  (u_res.next_suffix_len),
-    .res_pair_suffix_len  (u_res.u_level.pair_suffix_len)
+    .vld_bsf_consume_bits(vld_bsf_consume_bits),
+    .bsf_vld_view_valid(bsf_vld_view_valid),
+    .vld_itq_coef_valid(vld_itq_coef_valid),
+    .itq_vld_coef_ready(itq_vld_coef_ready),
+    .vld_itq_coef(vld_itq_coef),
+    .vld_itq_mb_valid(vld_itq_mb_valid),
+    .itq_vld_mb_ready(itq_vld_mb_ready),
+    .vld_itq_mb(vld_itq_mb),
+    .vld_nbr_syn_wr_valid(vld_nbr_syn_wr_valid),
+    .nbr_vld_syn_wr_ready(nbr_vld_syn_wr_ready),
+    .vld_nbr_syn_wr(vld_nbr_syn_wr),
+    .vld_bsf_start_valid(vld_bsf_start_valid),
+    .bsf_vld_start_ready(bsf_vld_start_ready),
+    .vld_bsf_start(vld_bsf_start),
+    .parse_abort(parse_abort),
+    .parse_bank(bank),
+    .push_valid(push_valid),
+    .push_has_bank(push_entry.has_bank),
+    .coef_write_start(u_coef.start_write),
+    .coef_start_pending(u_coef.start_pending),
+    .coef_start_blk(u_coef.start_blk),
+    .coef_start_bank(u_coef.start_bank),
+    .coef_write_pending(u_coef.write_pending),
+    .coef_write_now(u_coef.write_now),
+    .coef_write_blk(u_coef.write_blk),
+    .coef_write_bank(u_coef.write_bank),
+    .coef_rd_en(u_coef.rd_en),
+    .coef_rd_bank(u_coef.rd_bank),
+    .coef_rd_blk(u_coef.rd_blk),
+    .res_level_done       (u_res.step && !u_res.error && (u_res.state == u_res.RES_LEVEL
+        && u_res.value_zeros != 5'd16 || u_res.state == u_res.RES_ESCAPE)),
+    .res_suffix_len(u_res.suffix_len),
+    .res_level_magnitude(u_res.u_level.level_magnitude),
+    .res_next_suffix_len(u_res.next_suffix_len)
 );
 /* verilator lint_on SYNCASYNCNET */
