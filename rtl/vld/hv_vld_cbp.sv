@@ -116,7 +116,8 @@ module hv_vld_cbp
   end
 
   assign cbp_behind_bad = (cbp_value > 6'd47);
-  assign cbp_code = mono ? {2'b00, CBP_INTRA_MONO[view.ue_value[3:0]]} : CBP_INTRA_420[view.ue_value[5:0]];
+  assign cbp_code = mono ? {2'b00, CBP_INTRA_MONO[view.ue_value[3:0]]}
+                         : CBP_INTRA_420[view.ue_value[5:0]];
   assign cbp_code_behind = CBP_INTRA_420[cbp_value];
 
   /* verilator lint_off UNUSEDSIGNAL */

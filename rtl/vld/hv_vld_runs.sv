@@ -89,7 +89,8 @@ module hv_vld_runs
 
     assign skip_at[count] = 5'(count) + {1'b0, value_at[count]};
 
-    assign bits_at[count] = {1'b0, offset_at[count]} + (valid_at[count] ? {2'b00, len_at[count]} : 6'd1);
+    assign bits_at[count] = {1'b0, offset_at[count]}
+        + (valid_at[count] ? {2'b00, len_at[count]} : 6'd1);
   end
 
   logic [5:0] batched_bits;
@@ -139,7 +140,8 @@ module hv_vld_runs
       .run_before(second_value)
   );
 
-  assign second_take = (zeros_left <= 4'd6) && runs_are[0] && valid_at[0] && (value_at[0] < zeros_left)
+  assign second_take = (zeros_left <= 4'd6) && runs_are[0] && valid_at[0]
+      && (value_at[0] < zeros_left)
       && second_room && second_valid && (second_value < second_zeros_left);
 
   always_comb begin
