@@ -83,76 +83,6 @@ module hv_vld_mb
   localparam int unsigned LIMIT_W = $clog2(PARSE_MB_CYCLE_LIMIT + 1);
   localparam logic [QP_W-1:0] QP_DEFAULT = QP_W'(26);
 
-  // coded_block_pattern for intra macroblocks (ITU-T H.264, table 9-4)
-  localparam logic [47:0][5:0] CBP_INTRA_420 = {
-    6'd41,
-    6'd38,
-    6'd40,
-    6'd36,
-    6'd34,
-    6'd33,
-    6'd32,
-    6'd25,
-    6'd22,
-    6'd9,
-    6'd6,
-    6'd24,
-    6'd20,
-    6'd18,
-    6'd17,
-    6'd8,
-    6'd4,
-    6'd2,
-    6'd1,
-    6'd44,
-    6'd42,
-    6'd37,
-    6'd35,
-    6'd28,
-    6'd26,
-    6'd21,
-    6'd19,
-    6'd12,
-    6'd10,
-    6'd5,
-    6'd3,
-    6'd16,
-    6'd46,
-    6'd45,
-    6'd43,
-    6'd39,
-    6'd14,
-    6'd13,
-    6'd11,
-    6'd7,
-    6'd30,
-    6'd29,
-    6'd27,
-    6'd23,
-    6'd0,
-    6'd15,
-    6'd31,
-    6'd47
-  };
-  localparam logic [15:0][3:0] CBP_INTRA_MONO = {
-    4'd9,
-    4'd6,
-    4'd8,
-    4'd4,
-    4'd2,
-    4'd1,
-    4'd12,
-    4'd10,
-    4'd5,
-    4'd3,
-    4'd14,
-    4'd13,
-    4'd11,
-    4'd7,
-    4'd0,
-    4'd15
-  };
-
   state_e state;
   bsf_view_t view;
   logic view_valid;
@@ -183,18 +113,34 @@ module hv_vld_mb
   assign i16_type  = ue_code - 5'd1;
   assign i16_group = i16_type[4:2];
 
-  // four prediction mode elements, each a flag or a flag and three bits
+  // four prediction mode elements, each a flag or a flag and three bits, matched against the
+  // sixteen flag patterns so that no element waits for the length of the one before
   logic [5:0] mode_bits;
   assign mode_8x8 = transform_8x8;
 
   always_comb begin
     mode_bits = '0;
-    for (int member = 0; member < 4; member++) begin
-      logic [3:0] element;
-      element = 4'(view.window << mode_bits >> 60);
-      mode_flag[member] = element[3];
-      mode_rem[member] = element[2:0];
-      mode_bits = mode_bits + (element[3] ? 6'd1 : 6'd4);
+    mode_flag = '0;
+    mode_rem  = '0;
+    for (int pattern = 0; pattern < 16; pattern++) begin
+      int offset;
+      logic match;
+      logic [3:0][2:0] rem;
+      offset = 0;
+      match = 1'b1;
+      rem = '0;
+      for (int member = 0; member < 4; member++) begin
+        match = match && (view.window[63-offset] == pattern[member]);
+        if (!pattern[member]) begin
+          rem[member] = view.window[62-offset-:3];
+        end
+        offset = offset + (pattern[member] ? 1 : 4);
+      end
+      if (match) begin
+        mode_bits = mode_bits | 6'(offset);
+        mode_flag = mode_flag | 4'(pattern);
+        mode_rem  = mode_rem | rem;
+      end
     end
   end
 
@@ -277,29 +223,23 @@ module hv_vld_mb
 
   assign job_valid = (state == ST_RESIDUAL);
 
-  // coded_block_pattern behind intra_chroma_pred_mode, whose valid codes are 1, 3 or 5 bits, read
-  // in the same cycle when its own code is at most 11 bits
-  logic [15:0] cbp_head;
-  logic [4:0] cbp_zeros;
-  logic [10:0] cbp_bits;
-  logic [5:0] cbp_value;
-  logic [5:0] cbp_len;
+  // coded_block_pattern, alone or behind intra_chroma_pred_mode
   logic cbp_take;
+  logic [5:0] pair_len;
+  logic cbp_behind_bad;
+  logic [5:0] cbp_code;
+  logic [5:0] cbp_code_behind;
 
-  always_comb begin
-    cbp_head  = 16'(view.window << view.ue_len >> 48);
-    cbp_zeros = 5'd16;
-    for (int b = 0; b < 16; b++) begin
-      if (cbp_head[b]) begin
-        cbp_zeros = 5'(15 - b);
-      end
-    end
-    cbp_bits = 11'(cbp_head >> (5'd15 - {cbp_zeros[3:0], 1'b0}));
-    cbp_value = 6'(cbp_bits - 11'd1);
-    cbp_len = {cbp_zeros, 1'b1};
-    cbp_take  = (state == ST_CHROMA) && (kind != MB_I16X16) && (view.ue_len <= 6'd5)
-        && (cbp_zeros <= 5'd5);
-  end
+  hv_vld_cbp u_cbp (
+      .mono           (mono),
+      .pair_allowed   ((state == ST_CHROMA) && (kind != MB_I16X16)),
+      .view           (view),
+      .cbp_take       (cbp_take),
+      .pair_len       (pair_len),
+      .cbp_behind_bad (cbp_behind_bad),
+      .cbp_code       (cbp_code),
+      .cbp_code_behind(cbp_code_behind)
+  );
 
   // consumption by the header states
   logic parse_state;
@@ -318,7 +258,7 @@ module hv_vld_mb
       unique case (state)
         ST_MB_TYPE, ST_CHROMA, ST_CBP, ST_QP: begin
           header_consume = view.ue_valid;
-          header_bits = cbp_take ? view.ue_len + cbp_len : view.ue_len;
+          header_bits = cbp_take ? pair_len : view.ue_len;
         end
         ST_TRANSFORM: begin
           header_consume = 1'b1;
@@ -376,7 +316,7 @@ module hv_vld_mb
         ST_PRED: syntax_error = mode_bad;
         ST_CHROMA:
         syntax_error = !ue_ok || (ue_code > 5'd3) || planar_missing(ue_code[1:0], 2'd2, 2'd1) ||
-            (cbp_take && cbp_value > 6'd47);
+            (cbp_take && cbp_behind_bad);
         ST_CBP: syntax_error = !view.ue_valid || (view.ue_value > (mono ? 32'd15 : 32'd47));
         ST_QP: syntax_error = !qp_delta_ok;
         ST_PCM_ALIGN:
@@ -413,10 +353,6 @@ module hv_vld_mb
   assign pcm_index = pcm_count;
   assign pcm_plane = pcm_plane_q;
 
-  logic [5:0] cbp_code;
-  logic [5:0] cbp_code_behind;
-  assign cbp_code = mono ? {2'b00, CBP_INTRA_MONO[view.ue_value[3:0]]} : CBP_INTRA_420[view.ue_value[5:0]];
-  assign cbp_code_behind = CBP_INTRA_420[cbp_value];
 
   // a bank is busy from the hand-over until the output stage has read it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -581,7 +517,8 @@ module hv_vld_mb
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{view.bits_left, view.bits_left_exact, view.ue_value[31:6], cmd_pic_cfg};
+  assign unused_inputs = ^{view.bits_left, view.bits_left_exact, view.ue_value[31:6], view.zeros,
+                         cmd_pic_cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
