@@ -1,11 +1,14 @@
 module hv_ipred
   import hv_pkg::*;
   import hv_ipred_pkg::*;
-(
+#(
+    // with INTER_EN low the inter ports are ignored and inter macroblocks are predicted as zero
+    parameter bit INTER_EN = 1'b1
+) (
     input  logic        clk,
     input  logic        rst_n,
     input  logic        cmd_pic_start,
-    // only the chroma format and constrained_intra_pred are read here
+    // only the chroma format, constrained_intra_pred and conceal_ref_valid are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  pic_cfg_t    cmd_pic_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -17,6 +20,15 @@ module hv_ipred
     input  logic        itq_ipred_mb_valid,
     output logic        ipred_itq_mb_ready,
     input  mb_res_t     itq_ipred_mb,
+    input  logic        interp_ipred_pred_valid,
+    output logic        ipred_interp_pred_ready,
+    // the block index is checked, not used, because blocks arrive in order
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pix_blk_t    interp_ipred_pred,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        mvp_ipred_mot_valid,
+    output logic        ipred_mvp_mot_ready,
+    input  mb_motion_t  mvp_ipred_mot,
     output logic        ipred_nbr_unf_wr_valid,
     input  logic        nbr_ipred_unf_wr_ready,
     output nbr_unf_t    ipred_nbr_unf_wr,
@@ -37,6 +49,7 @@ module hv_ipred
   localparam int unsigned PIX_DEPTH = 8;
   localparam int unsigned PIX_COUNT_W = $clog2(PIX_DEPTH + 1);
   localparam int unsigned REC_DEPTH = 2;
+  localparam int unsigned MOT_DEPTH = 2;
   localparam int unsigned RES_BANK_BLKS = NUM_PIX_BLKS;
   localparam int unsigned RES_DEPTH = 2 * RES_BANK_BLKS;
   localparam int unsigned RES_ADDR_W = $clog2(RES_DEPTH);
@@ -49,17 +62,33 @@ module hv_ipred
   // picture configuration
   logic cfg_mono;
   logic cfg_cip;
+  logic cfg_conceal_copy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_mono <= 1'b0;
-      cfg_cip  <= 1'b0;
+      cfg_cip <= 1'b0;
+      cfg_conceal_copy <= 1'b0;
     end else if (clear) begin
       cfg_mono <= 1'b0;
-      cfg_cip  <= 1'b0;
+      cfg_cip <= 1'b0;
+      cfg_conceal_copy <= 1'b0;
     end else if (cmd_pic_start) begin
       cfg_mono <= (cmd_pic_cfg.chroma == CHROMA_MONO);
-      cfg_cip  <= cmd_pic_cfg.constrained_intra_pred;
+      cfg_cip <= cmd_pic_cfg.constrained_intra_pred;
+      cfg_conceal_copy <= INTER_EN && cmd_pic_cfg.conceal_ref_valid;
+    end
+  end
+
+  // predicted blocks, captured as the sequencer issues them
+  logic   interp_valid;
+  pix16_t inter_pix;
+
+  assign interp_valid = INTER_EN && interp_ipred_pred_valid;
+
+  always_ff @(posedge clk) begin
+    if (interp_valid && ipred_interp_pred_ready) begin
+      inter_pix <= interp_ipred_pred.pix;
     end
   end
 
@@ -102,18 +131,22 @@ module hv_ipred
   logic nbr_in_ready;
 
   hv_ipred_seq #(
-      .PIX_DEPTH(PIX_DEPTH)
+      .PIX_DEPTH(PIX_DEPTH),
+      .INTER_EN (INTER_EN)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
       .cfg_seq_mono(cfg_mono),
       .cfg_seq_cip(cfg_cip),
+      .cfg_seq_conceal_copy(cfg_conceal_copy),
       .itq_seq_mb_valid(itq_ipred_mb_valid),
       .seq_itq_mb_ready(ipred_itq_mb_ready),
       .itq_seq_mb(itq_ipred_mb),
       .itq_seq_res_valid(itq_ipred_res_valid),
       .seq_itq_res_ready(ipred_itq_res_ready),
+      .interp_seq_pred_valid(interp_valid),
+      .seq_interp_pred_ready(ipred_interp_pred_ready),
       .seq_ram_wr_bank(seq_ram_wr_bank),
       .seq_ram_rd_bank(seq_ram_rd_bank),
       .nbr_seq_up_valid(nbr_ipred_unf_up_valid),
@@ -265,6 +298,7 @@ module hv_ipred
       .clear(clear),
       .seq_pred_valid(seq_pred_valid),
       .seq_pred_job(seq_pred_job),
+      .seq_pred_inter_pix(inter_pix),
       .ctx_pred_edge(ctx_pred_edge),
       .plane_pred_valid(plane_pred_valid),
       .plane_pred_comp(plane_pred_comp),
@@ -322,6 +356,35 @@ module hv_ipred
   assign pix_out_ready = dbf_ipred_pix_ready && !blocks_done;
   assign ipred_dbf_pix = pix_out;
 
+  // motion records, one per macroblock of every kind
+  mb_motion_t mot_out;
+  logic mot_out_valid;
+  logic mot_in_ready;
+  logic mot_present;
+  // the depth is fixed, the count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(MOT_DEPTH + 1)-1:0] mot_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hv_fifo #(
+      .WIDTH($bits(mb_motion_t)),
+      .DEPTH(MOT_DEPTH)
+  ) u_mot_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(INTER_EN && mvp_ipred_mot_valid),
+      .in_ready(mot_in_ready),
+      .in_data(mvp_ipred_mot),
+      .out_valid(mot_out_valid),
+      .out_ready(ipred_dbf_mb_valid && dbf_ipred_mb_ready),
+      .out_data(mot_out),
+      .count(mot_count)
+  );
+
+  assign ipred_mvp_mot_ready = INTER_EN && mot_in_ready;
+  assign mot_present = !INTER_EN || mot_out_valid;
+
   // macroblock records out
   mb_info_t rec_out;
   logic rec_out_valid;
@@ -337,14 +400,14 @@ module hv_ipred
       .in_ready(rec_in_ready),
       .in_data(seq_out_info),
       .out_valid(rec_out_valid),
-      .out_ready(dbf_ipred_mb_ready && blocks_done),
+      .out_ready(dbf_ipred_mb_ready && blocks_done && mot_present),
       .out_data(rec_out),
       .count(rec_count)
   );
 
-  assign ipred_dbf_mb_valid  = rec_out_valid && blocks_done;
+  assign ipred_dbf_mb_valid  = rec_out_valid && blocks_done && mot_present;
   assign ipred_dbf_mb.info   = rec_out;
-  assign ipred_dbf_mb.motion = '0;
+  assign ipred_dbf_mb.motion = INTER_EN ? mot_out : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,6 +456,7 @@ module hv_ipred
   assign ipred_nbr_unf_wr_valid = nbr_out_valid;
   assign ipred_nbr_unf_wr = nbr_unf_t'({(NBR_UNF_BITS - NBR_UNF_USED)'(0), nbr_out});
 
-  assign ipred_cmd_idle = seq_cmd_idle && !pix_out_valid && !rec_out_valid && !nbr_out_valid;
+  assign ipred_cmd_idle = seq_cmd_idle && !pix_out_valid && !rec_out_valid && !nbr_out_valid
+      && !mot_out_valid;
 
 endmodule

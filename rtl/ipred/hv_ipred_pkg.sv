@@ -84,6 +84,7 @@ package hv_ipred_pkg;
     logic [PIX_W-1:0]     fixed;
     logic                 res_en;
     logic                 inner;
+    logic                 inter;
   } job_t;
 
   typedef logic [EDGE_N-1:0][PIX_W-1:0] edge_t;

@@ -7,6 +7,7 @@ module hv_ipred_pred
     input  logic                        clear,
     input  logic                        seq_pred_valid,
     input  job_t                        seq_pred_job,
+    input  pix16_t                      seq_pred_inter_pix,
     input  edge_t                       ctx_pred_edge,
     input  logic                        plane_pred_valid,
     input  comp_e                       plane_pred_comp,
@@ -77,6 +78,23 @@ module hv_ipred_pred
     end
     if (valid_s3) begin
       job_s4 <= job_s3;
+    end
+  end
+
+  // predicted samples of inter blocks
+  pix16_t inter_s1;
+  pix16_t inter_s2;
+  pix16_t inter_s3;
+
+  always_ff @(posedge clk) begin
+    if (seq_pred_valid && seq_pred_job.inter) begin
+      inter_s1 <= seq_pred_inter_pix;
+    end
+    if (valid_s1 && job_s1.inter) begin
+      inter_s2 <= inter_s1;
+    end
+    if (valid_s2 && job_s2.inter) begin
+      inter_s3 <= inter_s2;
     end
   end
 
@@ -280,6 +298,9 @@ module hv_ipred_pred
         SRC_FIXED: pred_next[p] = job_s3.fixed;
         default: pred_next[p] = plane_pix[p];
       endcase
+      if (job_s3.inter) begin
+        pred_next[p] = inter_s3[p];
+      end
     end
   end
 

@@ -3,6 +3,7 @@ module hv_ipred_seq
   import hv_ipred_pkg::*;
 #(
     parameter  int unsigned PIX_DEPTH   = 8,
+    parameter  bit          INTER_EN    = 1'b1,
     localparam int unsigned PIX_COUNT_W = $clog2(PIX_DEPTH + 1)
 ) (
     input  logic                       clk,
@@ -10,11 +11,14 @@ module hv_ipred_seq
     input  logic                       clear,
     input  logic                       cfg_seq_mono,
     input  logic                       cfg_seq_cip,
+    input  logic                       cfg_seq_conceal_copy,
     input  logic                       itq_seq_mb_valid,
     output logic                       seq_itq_mb_ready,
     input  mb_res_t                    itq_seq_mb,
     input  logic                       itq_seq_res_valid,
     output logic                       seq_itq_res_ready,
+    input  logic                       interp_seq_pred_valid,
+    output logic                       seq_interp_pred_ready,
     output logic                       seq_ram_wr_bank,
     output logic                       seq_ram_rd_bank,
     input  logic                       nbr_seq_up_valid,
@@ -139,6 +143,12 @@ module hv_ipred_seq
 
   assign left_in_pic = (info.mb_x != '0);
   assign conceal = (info.kind == MB_CONCEAL);
+
+  // inter and copy-concealed macroblocks take their 24 blocks from hv_interp
+  logic predicted;
+
+  assign predicted = INTER_EN && ((info.kind == MB_P) || (info.kind == MB_B) || (info.kind == MB_P_SKIP)
+      || (info.kind == MB_B_SKIP) || (conceal && cfg_seq_conceal_copy));
 
   // a concealed macroblock takes every decoded neighbour inside the picture
   always_ff @(posedge clk) begin
@@ -279,6 +289,7 @@ module hv_ipred_seq
     needs_dc = 1'b0;
     job.blk = blk;
     job.res_en = res_sent[blk] && !conceal;
+    job.inter = predicted;
     job.dc_rule = DC_BOTH;
     job.src = SRC_FIXED;
     if (blk < BLK_IDX_W'(BLK_CB)) begin
@@ -359,13 +370,13 @@ module hv_ipred_seq
             I16_PLANE: job.src = SRC_PLANE;
           endcase
         end
-        MB_CONCEAL: needs_dc = 1'b1;
-        // inter prediction arrives with the inter path, zero until then
+        MB_CONCEAL: needs_dc = !predicted;
         default: job.fixed = '0;
       endcase
     end else if (cfg_seq_mono) begin
       job.fixed  = PIX_W'(128);
       job.res_en = 1'b0;
+      job.inter  = 1'b0;
     end else begin
       job.top_avail  = avail_b;
       job.left_avail = avail_a;
@@ -387,7 +398,7 @@ module hv_ipred_seq
             CHROMA_PLANE: job.src = SRC_PLANE;
           endcase
         end
-        MB_CONCEAL: job.src = SRC_DC;
+        MB_CONCEAL: job.src = predicted ? SRC_FIXED : SRC_DC;
         default: job.fixed = '0;
       endcase
     end
@@ -415,7 +426,9 @@ module hv_ipred_seq
   assign feedback_ok = !job.inner || (job.size8 && job.quad != 2'd0)
       || (!seq_pred_valid && (pred_seq_busy[2:0] == '0));
   assign param_ok = (job.src == SRC_PLANE) ? plane_ready[job.comp] : (!needs_dc || dc_ready);
-  assign issue = (state == SEQ_RUN) && credit_ok && feedback_ok && param_ok;
+  assign issue = (state == SEQ_RUN) && credit_ok && feedback_ok && param_ok
+      && (!predicted || interp_seq_pred_valid);
+  assign seq_interp_pred_ready = issue && predicted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -135,6 +135,11 @@ module hv_top
   logic itq_ipred_mb_valid;
   logic ipred_itq_mb_ready;
   mb_res_t itq_ipred_mb;
+  // the inter links of hv_ipred are tied off until the inter units are placed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ipred_interp_pred_ready;
+  logic ipred_mvp_mot_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ipred_dbf_pix_valid;
   logic dbf_ipred_pix_ready;
   pix_blk_t ipred_dbf_pix;
@@ -371,7 +376,9 @@ module hv_top
       .itq_ipred_mb(itq_ipred_mb)
   );
 
-  hv_ipred u_ipred (
+  hv_ipred #(
+      .INTER_EN(1'b0)
+  ) u_ipred (
       .clk(clk),
       .rst_n(rst_sync_n),
       .cmd_pic_start(cmd_pic_start),
@@ -384,6 +391,12 @@ module hv_top
       .itq_ipred_mb_valid(itq_ipred_mb_valid),
       .ipred_itq_mb_ready(ipred_itq_mb_ready),
       .itq_ipred_mb(itq_ipred_mb),
+      .interp_ipred_pred_valid(1'b0),
+      .ipred_interp_pred_ready(ipred_interp_pred_ready),
+      .interp_ipred_pred('0),
+      .mvp_ipred_mot_valid(1'b0),
+      .ipred_mvp_mot_ready(ipred_mvp_mot_ready),
+      .mvp_ipred_mot('0),
       .ipred_nbr_unf_wr_valid(ipred_nbr_unf_wr_valid),
       .nbr_ipred_unf_wr_ready(nbr_ipred_unf_wr_ready),
       .ipred_nbr_unf_wr(ipred_nbr_unf_wr),

@@ -29,8 +29,8 @@ void luma4x4_origin(int blk, int* x, int* y) {
 
 }  // namespace
 
-Picture::Picture(int width_mbs, int height_mbs, bool mono, bool cip)
-    : w_(width_mbs), h_(height_mbs), mono_(mono), cip_(cip) {
+Picture::Picture(int width_mbs, int height_mbs, bool mono, bool cip, bool conceal_copy)
+    : w_(width_mbs), h_(height_mbs), mono_(mono), cip_(cip), conceal_copy_(conceal_copy) {
   luma_.assign(static_cast<size_t>(w_ * 16 * h_ * 16), 0);
   chroma_[0].assign(static_cast<size_t>(w_ * 8 * h_ * 8), 0);
   chroma_[1].assign(static_cast<size_t>(w_ * 8 * h_ * 8), 0);
@@ -39,6 +39,8 @@ Picture::Picture(int width_mbs, int height_mbs, bool mono, bool cip)
   written_.resize(static_cast<size_t>(w_ * h_));
   stored_.resize(static_cast<size_t>(w_ * h_));
 }
+
+bool Picture::predicted(int kind) const { return is_inter(kind) || (kind == KIND_CONCEAL && conceal_copy_); }
 
 Avail Picture::avail(int x, int y, int kind, int slice) const {
   Avail av;
@@ -619,12 +621,19 @@ std::array<Block, 24> Picture::decode(const Macroblock& mb) {
       }
       break;
     default:
-      if (mb.kind == KIND_I16X16) {
+      if (predicted(mb.kind)) {
+        for (int blk = 0; blk < 16; blk++) {
+          int xo;
+          int yo;
+          luma4x4_origin(blk, &xo, &yo);
+          for (int k = 0; k < 16; k++) pred_luma_[yo + k / 4][xo + k % 4] = mb.pred[blk][k];
+        }
+      } else if (mb.kind == KIND_I16X16) {
         intra16x16(mb.i16_mode);
       } else if (mb.kind == KIND_CONCEAL) {
         intra16x16(2);
       } else {
-        // I_PCM, and inter until the inter prediction input exists
+        // I_PCM
         for (int y = 0; y < 16; y++)
           for (int x = 0; x < 16; x++) pred_luma_[y][x] = 0;
       }
@@ -649,6 +658,9 @@ std::array<Block, 24> Picture::decode(const Macroblock& mb) {
     }
     if (intra) {
       chroma(comp, mb.chroma_mode);
+    } else if (predicted(mb.kind)) {
+      for (int cb = 0; cb < 4; cb++)
+        for (int k = 0; k < 16; k++) pred_chroma_[comp][4 * (cb / 2) + k / 4][4 * (cb % 2) + k % 4] = mb.pred[16 + 4 * comp + cb][k];
     } else if (mb.kind == KIND_CONCEAL) {
       chroma(comp, 0);
     } else {

@@ -39,6 +39,7 @@ struct Macroblock {
   int modes[16] = {};  // Intra4x4PredMode, or Intra8x8PredMode repeated per 8x8 block
   uint32_t res_sent = 0;
   int res[24][16] = {};
+  uint8_t pred[24][16] = {};  // blocks from inter prediction, in block order
 };
 
 using Block = std::array<uint8_t, 16>;
@@ -53,7 +54,10 @@ struct Avail {
 
 class Picture {
  public:
-  Picture(int width_mbs, int height_mbs, bool mono, bool cip);
+  Picture(int width_mbs, int height_mbs, bool mono, bool cip, bool conceal_copy);
+
+  // the macroblock is reconstructed from the inter prediction blocks
+  bool predicted(int kind) const;
 
   // availability of the macroblock at (x, y) given its kind and slice; the
   // rows above come from the stored records, the left from the decoded one
@@ -91,7 +95,7 @@ class Picture {
   void chroma(int comp, int mode);
 
   int w_, h_;
-  bool mono_, cip_;
+  bool mono_, cip_, conceal_copy_;
   std::vector<uint8_t> luma_;    // whole picture
   std::vector<uint8_t> chroma_[2];
   std::vector<int> kind_;

@@ -1,13 +1,15 @@
 module tb_hv_ipred
   import hv_pkg::*;
 #(
-    localparam int unsigned INFO_W = $bits(mb_info_t)
+    localparam int unsigned INFO_W = $bits(mb_info_t),
+    localparam int unsigned MOT_W  = $bits(mb_motion_t)
 ) (
     input  logic clk,
     input  logic rst_n,
     input  logic pic_start,
     input  logic cfg_mono,
     input  logic cfg_cip,
+    input  logic cfg_conceal_copy,
     input  logic eng_clear,
     output logic idle,
 
@@ -28,6 +30,15 @@ module tb_hv_ipred
     input  logic [      23:0] mb_res_sent,
     input  logic [      54:0] mb_misc,
     output logic [INFO_W-1:0] mb_info_bits,
+
+    input  logic         pred_valid,
+    output logic         pred_ready,
+    input  logic [  4:0] pred_blk,
+    input  logic [127:0] pred_data,
+
+    input  logic             mot_valid,
+    output logic             mot_ready,
+    input  logic [MOT_W-1:0] mot_data,
 
     input  logic         up_valid,
     output logic         up_ready,
@@ -62,7 +73,7 @@ module tb_hv_ipred
     output logic              rec_valid,
     input  logic              rec_ready,
     output logic [INFO_W-1:0] rec_info,
-    output logic              rec_motion_zero
+    output logic [ MOT_W-1:0] rec_motion
 );
 
   pic_cfg_t cfg;
@@ -72,11 +83,13 @@ module tb_hv_ipred
   nbr_unf_t wr;
   pix_blk_t pix;
   mb_rec_t rec;
+  pix_blk_t pred;
 
   always_comb begin
     cfg = '0;
     cfg.chroma = cfg_mono ? CHROMA_MONO : CHROMA_420;
     cfg.constrained_intra_pred = cfg_cip;
+    cfg.conceal_ref_valid = cfg_conceal_copy;
     cfg.width_mbs = 9'd5;
     cfg.height_mbs = 9'd5;
   end
@@ -111,6 +124,8 @@ module tb_hv_ipred
   assign mb_info_bits = mb.info;
   assign res.blk = res_blk;
   assign res.res = res_data;
+  assign pred.blk = pred_blk;
+  assign pred.pix = pred_data;
 
   // rows that are not read get filler so that a wrong row shows
   always_comb begin
@@ -148,6 +163,12 @@ module tb_hv_ipred
       .itq_ipred_mb_valid(mb_valid),
       .ipred_itq_mb_ready(mb_ready),
       .itq_ipred_mb(mb),
+      .interp_ipred_pred_valid(pred_valid),
+      .ipred_interp_pred_ready(pred_ready),
+      .interp_ipred_pred(pred),
+      .mvp_ipred_mot_valid(mot_valid),
+      .ipred_mvp_mot_ready(mot_ready),
+      .mvp_ipred_mot(mot_data),
       .ipred_nbr_unf_wr_valid(wr_valid),
       .nbr_ipred_unf_wr_ready(wr_ready),
       .ipred_nbr_unf_wr(wr),
@@ -173,6 +194,6 @@ module tb_hv_ipred
   assign pix_blk = pix.blk;
   assign pix_data = pix.pix;
   assign rec_info = rec.info;
-  assign rec_motion_zero = (rec.motion == '0);
+  assign rec_motion = rec.motion;
 
 endmodule

@@ -18,12 +18,15 @@ using namespace ipred_golden;
 namespace {
 
 constexpr int kInfoWords = (sizeof(Vtb_hv_ipred::mb_info_bits) / sizeof(uint32_t));
+constexpr int kMotionWords = (sizeof(Vtb_hv_ipred::mot_data) / sizeof(uint32_t));
+constexpr int kMotionBits = 16 + 16 + 16 * 2 * 33;
 
 struct Job {
   Macroblock mb;
   uint64_t misc = 0;
   std::array<Block, 24> expect{};
   std::vector<uint32_t> info_bits;  // captured when the record was taken
+  std::vector<uint32_t> motion;     // record from vector prediction, returned with the macroblock
 };
 
 struct Options {
@@ -32,11 +35,14 @@ struct Options {
   bool mono = false;
   bool cip = false;
   bool alter_above = false;
+  bool conceal_copy = false;
   bool worst_case = false;  // every 4x4 block in a mode using the top right, chroma plane
+  bool inter_worst = false;  // bi-predicted macroblocks with every block coded
   int profile = 0;
   int valid_pct = 80;  // input valid probability per cycle
   int ready_pct = 70;  // output ready probability per cycle
   int clear_after = -1;  // cycles before an engine clear, or -1
+  bool clear_by_reset = false;  // the cut is a reset instead of an engine clear
 };
 
 struct Coverage {
@@ -46,6 +52,12 @@ struct Coverage {
   int chroma_mode[4] = {};
   int kind[9] = {};
   int right_used = 0;  // 4x4 or 8x8 blocks predicted from top-right samples of C
+  int predicted_mbs = 0;
+  int copy_conceal_mbs = 0;
+  int dc_conceal_mbs = 0;
+  int cip_inter_nb = 0;  // intra macroblocks that lose an inter neighbour to constrained_intra_pred
+  int pred_stalls = 0;  // cycles a predicted block waited for the unit
+  int resets = 0;
   int mono_pics = 0;
   int cip_pics = 0;
   int checked_blocks = 0;
@@ -84,6 +96,7 @@ class Bench {
     // picture start pulse with the configuration
     top_->cfg_mono = opt.mono;
     top_->cfg_cip = opt.cip;
+    top_->cfg_conceal_copy = opt.conceal_copy;
     top_->pic_start = 1;
     step();
     top_->pic_start = 0;
@@ -96,7 +109,13 @@ class Bench {
     uint64_t last_rec_cycle = 0;
     while (recs_done_ < total || writes_done_ < total) {
       if (opt.clear_after >= 0 && cycle_ - start == static_cast<uint64_t>(opt.clear_after)) {
-        engine_clear();
+        if (opt.clear_by_reset) {
+          cov_.resets++;
+          reset();
+          reset_queues();
+        } else {
+          engine_clear();
+        }
         return 0;
       }
       drive();
@@ -112,7 +131,7 @@ class Bench {
       }
       if (rec_fired_) {
         const Macroblock& mb = jobs_[static_cast<size_t>(recs_done_ - 1)].mb;
-        if (opt.worst_case && mb.x > 0 && mb.y > 0 && last_rec_cycle != 0)
+        if ((opt.worst_case || opt.inter_worst) && mb.x > 0 && mb.y > 0 && last_rec_cycle != 0)
           worst = std::max(worst, static_cast<int>(cycle_ - last_rec_cycle));
         last_rec_cycle = cycle_;
       }
@@ -123,6 +142,9 @@ class Bench {
         return worst;
       }
     }
+
+    if (next_pred_ != pred_queue_.size()) error("predicted blocks left untaken");
+    if (next_mot_ != jobs_.size()) error("motion records left untaken");
 
     // nothing more may come out, and the unit must report idle
     idle_inputs();
@@ -163,6 +185,8 @@ class Bench {
     top_->res_valid = 0;
     top_->mb_valid = 0;
     top_->up_valid = 0;
+    top_->pred_valid = 0;
+    top_->mot_valid = 0;
     top_->wr_ready = 0;
     top_->pix_ready = 0;
     top_->rec_ready = 0;
@@ -194,6 +218,17 @@ class Bench {
       case 4:  // errors and inter neighbours
         if (r < 30) return KIND_CONCEAL;
         if (r < 50) return rand_int(KIND_P, KIND_B_SKIP);
+        return rand_int(KIND_I4X4, KIND_IPCM);
+      case 5:  // P picture
+        if (r < 40) return KIND_P;
+        if (r < 55) return KIND_P_SKIP;
+        if (r < 65) return KIND_CONCEAL;
+        return rand_int(KIND_I4X4, KIND_IPCM);
+      case 6:  // B picture
+        if (r < 30) return KIND_B;
+        if (r < 45) return KIND_B_SKIP;
+        if (r < 50) return KIND_P;
+        if (r < 60) return KIND_CONCEAL;
         return rand_int(KIND_I4X4, KIND_IPCM);
       default:
         if (r < 30) return KIND_I4X4;
@@ -232,9 +267,33 @@ class Bench {
     return legal[static_cast<size_t>(rand_int(0, static_cast<int>(legal.size()) - 1))];
   }
 
+  int sample_value() {
+    int r = rand_int(0, 99);
+    if (r < 15) return rand_int(0, 12);
+    if (r < 30) return rand_int(243, 255);
+    return rand_int(0, 255);
+  }
+
+  bool is_inter(int kind) const { return kind >= KIND_P && kind <= KIND_B_SKIP; }
+
+  // an intra macroblock of a constrained picture next to an inter one of its own slice
+  bool loses_inter_neighbour(int x, int y, int slice) const {
+    const int dx[4] = {-1, 0, 1, -1};
+    const int dy[4] = {0, -1, -1, -1};
+    for (int n = 0; n < 4; n++) {
+      int nx = x + dx[n];
+      int ny = y + dy[n];
+      if (nx < 0 || ny < 0 || nx >= opt_.width) continue;
+      const Record& rec = golden_->stored(ny * opt_.width + nx);
+      if (is_inter(rec.kind) && rec.slice == slice) return true;
+    }
+    return false;
+  }
+
   void build(const Options& opt) {
-    golden_ = std::make_unique<Picture>(opt.width, opt.height, opt.mono, opt.cip);
+    golden_ = std::make_unique<Picture>(opt.width, opt.height, opt.mono, opt.cip, opt.conceal_copy);
     jobs_.clear();
+    pred_queue_.clear();
     int slice = rand_int(0, 1000);
     for (int y = 0; y < opt.height; y++) {
       for (int x = 0; x < opt.width; x++) {
@@ -244,11 +303,31 @@ class Bench {
         mb.y = y;
         if (!opt.worst_case && (x + y) > 0 && chance(12)) slice++;
         mb.slice = slice;
-        mb.kind = opt.worst_case ? KIND_I4X4 : pick_kind(opt.profile);
+        mb.kind = opt.worst_case ? KIND_I4X4 : (opt.inter_worst ? KIND_B : pick_kind(opt.profile));
         job.misc = (static_cast<uint64_t>(rng_()) << 32) | rng_();
         mb.field = job.misc & 1;
         Avail av = golden_->avail(x, y, mb.kind, mb.slice);
         cov_.kind[mb.kind]++;
+        if (opt.cip && mb.kind <= KIND_I16X16 && loses_inter_neighbour(x, y, mb.slice)) cov_.cip_inter_nb++;
+
+        // inter prediction blocks and the motion record
+        if (golden_->predicted(mb.kind)) {
+          cov_.predicted_mbs++;
+          if (mb.kind == KIND_CONCEAL) cov_.copy_conceal_mbs++;
+          for (int blk = 0; blk < 24; blk++) {
+            for (int k = 0; k < 16; k++) mb.pred[blk][k] = static_cast<uint8_t>(sample_value());
+            pred_queue_.push_back({static_cast<int>(jobs_.size()), blk});
+          }
+        } else if (mb.kind == KIND_CONCEAL) {
+          cov_.dc_conceal_mbs++;
+        }
+        job.motion.resize(static_cast<size_t>(kMotionWords));
+        for (int i = 0; i < kMotionWords; i++) {
+          uint32_t word = rng_();
+          int bits = kMotionBits - 32 * i;
+          if (bits < 32) word &= (1u << bits) - 1;
+          job.motion[static_cast<size_t>(i)] = word;
+        }
 
         switch (mb.kind) {
           case KIND_I4X4:
@@ -312,6 +391,7 @@ class Bench {
           }
         } else if (mb.kind != KIND_CONCEAL) {
           int pct = (mb.kind == KIND_P_SKIP || mb.kind == KIND_B_SKIP) ? 0 : 65;
+          if (opt.inter_worst) pct = 100;
           for (int blk = 0; blk < blocks; blk++) {
             if (!chance(pct)) continue;
             mb.res_sent |= 1u << blk;
@@ -351,6 +431,10 @@ class Bench {
     res_in_valid_ = false;
     up_in_valid_ = false;
     rec_fired_ = false;
+    next_pred_ = 0;
+    next_mot_ = 0;
+    pred_in_valid_ = false;
+    mot_in_valid_ = false;
   }
 
   static void set_wide(uint32_t* words, int nwords, const std::vector<uint32_t>& value) {
@@ -430,6 +514,22 @@ class Bench {
     }
     top_->up_valid = up_in_valid_;
 
+    // predicted blocks run ahead of the residuals as far as the unit lets them
+    if (!pred_in_valid_ && next_pred_ < pred_queue_.size() && chance(opt_.valid_pct)) {
+      const PredRef& ref = pred_queue_[next_pred_];
+      const Macroblock& mb = jobs_[static_cast<size_t>(ref.job)].mb;
+      top_->pred_blk = static_cast<uint8_t>(ref.blk);
+      set_wide(top_->pred_data.data(), 4, pack_bytes(mb.pred[ref.blk], 16));
+      pred_in_valid_ = true;
+    }
+    top_->pred_valid = pred_in_valid_;
+
+    if (!mot_in_valid_ && next_mot_ < jobs_.size() && chance(opt_.valid_pct)) {
+      set_wide(top_->mot_data.data(), kMotionWords, jobs_[next_mot_].motion);
+      mot_in_valid_ = true;
+    }
+    top_->mot_valid = mot_in_valid_;
+
     top_->pix_ready = chance(opt_.ready_pct);
     top_->rec_ready = chance(opt_.ready_pct);
     top_->wr_ready = chance(opt_.ready_pct);
@@ -479,6 +579,16 @@ class Bench {
       up_in_valid_ = false;
       next_up_++;
     }
+    if (top_->pred_valid && top_->pred_ready) {
+      pred_in_valid_ = false;
+      next_pred_++;
+    } else if (top_->pred_valid) {
+      cov_.pred_stalls++;
+    }
+    if (top_->mot_valid && top_->mot_ready) {
+      mot_in_valid_ = false;
+      next_mot_++;
+    }
 
     if (top_->pix_valid && top_->pix_ready) {
       if (recs_done_ >= total) {
@@ -520,7 +630,11 @@ class Bench {
               break;
             }
         }
-        if (!top_->rec_motion_zero) error("record motion not zero");
+        for (int i = 0; i < kMotionWords; i++)
+          if (top_->rec_motion[i] != job.motion[static_cast<size_t>(i)]) {
+            error("record motion differs for macroblock " + std::to_string(recs_done_));
+            break;
+          }
         cov_.checked_records++;
         recs_done_++;
         blocks_out_ = 0;
@@ -557,6 +671,16 @@ class Bench {
   Coverage cov_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
+
+  struct PredRef {
+    int job;
+    int blk;
+  };
+  std::vector<PredRef> pred_queue_;
+  size_t next_pred_ = 0;
+  size_t next_mot_ = 0;
+  bool pred_in_valid_ = false;
+  bool mot_in_valid_ = false;
 
   std::deque<int> res_queue_;
   bool res_loaded_ = false;
@@ -595,16 +719,18 @@ int main(int argc, char** argv) {
     opt.height = pick(1, 4);
     opt.mono = pick(0, 99) < 20;
     opt.cip = pick(0, 99) < 50;
+    opt.conceal_copy = pick(0, 99) < 50;
     opt.alter_above = pick(0, 99) < 30;
-    opt.profile = p % 5;
+    opt.profile = p % 7;
     opt.valid_pct = pick(30, 100);
     opt.ready_pct = pick(20, 100);
     bench.run_picture(opt);
 
     // an engine clear in the middle of a picture, then a clean picture
-    if (p % 25 == 12) {
+    if (p % 25 == 12 || p % 25 == 19) {
       Options cut = opt;
       cut.clear_after = pick(20, 400);
+      cut.clear_by_reset = p % 25 == 19;
       bench.run_picture(cut);
     }
   }
@@ -619,6 +745,16 @@ int main(int argc, char** argv) {
   worst.ready_pct = 100;
   int cycles = bench.errors() == 0 ? bench.run_picture(worst) : 0;
   std::printf("worst-case intra 4x4 macroblock: %d cycles\n", cycles);
+
+  // throughput: interior bi-predicted macroblocks with every block coded, no backpressure
+  Options inter;
+  inter.width = 5;
+  inter.height = 4;
+  inter.inter_worst = true;
+  inter.valid_pct = 100;
+  inter.ready_pct = 100;
+  int inter_cycles = bench.errors() == 0 ? bench.run_picture(inter) : 0;
+  std::printf("worst-case inter macroblock: %d cycles\n", inter_cycles);
 
   const Coverage& cov = bench.coverage();
   int errors = bench.errors();
@@ -640,8 +776,15 @@ int main(int argc, char** argv) {
   need(cov.right_used > 0, "no block predicted from the above-right macroblock");
   need(cov.mono_pics > 0, "no monochrome picture");
   need(cov.cip_pics > 0, "no constrained intra picture");
+  need(cov.predicted_mbs > 0, "no inter macroblock");
+  need(cov.copy_conceal_mbs > 0, "no copy-concealed macroblock");
+  need(cov.dc_conceal_mbs > 0, "no DC-concealed macroblock");
+  need(cov.cip_inter_nb > 0, "no intra macroblock next to an inter one under constrained_intra_pred");
+  need(cov.pred_stalls > 0, "predicted blocks never waited");
+  need(cov.resets > 0, "no reset in mid-traffic");
   need(cov.checked_blocks > 0 && cov.checked_records > 0 && cov.checked_writes > 0, "nothing was checked");
   need(cycles > 0 && cycles <= 300, "worst-case macroblock over 300 cycles or not measured");
+  need(inter_cycles > 0 && inter_cycles <= 300, "inter macroblock over 300 cycles or not measured");
 
   std::printf("checked %d blocks, %d records, %d neighbour records in %llu cycles\n", cov.checked_blocks,
               cov.checked_records, cov.checked_writes, static_cast<unsigned long long>(bench.cycles()));
