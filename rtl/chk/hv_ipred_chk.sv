@@ -96,7 +96,7 @@ module hv_ipred_chk
   logic [MOT_COUNT_W-1:0] mot_ahead;
 
   assign mot_take = mvp_ipred_mot_valid && ipred_mvp_mot_ready;
-  assign rec_send = ipred_dbf_mb_valid && dbf_ipred_mb_ready;
+  assign rec_send = INTER_EN && ipred_dbf_mb_valid && dbf_ipred_mb_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -29,8 +29,8 @@ void luma4x4_origin(int blk, int* x, int* y) {
 
 }  // namespace
 
-Picture::Picture(int width_mbs, int height_mbs, bool mono, bool cip, bool conceal_copy)
-    : w_(width_mbs), h_(height_mbs), mono_(mono), cip_(cip), conceal_copy_(conceal_copy) {
+Picture::Picture(int width_mbs, int height_mbs, bool mono, bool cip, bool conceal_copy, bool inter_en)
+    : w_(width_mbs), h_(height_mbs), mono_(mono), cip_(cip), conceal_copy_(conceal_copy), inter_en_(inter_en) {
   luma_.assign(static_cast<size_t>(w_ * 16 * h_ * 16), 0);
   chroma_[0].assign(static_cast<size_t>(w_ * 8 * h_ * 8), 0);
   chroma_[1].assign(static_cast<size_t>(w_ * 8 * h_ * 8), 0);
@@ -40,7 +40,9 @@ Picture::Picture(int width_mbs, int height_mbs, bool mono, bool cip, bool concea
   stored_.resize(static_cast<size_t>(w_ * h_));
 }
 
-bool Picture::predicted(int kind) const { return is_inter(kind) || (kind == KIND_CONCEAL && conceal_copy_); }
+bool Picture::predicted(int kind) const {
+  return inter_en_ && (is_inter(kind) || (kind == KIND_CONCEAL && conceal_copy_));
+}
 
 Avail Picture::avail(int x, int y, int kind, int slice) const {
   Avail av;
@@ -633,7 +635,7 @@ std::array<Block, 24> Picture::decode(const Macroblock& mb) {
       } else if (mb.kind == KIND_CONCEAL) {
         intra16x16(2);
       } else {
-        // I_PCM
+        // I_PCM, and inter with the links tied off
         for (int y = 0; y < 16; y++)
           for (int x = 0; x < 16; x++) pred_luma_[y][x] = 0;
       }

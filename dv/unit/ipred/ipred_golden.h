@@ -54,7 +54,8 @@ struct Avail {
 
 class Picture {
  public:
-  Picture(int width_mbs, int height_mbs, bool mono, bool cip, bool conceal_copy);
+  // with inter_en false the inter links are tied off and inter macroblocks are predicted as zero
+  Picture(int width_mbs, int height_mbs, bool mono, bool cip, bool conceal_copy, bool inter_en);
 
   // the macroblock is reconstructed from the inter prediction blocks
   bool predicted(int kind) const;
@@ -95,7 +96,7 @@ class Picture {
   void chroma(int comp, int mode);
 
   int w_, h_;
-  bool mono_, cip_, conceal_copy_;
+  bool mono_, cip_, conceal_copy_, inter_en_;
   std::vector<uint8_t> luma_;    // whole picture
   std::vector<uint8_t> chroma_[2];
   std::vector<int> kind_;

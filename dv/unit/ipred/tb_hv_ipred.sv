@@ -1,8 +1,9 @@
 module tb_hv_ipred
   import hv_pkg::*;
 #(
+    parameter bit INTER_EN = 1'b1,
     localparam int unsigned INFO_W = $bits(mb_info_t),
-    localparam int unsigned MOT_W  = $bits(mb_motion_t)
+    localparam int unsigned MOT_W = $bits(mb_motion_t)
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -150,7 +151,9 @@ module tb_hv_ipred
     up.above_right.reserved = $bits(up.above_right.reserved)'({4{~up_fill}});
   end
 
-  hv_ipred u_dut (
+  hv_ipred #(
+      .INTER_EN(INTER_EN)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .cmd_pic_start(pic_start),

@@ -67,9 +67,14 @@ struct Coverage {
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
+  Bench(uint32_t seed, bool tied) : rng_(seed), tied_(tied) {
     ctx_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vtb_hv_ipred>(ctx_.get());
+
+    // with the links tied off, offers that are never taken stay up with junk
+    top_->pred_blk = static_cast<uint8_t>(rand_int(0, 23));
+    for (int i = 0; i < 4; i++) top_->pred_data[i] = rng_();
+    for (int i = 0; i < kMotionWords; i++) top_->mot_data[i] = rng_();
     reset();
   }
 
@@ -144,7 +149,7 @@ class Bench {
     }
 
     if (next_pred_ != pred_queue_.size()) error("predicted blocks left untaken");
-    if (next_mot_ != jobs_.size()) error("motion records left untaken");
+    if (!tied_ && next_mot_ != jobs_.size()) error("motion records left untaken");
 
     // nothing more may come out, and the unit must report idle
     idle_inputs();
@@ -185,8 +190,8 @@ class Bench {
     top_->res_valid = 0;
     top_->mb_valid = 0;
     top_->up_valid = 0;
-    top_->pred_valid = 0;
-    top_->mot_valid = 0;
+    top_->pred_valid = tied_;
+    top_->mot_valid = tied_;
     top_->wr_ready = 0;
     top_->pix_ready = 0;
     top_->rec_ready = 0;
@@ -291,7 +296,7 @@ class Bench {
   }
 
   void build(const Options& opt) {
-    golden_ = std::make_unique<Picture>(opt.width, opt.height, opt.mono, opt.cip, opt.conceal_copy);
+    golden_ = std::make_unique<Picture>(opt.width, opt.height, opt.mono, opt.cip, opt.conceal_copy, !tied_);
     jobs_.clear();
     pred_queue_.clear();
     int slice = rand_int(0, 1000);
@@ -321,8 +326,8 @@ class Bench {
         } else if (mb.kind == KIND_CONCEAL) {
           cov_.dc_conceal_mbs++;
         }
-        job.motion.resize(static_cast<size_t>(kMotionWords));
-        for (int i = 0; i < kMotionWords; i++) {
+        job.motion.assign(static_cast<size_t>(kMotionWords), 0);
+        for (int i = 0; i < kMotionWords && !tied_; i++) {
           uint32_t word = rng_();
           int bits = kMotionBits - 32 * i;
           if (bits < 32) word &= (1u << bits) - 1;
@@ -522,13 +527,13 @@ class Bench {
       set_wide(top_->pred_data.data(), 4, pack_bytes(mb.pred[ref.blk], 16));
       pred_in_valid_ = true;
     }
-    top_->pred_valid = pred_in_valid_;
+    top_->pred_valid = pred_in_valid_ || tied_;
 
-    if (!mot_in_valid_ && next_mot_ < jobs_.size() && chance(opt_.valid_pct)) {
+    if (!tied_ && !mot_in_valid_ && next_mot_ < jobs_.size() && chance(opt_.valid_pct)) {
       set_wide(top_->mot_data.data(), kMotionWords, jobs_[next_mot_].motion);
       mot_in_valid_ = true;
     }
-    top_->mot_valid = mot_in_valid_;
+    top_->mot_valid = mot_in_valid_ || tied_;
 
     top_->pix_ready = chance(opt_.ready_pct);
     top_->rec_ready = chance(opt_.ready_pct);
@@ -579,6 +584,7 @@ class Bench {
       up_in_valid_ = false;
       next_up_++;
     }
+    if (tied_ && (top_->pred_ready || top_->mot_ready)) error("inter link taken while tied off");
     if (top_->pred_valid && top_->pred_ready) {
       pred_in_valid_ = false;
       next_pred_++;
@@ -663,6 +669,7 @@ class Bench {
   }
 
   std::mt19937 rng_;
+  bool tied_ = false;
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vtb_hv_ipred> top_;
   std::unique_ptr<Picture> golden_;
@@ -701,14 +708,16 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
   int pictures = 120;
+  bool tied = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
+    if (arg == "+tied") tied = true;
     if (arg.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(arg.substr(6)));
     if (arg.rfind("+pictures=", 0) == 0) pictures = std::stoi(arg.substr(10));
   }
-  std::printf("seed %u, %d pictures\n", seed, pictures);
+  std::printf("seed %u, %d pictures%s\n", seed, pictures, tied ? ", inter links tied off" : "");
 
-  Bench bench(seed);
+  Bench bench(seed, tied);
   std::mt19937 rng(seed ^ 0x5eedu);
   auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
 
@@ -753,8 +762,11 @@ int main(int argc, char** argv) {
   inter.inter_worst = true;
   inter.valid_pct = 100;
   inter.ready_pct = 100;
-  int inter_cycles = bench.errors() == 0 ? bench.run_picture(inter) : 0;
-  std::printf("worst-case inter macroblock: %d cycles\n", inter_cycles);
+  int inter_cycles = 0;
+  if (!tied) {
+    inter_cycles = bench.errors() == 0 ? bench.run_picture(inter) : 0;
+    std::printf("worst-case inter macroblock: %d cycles\n", inter_cycles);
+  }
 
   const Coverage& cov = bench.coverage();
   int errors = bench.errors();
@@ -776,15 +788,17 @@ int main(int argc, char** argv) {
   need(cov.right_used > 0, "no block predicted from the above-right macroblock");
   need(cov.mono_pics > 0, "no monochrome picture");
   need(cov.cip_pics > 0, "no constrained intra picture");
-  need(cov.predicted_mbs > 0, "no inter macroblock");
-  need(cov.copy_conceal_mbs > 0, "no copy-concealed macroblock");
   need(cov.dc_conceal_mbs > 0, "no DC-concealed macroblock");
   need(cov.cip_inter_nb > 0, "no intra macroblock next to an inter one under constrained_intra_pred");
-  need(cov.pred_stalls > 0, "predicted blocks never waited");
   need(cov.resets > 0, "no reset in mid-traffic");
+  if (!tied) {
+    need(cov.predicted_mbs > 0, "no inter macroblock");
+    need(cov.copy_conceal_mbs > 0, "no copy-concealed macroblock");
+    need(cov.pred_stalls > 0, "predicted blocks never waited");
+    need(inter_cycles > 0 && inter_cycles <= 300, "inter macroblock over 300 cycles or not measured");
+  }
   need(cov.checked_blocks > 0 && cov.checked_records > 0 && cov.checked_writes > 0, "nothing was checked");
   need(cycles > 0 && cycles <= 300, "worst-case macroblock over 300 cycles or not measured");
-  need(inter_cycles > 0 && inter_cycles <= 300, "inter macroblock over 300 cycles or not measured");
 
   std::printf("checked %d blocks, %d records, %d neighbour records in %llu cycles\n", cov.checked_blocks,
               cov.checked_records, cov.checked_writes, static_cast<unsigned long long>(bench.cycles()));
