@@ -309,6 +309,88 @@ margin, and an 8-wide one yields 8. Counting its five margin rows, an 8x8
 partition with both phases fractional averages 4.9 luma samples per cycle
 (64 samples in 13 rows).
 
+Reconstruction
+--------------
+
+hv_ipred reconstructs every macroblock as its 24 blocks in block order.
+Each block is predicted, the residual block of the same index is added
+(zero when the block was not sent) and the sum is clipped to [0, 255].
+Intra blocks are predicted from the unit's own left column and the
+unfiltered rows served by hv_nbr, each as soon as the block before it is
+reconstructed. Inter blocks take the predicted block from hv_interp and
+need no feedback, so one block is issued per cycle.
+
+====================================== ============================ ===============
+Macroblock                             Prediction                   Residual
+====================================== ============================ ===============
+I4x4, I8x8, I16x16                     intra modes                  as sent
+I_PCM                                  zero                         samples as sent
+P, B, P_Skip, B_Skip                   hv_interp blocks             as sent
+concealed, ``conceal_ref_valid`` set   hv_interp blocks             zero
+concealed, ``conceal_ref_valid`` clear Intra16x16 DC and chroma DC  zero
+====================================== ============================ ===============
+
+A concealed macroblock predicted by DC takes every decoded neighbour
+inside the picture, whatever its slice or kind. In monochrome pictures
+blocks 16 to 23 are sent with every sample at 128 for every kind, and
+the predicted chroma blocks of hv_interp are taken and dropped.
+
+The inter links are valid/ready handshakes with these ports:
+
+=========================== ====== ================ ===================================
+Port                        Dir.   Type             Content
+=========================== ====== ================ ===================================
+``interp_ipred_pred_valid`` in     logic            predicted block offered
+``ipred_interp_pred_ready`` out    logic            predicted block taken
+``interp_ipred_pred``       in     ``pix_blk_t``    block index and 16 predicted samples
+``mvp_ipred_mot_valid``     in     logic            motion record offered
+``ipred_mvp_mot_ready``     out    logic            motion record taken
+``mvp_ipred_mot``           in     ``mb_motion_t``  motion record of one macroblock
+=========================== ====== ================ ===================================
+
+hv_interp must send exactly 24 blocks, in block order 0 to 23, for each
+inter or copy-concealed macroblock and none for any other. hv_ipred takes
+a block in the cycle it issues that block for reconstruction, so the
+blocks of a later macroblock wait at hv_interp's output. Note that
+``ipred_interp_pred_ready`` depends on ``interp_ipred_pred_valid`` in the
+same cycle. hv_mvp must send
+exactly one motion record for every macroblock, in decoding order, intra
+and concealed ones included. hv_ipred holds two motion records and sends
+each in ``mb_rec_t.motion`` with the record of its macroblock. That
+record waits for its motion record, and hv_ipred never waits for a motion
+record before reconstructing. ``cmd_eng_clear`` drops the motion records
+held. The bound checker asserts the block order,
+24 taken blocks for every inter or copy-concealed macroblock and none for
+the others, and one motion record for every record sent.
+
+With ``constrained_intra_pred`` set, samples of inter macroblocks are not
+available for intra prediction. The rule is applied per neighbouring
+macroblock (A, B, C and D) from the kind in its record, and the unit
+itself keeps the left neighbour's kind. Intra16x16 DC and chroma DC then
+average the available side alone, or give 128 when neither side is
+available. Concealed macroblocks are never available to intra prediction
+of a decoded macroblock, whatever the flag.
+
+The parameter ``INTER_EN`` (1 by default) enables the inter links. With
+``INTER_EN`` at 0 the unit ignores ``interp_ipred_pred_valid`` and
+``mvp_ipred_mot_valid``, holds both readies low, predicts inter
+macroblocks as zero, conceals every concealed macroblock by DC and sends
+a zero motion record. The top uses this setting, with the three inputs
+tied to zero and the readies left unused, until hv_interp and hv_mvp are
+placed. Then ``INTER_EN`` is set to 1 and the six ports are connected to
+the links of the same names.
+
+The figures below are measured by ``make unit_ipred`` with no stalls on
+any port. They give the interval between records of interior
+macroblocks.
+
+================================================================== ======
+Macroblock                                                         Cycles
+================================================================== ======
+intra 4x4, every block predicted from the top right, chroma plane  91
+bi-predicted 16x16 with all 24 blocks coded                        31
+================================================================== ======
+
 Memory clients
 --------------
 
