@@ -374,6 +374,7 @@ module hv_ipred_seq
         default: job.fixed = '0;
       endcase
     end else if (cfg_seq_mono) begin
+      // a predicted chroma block is still taken from hv_interp, then dropped
       job.fixed  = PIX_W'(128);
       job.res_en = 1'b0;
       job.inter  = 1'b0;

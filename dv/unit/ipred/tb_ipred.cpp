@@ -56,6 +56,7 @@ struct Coverage {
   int copy_conceal_mbs = 0;
   int dc_conceal_mbs = 0;
   int cip_inter_nb = 0;  // intra macroblocks that lose an inter neighbour to constrained_intra_pred
+  int cip_dc_one_side = 0;  // and then predict 16x16 or chroma DC from one side
   int pred_stalls = 0;  // cycles a predicted block waited for the unit
   int resets = 0;
   int mono_pics = 0;
@@ -313,7 +314,8 @@ class Bench {
         mb.field = job.misc & 1;
         Avail av = golden_->avail(x, y, mb.kind, mb.slice);
         cov_.kind[mb.kind]++;
-        if (opt.cip && mb.kind <= KIND_I16X16 && loses_inter_neighbour(x, y, mb.slice)) cov_.cip_inter_nb++;
+        bool cip_loss = opt.cip && mb.kind <= KIND_I16X16 && loses_inter_neighbour(x, y, mb.slice);
+        if (cip_loss) cov_.cip_inter_nb++;
 
         // inter prediction blocks and the motion record
         if (golden_->predicted(mb.kind)) {
@@ -379,6 +381,8 @@ class Bench {
           }
           mb.chroma_mode = legal[static_cast<size_t>(rand_int(0, static_cast<int>(legal.size()) - 1))];
           if (opt.worst_case) mb.chroma_mode = (av.a && av.b && av.d) ? 3 : 0;
+          bool dc = mb.chroma_mode == 0 || (mb.kind == KIND_I16X16 && mb.i16_mode == 2);
+          if (cip_loss && dc && av.a != av.b) cov_.cip_dc_one_side++;
           if (!opt.mono) cov_.chroma_mode[mb.chroma_mode]++;
         } else {
           mb.chroma_mode = rand_int(0, 3);  // ignored by the unit
@@ -790,6 +794,7 @@ int main(int argc, char** argv) {
   need(cov.cip_pics > 0, "no constrained intra picture");
   need(cov.dc_conceal_mbs > 0, "no DC-concealed macroblock");
   need(cov.cip_inter_nb > 0, "no intra macroblock next to an inter one under constrained_intra_pred");
+  need(cov.cip_dc_one_side > 0, "no one-sided DC after constrained_intra_pred removed an inter neighbour");
   need(cov.resets > 0, "no reset in mid-traffic");
   if (!tied) {
     need(cov.predicted_mbs > 0, "no inter macroblock");
@@ -802,6 +807,10 @@ int main(int argc, char** argv) {
 
   std::printf("checked %d blocks, %d records, %d neighbour records in %llu cycles\n", cov.checked_blocks,
               cov.checked_records, cov.checked_writes, static_cast<unsigned long long>(bench.cycles()));
+  std::printf("%d predicted macroblocks (%d copy-concealed), %d DC-concealed, %d intra next to inter under "
+              "constrained_intra_pred (%d with one-sided DC), %d resets\n",
+              cov.predicted_mbs, cov.copy_conceal_mbs, cov.dc_conceal_mbs, cov.cip_inter_nb, cov.cip_dc_one_side,
+              cov.resets);
   if (errors != 0) {
     std::printf("FAIL (%d errors)\n", errors);
     return 1;
