@@ -9,7 +9,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNITS := bsf vld itq ipred dbf mif nbr cmd interp
+UNITS := bsf vld itq ipred dbf mif nbr cmd interp mvp
 BUILDS := full avc
 CI_JOBS ?= $(shell nproc)
 

@@ -1,0 +1,29 @@
+#!/bin/sh
+# encodes every line of the inter clip lists into $1, skipping streams already there
+set -u
+out=$1
+shift
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$out"
+command -v ffmpeg >/dev/null 2>&1 || { echo "ffmpeg not found"; exit 1; }
+writer=$out/hv_streamgen
+if [ ! -x "$writer" ]; then
+  ${CXX:-g++} -std=c++17 -O2 -I"$root/dv/model" "$root/dv/tb/hv_streamgen.cpp" "$root/dv/model/hv_tables.cpp" \
+    -o "$writer" || exit 1
+fi
+cd "$root" || exit 1
+status=0
+for list in "$@"; do
+  while IFS= read -r line; do
+    case "$line" in '' | '#'*) continue ;; esac
+    name=${line%% *}
+    args=${line#* }
+    f=$out/$name.264
+    [ -s "$f" ] && continue
+    case "$args" in
+      --*) eval "\"$writer\" --out \"$f\" $args" >/dev/null || { echo "encode of $name failed"; rm -f "$f"; status=1; } ;;
+      *) eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args \"$f\"" || { echo "encode of $name failed"; rm -f "$f"; status=1; } ;;
+    esac
+  done <"$list"
+done
+exit $status
