@@ -359,11 +359,14 @@ field picture's macroblock row covers the matching field rows of two
 frame macroblock rows.
 
 The motion store holds per macroblock the list 0 vectors of the 16 4x4
-blocks (bytes 0 to 63, horizontal then vertical as 16-bit values), the
-list 1 vectors (64 to 127), the list 0 and list 1 reference of each 8x8
-block (bytes 128 to 131 and 132 to 135, each [4:0] DPB index, [5] bottom
-field, [6] long-term, [7] valid) and at byte 136 [0] intra and [1] field
-macroblock. Only H.264 reference pictures write it.
+blocks in luma4x4BlkIdx order (bytes 0 to 63, horizontal then vertical
+as 16-bit values), the list 1 vectors (64 to 127), the list 0 and list 1
+reference of each 8x8 block (bytes 128 to 131 and 132 to 135, each [4:0]
+DPB index, [5] bottom field, [6] long-term, [7] valid), at byte 136 [0]
+intra and [1] field macroblock, and the list 0 and list 1 reference
+indices of each 8x8 block (bytes 140 to 143 and 144 to 147, 255 where the
+list is unused), which spatial direct needs for colZeroFlag. A concealed
+macroblock is stored as intra. Only H.264 reference pictures write it.
 
 The row scratch is the hardware's own working storage for the upper-row
 context and is written by H.264 and MPEG-4 pictures. Its contents are not
@@ -443,7 +446,11 @@ bits consumed against the end of the slice, and its own cycles per
 macroblock against 4096 (cycles in which its output is held by the next
 stage are not counted). A ``pcm_alignment_zero_bit`` of 1 and a
 coefficient level outside [-32768, 32767] are syntax errors. An intra prediction mode that needs samples which
-are not available is also a syntax error. On an error it discards the rest of the slice,
+are not available is also a syntax error. In P and B slices an mvd
+component outside [-32768, 32767] and a ref_idx whose reference-table
+entry is not valid are syntax errors too. Temporal direct prediction
+whose co-located reference has no list 0 index in the co-located map
+(255) uses index 0. On an error it discards the rest of the slice,
 conceals the macroblocks up to the first macroblock of the next valid
 slice entry, or to the end of the picture, and completes the picture
 with CONCEALED. Macroblocks that no slice covers are concealed the same
@@ -460,7 +467,8 @@ is used where none is. For MPEG-2 and JPEG
 only the left neighbour is used. The loop filter treats a concealed
 macroblock as an intra macroblock with its slice's QP and filter
 controls. For parsing and intra prediction of later macroblocks a
-concealed macroblock is not available.
+concealed macroblock is not available, and vector prediction treats
+it as an unavailable neighbour.
 
 An AXI error response (any response other than OKAY):
 
