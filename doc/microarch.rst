@@ -140,7 +140,8 @@ Upper-row context
 -----------------
 
 hv_nbr keeps three classes of upper-row context now (syntax, unfiltered
-rows and filtered rows). For each class the producing stage writes one
+rows and filtered rows), and a fourth class (motion) is defined for
+hv_mvp and will be added with inter prediction. For each class the producing stage writes one
 record per macroblock in decoding order, and the consuming stage reads
 one bundle per macroblock in decoding order.
 
@@ -150,6 +151,7 @@ Class    Record       Producer      Consumer bundle          Bits per record
 syntax   ``nbr_syn_t`` hv_vld       ``nbr_syn_up_t``         512
 unfilt.  ``nbr_unf_t`` hv_ipred     ``nbr_unf_up_t``         1024
 filtered ``nbr_flt_t`` hv_dbf       ``nbr_flt_up_t``         2048
+motion   ``nbr_mot_t`` hv_mvp       ``nbr_mot_up_t``         512
 ======== ============ ============= ======================== =================
 
 The write ports are ``<producer>_nbr_<class>_wr_valid``, ``_ready`` and
@@ -182,6 +184,11 @@ macroblock pair) as the consumer needs it:
   after the left edge of its right neighbour has been filtered, so it is
   final except for the rows that the top edge of the macroblock below
   changes.
+* motion: kind, slice number, field and bottom flags, and for the bottom
+  4x4 blocks from left to right and both lists the used flag, the
+  reference index and the vector. The motion bundle also carries the
+  record of (x-1, y-1) with its own availability flag, because vector
+  prediction replaces an unavailable C by D.
 
 In MBAFF frames the producers still write one record per macroblock.
 hv_nbr keeps the bottom macroblock's record as the pair's record, and
@@ -308,6 +315,143 @@ A 16-wide partition yields 16 luma samples for every row after the
 margin, and an 8-wide one yields 8. Counting its five margin rows, an 8x8
 partition with both phases fractional averages 4.9 luma samples per cycle
 (64 samples in 13 rows).
+
+Vector prediction
+~~~~~~~~~~~~~~~~~
+
+hv_mvp has two stages joined by a one-macroblock register, so the
+vectors of one macroblock are derived while the commands of the previous
+one go out. The derivation stage takes a macroblock record together with
+its motion bundle and, in B slices, its co-located record, and walks the
+partitions in decoding order. Each partition passes four steps for both
+lists at once: neighbour selection, the reference comparisons of clause
+8.4.1.3, the median, and the addition of the mvd, which writes the
+vectors, reference indices and a done flag per 4x4 block. A neighbour
+inside the macroblock is available once its block is done. The left
+neighbour is the previous macroblock's right column, kept in hv_mvp, and
+the neighbours above come from the bundle. A neighbour is unavailable
+outside the picture, in another slice, and when its kind is
+``MB_CONCEAL``. An intra neighbour is available with no reference.
+
+The command stage merges blocks with equal references and vectors into
+one 16x16 command when the whole macroblock agrees, else into one 8x8
+command per agreeing 8x8 block, else into 4x4 commands, and issues them
+in ``luma4x4BlkIdx`` order. For each command it reads the two reference
+entries and weights from the slot's table, and then issues the
+prediction command and its fetch commands in the order given above. The
+motion record, the motion store record and the upper-row record leave
+after the last command.
+
+=========================== ====== ==================================================
+Port                        Dir.   Content
+=========================== ====== ==================================================
+``cmd_mvp_poc``             in     PicOrderCnt of the picture (D_POC), taken at
+                                   ``cmd_pic_start``
+``cmd_mvp_slice``           in     ``slice_cmd_t`` with ``_valid``, slice type and
+                                   direct mode of a slot
+``cmd_mvp_ref_wr``          in     ``ref_tbl_wr_t`` with ``_valid``, one word of a
+                                   slot's reference table
+``vld_mvp_mb``              in     ``mb_syn_t`` with ``_valid`` and ``_ready``
+``nbr_mvp_mot_up``          in     ``nbr_mot_up_t`` with ``_valid`` and ``_ready``
+``nbr_mvp_col``             in     ``mot_store_t`` with ``_valid`` and ``_ready``
+``mvp_nbr_mot_wr``          out    ``nbr_mot_t`` with ``_valid`` and ``_ready``
+``mvp_nbr_store``           out    ``mot_store_t`` with ``_valid`` and ``_ready``
+``mvp_ipred_motion``        out    ``mb_motion_t`` with ``_valid`` and ``_ready``
+``mvp_interp_cmd``          out    ``pred_cmd_t`` with ``_valid`` and ``_ready``
+``mvp_mcf_fetch``           out    ``fetch_cmd_t`` with ``_valid`` and ``_ready``
+``mvp_cmd_error``           out    pulse with the records of a macroblock whose
+                                   vector does not fit ``mb_motion_t``
+``mvp_cmd_idle``            out    no macroblock, command or record held
+=========================== ====== ==================================================
+
+hv_mvp reads the picture's chroma format, ``weighted_pred``,
+``weighted_bipred_idc``, ``direct_8x8_inference``, ``conceal_ref_valid``
+and ``conceal_ref_dpb`` from ``cmd_pic_cfg`` at ``cmd_pic_start``. It
+takes a macroblock record, its bundle and its co-located record in the
+same cycle. There is one co-located record for every macroblock record
+of a B slice, whatever its kind, and none in P slices.
+
+The parse stage fills ``mb_inter_syn_t`` as follows:
+
+* ``partition`` is 0 for 16x16, 1 for 16x8, 2 for 8x16 and 3 for 8x8,
+  B_Direct_16x16 and the skipped kinds.
+* For 8x8 partitions ``sub_type`` holds sub_mb_type as coded, in the P
+  numbering in P slices and the B numbering in B slices, so
+  B_Direct_16x16 is partition 3 with every sub type 0. For the other
+  partitions ``sub_type[i]`` gives the lists of partition i as the B
+  sub types do (1 list 0, 2 list 1, 3 both), and P macroblocks leave it
+  zero.
+* ``ref_idx`` holds the index in use per 8x8 block, 0 for P_8x8ref0 and
+  for a list with one active entry. Unused lists and direct blocks are
+  ignored.
+* ``mvd`` is read at the first 4x4 block of each partition.
+
+The reference table of a slot is written in ascending word order, before
+the first macroblock of its slice reaches hv_mvp and only after every
+macroblock of the slot's previous slice has left it. hv_mvp keeps words
+0 to 127 (the lists), 128 to 383 (the weights, of which it keeps 9 bits
+of each weight and 8 bits of each offset), word 384 (the denominators)
+and words 400 to 415 (the co-located map), and ignores the others. Each
+entry is stored when its POC word arrives and each weight set when its
+Cr word arrives.
+
+Spatial direct prediction derives the reference indices and vectors of
+the whole macroblock once, from the neighbours of a 16x16 partition,
+before the first direct 8x8 block. colZeroFlag needs RefPicList1[0] to be
+short-term and the co-located block to use reference index 0, which the
+co-located record holds in bytes 140 to 147 of the motion store layout.
+Temporal direct prediction maps the co-located reference through the
+co-located map (index 0 when the map holds 255) and scales the vector
+with DistScaleFactor, unscaled for a long-term list 0 reference or a
+zero POC distance. It is evaluated once per 8x8 block with
+``direct_8x8_inference``, at the corner block, and once per 4x4 block
+without it. DistScaleFactor and the implicit weights use the same
+four-stage unit: POC distances, clipping and the reciprocal
+``(16384 + |td / 2|) / td`` from a 255-entry constant table
+(``hv_mvp_recip``, written by ``gen_hv_mvp_recip.py``), the product with
+tb, and rounding and clipping.
+
+A prediction command carries the phases of list 0, or of list 1 when
+list 0 is unused. ``pred_cmd_t`` has a single set of phases, so a
+bi-predicted command whose lists have different phases is predicted
+wrongly by hv_interp. ``pred_cmd_t`` and hv_interp need a second set of
+phases for list 1 before B pictures can be decoded. Weights and offsets
+of an unused list are zero, and with default weighting every weight,
+offset and denominator is zero.
+
+A concealed macroblock of a picture with ``conceal_ref_valid`` gives one
+16x16 list 0 command with zero vector and default weighting from
+``conceal_ref_dpb``. Intra, I_PCM and other concealed macroblocks give
+no command. All of them give a motion record with no valid block, a
+motion store record marked intra, and an upper-row record with no used
+block.
+
+Vectors are kept as 16-bit values and wrap like the standard's
+arithmetic. ``mb_motion_t`` holds 14 bits per component, so a macroblock
+with a component outside [-8192, 8191] raises ``mvp_cmd_error`` with its
+records. The vector is still used as computed, and hv_mcf clamps the
+position. Invalid reference-table entries never reach hv_mvp, because
+the parse stage treats them as syntax errors.
+
+The figures below are measured by ``make unit_mvp_perf`` with no stalls.
+In the bi-predicted cases every vector is fractional, so no blocks merge.
+The temporal case is B_Skip without ``direct_8x8_inference`` and with an
+intra co-located macroblock, so it is limited by derivation. Derivation
+takes 5 cycles per partition, 3 per spatial direct 8x8 block and 11 per
+temporal direct evaluation. The command stage takes 3 cycles per command
+and one per fetch, and 4 more for implicit weights.
+
+====================== ========== ==================== ===================
+Macroblock             Weighting  First macroblock     Each further one
+====================== ========== ==================== ===================
+bi-predicted 16x16     default    17 cycles            9 cycles
+bi-predicted 4 x 8x8   default    53 cycles            30 cycles
+bi-predicted 16 x 4x4  default    197 cycles           114 cycles
+bi-predicted 16x16     implicit   21 cycles            13 cycles
+bi-predicted 4 x 8x8   implicit   69 cycles            46 cycles
+bi-predicted 16 x 4x4  implicit   261 cycles           178 cycles
+B_Skip temporal 4x4    default    188 cycles           178 cycles
+====================== ========== ==================== ===================
 
 Memory clients
 --------------

@@ -42,7 +42,9 @@ module hv_mvp_chk
 
   // producers hold their offers
   a_mb_hold :
-  assert property (vld_mvp_mb_valid && !mvp_vld_mb_ready |=> vld_mvp_mb_valid && $stable(vld_mvp_mb));
+  assert property (vld_mvp_mb_valid && !mvp_vld_mb_ready |=> vld_mvp_mb_valid && $stable(
+      vld_mvp_mb
+  ));
   a_up_hold :
   assert property (nbr_mvp_mot_up_valid && !mvp_nbr_mot_up_ready |=> nbr_mvp_mot_up_valid && $stable(
       nbr_mvp_mot_up
@@ -63,7 +65,9 @@ module hv_mvp_chk
   ));
   a_motion_hold :
   assert property (mvp_ipred_motion_valid && !ipred_mvp_motion_ready |=> mvp_ipred_motion_valid &&
-      $stable(mvp_ipred_motion));
+      $stable(
+      mvp_ipred_motion
+  ));
   a_cmd_hold :
   assert property (mvp_interp_cmd_valid && !interp_mvp_cmd_ready |=> mvp_interp_cmd_valid && $stable(
       mvp_interp_cmd

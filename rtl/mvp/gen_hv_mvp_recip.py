@@ -25,7 +25,7 @@ for td in range(-128, 128):
     code = td & 0xFF
     value = tx(td)
     literal = f"16'sd{value}" if value >= 0 else f"-16'sd{-value}"
-    lines.append(f"      8'h{code:02x}: tx = {literal};")
+    lines.append(f"      8'h{code:02x}:   tx = {literal};")
 lines += [
     "      default: tx = '0;",
     "    endcase",

@@ -5,7 +5,7 @@ module hv_mvp
     input  logic               clk,
     input  logic               rst_n,
     input  logic               cmd_pic_start,
-    // chroma format, weighting and direct inference are read here
+    // chroma format, weighting, direct inference and the concealment reference are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  pic_cfg_t           cmd_pic_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -61,27 +61,35 @@ module hv_mvp
   assign clear = cmd_eng_clear;
 
   // picture configuration
-  logic               cfg_mono;
-  logic               cfg_weighted_pred;
-  logic [1:0]         cfg_bipred_idc;
-  logic               cfg_direct_8x8_inference;
-  logic signed [31:0] cfg_poc;
+  logic                        cfg_mono;
+  logic                        cfg_conceal_copy;
+  logic        [DPB_IDX_W-1:0] cfg_conceal_dpb;
+  logic                        cfg_weighted_pred;
+  logic        [          1:0] cfg_bipred_idc;
+  logic                        cfg_direct_8x8_inference;
+  logic signed [         31:0] cfg_poc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_mono <= 1'b0;
+      cfg_conceal_copy <= 1'b0;
+      cfg_conceal_dpb <= '0;
       cfg_weighted_pred <= 1'b0;
       cfg_bipred_idc <= '0;
       cfg_direct_8x8_inference <= 1'b0;
       cfg_poc <= '0;
     end else if (clear) begin
       cfg_mono <= 1'b0;
+      cfg_conceal_copy <= 1'b0;
+      cfg_conceal_dpb <= '0;
       cfg_weighted_pred <= 1'b0;
       cfg_bipred_idc <= '0;
       cfg_direct_8x8_inference <= 1'b0;
       cfg_poc <= '0;
     end else if (cmd_pic_start) begin
       cfg_mono <= (cmd_pic_cfg.chroma == CHROMA_MONO);
+      cfg_conceal_copy <= cmd_pic_cfg.conceal_ref_valid;
+      cfg_conceal_dpb <= cmd_pic_cfg.conceal_ref_dpb;
       cfg_weighted_pred <= cmd_pic_cfg.weighted_pred;
       cfg_bipred_idc <= cmd_pic_cfg.weighted_bipred_idc;
       cfg_direct_8x8_inference <= cmd_pic_cfg.direct_8x8_inference;
@@ -106,22 +114,22 @@ module hv_mvp
   end
 
   // reference tables
-  logic                  cmd_tbl_rd_en;
-  logic [SLOT_W-1:0]     cmd_tbl_rd_slot;
-  logic [REF_IDX_W-1:0]  cmd_tbl_rd_idx_l0;
-  logic [REF_IDX_W-1:0]  cmd_tbl_rd_idx_l1;
-  ref_ent_t              tbl_cmd_ent_l0;
-  ref_ent_t              tbl_cmd_ent_l1;
-  ref_wgt_t              tbl_cmd_wgt_l0;
-  ref_wgt_t              tbl_cmd_wgt_l1;
-  logic                  der_col_rd_en;
-  logic [COL_ADDR_W-1:0] der_col_rd_addr;
-  logic [31:0]           tbl_der_col_data;
-  logic                  der_ent_rd_en;
-  logic [ENT_ADDR_W-1:0] der_ent_rd_addr;
-  ref_ent_t              tbl_der_ent;
-  ref_ent_t [NUM_SLOTS-1:0] first_l1;
-  denom_t [NUM_SLOTS-1:0] denom;
+  logic                      cmd_tbl_rd_en;
+  logic     [    SLOT_W-1:0] cmd_tbl_rd_slot;
+  logic     [ REF_IDX_W-1:0] cmd_tbl_rd_idx_l0;
+  logic     [ REF_IDX_W-1:0] cmd_tbl_rd_idx_l1;
+  ref_ent_t                  tbl_cmd_ent_l0;
+  ref_ent_t                  tbl_cmd_ent_l1;
+  ref_wgt_t                  tbl_cmd_wgt_l0;
+  ref_wgt_t                  tbl_cmd_wgt_l1;
+  logic                      der_col_rd_en;
+  logic     [COL_ADDR_W-1:0] der_col_rd_addr;
+  logic     [          31:0] tbl_der_col_data;
+  logic                      der_ent_rd_en;
+  logic     [ENT_ADDR_W-1:0] der_ent_rd_addr;
+  ref_ent_t                  tbl_der_ent;
+  ref_ent_t [ NUM_SLOTS-1:0] first_l1;
+  denom_t   [ NUM_SLOTS-1:0] denom;
 
   hv_mvp_tbl u_tbl (
       .clk(clk),
@@ -203,6 +211,8 @@ module hv_mvp
       .rst_n(rst_n),
       .clear(clear),
       .cfg_mono(cfg_mono),
+      .cfg_conceal_copy(cfg_conceal_copy),
+      .cfg_conceal_dpb(cfg_conceal_dpb),
       .cfg_weighted_pred(cfg_weighted_pred),
       .cfg_bipred_idc(cfg_bipred_idc),
       .cfg_poc(cfg_poc),
@@ -233,10 +243,10 @@ module hv_mvp
   );
 
   // output queues
-  logic [$clog2(PRED_DEPTH+1)-1:0]  pred_count;
+  logic [ $clog2(PRED_DEPTH+1)-1:0] pred_count;
   logic [$clog2(FETCH_DEPTH+1)-1:0] fetch_count;
-  logic [$clog2(REC_DEPTH+1)-1:0]   motion_count;
-  logic [$clog2(REC_DEPTH+1)-1:0]   store_count;
+  logic [  $clog2(REC_DEPTH+1)-1:0] motion_count;
+  logic [  $clog2(REC_DEPTH+1)-1:0] store_count;
   logic                             motion_ready;
   logic                             store_ready;
 

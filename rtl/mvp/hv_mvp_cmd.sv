@@ -2,39 +2,41 @@ module hv_mvp_cmd
   import hv_pkg::*;
   import hv_mvp_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   clear,
-    input  logic                   cfg_mono,
-    input  logic                   cfg_weighted_pred,
-    input  logic [1:0]             cfg_bipred_idc,
-    input  logic signed [31:0]     cfg_poc,
-    input  denom_t [NUM_SLOTS-1:0] denom,
-    input  logic                   der_valid,
-    output logic                   der_ready,
-    input  mb_der_t                der,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clear,
+    input  logic                        cfg_mono,
+    input  logic                        cfg_conceal_copy,
+    input  logic        [DPB_IDX_W-1:0] cfg_conceal_dpb,
+    input  logic                        cfg_weighted_pred,
+    input  logic        [          1:0] cfg_bipred_idc,
+    input  logic signed [         31:0] cfg_poc,
+    input  denom_t      [NUM_SLOTS-1:0] denom,
+    input  logic                        der_valid,
+    output logic                        der_ready,
+    input  mb_der_t                     der,
     // table reads
-    output logic                   tbl_rd_en,
-    output logic [SLOT_W-1:0]      tbl_rd_slot,
-    output logic [REF_IDX_W-1:0]   tbl_rd_idx_l0,
-    output logic [REF_IDX_W-1:0]   tbl_rd_idx_l1,
-    input  ref_ent_t               tbl_ent_l0,
-    input  ref_ent_t               tbl_ent_l1,
-    input  ref_wgt_t               tbl_wgt_l0,
-    input  ref_wgt_t               tbl_wgt_l1,
+    output logic                        tbl_rd_en,
+    output logic        [   SLOT_W-1:0] tbl_rd_slot,
+    output logic        [REF_IDX_W-1:0] tbl_rd_idx_l0,
+    output logic        [REF_IDX_W-1:0] tbl_rd_idx_l1,
+    input  ref_ent_t                    tbl_ent_l0,
+    input  ref_ent_t                    tbl_ent_l1,
+    input  ref_wgt_t                    tbl_wgt_l0,
+    input  ref_wgt_t                    tbl_wgt_l1,
     // command and record queues
-    output logic                   pred_push,
-    input  logic                   pred_space,
-    output pred_cmd_t              pred,
-    output logic                   fetch_push,
-    input  logic                   fetch_space,
-    output fetch_cmd_t             fetch,
-    output logic                   rec_push,
-    input  logic                   rec_space,
-    output mb_motion_t             motion,
-    output mot_store_t             store,
-    output logic                   error,
-    output logic                   busy
+    output logic                        pred_push,
+    input  logic                        pred_space,
+    output pred_cmd_t                   pred,
+    output logic                        fetch_push,
+    input  logic                        fetch_space,
+    output fetch_cmd_t                  fetch,
+    output logic                        rec_push,
+    input  logic                        rec_space,
+    output mb_motion_t                  motion,
+    output mot_store_t                  store,
+    output logic                        error,
+    output logic                        busy
 );
 
   typedef enum logic [2:0] {
@@ -83,9 +85,8 @@ module hv_mvp_cmd
 
   always_comb begin
     for (int quad = 0; quad < 4; quad++) begin
-      quad_same[quad] = same_motion(der, 4'(4 * quad), 4'(4 * quad + 1)) &&
-          same_motion(der, 4'(4 * quad), 4'(4 * quad + 2)) &&
-          same_motion(der, 4'(4 * quad), 4'(4 * quad + 3));
+      quad_same[quad] = same_motion(der, 4'(4 * quad), 4'(4 * quad + 1)) && same_motion(
+          der, 4'(4 * quad), 4'(4 * quad + 2)) && same_motion(der, 4'(4 * quad), 4'(4 * quad + 3));
     end
     whole_same = (&quad_same) && same_motion(der, 4'd0, 4'd4) && same_motion(der, 4'd0, 4'd8) &&
         same_motion(der, 4'd0, 4'd12);
@@ -93,7 +94,7 @@ module hv_mvp_cmd
     for (int list = 0; list < 2; list++) begin
       for (int blk = 0; blk < 16; blk++) begin
         if ((der.mv[list][blk].mv_x < -16'sd8192) || (der.mv[list][blk].mv_x > 16'sd8191) ||
-            (der.mv[list][blk].mv_y < -16'sd2048) || (der.mv[list][blk].mv_y > 16'sd2047)) begin
+            (der.mv[list][blk].mv_y < -16'sd8192) || (der.mv[list][blk].mv_y > 16'sd8191)) begin
           mv_range_error = 1'b1;
         end
       end
@@ -103,6 +104,7 @@ module hv_mvp_cmd
   logic [3:0] mb_quad_same;
   logic       mb_whole;
   logic       mb_error;
+  logic       mb_copy;
 
   // command position
   logic [1:0] cmd_quad;
@@ -135,7 +137,7 @@ module hv_mvp_cmd
 
   logic [1:0] cmd_used;
 
-  assign cmd_used = {mb.used[1][cmd_quad], mb.used[0][cmd_quad]};
+  assign cmd_used = mb_copy ? 2'b01 : {mb.used[1][cmd_quad], mb.used[0][cmd_quad]};
 
   // reference entries and weights of the command
   assign tbl_rd_en = (state == ST_READ);
@@ -146,13 +148,17 @@ module hv_mvp_cmd
   logic explicit_mode;
   logic implicit_mode;
 
-  assign explicit_mode = mb.b_slice ? (cfg_bipred_idc == 2'd1) : cfg_weighted_pred;
-  assign implicit_mode = mb.b_slice && (cfg_bipred_idc == 2'd2) && (&cmd_used);
+  assign explicit_mode = !mb_copy && (mb.b_slice ? (cfg_bipred_idc == 2'd1) : cfg_weighted_pred);
+  assign implicit_mode = !mb_copy && mb.b_slice && (cfg_bipred_idc == 2'd2) && (&cmd_used);
 
   ref_ent_t [1:0] ent;
   ref_wgt_t [1:0] wgt;
 
+  // a copy-concealed macroblock reads the concealment reference without a table entry
   always_ff @(posedge clk) begin
+    if ((state == ST_IDLE) && der_valid) begin
+      ent[0] <= '{valid: 1'b1, long_term: 1'b0, bottom: 1'b0, dpb: cfg_conceal_dpb, poc: '0};
+    end
     if (state == ST_DATA) begin
       ent[0] <= tbl_ent_l0;
       ent[1] <= tbl_ent_l1;
@@ -165,7 +171,7 @@ module hv_mvp_cmd
   logic               dsf_out_valid;
   logic               dsf_unscaled;
   logic signed [10:0] dsf_value;
-  logic signed [8:0]  implicit_l1;
+  logic signed [ 8:0] implicit_l1;
   logic               implicit_default;
 
   hv_mvp_dsf u_dsf (
@@ -196,11 +202,11 @@ module hv_mvp_cmd
   end
 
   // prediction command
-  mv_t [1:0] cmd_mv;
-  logic      phase_list;
+  mv_t  [1:0] cmd_mv;
+  logic       phase_list;
 
-  assign cmd_mv[0] = mb.mv[0][cmd_blk];
-  assign cmd_mv[1] = mb.mv[1][cmd_blk];
+  assign cmd_mv[0]  = mb.mv[0][cmd_blk];
+  assign cmd_mv[1]  = mb.mv[1][cmd_blk];
   assign phase_list = !cmd_used[0];
 
   function automatic pred_weight_t plane_weights(input plane_wgt_t l0, input plane_wgt_t l1,
@@ -252,18 +258,20 @@ module hv_mvp_cmd
   end
 
   // fetch commands, list 0 luma, list 0 chroma, list 1 luma, list 1 chroma
-  logic [1:0] fetch_step;
-  logic       fetch_list;
-  logic       fetch_chroma;
-  logic [3:0] fetch_wanted;
-  logic [3:0] fetch_remaining;
-  logic       fetch_final;
-  mv_t        fetch_mv;
+  logic        [            1:0] fetch_step;
+  logic                          fetch_list;
+  logic                          fetch_chroma;
+  logic        [            3:0] fetch_wanted;
+  logic        [            3:0] fetch_remaining;
+  logic                          fetch_final;
+  mv_t                           fetch_mv;
   logic signed [REF_COORD_W-1:0] block_x;
   logic signed [REF_COORD_W-1:0] block_y;
-  logic [4:0] block_size;
+  logic        [            4:0] block_size;
 
-  assign fetch_wanted = {cmd_used[1] && !cfg_mono, cmd_used[1], cmd_used[0] && !cfg_mono, cmd_used[0]};
+  assign fetch_wanted = {
+    cmd_used[1] && !cfg_mono, cmd_used[1], cmd_used[0] && !cfg_mono, cmd_used[0]
+  };
   assign fetch_list = fetch_step[1];
   assign fetch_chroma = fetch_step[0];
   assign fetch_mv = cmd_mv[fetch_list];
@@ -339,6 +347,7 @@ module hv_mvp_cmd
       mb_error <= 1'b0;
       mb_whole <= 1'b0;
       mb_quad_same <= '0;
+      mb_copy <= 1'b0;
     end else if (clear) begin
       state <= ST_IDLE;
       cmd_quad <= '0;
@@ -347,11 +356,13 @@ module hv_mvp_cmd
       mb_error <= 1'b0;
       mb_whole <= 1'b0;
       mb_quad_same <= '0;
+      mb_copy <= 1'b0;
     end else begin
       unique case (state)
         ST_IDLE: begin
           if (der_valid) begin
-            state <= der.inter ? ST_READ : ST_RECORD;
+            state <= der.inter ? ST_READ : (der.conceal && cfg_conceal_copy) ? ST_PRED : ST_RECORD;
+            mb_copy <= der.conceal && cfg_conceal_copy;
             cmd_quad <= '0;
             cmd_sub <= '0;
             mb_whole <= whole_same;
@@ -387,7 +398,7 @@ module hv_mvp_cmd
               state <= ST_READ;
               if (mb_quad_same[cmd_quad] || (cmd_sub == 2'd3)) begin
                 cmd_quad <= cmd_quad + 1'b1;
-                cmd_sub <= '0;
+                cmd_sub  <= '0;
               end else begin
                 cmd_sub <= cmd_sub + 1'b1;
               end
@@ -424,12 +435,14 @@ module hv_mvp_cmd
         end
       end
     end
-    if (pred_push) begin
+    if (pred_push && !mb_copy) begin
       for (int blk = 0; blk < 16; blk++) begin
         if (cmd_size == 2'd2 || (cmd_size == 2'd1 && blk[3:2] == cmd_quad) || (4'(blk) == cmd_blk)) begin
           for (int list = 0; list < 2; list++) begin
             if (cmd_used[list]) begin
-              motion.motion[blk][list] <= {ent[list].dpb, mb.mv[list][blk].mv_x[13:0], mb.mv[list][blk].mv_y[13:0]};
+              motion.motion[blk][list] <= {
+                ent[list].dpb, mb.mv[list][blk].mv_x[13:0], mb.mv[list][blk].mv_y[13:0]
+              };
             end
           end
           motion.valid_l0[blk] <= cmd_used[0];
@@ -440,7 +453,9 @@ module hv_mvp_cmd
         if (cmd_size == 2'd2 || 2'(quad) == cmd_quad) begin
           for (int list = 0; list < 2; list++) begin
             if (cmd_used[list]) begin
-              store.ref_pic[list][quad] <= {1'b1, ent[list].long_term, ent[list].bottom, ent[list].dpb};
+              store.ref_pic[list][quad] <= {
+                1'b1, ent[list].long_term, ent[list].bottom, ent[list].dpb
+              };
             end
           end
         end

@@ -2,41 +2,41 @@ module hv_mvp_derive
   import hv_pkg::*;
   import hv_mvp_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     clear,
-    input  logic                     cfg_direct_8x8_inference,
-    input  logic signed [31:0]       cfg_poc,
-    input  slot_cfg_t [NUM_SLOTS-1:0] slot_cfg,
-    input  ref_ent_t [NUM_SLOTS-1:0] first_l1,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         clear,
+    input  logic                         cfg_direct_8x8_inference,
+    input  logic signed [          31:0] cfg_poc,
+    input  slot_cfg_t   [ NUM_SLOTS-1:0] slot_cfg,
+    input  ref_ent_t    [ NUM_SLOTS-1:0] first_l1,
     // one macroblock with its upper-row bundle and, in B slices, its co-located motion
-    input  logic                     vld_mvp_mb_valid,
-    output logic                     mvp_vld_mb_ready,
-    input  mb_syn_t                  vld_mvp_mb,
-    input  logic                     nbr_mvp_mot_up_valid,
-    output logic                     mvp_nbr_mot_up_ready,
-    input  nbr_mot_up_t              nbr_mvp_mot_up,
-    input  logic                     nbr_mvp_col_valid,
-    output logic                     mvp_nbr_col_ready,
-    input  mot_store_t               nbr_mvp_col,
+    input  logic                         vld_mvp_mb_valid,
+    output logic                         mvp_vld_mb_ready,
+    input  mb_syn_t                      vld_mvp_mb,
+    input  logic                         nbr_mvp_mot_up_valid,
+    output logic                         mvp_nbr_mot_up_ready,
+    input  nbr_mot_up_t                  nbr_mvp_mot_up,
+    input  logic                         nbr_mvp_col_valid,
+    output logic                         mvp_nbr_col_ready,
+    input  mot_store_t                   nbr_mvp_col,
     // temporal direct table reads
-    output logic                     col_rd_en,
-    output logic [COL_ADDR_W-1:0]    col_rd_addr,
-    input  logic [31:0]              col_rd_data,
-    output logic                     ent_rd_en,
-    output logic [ENT_ADDR_W-1:0]    ent_rd_addr,
+    output logic                         col_rd_en,
+    output logic        [COL_ADDR_W-1:0] col_rd_addr,
+    input  logic        [          31:0] col_rd_data,
+    output logic                         ent_rd_en,
+    output logic        [ENT_ADDR_W-1:0] ent_rd_addr,
     // the flags of the entry other than long-term are not read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ref_ent_t                 ent_rd_data,
+    input  ref_ent_t                     ent_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     // results
-    output logic                     der_valid,
-    input  logic                     der_ready,
-    output mb_der_t                  der,
-    output logic                     mot_wr_valid,
-    input  logic                     mot_wr_ready,
-    output nbr_mot_t                 mot_wr,
-    output logic                     busy
+    output logic                         der_valid,
+    input  logic                         der_ready,
+    output mb_der_t                      der,
+    output logic                         mot_wr_valid,
+    input  logic                         mot_wr_ready,
+    output nbr_mot_t                     mot_wr,
+    output logic                         busy
 );
 
   typedef enum logic [3:0] {
@@ -49,6 +49,7 @@ module hv_mvp_derive
     ST_COLZERO,
     ST_DIRECT,
     ST_COL_READ,
+    ST_MAP,
     ST_ENT_READ,
     ST_SCALE_WAIT,
     ST_SCALE,
@@ -77,58 +78,58 @@ module hv_mvp_derive
     return {y[1], x[1], y[0], x[0]};
   endfunction
 
-  state_e state;
+  state_e                                                      state;
 
   // captured macroblock, of which the residual fields and reserved bits are not read
   /* verilator lint_off UNUSEDSIGNAL */
-  mb_syn_t     mb;
-  nbr_mot_up_t up;
-  mot_store_t  col;
+  mb_syn_t                                                     mb;
+  nbr_mot_up_t                                                 up;
+  mot_store_t                                                  col;
   /* verilator lint_on UNUSEDSIGNAL */
-  slot_cfg_t   mb_cfg;
-  logic        avail_above;
-  logic        avail_right;
-  logic        avail_left_up;
+  slot_cfg_t                                                   mb_cfg;
+  logic                                                        avail_above;
+  logic                                                        avail_right;
+  logic                                                        avail_left_up;
 
   // left neighbour, kept from the previous macroblock
-  logic                                  left_present;
-  logic [SLICE_NUM_W-1:0]                left_slice;
-  logic                                  left_conceal;
-  logic [1:0][3:0]                       left_used;
-  logic [1:0][3:0][REF_IDX_W-1:0]        left_ref;
-  mv_t [1:0][3:0]                        left_mv;
-  logic                                  avail_left;
+  logic                                                        left_present;
+  logic        [SLICE_NUM_W-1:0]                               left_slice;
+  logic                                                        left_conceal;
+  logic        [            1:0][          3:0]                left_used;
+  logic        [            1:0][          3:0][REF_IDX_W-1:0] left_ref;
+  mv_t         [            1:0][          3:0]                left_mv;
+  logic                                                        avail_left;
 
   // macroblock being derived
-  logic [15:0]                           done;
-  logic [1:0][3:0]                       cur_used;
-  logic [1:0][3:0][REF_IDX_W-1:0]        cur_ref;
-  mv_t [1:0][15:0]                       cur_mv;
+  logic        [           15:0]                               done;
+  logic        [            1:0][          3:0]                cur_used;
+  logic        [            1:0][          3:0][REF_IDX_W-1:0] cur_ref;
+  mv_t         [            1:0][         15:0]                cur_mv;
 
   // spatial direct predictors
-  logic [1:0]                            spatial_used;
-  logic [1:0][REF_IDX_W-1:0]             spatial_ref;
-  mv_t [1:0]                             spatial_mv;
+  logic        [            1:0]                               spatial_used;
+  logic        [            1:0][REF_IDX_W-1:0]                spatial_ref;
+  mv_t         [            1:0]                               spatial_mv;
 
   // operation sequencer
-  logic       seq_setup;
-  logic [1:0] seq_part;
-  logic [1:0] seq_sub;
-  logic       op_valid;
-  op_e        op_kind;
-  logic [1:0] op_x;
-  logic [1:0] op_y;
-  logic [2:0] op_w;
-  logic [2:0] op_h;
-  logic [1:0] op_shape;
-  logic [1:0] op_pred;
-  logic       op_last;
+  logic                                                        seq_setup;
+  logic        [            1:0]                               seq_part;
+  logic        [            1:0]                               seq_sub;
+  logic                                                        op_valid;
+  op_e                                                         op_kind;
+  logic        [            1:0]                               op_x;
+  logic        [            1:0]                               op_y;
+  logic        [            2:0]                               op_w;
+  logic        [            2:0]                               op_h;
+  logic        [            1:0]                               op_shape;
+  logic        [            1:0]                               op_pred;
+  logic                                                        op_last;
 
-  logic       is_inter;
-  logic       is_direct_mb;
-  logic [3:0] quad_direct;
-  logic [1:0] part_count;
-  logic [3:0] sub_shape_code;
+  logic                                                        is_inter;
+  logic                                                        is_direct_mb;
+  logic        [            3:0]                               quad_direct;
+  logic        [            1:0]                               part_count;
+  logic        [            3:0]                               sub_shape_code;
 
   assign is_inter = (mb.info.kind == MB_P) || (mb.info.kind == MB_B) ||
       (mb.info.kind == MB_P_SKIP) || (mb.info.kind == MB_B_SKIP);
@@ -151,19 +152,58 @@ module hv_mvp_derive
     sub_shape_code = mb.inter.sub_type[seq_part];
     if (mb.info.kind == MB_B) begin
       unique case (sub_shape_code)
-        4'd1: begin sub_shape = 2'd0; sub_pred = 2'b01; end
-        4'd2: begin sub_shape = 2'd0; sub_pred = 2'b10; end
-        4'd3: begin sub_shape = 2'd0; sub_pred = 2'b11; end
-        4'd4: begin sub_shape = 2'd1; sub_pred = 2'b01; end
-        4'd5: begin sub_shape = 2'd2; sub_pred = 2'b01; end
-        4'd6: begin sub_shape = 2'd1; sub_pred = 2'b10; end
-        4'd7: begin sub_shape = 2'd2; sub_pred = 2'b10; end
-        4'd8: begin sub_shape = 2'd1; sub_pred = 2'b11; end
-        4'd9: begin sub_shape = 2'd2; sub_pred = 2'b11; end
-        4'd10: begin sub_shape = 2'd3; sub_pred = 2'b01; end
-        4'd11: begin sub_shape = 2'd3; sub_pred = 2'b10; end
-        4'd12: begin sub_shape = 2'd3; sub_pred = 2'b11; end
-        default: begin sub_shape = 2'd0; sub_pred = 2'b01; end
+        4'd1: begin
+          sub_shape = 2'd0;
+          sub_pred  = 2'b01;
+        end
+        4'd2: begin
+          sub_shape = 2'd0;
+          sub_pred  = 2'b10;
+        end
+        4'd3: begin
+          sub_shape = 2'd0;
+          sub_pred  = 2'b11;
+        end
+        4'd4: begin
+          sub_shape = 2'd1;
+          sub_pred  = 2'b01;
+        end
+        4'd5: begin
+          sub_shape = 2'd2;
+          sub_pred  = 2'b01;
+        end
+        4'd6: begin
+          sub_shape = 2'd1;
+          sub_pred  = 2'b10;
+        end
+        4'd7: begin
+          sub_shape = 2'd2;
+          sub_pred  = 2'b10;
+        end
+        4'd8: begin
+          sub_shape = 2'd1;
+          sub_pred  = 2'b11;
+        end
+        4'd9: begin
+          sub_shape = 2'd2;
+          sub_pred  = 2'b11;
+        end
+        4'd10: begin
+          sub_shape = 2'd3;
+          sub_pred  = 2'b01;
+        end
+        4'd11: begin
+          sub_shape = 2'd3;
+          sub_pred  = 2'b10;
+        end
+        4'd12: begin
+          sub_shape = 2'd3;
+          sub_pred  = 2'b11;
+        end
+        default: begin
+          sub_shape = 2'd0;
+          sub_pred  = 2'b01;
+        end
       endcase
     end else begin
       sub_shape = sub_shape_code[1:0];
@@ -209,7 +249,9 @@ module hv_mvp_derive
           (mb_cfg.direct_spatial || cfg_direct_8x8_inference || (seq_sub == 2'd3));
     end else if (mb.inter.partition == 2'd3) begin
       op_x = {seq_part[0], (sub_shape == 2'd2 || sub_shape == 2'd3) ? seq_sub[0] : 1'b0};
-      op_y = {seq_part[1], (sub_shape == 2'd1) ? seq_sub[0] : (sub_shape == 2'd3) ? seq_sub[1] : 1'b0};
+      op_y = {
+        seq_part[1], (sub_shape == 2'd1) ? seq_sub[0] : (sub_shape == 2'd3) ? seq_sub[1] : 1'b0
+      };
       op_w = (sub_shape[1]) ? 3'd1 : 3'd2;
       op_h = (sub_shape == 2'd1 || sub_shape == 2'd3) ? 3'd1 : 3'd2;
       op_pred = sub_pred;
@@ -243,7 +285,8 @@ module hv_mvp_derive
   logic [1:0] act_quad;
 
   // neighbour lookup in 4x4 units relative to the macroblock
-  function automatic nb_t lookup(input logic list, input logic signed [3:0] x, input logic signed [3:0] y);
+  function automatic nb_t lookup(input logic list, input logic signed [3:0] x,
+                                 input logic signed [3:0] y);
     nb_t n;
     n = '0;
     if (y < 0) begin
@@ -276,7 +319,7 @@ module hv_mvp_derive
     end
     if (!n.avail) begin
       n.used = 1'b0;
-      n.mv = '0;
+      n.mv   = '0;
     end
     if (!n.used) begin
       n.mv = '0;
@@ -296,10 +339,10 @@ module hv_mvp_derive
   logic signed [3:0] act_col;
   logic signed [3:0] act_row;
 
-  assign act_col = 4'(act_x);
-  assign act_row = 4'(act_y);
-  assign act_left = act_col - 4'sd1;
-  assign act_top = act_row - 4'sd1;
+  assign act_col   = 4'(act_x);
+  assign act_row   = 4'(act_y);
+  assign act_left  = act_col - 4'sd1;
+  assign act_top   = act_row - 4'sd1;
   assign act_right = act_col + 4'(act_w);
 
   always_ff @(posedge clk) begin
@@ -315,7 +358,7 @@ module hv_mvp_derive
 
   // target reference, directional and single-match selection
   function automatic logic [REF_IDX_W:0] min_positive(input logic [REF_IDX_W:0] a,
-                                                        input logic [REF_IDX_W:0] b);
+                                                      input logic [REF_IDX_W:0] b);
     // bit REF_IDX_W marks an unused reference
     if (a[REF_IDX_W]) begin
       return b;
@@ -327,11 +370,11 @@ module hv_mvp_derive
   endfunction
 
   logic [1:0][REF_IDX_W:0] target;
-  logic [1:0][1:0]         pick;
+  logic [1:0][        1:0] pick;
   logic [1:0]              pick_one;
-  nb_t [1:0]               cand_a;
-  nb_t [1:0]               cand_b;
-  nb_t [1:0]               cand_c;
+  nb_t  [1:0]              cand_a;
+  nb_t  [1:0]              cand_b;
+  nb_t  [1:0]              cand_c;
   logic                    skip_zero;
 
   always_comb begin
@@ -408,11 +451,11 @@ module hv_mvp_derive
   end
 
   logic [1:0][REF_IDX_W:0] sel_target;
-  logic [1:0][1:0]         sel_pick;
+  logic [1:0][        1:0] sel_pick;
   logic [1:0]              sel_one;
-  mv_t [1:0]               sel_a;
-  mv_t [1:0]               sel_b;
-  mv_t [1:0]               sel_c;
+  mv_t  [1:0]              sel_a;
+  mv_t  [1:0]              sel_b;
+  mv_t  [1:0]              sel_c;
   logic                    sel_skip_zero;
 
   always_ff @(posedge clk) begin
@@ -436,9 +479,9 @@ module hv_mvp_derive
     logic signed [MV_W-1:0] low;
     logic signed [MV_W-1:0] high;
     logic signed [MV_W-1:0] mid;
-    low = (a < b) ? a : b;
+    low  = (a < b) ? a : b;
     high = (a < b) ? b : a;
-    mid = (high < c) ? high : c;
+    mid  = (high < c) ? high : c;
     return (low > mid) ? low : mid;
   endfunction
 
@@ -459,9 +502,9 @@ module hv_mvp_derive
   end
 
   // co-located block of each 4x4 block of the quadrant
-  logic [3:0]       col_zero;
-  logic [1:0]       act_sub;
-  logic             col_intra;
+  logic [3:0] col_zero;
+  logic [1:0] act_sub;
+  logic       col_intra;
 
   assign col_intra = col.flags[0];
 
@@ -508,30 +551,29 @@ module hv_mvp_derive
   end
 
   // temporal direct
-  mv_t                  tmp_col_mv;
-  logic                 tmp_col_used;
-  logic [1:0]           tmp_lane;
-  logic [REF_IDX_W-1:0] tmp_ref0;
-  logic                 tmp_unscaled;
-  logic signed [10:0]   tmp_dsf;
+  mv_t                         tmp_col_mv;
+  logic                        tmp_col_used;
+  logic        [          1:0] tmp_lane;
+  logic        [REF_IDX_W-1:0] tmp_ref0;
+  logic                        tmp_unscaled;
+  logic signed [         10:0] tmp_dsf;
   // a scaled vector keeps its low bits, as the standard's clipped operands never reach the others
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [MV_W+11:0] tmp_prod_x;
-  logic signed [MV_W+11:0] tmp_prod_y;
+  logic signed [    MV_W+11:0] tmp_prod_x;
+  logic signed [    MV_W+11:0] tmp_prod_y;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [2:0]           wait_count;
-  logic                 dsf_in_valid;
-  logic                 dsf_out_valid;
-  logic                 dsf_unscaled;
-  logic signed [10:0]   dsf_value;
-  logic [7:0]           col_map_byte;
+  logic        [          2:0] wait_count;
+  logic                        dsf_in_valid;
+  logic                        dsf_out_valid;
+  logic                        dsf_unscaled;
+  logic signed [         10:0] dsf_value;
+  logic        [          7:0] col_map_byte;
 
   assign col_rd_en = (state == ST_COL_READ);
   assign col_rd_addr = {mb.info.slot, col_ref_cur[4:1]};
   assign col_map_byte = col_rd_data[8*tmp_lane+:8];
   assign ent_rd_en = (state == ST_ENT_READ);
-  assign ent_rd_addr = {mb.info.slot,
-                        (!tmp_col_used || (col_map_byte == 8'hff)) ? REF_IDX_W'(0) : col_map_byte[4:0]};
+  assign ent_rd_addr = {mb.info.slot, tmp_ref0};
   assign dsf_in_valid = (state == ST_SCALE_WAIT) && (wait_count == 3'd0);
 
   hv_mvp_dsf u_dsf (
@@ -554,8 +596,9 @@ module hv_mvp_derive
       tmp_col_used <= col_used_cur;
       tmp_lane <= {col_ref_cur[0], col_ref_cur[5]};
     end
-    if (state == ST_ENT_READ) begin
-      tmp_ref0 <= ent_rd_addr[REF_IDX_W-1:0];
+    // a co-located reference missing from the map falls back to index 0
+    if (state == ST_MAP) begin
+      tmp_ref0 <= (!tmp_col_used || (col_map_byte == 8'hff)) ? REF_IDX_W'(0) : col_map_byte[4:0];
     end
     if (dsf_out_valid) begin
       tmp_unscaled <= dsf_unscaled;
@@ -570,9 +613,14 @@ module hv_mvp_derive
   mv_t tmp_mv0;
   mv_t tmp_mv1;
 
-  assign tmp_mv0 = tmp_unscaled ? tmp_col_mv : '{mv_x: tmp_prod_x[MV_W-1:0], mv_y: tmp_prod_y[MV_W-1:0]};
-  assign tmp_mv1 = tmp_unscaled ? '0 : '{mv_x: tmp_mv0.mv_x - tmp_col_mv.mv_x,
-                                         mv_y: tmp_mv0.mv_y - tmp_col_mv.mv_y};
+  assign tmp_mv0 = tmp_unscaled ? tmp_col_mv : '{
+          mv_x: tmp_prod_x[MV_W-1:0],
+          mv_y: tmp_prod_y[MV_W-1:0]
+      };
+  assign tmp_mv1 = tmp_unscaled ? '0 : '{
+          mv_x: tmp_mv0.mv_x - tmp_col_mv.mv_x,
+          mv_y: tmp_mv0.mv_y - tmp_col_mv.mv_y
+      };
 
   // handshakes
   logic need_col;
@@ -640,7 +688,7 @@ module hv_mvp_derive
             end else if (seq_sub != next_sub_limit) begin
               seq_sub <= seq_sub + 1'b1;
             end else begin
-              seq_sub <= '0;
+              seq_sub  <= '0;
               seq_part <= seq_part + 1'b1;
             end
             unique case (op_kind)
@@ -654,7 +702,8 @@ module hv_mvp_derive
         ST_SELECT: state <= ST_MEDIAN;
         ST_MEDIAN: state <= ST_WRITE;
         ST_COLZERO: state <= ST_DIRECT;
-        ST_COL_READ: state <= ST_ENT_READ;
+        ST_COL_READ: state <= ST_MAP;
+        ST_MAP: state <= ST_ENT_READ;
         ST_ENT_READ: begin
           state <= ST_SCALE_WAIT;
           wait_count <= '0;
@@ -866,7 +915,7 @@ module hv_mvp_derive
       end
     end
     if (start) begin
-      cur_mv <= '0;
+      cur_mv  <= '0;
       cur_ref <= '0;
     end
   end
@@ -889,10 +938,12 @@ module hv_mvp_derive
       left_used <= '0;
     end else if (finish) begin
       left_present <= 1'b1;
-      left_slice <= mb.info.slice_num;
+      left_slice   <= mb.info.slice_num;
       left_conceal <= (mb.info.kind == MB_CONCEAL);
       for (int list = 0; list < 2; list++) begin
-        left_used[list] <= {cur_used[list][3], cur_used[list][3], cur_used[list][1], cur_used[list][1]};
+        left_used[list] <= {
+          cur_used[list][3], cur_used[list][3], cur_used[list][1], cur_used[list][1]
+        };
       end
     end
   end
@@ -901,7 +952,7 @@ module hv_mvp_derive
     if (finish) begin
       for (int list = 0; list < 2; list++) begin
         left_ref[list] <= {cur_ref[list][3], cur_ref[list][3], cur_ref[list][1], cur_ref[list][1]};
-        left_mv[list] <= {cur_mv[list][15], cur_mv[list][13], cur_mv[list][7], cur_mv[list][5]};
+        left_mv[list]  <= {cur_mv[list][15], cur_mv[list][13], cur_mv[list][7], cur_mv[list][5]};
       end
     end
   end
@@ -934,6 +985,7 @@ module hv_mvp_derive
       der.mb_y <= mb.info.mb_y;
       der.slot <= mb.info.slot;
       der.inter <= is_inter;
+      der.conceal <= (mb.info.kind == MB_CONCEAL);
       der.b_slice <= mb_cfg.b_slice;
       der.field <= mb.info.field;
       der.used <= cur_used;

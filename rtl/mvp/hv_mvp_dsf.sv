@@ -79,7 +79,7 @@ module hv_mvp_dsf (
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
-      product_s3 <= 24'(tb_s2) * 24'(tx_s2);
+      product_s3  <= 24'(tb_s2) * 24'(tx_s2);
       unscaled_s3 <= unscaled_s2;
     end
   end

@@ -42,15 +42,16 @@ package hv_mvp_pkg;
 
   // derived macroblock handed from derivation to command generation
   typedef struct packed {
-    logic [MB_X_W-1:0]           mb_x;
-    logic [MB_Y_W-1:0]           mb_y;
-    logic [SLOT_W-1:0]           slot;
-    logic                        inter;
-    logic                        b_slice;
-    logic                        field;
-    logic [1:0][3:0]             used;
+    logic [MB_X_W-1:0]              mb_x;
+    logic [MB_Y_W-1:0]              mb_y;
+    logic [SLOT_W-1:0]              slot;
+    logic                           inter;
+    logic                           conceal;
+    logic                           b_slice;
+    logic                           field;
+    logic [1:0][3:0]                used;
     logic [1:0][3:0][REF_IDX_W-1:0] ref_idx;
-    mv_t [1:0][15:0]             mv;
+    mv_t [1:0][15:0]                mv;
   } mb_der_t;
 
 endpackage

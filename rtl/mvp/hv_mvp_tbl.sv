@@ -2,30 +2,30 @@ module hv_mvp_tbl
   import hv_pkg::*;
   import hv_mvp_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 clear,
-    input  logic                 wr_valid,
-    input  ref_tbl_wr_t          wr,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         clear,
+    input  logic                         wr_valid,
+    input  ref_tbl_wr_t                  wr,
     // command side, both lists
-    input  logic                 cmd_rd_en,
-    input  logic [SLOT_W-1:0]    cmd_rd_slot,
-    input  logic [REF_IDX_W-1:0] cmd_rd_idx_l0,
-    input  logic [REF_IDX_W-1:0] cmd_rd_idx_l1,
-    output ref_ent_t             cmd_ent_l0,
-    output ref_ent_t             cmd_ent_l1,
-    output ref_wgt_t             cmd_wgt_l0,
-    output ref_wgt_t             cmd_wgt_l1,
+    input  logic                         cmd_rd_en,
+    input  logic        [    SLOT_W-1:0] cmd_rd_slot,
+    input  logic        [ REF_IDX_W-1:0] cmd_rd_idx_l0,
+    input  logic        [ REF_IDX_W-1:0] cmd_rd_idx_l1,
+    output ref_ent_t                     cmd_ent_l0,
+    output ref_ent_t                     cmd_ent_l1,
+    output ref_wgt_t                     cmd_wgt_l0,
+    output ref_wgt_t                     cmd_wgt_l1,
     // temporal direct side
-    input  logic                 col_rd_en,
-    input  logic [COL_ADDR_W-1:0] col_rd_addr,
-    output logic [31:0]          col_rd_data,
-    input  logic                 ent_rd_en,
-    input  logic [ENT_ADDR_W-1:0] ent_rd_addr,
-    output ref_ent_t             ent_rd_data,
+    input  logic                         col_rd_en,
+    input  logic        [COL_ADDR_W-1:0] col_rd_addr,
+    output logic        [          31:0] col_rd_data,
+    input  logic                         ent_rd_en,
+    input  logic        [ENT_ADDR_W-1:0] ent_rd_addr,
+    output ref_ent_t                     ent_rd_data,
     // per-slot values held in flops
-    output ref_ent_t [NUM_SLOTS-1:0] first_l1,
-    output denom_t [NUM_SLOTS-1:0] denom
+    output ref_ent_t    [ NUM_SLOTS-1:0] first_l1,
+    output denom_t      [ NUM_SLOTS-1:0] denom
 );
 
   localparam int unsigned ENT_DEPTH = NUM_SLOTS * 32;
@@ -49,10 +49,10 @@ module hv_mvp_tbl
   assign wr_wgt_addr = {wr.slot, wr.addr[6:2]};
 
   // the first word of an entry or weight set is held until its last word
-  logic [7:0]  held_flags;
-  plane_wgt_t  held_luma;
-  plane_wgt_t  held_cb;
-  plane_wgt_t  word_wgt;
+  logic [7:0] held_flags;
+  plane_wgt_t held_luma;
+  plane_wgt_t held_cb;
+  plane_wgt_t word_wgt;
 
   assign word_wgt = '{weight: wr.data[PRED_WEIGHT_W-1:0], offset: wr.data[16+:PRED_OFFSET_W]};
 
@@ -190,10 +190,10 @@ module hv_mvp_tbl
       .rd_data(col_rd_data)
   );
 
-  assign cmd_ent_l0 = ent_l0_data;
-  assign cmd_ent_l1 = ent_l1_data;
-  assign cmd_wgt_l0 = wgt_l0_data;
-  assign cmd_wgt_l1 = wgt_l1_data;
+  assign cmd_ent_l0  = ent_l0_data;
+  assign cmd_ent_l1  = ent_l1_data;
+  assign cmd_wgt_l0  = wgt_l0_data;
+  assign cmd_wgt_l1  = wgt_l1_data;
   assign ent_rd_data = ent_direct_data;
 
 endmodule

@@ -502,8 +502,8 @@ package hv_pkg;
   localparam int unsigned NBR_MOT_USED = 4 + SLICE_NUM_W + 2 + 8 * (1 + REF_IDX_W + 2 * MV_W);
 
   typedef struct packed {
-    logic                 used;
-    logic [REF_IDX_W-1:0] ref_idx;
+    logic                   used;
+    logic [REF_IDX_W-1:0]   ref_idx;
     logic signed [MV_W-1:0] mv_x;
     logic signed [MV_W-1:0] mv_y;
   } nbr_mot_blk_t;
@@ -511,11 +511,11 @@ package hv_pkg;
   // bottom 4x4 blocks from left to right (luma4x4BlkIdx 10, 11, 14, 15), lists 0 and 1
   typedef struct packed {
     logic [NBR_MOT_BITS-NBR_MOT_USED-1:0] reserved;
-    mb_kind_e                    kind;
-    logic [SLICE_NUM_W-1:0]      slice_num;
-    logic                        field;
-    logic                        bottom;
-    nbr_mot_blk_t [3:0][1:0]     blk;
+    mb_kind_e                             kind;
+    logic [SLICE_NUM_W-1:0]               slice_num;
+    logic                                 field;
+    logic                                 bottom;
+    nbr_mot_blk_t [3:0][1:0]              blk;
   } nbr_mot_t;
 
   typedef struct packed {
@@ -529,11 +529,12 @@ package hv_pkg;
 
   // one macroblock of the motion store, byte k of the entry in bits 8k+7:8k
   typedef struct packed {
-    logic [DPB_MOTION_MB_BYTES*8-145*8-1:0] reserved;
-    logic [1:0][3:0][7:0]                 ref_idx;
-    logic [7:0]                           flags;
-    logic [1:0][3:0][7:0]                 ref_pic;
-    logic [1:0][15:0][1:0][MV_W-1:0]      mv;
+    logic [DPB_MOTION_MB_BYTES*8-148*8-1:0] reserved;
+    logic [1:0][3:0][7:0]                   ref_idx;
+    logic [23:0]                            spare;
+    logic [7:0]                             flags;
+    logic [1:0][3:0][7:0]                   ref_pic;
+    logic [1:0][15:0][1:0][MV_W-1:0]        mv;
   } mot_store_t;
 
   // reference table of one slot, written in ascending word order

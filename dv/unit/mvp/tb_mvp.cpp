@@ -198,12 +198,13 @@ void put_mot(Bits& b, const MbRecord* m) {
     }
 }
 
-// motion store entry of the layout, with the reference indices at bytes 137 to 144
+// motion store entry of the layout, with the reference indices at bytes 140 to 147
 Bits pack_store(const MbMotion& m) {
   Bits b;
-  b.put(0, 2048 - 145 * 8, "reserved");
+  b.put(0, 2048 - 148 * 8, "reserved");
   for (int l = 1; l >= 0; --l)
     for (int q = 3; q >= 0; --q) b.put(m.intra || m.ref_idx[l][q] < 0 ? 0xff : m.ref_idx[l][q], 8, "ref_idx");
+  b.put(0, 24, "spare");
   b.put((m.intra ? 1 : 0) | (m.field ? 2 : 0), 8, "flags");
   for (int l = 1; l >= 0; --l)
     for (int q = 3; q >= 0; --q) b.put(m.ref[l][q], 8, "ref_pic");
@@ -309,7 +310,8 @@ struct MbCase {
 struct Step {
   enum Kind { PIC, SLICE, MB } kind = MB;
   // picture
-  bool mono = false, weighted_pred = false, inference = false;
+  bool mono = false, weighted_pred = false, inference = false, conceal_copy = false;
+  int conceal_dpb = 0;
   int bipred_idc = 0, poc = 0;
   // slice
   int slot = 0;
@@ -433,6 +435,16 @@ void expect_commands(const PictureJob& job, const JobSlice& s, const MbRecord& m
   }
 }
 
+// a concealed macroblock copied with a zero vector from the concealment reference
+void expect_copy(const PictureJob& job, const MbRecord& m, MbCase& c) {
+  int zero[2] = {0, 0};
+  Weights wt;
+  c.preds.push_back(pack_pred(0, 0, 16, zero, true, false, wt, true));
+  c.fetches.push_back(pack_fetch(job.conceal_ref_dpb, 0, m.mb_x * 16, m.mb_y * 16, 16, 16, job.chroma == 0));
+  if (job.chroma != 0) c.fetches.push_back(pack_fetch(job.conceal_ref_dpb, 1, m.mb_x * 8, m.mb_y * 8, 8, 8, true));
+  coverage.hit("conceal_copy");
+}
+
 // a stream decoded by the model, turned into steps and macroblock cases
 struct Stream {
   std::vector<Step> steps;
@@ -458,6 +470,8 @@ void add_picture(Stream& st, const PictureJob& job, H264Model& model) {
   pic.bipred_idc = job.weighted_bipred_idc;
   pic.inference = job.direct_8x8_inference;
   pic.poc = job.poc;
+  pic.conceal_copy = job.conceal_ref_valid;
+  pic.conceal_dpb = job.conceal_ref_dpb;
   st.steps.push_back(pic);
   coverage.hit(job.direct_8x8_inference ? "inference_on" : "inference_off");
 
@@ -527,6 +541,8 @@ void add_picture(Stream& st, const PictureJob& job, H264Model& model) {
       coverage.hit(shape);
       if (m.partition == 3 && m.kind != MB_B_SKIP && !(m.kind == MB_B && m.mb_type == 0))
         for (int q = 0; q < 4; ++q) coverage.hit(std::string(m.kind == MB_B ? "b_sub_" : "p_sub_") + std::to_string(m.sub_mb_type[q]));
+    } else if (m.kind == MB_CONCEAL && job.conceal_ref_valid) {
+      expect_copy(job, m, c);
     } else {
       coverage.hit("not_inter");
     }
@@ -723,6 +739,8 @@ void run_stream(const Stream& st, double stall, int resets, int clears, long& er
           top->cfg_bipred_idc = s.bipred_idc;
           top->cfg_inference = s.inference;
           top->cfg_poc = (uint32_t)s.poc;
+          top->cfg_conceal_copy = s.conceal_copy;
+          top->cfg_conceal_dpb = s.conceal_dpb;
           tick();
           clear_inputs();
         } else {
@@ -795,7 +813,10 @@ void run_stream(const Stream& st, double stall, int resets, int clears, long& er
       check_port<int>(r.fetch, true, true, read_u64(top->fetch, kFetchBits), fetch_mb);
       if (!r.mb_of_fetch.empty()) r.mb_of_fetch.pop_front();
     }
-    if (top->error) ++error_pulses;
+    if (top->error) {
+      ++error_pulses;
+      if (rec_mb) fprintf(stderr, "error report for macroblock (%d,%d)\n", rec_mb->mb_x, rec_mb->mb_y);
+    }
     // the three record ports drain at their own pace, the motion record marks a macroblock done
     if (motion_take && !r.mb_of_rec.empty()) {
       last_mb = rec_mb;
@@ -830,11 +851,78 @@ void run_stream(const Stream& st, double stall, int resets, int clears, long& er
   }
 }
 
+// concealment copies around macroblocks whose vectors leave the 14-bit range of mb_motion_t
+Stream directed_stream() {
+  Stream st;
+  PictureJob job;
+  job.width_mbs = 4;
+  job.height_mbs = 1;
+  job.chroma = 1;
+  job.conceal_ref_valid = true;
+  job.conceal_ref_dpb = 5;
+  JobSlice s;
+  s.slice_type = SLICE_P;
+  s.ref_list[0][0].valid = true;
+  s.ref_list[0][0].dpb = 2;
+  s.ref_list[0][0].poc = -2;
+  Step pic;
+  pic.kind = Step::PIC;
+  pic.conceal_copy = true;
+  pic.conceal_dpb = 5;
+  st.steps.push_back(pic);
+  Step sl;
+  sl.kind = Step::SLICE;
+  sl.table = ref_table_bytes(job, s);
+  st.steps.push_back(sl);
+  for (int x = 0; x < 4; ++x) {
+    MbRecord m;
+    m.mb_x = x;
+    m.slice_num = 0;
+    m.kind = (x == 1 || x == 3) ? MB_P : MB_CONCEAL;
+    if (m.kind == MB_P) {
+      // the left neighbour is concealed and nothing lies above, so the prediction is zero
+      for (int q = 0; q < 4; ++q) {
+        m.ref_idx[0][q] = 0;
+        m.ref_idx[1][q] = -1;
+      }
+      for (int k = 0; k < 16; ++k) {
+        m.mvd[0][k][0] = m.mv[0][k][0] = x == 1 ? 8200 : 3;
+        m.mvd[0][k][1] = m.mv[0][k][1] = x == 1 ? 5 : -8300;
+        m.ref_pic[0][k] = 2;
+      }
+    }
+    MbCase c;
+    c.mb_x = x;
+    c.kind = m.kind;
+    c.mb = pack_mb(m, 0);
+    c.up.put(0, 3, "avail");
+    put_mot(c.up, nullptr);
+    put_mot(c.up, nullptr);
+    put_mot(c.up, nullptr);
+    put_mot(c.mot_wr, &m);
+    c.store = pack_store(store_of(m, &s));
+    c.motion = pack_motion(m);
+    if (m.kind == MB_P)
+      expect_commands(job, s, m, c);
+    else
+      expect_copy(job, m, c);
+    Step ms;
+    ms.kind = Step::MB;
+    ms.mb = (int)st.mbs.size();
+    st.mbs.push_back(std::move(c));
+    st.steps.push_back(ms);
+  }
+  st.pictures = 1;
+  return st;
+}
+
 // cycles per macroblock for one shape, every list bi-predicted, no stalls
 struct PerfShape {
   const char* name;
   int partition;
   int sub;
+  int kind;
+  bool temporal;
 };
 
 double measure(const PerfShape& shape, int bipred_idc, int count) {
@@ -848,14 +936,14 @@ double measure(const PerfShape& shape, int bipred_idc, int count) {
   top->cfg_mono = 0;
   top->cfg_weighted_pred = 0;
   top->cfg_bipred_idc = bipred_idc;
-  top->cfg_inference = 1;
+  top->cfg_inference = !shape.temporal;
   top->cfg_poc = 8;
   tick();
   clear_inputs();
   top->slice_valid = 1;
   top->slice_slot = 0;
   top->slice_b = 1;
-  top->slice_spatial = 1;
+  top->slice_spatial = !shape.temporal;
   tick();
   clear_inputs();
   JobSlice s;
@@ -884,7 +972,7 @@ double measure(const PerfShape& shape, int bipred_idc, int count) {
     m.mb_x = i % 64;
     m.mb_y = 1 + i / 64;
     m.slice_num = 0;
-    m.kind = MB_B;
+    m.kind = shape.kind;
     m.partition = shape.partition;
     for (int q = 0; q < 4; ++q) {
       m.sub_mb_type[q] = shape.sub;
@@ -965,7 +1053,10 @@ int main(int argc, char** argv) {
   tick();
 
   if (perf) {
-    PerfShape shapes[3] = {{"bi 16x16", 0, 3}, {"bi 4 x 8x8", 3, 3}, {"bi 16 x 4x4", 3, 12}};
+    PerfShape shapes[4] = {{"bi 16x16", 0, 3, MB_B, false},
+                           {"bi 4 x 8x8", 3, 3, MB_B, false},
+                           {"bi 16 x 4x4", 3, 12, MB_B, false},
+                           {"B_Skip temporal 4x4", 3, 0, MB_B_SKIP, true}};
     double worst = 0;
     for (int idc = 0; idc < 3; idc += 2)
       for (auto& s : shapes) worst = std::max(worst, measure(s, idc, 32));
@@ -983,6 +1074,14 @@ int main(int argc, char** argv) {
   }
   long error_pulses = 0, mbs = 0;
   int pictures = 0, skipped = 0;
+  {
+    Stream st = directed_stream();
+    size_t before = failures;
+    run_stream(st, stall, 0, 0, error_pulses);
+    if (error_pulses != 2) fail("directed: %ld error reports for two macroblocks out of the vector range", error_pulses);
+    error_pulses = 0;
+    printf("%s directed concealment and vector range\n", (size_t)failures > before ? "FAIL" : "ok");
+  }
   for (auto& path : streams) {
     Stream st;
     if (!load_stream(path.c_str(), st)) {
