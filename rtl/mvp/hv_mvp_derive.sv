@@ -57,21 +57,6 @@ module hv_mvp_derive
     ST_DONE
   } state_e;
 
-  typedef enum logic [2:0] {
-    OP_PART,
-    OP_SKIP,
-    OP_SETUP,
-    OP_SPATIAL,
-    OP_TEMPORAL
-  } op_e;
-
-  typedef struct packed {
-    logic                 avail;
-    logic                 used;
-    logic [REF_IDX_W-1:0] ref_idx;
-    mv_t                  mv;
-  } nb_t;
-
   localparam logic [3:0] SUB_COUNT[4] = '{4'd1, 4'd2, 4'd2, 4'd4};
 
   function automatic logic [3:0] blk_index(input logic [1:0] x, input logic [1:0] y);
@@ -274,353 +259,89 @@ module hv_mvp_derive
   assign op_quad = {op_y[1], op_x[1]};
 
   // registered operation
-  op_e        act_kind;
-  logic [1:0] act_x;
-  logic [1:0] act_y;
-  logic [2:0] act_w;
-  logic [2:0] act_h;
-  logic [1:0] act_shape;
-  logic [1:0] act_pred;
-  logic       act_last;
-  logic [1:0] act_quad;
+  op_e                     act_kind;
+  logic [1:0]              act_x;
+  logic [1:0]              act_y;
+  logic [2:0]              act_w;
+  logic [2:0]              act_h;
+  logic [1:0]              act_shape;
+  logic [1:0]              act_pred;
+  logic                    act_last;
+  logic [1:0]              act_quad;
 
-  // neighbour lookup in 4x4 units relative to the macroblock
-  function automatic nb_t lookup(input logic list, input logic signed [3:0] x,
-                                 input logic signed [3:0] y);
-    nb_t n;
-    n = '0;
-    if (y < 0) begin
-      if (x < 0) begin
-        n.avail = avail_left_up;
-        n.used = up.above_left.blk[3][list].used;
-        n.ref_idx = up.above_left.blk[3][list].ref_idx;
-        n.mv = '{mv_x: up.above_left.blk[3][list].mv_x, mv_y: up.above_left.blk[3][list].mv_y};
-      end else if (x < 4) begin
-        n.avail = avail_above;
-        n.used = up.above.blk[x[1:0]][list].used;
-        n.ref_idx = up.above.blk[x[1:0]][list].ref_idx;
-        n.mv = '{mv_x: up.above.blk[x[1:0]][list].mv_x, mv_y: up.above.blk[x[1:0]][list].mv_y};
-      end else begin
-        n.avail = avail_right;
-        n.used = up.above_right.blk[0][list].used;
-        n.ref_idx = up.above_right.blk[0][list].ref_idx;
-        n.mv = '{mv_x: up.above_right.blk[0][list].mv_x, mv_y: up.above_right.blk[0][list].mv_y};
-      end
-    end else if (x < 0) begin
-      n.avail = avail_left;
-      n.used = left_used[list][y[1:0]];
-      n.ref_idx = left_ref[list][y[1:0]];
-      n.mv = left_mv[list][y[1:0]];
-    end else if (x < 4) begin
-      n.avail = done[blk_index(x[1:0], y[1:0])];
-      n.used = cur_used[list][{y[1], x[1]}];
-      n.ref_idx = cur_ref[list][{y[1], x[1]}];
-      n.mv = cur_mv[list][blk_index(x[1:0], y[1:0])];
-    end
-    if (!n.avail) begin
-      n.used = 1'b0;
-      n.mv   = '0;
-    end
-    if (!n.used) begin
-      n.mv = '0;
-    end
-    return n;
-  endfunction
-
-  // neighbours A, B, C and D of both lists
-  nb_t [1:0] nb_a;
-  nb_t [1:0] nb_b;
-  nb_t [1:0] nb_c;
-  nb_t [1:0] nb_d;
-
-  logic signed [3:0] act_left;
-  logic signed [3:0] act_top;
-  logic signed [3:0] act_right;
-  logic signed [3:0] act_col;
-  logic signed [3:0] act_row;
-
-  assign act_col   = 4'(act_x);
-  assign act_row   = 4'(act_y);
-  assign act_left  = act_col - 4'sd1;
-  assign act_top   = act_row - 4'sd1;
-  assign act_right = act_col + 4'(act_w);
-
-  always_ff @(posedge clk) begin
-    if (state == ST_GATHER) begin
-      for (int list = 0; list < 2; list++) begin
-        nb_a[list] <= lookup(list[0], act_left, act_row);
-        nb_b[list] <= lookup(list[0], act_col, act_top);
-        nb_c[list] <= lookup(list[0], act_right, act_top);
-        nb_d[list] <= lookup(list[0], act_left, act_top);
-      end
-    end
-  end
-
-  // target reference, directional and single-match selection
-  function automatic logic [REF_IDX_W:0] min_positive(input logic [REF_IDX_W:0] a,
-                                                      input logic [REF_IDX_W:0] b);
-    // bit REF_IDX_W marks an unused reference
-    if (a[REF_IDX_W]) begin
-      return b;
-    end
-    if (b[REF_IDX_W]) begin
-      return a;
-    end
-    return (a < b) ? a : b;
-  endfunction
-
-  logic [1:0][REF_IDX_W:0] target;
-  logic [1:0][        1:0] pick;
-  logic [1:0]              pick_one;
-  nb_t  [1:0]              cand_a;
-  nb_t  [1:0]              cand_b;
-  nb_t  [1:0]              cand_c;
-  logic                    skip_zero;
-
-  always_comb begin
-    skip_zero = !nb_a[0].avail || !nb_b[0].avail ||
-        (nb_a[0].used && (nb_a[0].ref_idx == '0) && (nb_a[0].mv == '0)) ||
-        (nb_b[0].used && (nb_b[0].ref_idx == '0) && (nb_b[0].mv == '0));
-    for (int list = 0; list < 2; list++) begin
-      logic [REF_IDX_W:0] ref_a;
-      logic [REF_IDX_W:0] ref_b;
-      logic [REF_IDX_W:0] ref_c;
-      logic               match_a;
-      logic               match_b;
-      logic               match_c;
-      nb_t                c;
-
-      match_a = 1'b0;
-      match_b = 1'b0;
-      match_c = 1'b0;
-
-      c = nb_c[list].avail ? nb_c[list] : nb_d[list];
-      ref_a = {!nb_a[list].used, nb_a[list].ref_idx};
-      ref_b = {!nb_b[list].used, nb_b[list].ref_idx};
-      ref_c = {!c.used, c.ref_idx};
-
-      if (act_kind == OP_SETUP) begin
-        target[list] = min_positive(ref_a, min_positive(ref_b, ref_c));
-      end else if (act_kind == OP_SKIP) begin
-        target[list] = '0;
-      end else begin
-        target[list] = {1'b0, mb.inter.ref_idx_l1[act_quad] & {REF_IDX_W{list[0]}}} |
-            {1'b0, mb.inter.ref_idx_l0[act_quad] & {REF_IDX_W{!list[0]}}};
-      end
-
-      cand_a[list] = nb_a[list];
-      cand_b[list] = nb_b[list];
-      cand_c[list] = c;
-      pick[list] = 2'd0;
-      pick_one[list] = 1'b0;
-
-      if ((act_shape == 2'd1) && (act_y == 2'd0) && (ref_b == target[list])) begin
-        pick_one[list] = 1'b1;
-        pick[list] = 2'd1;
-      end else if ((act_shape == 2'd1) && (act_y != 2'd0) && (ref_a == target[list])) begin
-        pick_one[list] = 1'b1;
-        pick[list] = 2'd0;
-      end else if ((act_shape == 2'd2) && (act_x == 2'd0) && (ref_a == target[list])) begin
-        pick_one[list] = 1'b1;
-        pick[list] = 2'd0;
-      end else if ((act_shape == 2'd2) && (act_x != 2'd0) && (ref_c == target[list])) begin
-        pick_one[list] = 1'b1;
-        pick[list] = 2'd2;
-      end else begin
-        if (!nb_b[list].avail && !c.avail && nb_a[list].avail) begin
-          cand_b[list] = nb_a[list];
-          cand_c[list] = nb_a[list];
-          ref_b = ref_a;
-          ref_c = ref_a;
-        end
-        match_a = (ref_a == target[list]);
-        match_b = (ref_b == target[list]);
-        match_c = (ref_c == target[list]);
-        if (match_a && !match_b && !match_c) begin
-          pick_one[list] = 1'b1;
-          pick[list] = 2'd0;
-        end else if (!match_a && match_b && !match_c) begin
-          pick_one[list] = 1'b1;
-          pick[list] = 2'd1;
-        end else if (!match_a && !match_b && match_c) begin
-          pick_one[list] = 1'b1;
-          pick[list] = 2'd2;
-        end
-      end
-    end
-  end
-
+  // neighbours, reference selection and median
   logic [1:0][REF_IDX_W:0] sel_target;
-  logic [1:0][        1:0] sel_pick;
-  logic [1:0]              sel_one;
-  mv_t  [1:0]              sel_a;
-  mv_t  [1:0]              sel_b;
-  mv_t  [1:0]              sel_c;
   logic                    sel_skip_zero;
+  mv_t  [1:0]              mvp;
 
-  always_ff @(posedge clk) begin
-    if (state == ST_SELECT) begin
-      sel_target <= target;
-      sel_pick <= pick;
-      sel_one <= pick_one;
-      sel_skip_zero <= skip_zero;
-      for (int list = 0; list < 2; list++) begin
-        sel_a[list] <= cand_a[list].mv;
-        sel_b[list] <= cand_b[list].mv;
-        sel_c[list] <= cand_c[list].mv;
-      end
-    end
-  end
+  hv_mvp_pred u_pred (
+      .clk(clk),
+      .gather_en(state == ST_GATHER),
+      .select_en(state == ST_SELECT),
+      .median_en(state == ST_MEDIAN),
+      .act_kind(act_kind),
+      .act_x(act_x),
+      .act_y(act_y),
+      .act_w(act_w),
+      .act_shape(act_shape),
+      .act_quad(act_quad),
+      .syn_ref_l0(mb.inter.ref_idx_l0),
+      .syn_ref_l1(mb.inter.ref_idx_l1),
+      .up(up),
+      .avail_above(avail_above),
+      .avail_right(avail_right),
+      .avail_left_up(avail_left_up),
+      .avail_left(avail_left),
+      .left_used(left_used),
+      .left_ref(left_ref),
+      .left_mv(left_mv),
+      .done(done),
+      .cur_used(cur_used),
+      .cur_ref(cur_ref),
+      .cur_mv(cur_mv),
+      .sel_target(sel_target),
+      .sel_skip_zero(sel_skip_zero),
+      .mvp(mvp)
+  );
 
-  // median or the single match
-  function automatic logic signed [MV_W-1:0] median(input logic signed [MV_W-1:0] a,
-                                                    input logic signed [MV_W-1:0] b,
-                                                    input logic signed [MV_W-1:0] c);
-    logic signed [MV_W-1:0] low;
-    logic signed [MV_W-1:0] high;
-    logic signed [MV_W-1:0] mid;
-    low  = (a < b) ? a : b;
-    high = (a < b) ? b : a;
-    mid  = (high < c) ? high : c;
-    return (low > mid) ? low : mid;
-  endfunction
+  // spatial colZeroFlag and temporal scaling
+  logic [          3:0] col_zero;
+  logic [          1:0] act_sub;
+  logic [REF_IDX_W-1:0] tmp_ref0;
+  mv_t                  tmp_mv0;
+  mv_t                  tmp_mv1;
+  logic                 dsf_out_valid;
+  logic [          2:0] wait_count;
 
-  mv_t [1:0] mvp;
-
-  always_ff @(posedge clk) begin
-    if (state == ST_MEDIAN) begin
-      for (int list = 0; list < 2; list++) begin
-        if (sel_one[list]) begin
-          mvp[list] <= (sel_pick[list] == 2'd0) ? sel_a[list] :
-              (sel_pick[list] == 2'd1) ? sel_b[list] : sel_c[list];
-        end else begin
-          mvp[list].mv_x <= median(sel_a[list].mv_x, sel_b[list].mv_x, sel_c[list].mv_x);
-          mvp[list].mv_y <= median(sel_a[list].mv_y, sel_b[list].mv_y, sel_c[list].mv_y);
-        end
-      end
-    end
-  end
-
-  // co-located block of each 4x4 block of the quadrant
-  logic [3:0] col_zero;
-  logic [1:0] act_sub;
-  logic       col_intra;
-
-  assign col_intra = col.flags[0];
-
-  function automatic logic [3:0] col_block(input logic [1:0] quad, input logic [1:0] sub);
-    logic [1:0] corner;
-    corner = {quad[1], quad[0]};
-    if (cfg_direct_8x8_inference) begin
-      return {corner[1], corner[0], corner[1], corner[0]};
-    end
-    return {quad[1], quad[0], sub[1], sub[0]};
-  endfunction
-
-  // list whose vector the co-located block gives, list 1 when list 0 is unused
-  logic       col_list;
-  logic [3:0] col_blk;
-  mv_t        col_mv_cur;
-  logic       col_used_cur;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [7:0] col_ref_cur;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [7:0] col_idx_cur;
-
-  assign col_list = (col.ref_idx[0][act_quad] == 8'hff);
-  assign col_blk = col_block(act_quad, act_sub);
-  assign col_mv_cur = '{mv_x: col.mv[col_list][col_blk][0], mv_y: col.mv[col_list][col_blk][1]};
-  assign col_idx_cur = col.ref_idx[col_list][act_quad];
-  assign col_used_cur = !col_intra && (col_idx_cur != 8'hff);
-  assign col_ref_cur = col.ref_pic[col_list][act_quad];
-
-  always_ff @(posedge clk) begin
-    if (state == ST_COLZERO) begin
-      for (int sub = 0; sub < 4; sub++) begin
-        logic [3:0] cb;
-        logic       cl;
-        mv_t        cm;
-        cb = col_block(act_quad, sub[1:0]);
-        cl = (col.ref_idx[0][act_quad] == 8'hff);
-        cm = '{mv_x: col.mv[cl][cb][0], mv_y: col.mv[cl][cb][1]};
-        col_zero[sub] <= !col_intra && !first_l1[mb.info.slot].long_term &&
-            (col.ref_idx[cl][act_quad] == 8'd0) &&
-            (cm.mv_x >= -16'sd1) && (cm.mv_x <= 16'sd1) && (cm.mv_y >= -16'sd1) && (cm.mv_y <= 16'sd1);
-      end
-    end
-  end
-
-  // temporal direct
-  mv_t                         tmp_col_mv;
-  logic                        tmp_col_used;
-  logic        [          1:0] tmp_lane;
-  logic        [REF_IDX_W-1:0] tmp_ref0;
-  logic                        tmp_unscaled;
-  logic signed [         10:0] tmp_dsf;
-  // a scaled vector keeps its low bits, as the standard's clipped operands never reach the others
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [    MV_W+11:0] tmp_prod_x;
-  logic signed [    MV_W+11:0] tmp_prod_y;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [          2:0] wait_count;
-  logic                        dsf_in_valid;
-  logic                        dsf_out_valid;
-  logic                        dsf_unscaled;
-  logic signed [         10:0] dsf_value;
-  logic        [          7:0] col_map_byte;
-
-  assign col_rd_en = (state == ST_COL_READ);
-  assign col_rd_addr = {mb.info.slot, col_ref_cur[4:1]};
-  assign col_map_byte = col_rd_data[8*tmp_lane+:8];
-  assign ent_rd_en = (state == ST_ENT_READ);
-  assign ent_rd_addr = {mb.info.slot, tmp_ref0};
-  assign dsf_in_valid = (state == ST_SCALE_WAIT) && (wait_count == 3'd0);
-
-  hv_mvp_dsf u_dsf (
+  hv_mvp_direct u_direct (
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .in_valid(dsf_in_valid),
-      .in_poc_cur(cfg_poc),
-      .in_poc_l0(ent_rd_data.poc),
-      .in_poc_l1(first_l1[mb.info.slot].poc),
-      .in_long_term(ent_rd_data.long_term),
-      .out_valid(dsf_out_valid),
-      .out_unscaled(dsf_unscaled),
-      .out_dsf(dsf_value)
+      .cfg_direct_8x8_inference(cfg_direct_8x8_inference),
+      .cfg_poc(cfg_poc),
+      .slot(mb.info.slot),
+      .first_l1(first_l1[mb.info.slot]),
+      .col(col),
+      .act_quad(act_quad),
+      .act_sub(act_sub),
+      .colzero_en(state == ST_COLZERO),
+      .col_read_en(state == ST_COL_READ),
+      .map_en(state == ST_MAP),
+      .ent_read_en(state == ST_ENT_READ),
+      .scale_start((state == ST_SCALE_WAIT) && (wait_count == 3'd0)),
+      .scale_en(state == ST_SCALE),
+      .col_zero(col_zero),
+      .tmp_ref0(tmp_ref0),
+      .tmp_mv0(tmp_mv0),
+      .tmp_mv1(tmp_mv1),
+      .dsf_out_valid(dsf_out_valid),
+      .col_rd_en(col_rd_en),
+      .col_rd_addr(col_rd_addr),
+      .col_rd_data(col_rd_data),
+      .ent_rd_en(ent_rd_en),
+      .ent_rd_addr(ent_rd_addr),
+      .ent_rd_data(ent_rd_data)
   );
-
-  always_ff @(posedge clk) begin
-    if (state == ST_COL_READ) begin
-      tmp_col_mv <= col_used_cur ? col_mv_cur : '0;
-      tmp_col_used <= col_used_cur;
-      tmp_lane <= {col_ref_cur[0], col_ref_cur[5]};
-    end
-    // a co-located reference missing from the map falls back to index 0
-    if (state == ST_MAP) begin
-      tmp_ref0 <= (!tmp_col_used || (col_map_byte == 8'hff)) ? REF_IDX_W'(0) : col_map_byte[4:0];
-    end
-    if (dsf_out_valid) begin
-      tmp_unscaled <= dsf_unscaled;
-      tmp_dsf <= dsf_value;
-    end
-    if (state == ST_SCALE) begin
-      tmp_prod_x <= (28'(tmp_dsf) * 28'(tmp_col_mv.mv_x) + 28'sd128) >>> 8;
-      tmp_prod_y <= (28'(tmp_dsf) * 28'(tmp_col_mv.mv_y) + 28'sd128) >>> 8;
-    end
-  end
-
-  mv_t tmp_mv0;
-  mv_t tmp_mv1;
-
-  assign tmp_mv0 = tmp_unscaled ? tmp_col_mv : '{
-          mv_x: tmp_prod_x[MV_W-1:0],
-          mv_y: tmp_prod_y[MV_W-1:0]
-      };
-  assign tmp_mv1 = tmp_unscaled ? '0 : '{
-          mv_x: tmp_mv0.mv_x - tmp_col_mv.mv_x,
-          mv_y: tmp_mv0.mv_y - tmp_col_mv.mv_y
-      };
 
   // handshakes
   logic need_col;

@@ -40,6 +40,24 @@ package hv_mvp_pkg;
     logic signed [MV_W-1:0] mv_y;
   } mv_t;
 
+  // operations of vector derivation
+  typedef enum logic [2:0] {
+    OP_PART,
+    OP_SKIP,
+    OP_SETUP,
+    OP_SPATIAL,
+    OP_TEMPORAL
+  } op_e;
+
+
+  // neighbouring 4x4 block as vector prediction sees it
+  typedef struct packed {
+    logic                 avail;
+    logic                 used;
+    logic [REF_IDX_W-1:0] ref_idx;
+    mv_t                  mv;
+  } nb_t;
+
   // derived macroblock handed from derivation to command generation
   typedef struct packed {
     logic [MB_X_W-1:0]              mb_x;

@@ -1,0 +1,155 @@
+module hv_mvp_direct
+  import hv_pkg::*;
+  import hv_mvp_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         clear,
+    input  logic                         cfg_direct_8x8_inference,
+    input  logic signed [          31:0] cfg_poc,
+    input  logic        [    SLOT_W-1:0] slot,
+    // only the long-term flag and POC of RefPicList1[0] are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ref_ent_t                     first_l1,
+    // the reserved bytes of the record are not read
+    input  mot_store_t                   col,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [           1:0] act_quad,
+    input  logic        [           1:0] act_sub,
+    input  logic                         colzero_en,
+    input  logic                         col_read_en,
+    input  logic                         map_en,
+    input  logic                         ent_read_en,
+    input  logic                         scale_start,
+    input  logic                         scale_en,
+    output logic        [           3:0] col_zero,
+    output logic        [ REF_IDX_W-1:0] tmp_ref0,
+    output mv_t                          tmp_mv0,
+    output mv_t                          tmp_mv1,
+    output logic                         dsf_out_valid,
+    output logic                         col_rd_en,
+    output logic        [COL_ADDR_W-1:0] col_rd_addr,
+    input  logic        [          31:0] col_rd_data,
+    output logic                         ent_rd_en,
+    output logic        [ENT_ADDR_W-1:0] ent_rd_addr,
+    // the flags of the entry other than long-term are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ref_ent_t                     ent_rd_data
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // co-located block of each 4x4 block of the quadrant
+  logic col_intra;
+
+  assign col_intra = col.flags[0];
+
+  function automatic logic [3:0] col_block(input logic [1:0] quad, input logic [1:0] sub);
+    logic [1:0] corner;
+    corner = {quad[1], quad[0]};
+    if (cfg_direct_8x8_inference) begin
+      return {corner[1], corner[0], corner[1], corner[0]};
+    end
+    return {quad[1], quad[0], sub[1], sub[0]};
+  endfunction
+
+  // list whose vector the co-located block gives, list 1 when list 0 is unused
+  logic       col_list;
+  logic [3:0] col_blk;
+  mv_t        col_mv_cur;
+  logic       col_used_cur;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [7:0] col_ref_cur;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [7:0] col_idx_cur;
+
+  assign col_list = (col.ref_idx[0][act_quad] == 8'hff);
+  assign col_blk = col_block(act_quad, act_sub);
+  assign col_mv_cur = '{mv_x: col.mv[col_list][col_blk][0], mv_y: col.mv[col_list][col_blk][1]};
+  assign col_idx_cur = col.ref_idx[col_list][act_quad];
+  assign col_used_cur = !col_intra && (col_idx_cur != 8'hff);
+  assign col_ref_cur = col.ref_pic[col_list][act_quad];
+
+  always_ff @(posedge clk) begin
+    if (colzero_en) begin
+      for (int sub = 0; sub < 4; sub++) begin
+        logic [3:0] cb;
+        logic       cl;
+        mv_t        cm;
+        cb = col_block(act_quad, sub[1:0]);
+        cl = (col.ref_idx[0][act_quad] == 8'hff);
+        cm = '{mv_x: col.mv[cl][cb][0], mv_y: col.mv[cl][cb][1]};
+        col_zero[sub] <= !col_intra && !first_l1.long_term &&
+            (col.ref_idx[cl][act_quad] == 8'd0) &&
+            (cm.mv_x >= -16'sd1) && (cm.mv_x <= 16'sd1) && (cm.mv_y >= -16'sd1) && (cm.mv_y <= 16'sd1);
+      end
+    end
+  end
+
+  // temporal direct
+  mv_t                     tmp_col_mv;
+  logic                    tmp_col_used;
+  logic        [      1:0] tmp_lane;
+  logic                    tmp_unscaled;
+  logic signed [     10:0] tmp_dsf;
+  // a scaled vector keeps its low bits, as the standard's clipped operands never reach the others
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [MV_W+11:0] tmp_prod_x;
+  logic signed [MV_W+11:0] tmp_prod_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    dsf_in_valid;
+  logic                    dsf_unscaled;
+  logic signed [     10:0] dsf_value;
+  logic        [      7:0] col_map_byte;
+
+  assign col_rd_en = col_read_en;
+  assign col_rd_addr = {slot, col_ref_cur[4:1]};
+  assign col_map_byte = col_rd_data[8*tmp_lane+:8];
+  assign ent_rd_en = ent_read_en;
+  assign ent_rd_addr = {slot, tmp_ref0};
+  assign dsf_in_valid = scale_start;
+
+  hv_mvp_dsf u_dsf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(dsf_in_valid),
+      .in_poc_cur(cfg_poc),
+      .in_poc_l0(ent_rd_data.poc),
+      .in_poc_l1(first_l1.poc),
+      .in_long_term(ent_rd_data.long_term),
+      .out_valid(dsf_out_valid),
+      .out_unscaled(dsf_unscaled),
+      .out_dsf(dsf_value)
+  );
+
+  always_ff @(posedge clk) begin
+    if (col_read_en) begin
+      tmp_col_mv <= col_used_cur ? col_mv_cur : '0;
+      tmp_col_used <= col_used_cur;
+      tmp_lane <= {col_ref_cur[0], col_ref_cur[5]};
+    end
+    // a co-located reference missing from the map falls back to index 0
+    if (map_en) begin
+      tmp_ref0 <= (!tmp_col_used || (col_map_byte == 8'hff)) ? REF_IDX_W'(0) : col_map_byte[4:0];
+    end
+    if (dsf_out_valid) begin
+      tmp_unscaled <= dsf_unscaled;
+      tmp_dsf <= dsf_value;
+    end
+    if (scale_en) begin
+      tmp_prod_x <= (28'(tmp_dsf) * 28'(tmp_col_mv.mv_x) + 28'sd128) >>> 8;
+      tmp_prod_y <= (28'(tmp_dsf) * 28'(tmp_col_mv.mv_y) + 28'sd128) >>> 8;
+    end
+  end
+
+
+  assign tmp_mv0 = tmp_unscaled ? tmp_col_mv : '{
+          mv_x: tmp_prod_x[MV_W-1:0],
+          mv_y: tmp_prod_y[MV_W-1:0]
+      };
+  assign tmp_mv1 = tmp_unscaled ? '0 : '{
+          mv_x: tmp_mv0.mv_x - tmp_col_mv.mv_x,
+          mv_y: tmp_mv0.mv_y - tmp_col_mv.mv_y
+      };
+
+endmodule
