@@ -355,6 +355,16 @@ module hv_mvp_derive
   assign mvp_nbr_col_ready = start && need_col;
   assign busy = (state != ST_IDLE);
 
+  // the spatial setup is queued ahead of the first direct quadrant
+  logic start_setup;
+  logic start_direct;
+
+  assign start_direct = (vld_mvp_mb.info.kind == MB_B_SKIP) ||
+      ((vld_mvp_mb.info.kind == MB_B) && (vld_mvp_mb.inter.partition == 2'd3) &&
+       ((vld_mvp_mb.inter.sub_type[0] == 4'd0) || (vld_mvp_mb.inter.sub_type[1] == 4'd0) ||
+        (vld_mvp_mb.inter.sub_type[2] == 4'd0) || (vld_mvp_mb.inter.sub_type[3] == 4'd0)));
+  assign start_setup = start_direct && slot_cfg[vld_mvp_mb.info.slot].direct_spatial;
+
   // sequencer advance
   logic       seq_step;
   logic [1:0] next_sub_limit;
@@ -448,16 +458,6 @@ module hv_mvp_derive
       endcase
     end
   end
-
-  // the spatial setup is queued ahead of the first direct quadrant
-  logic start_setup;
-  logic start_direct;
-
-  assign start_direct = (vld_mvp_mb.info.kind == MB_B_SKIP) ||
-      ((vld_mvp_mb.info.kind == MB_B) && (vld_mvp_mb.inter.partition == 2'd3) &&
-       ((vld_mvp_mb.inter.sub_type[0] == 4'd0) || (vld_mvp_mb.inter.sub_type[1] == 4'd0) ||
-        (vld_mvp_mb.inter.sub_type[2] == 4'd0) || (vld_mvp_mb.inter.sub_type[3] == 4'd0)));
-  assign start_setup = start_direct && slot_cfg[vld_mvp_mb.info.slot].direct_spatial;
 
   // captured inputs
   always_ff @(posedge clk) begin

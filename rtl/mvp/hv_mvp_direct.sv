@@ -91,7 +91,7 @@ module hv_mvp_direct
   logic        [      1:0] tmp_lane;
   logic                    tmp_unscaled;
   logic signed [     10:0] tmp_dsf;
-  // a scaled vector keeps its low bits, as the standard's clipped operands never reach the others
+  // scaled vectors keep their low 16 bits, like every other vector
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [MV_W+11:0] tmp_prod_x;
   logic signed [MV_W+11:0] tmp_prod_y;

@@ -1035,12 +1035,14 @@ int main(int argc, char** argv) {
   int seed = 1;
   double stall = 0.3;
   bool perf = false;
+  bool require_coverage = false;
   std::vector<std::string> streams;
   for (int i = 1; i < argc; ++i) {
     std::string a = argv[i];
     if (a.rfind("+seed=", 0) == 0) seed = atoi(a.c_str() + 6);
     else if (a.rfind("+stall=", 0) == 0) stall = atof(a.c_str() + 7);
     else if (a == "+perf") perf = true;
+    else if (a == "+coverage") require_coverage = true;
     else if (a[0] != '+') streams.push_back(a);
   }
   rng.seed(seed);
@@ -1099,6 +1101,18 @@ int main(int argc, char** argv) {
   }
   if (error_pulses) fail("error reported %ld times on streams without errors", error_pulses);
   for (auto& b : coverage.bins) printf("coverage %s %ld\n", b.first.c_str(), b.second);
+  if (require_coverage) {
+    std::vector<std::string> required = {
+        "p_0", "p_1", "p_2", "p_8x8", "p_skip", "b_0", "b_1", "b_2", "b_8x8", "b_skip_spatial", "b_skip_temporal",
+        "b_direct16_spatial", "b_direct16_temporal", "weights_default", "weights_explicit_p", "weights_explicit_b",
+        "weights_implicit", "weights_implicit_fallback", "refs_1", "refs_16", "long_term_entry", "col_intra",
+        "col_inter", "inference_on", "inference_off", "reset_in_traffic", "clear_in_traffic", "conceal_copy",
+        "cmd_16x16", "cmd_8x8", "cmd_mixed"};
+    for (int t = 0; t < 13; ++t) required.push_back("b_sub_" + std::to_string(t));
+    for (int t = 0; t < 4; ++t) required.push_back("p_sub_" + std::to_string(t));
+    for (auto& r : required)
+      if (!coverage.bins.count(r)) fail("coverage bin %s not hit", r.c_str());
+  }
   printf("bi-predicted commands whose lists differ in phase (one phase set in pred_cmd_t): %ld\n", phase_split_commands);
   printf("checked %ld outputs of %ld macroblocks in %d pictures (%d field pictures skipped), %llu cycles\n", checks, mbs,
          pictures, skipped, (unsigned long long)cycle);
