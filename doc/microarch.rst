@@ -433,6 +433,12 @@ records. The vector is still used as computed, and hv_mcf clamps the
 position. Invalid reference-table entries never reach hv_mvp, because
 the parse stage treats them as syntax errors.
 
+hv_mvp derives vectors of frame pictures only. Its records carry the
+field and bottom flags of each macroblock, and its fetch commands have
+``field`` and ``bottom_field`` low. Field pictures and MBAFF frames need
+the neighbour rules of clause 6.4.12.2, field references in the lists
+and field scaling of co-located vectors, none of which is built.
+
 The figures below are measured by ``make unit_mvp_perf`` with no stalls.
 In the bi-predicted cases every vector is fractional, so no blocks merge.
 The temporal case is B_Skip without ``direct_8x8_inference`` and with an
