@@ -299,7 +299,7 @@ Bits pack_fetch(int dpb, int plane, int x, int y, int w, int h, bool last) {
 
 // everything the design is given and must produce for one macroblock
 struct MbCase {
-  int addr = 0, mb_x = 0, mb_y = 0, kind = 0;
+  int addr = 0, mb_x = 0, mb_y = 0, kind = 0, slot = 0;
   Bits mb, up, col;
   bool need_col = false;
   Bits mot_wr, store, motion;
@@ -507,6 +507,7 @@ void add_picture(Stream& st, const PictureJob& job, H264Model& model) {
     c.mb_x = m.mb_x;
     c.mb_y = m.mb_y;
     c.kind = m.kind;
+    c.slot = cur_slot;
     c.mb = pack_mb(m, cur_slot);
     bool above = m.mb_y > 0, right = m.mb_y > 0 && m.mb_x < W - 1, left_up = m.mb_y > 0 && m.mb_x > 0;
     c.up.put(above, 1, "above_avail");
@@ -620,6 +621,8 @@ struct Run {
   Port mot_wr{{}, "mot_wr"}, store{{}, "store"}, motion{{}, "motion"}, pred{{}, "pred"}, fetch{{}, "fetch"};
   std::deque<int> mb_of_pred, mb_of_fetch, mb_of_rec;
   long mbs_done = 0;
+  int table_word = 0;
+  bool slice_sent = false;
 };
 
 void clear_inputs() {
@@ -635,6 +638,13 @@ void clear_inputs() {
 bool drained(const Run& r) {
   return r.mb_q.empty() && r.up_q.empty() && r.col_q.empty() && r.mot_wr.expect.empty() && r.store.expect.empty() &&
          r.motion.expect.empty() && r.pred.expect.empty() && r.fetch.expect.empty() && top->idle;
+}
+
+// a slot's table is rewritten once no macroblock of the slot is left in the design
+bool slot_free(const Run& r, int slot) {
+  for (int m : r.mb_of_rec)
+    if (r.st->mbs[m].slot == slot) return false;
+  return true;
 }
 
 template <typename T>
@@ -702,6 +712,8 @@ void run_stream(const Stream& st, double stall, int resets, int clears, long& er
       r.mb_of_pred.clear();
       r.mb_of_fetch.clear();
       r.mb_of_rec.clear();
+      r.table_word = 0;
+      r.slice_sent = false;
       r.step = pic_start_step;
       tick();
       continue;
@@ -730,39 +742,42 @@ void run_stream(const Stream& st, double stall, int resets, int clears, long& er
           }
           ++r.step;
         }
-      } else if (drained(r)) {
-        if (s.kind == Step::PIC) {
-          pic_start_step = r.step;
-          top->pic_start = 1;
-          top->cfg_mono = s.mono;
-          top->cfg_weighted_pred = s.weighted_pred;
-          top->cfg_bipred_idc = s.bipred_idc;
-          top->cfg_inference = s.inference;
-          top->cfg_poc = (uint32_t)s.poc;
-          top->cfg_conceal_copy = s.conceal_copy;
-          top->cfg_conceal_dpb = s.conceal_dpb;
-          tick();
-          clear_inputs();
-        } else {
+      } else if (s.kind == Step::PIC && drained(r)) {
+        pic_start_step = r.step;
+        top->pic_start = 1;
+        top->cfg_mono = s.mono;
+        top->cfg_weighted_pred = s.weighted_pred;
+        top->cfg_bipred_idc = s.bipred_idc;
+        top->cfg_inference = s.inference;
+        top->cfg_poc = (uint32_t)s.poc;
+        top->cfg_conceal_copy = s.conceal_copy;
+        top->cfg_conceal_dpb = s.conceal_dpb;
+        tick();
+        ++r.step;
+        continue;
+      } else if (s.kind == Step::SLICE && slot_free(r, s.slot)) {
+        // the table goes in word by word while macroblocks of other slots keep moving
+        if (!r.slice_sent) {
           top->slice_valid = 1;
           top->slice_slot = s.slot;
           top->slice_b = s.b_slice;
           top->slice_spatial = s.spatial;
-          tick();
-          clear_inputs();
-          for (int w = 0; w < 512; ++w) {
-            top->ref_wr_valid = 1;
-            top->ref_wr_slot = s.slot;
-            top->ref_wr_addr = w;
-            top->ref_wr_data = s.table[4 * w] | (s.table[4 * w + 1] << 8) | (s.table[4 * w + 2] << 16) |
-                               ((uint32_t)s.table[4 * w + 3] << 24);
-            tick();
-            clear_inputs();
-            if (chance(stall * 0.5)) tick();
-          }
+          r.slice_sent = true;
+          coverage.hit(r.mb_of_rec.empty() ? "table_idle" : "table_in_traffic");
         }
-        ++r.step;
-        continue;
+        if (!chance(stall * 0.5)) {
+          int w = r.table_word++;
+          top->ref_wr_valid = 1;
+          top->ref_wr_slot = s.slot;
+          top->ref_wr_addr = w;
+          top->ref_wr_data = s.table[4 * w] | (s.table[4 * w + 1] << 8) | (s.table[4 * w + 2] << 16) |
+                             ((uint32_t)s.table[4 * w + 3] << 24);
+        }
+        if (r.table_word == 512) {
+          r.table_word = 0;
+          r.slice_sent = false;
+          ++r.step;
+        }
       }
     }
 
@@ -1107,7 +1122,7 @@ int main(int argc, char** argv) {
         "b_direct16_spatial", "b_direct16_temporal", "weights_default", "weights_explicit_p", "weights_explicit_b",
         "weights_implicit", "weights_implicit_fallback", "refs_1", "refs_16", "long_term_entry", "col_intra",
         "col_inter", "inference_on", "inference_off", "reset_in_traffic", "clear_in_traffic", "conceal_copy",
-        "cmd_16x16", "cmd_8x8", "cmd_mixed"};
+        "cmd_16x16", "cmd_8x8", "cmd_mixed", "table_in_traffic"};
     for (int t = 0; t < 13; ++t) required.push_back("b_sub_" + std::to_string(t));
     for (int t = 0; t < 4; ++t) required.push_back("p_sub_" + std::to_string(t));
     for (auto& r : required)
