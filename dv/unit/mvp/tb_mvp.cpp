@@ -327,6 +327,7 @@ struct Coverage {
 };
 Coverage coverage;
 long phase_split_commands = 0;
+long bi_commands = 0;
 
 // prediction commands and fetches of a macroblock, from the model's motion
 void expect_commands(const PictureJob& job, const JobSlice& s, const MbRecord& mb, MbCase& c) {
@@ -364,6 +365,9 @@ void expect_commands(const PictureJob& job, const JobSlice& s, const MbRecord& m
     int ref[2] = {mb.ref_idx[0][q], mb.ref_idx[1][q]};
     bool use[2] = {ref[0] >= 0, ref[1] >= 0};
     int phase_list = use[0] ? 0 : 1;
+    for (int l = 0; l < 2; ++l)
+      if (use[l] && s.ref_list[l][ref[l]].long_term) coverage.hit("long_term_used");
+    if (use[0] && use[1]) ++bi_commands;
     if (use[0] && use[1] && ((mb.mv[0][b][0] & 7) != (mb.mv[1][b][0] & 7) || (mb.mv[0][b][1] & 7) != (mb.mv[1][b][1] & 7)))
       ++phase_split_commands;
 
@@ -474,6 +478,7 @@ void add_picture(Stream& st, const PictureJob& job, H264Model& model) {
   pic.conceal_dpb = job.conceal_ref_dpb;
   st.steps.push_back(pic);
   coverage.hit(job.direct_8x8_inference ? "inference_on" : "inference_off");
+  coverage.hit(job.chroma == 0 ? "mono" : "chroma_420");
 
   int slot_next = 0, cur_slice = -2, cur_slot = 0;
   const JobSlice* cur = nullptr;
@@ -1122,13 +1127,14 @@ int main(int argc, char** argv) {
         "b_direct16_spatial", "b_direct16_temporal", "weights_default", "weights_explicit_p", "weights_explicit_b",
         "weights_implicit", "weights_implicit_fallback", "refs_1", "refs_16", "long_term_entry", "col_intra",
         "col_inter", "inference_on", "inference_off", "reset_in_traffic", "clear_in_traffic", "conceal_copy",
-        "cmd_16x16", "cmd_8x8", "cmd_mixed", "table_in_traffic"};
+        "cmd_16x16", "cmd_8x8", "cmd_mixed", "table_in_traffic", "mono", "chroma_420", "long_term_used"};
     for (int t = 0; t < 13; ++t) required.push_back("b_sub_" + std::to_string(t));
     for (int t = 0; t < 4; ++t) required.push_back("p_sub_" + std::to_string(t));
     for (auto& r : required)
       if (!coverage.bins.count(r)) fail("coverage bin %s not hit", r.c_str());
   }
-  printf("bi-predicted commands whose lists differ in phase (one phase set in pred_cmd_t): %ld\n", phase_split_commands);
+  printf("bi-predicted commands whose lists differ in phase (one phase set in pred_cmd_t): %ld of %ld\n",
+         phase_split_commands, bi_commands);
   printf("checked %ld outputs of %ld macroblocks in %d pictures (%d field pictures skipped), %llu cycles\n", checks, mbs,
          pictures, skipped, (unsigned long long)cycle);
   printf("%s\n", failures ? "FAIL" : "PASS");
