@@ -652,10 +652,7 @@ bool slot_free(const Run& r, int slot) {
   return true;
 }
 
-template <typename T>
-void check_port(Port& p, bool valid, bool ready, const std::vector<uint8_t>& got, const MbCase* mb) {
-  (void)sizeof(T);
-  if (!(valid && ready)) return;
+void check_port(Port& p, const std::vector<uint8_t>& got, const MbCase* mb) {
   ++checks;
   if (p.expect.empty()) {
     fail("%s: unexpected output at cycle %llu", p.name, (unsigned long long)cycle);
@@ -666,11 +663,6 @@ void check_port(Port& p, bool valid, bool ready, const std::vector<uint8_t>& got
     fail("%s: mismatch at cycle %llu, macroblock (%d,%d) kind %d:%s", p.name, (unsigned long long)cycle, mb ? mb->mb_x : -1,
          mb ? mb->mb_y : -1, mb ? mb->kind : -1, e.diff(got).c_str());
   p.expect.pop_front();
-}
-
-template <typename Word>
-std::vector<uint8_t> port_bits(const Word* w, int width) {
-  return read_bits(w, width);
 }
 
 // runs a stream through the design with stalls, optional resets and clears
@@ -684,7 +676,6 @@ void run_stream(const Stream& st, double stall, int resets, int clears, long& er
   for (int i = 0; i < resets && !st.steps.empty(); ++i) reset_at.insert(rand_int(0, (int)st.steps.size() - 1));
   for (int i = 0; i < clears && !st.steps.empty(); ++i) clear_at.insert(rand_int(0, (int)st.steps.size() - 1));
   uint64_t idle_cycles = 0;
-  const MbCase* last_mb = nullptr;
 
   while (r.step < st.steps.size() || !drained(r)) {
     clear_inputs();
@@ -822,15 +813,15 @@ void run_stream(const Stream& st, double stall, int resets, int clears, long& er
     bool motion_take = top->motion_valid && top->motion_ready;
     bool pred_take = top->cmd_valid && top->cmd_ready;
     bool fetch_take = top->fetch_valid && top->fetch_ready;
-    if (mot_wr_take) check_port<int>(r.mot_wr, true, true, port_bits(top->mot_wr.data(), kMotBits), rec_mb);
-    if (store_take) check_port<int>(r.store, true, true, port_bits(top->store.data(), kStoreBits), rec_mb);
-    if (motion_take) check_port<int>(r.motion, true, true, port_bits(top->motion.data(), kMotionBits), rec_mb);
+    if (mot_wr_take) check_port(r.mot_wr, read_bits(top->mot_wr.data(), kMotBits), rec_mb);
+    if (store_take) check_port(r.store, read_bits(top->store.data(), kStoreBits), rec_mb);
+    if (motion_take) check_port(r.motion, read_bits(top->motion.data(), kMotionBits), rec_mb);
     if (pred_take) {
-      check_port<int>(r.pred, true, true, port_bits(top->cmd.data(), kPredBits), pred_mb);
+      check_port(r.pred, read_bits(top->cmd.data(), kPredBits), pred_mb);
       if (!r.mb_of_pred.empty()) r.mb_of_pred.pop_front();
     }
     if (fetch_take) {
-      check_port<int>(r.fetch, true, true, read_u64(top->fetch, kFetchBits), fetch_mb);
+      check_port(r.fetch, read_u64(top->fetch, kFetchBits), fetch_mb);
       if (!r.mb_of_fetch.empty()) r.mb_of_fetch.pop_front();
     }
     if (top->error) {
@@ -839,11 +830,9 @@ void run_stream(const Stream& st, double stall, int resets, int clears, long& er
     }
     // the three record ports drain at their own pace, the motion record marks a macroblock done
     if (motion_take && !r.mb_of_rec.empty()) {
-      last_mb = rec_mb;
       r.mb_of_rec.pop_front();
       ++r.mbs_done;
     }
-    (void)last_mb;
     top->clk = 1;
     top->eval();
     ++cycle;
