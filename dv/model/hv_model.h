@@ -108,6 +108,8 @@ struct ModelOptions {
   bool epb_state_from_memory = true;
   // false conceals P and B slice entries and reports UNSUPPORTED
   bool inter_slices = false;
+  // true lets hw_decode_picture decode CABAC descriptors instead of completing them with UNSUPPORTED
+  bool hw_cabac = false;
 };
 
 // motion store of one macroblock, as a DPB buffer holds it
@@ -116,11 +118,10 @@ struct MbMotion {
   uint8_t ref[2][4] = {};  // [4:0] DPB index, [5] bottom field, [6] long-term, [7] valid
   bool intra = true;
   bool field = false;
-  // refIdxCol of the standard, which the layout does not hold
   int8_t ref_idx[2][4] = {{-1, -1, -1, -1}, {-1, -1, -1, -1}};
 };
 
-// the first 137 bytes of a macroblock's motion store entry, blocks in luma4x4BlkIdx order
+// the first 148 bytes of a macroblock's motion store entry, blocks in luma4x4BlkIdx order
 void motion_store_bytes(const MbMotion& m, uint8_t* out);
 
 void idct4x4(const int* d, int* r);
@@ -130,12 +131,17 @@ void idct8x8(const int* d, int* r);
 std::string format_mb(const MbRecord& m);
 std::string format_motion(const MbRecord& m);
 
+class CabacSliceDecoder;
+
 class H264Model {
  public:
   H264Model();
   ModelOptions options;
   // every macroblock in decoding order, before the loop filter
   std::function<void(const MbRecord&)> on_mb;
+  // every CABAC bin in decoding order with its macroblock address and
+  // ctxIdx, -1 for a bypass bin and 276 for a terminate bin
+  std::function<void(int addr, int ctx_idx, int bin)> on_cabac_bin;
 
   // The filtered picture is stored in DPB frame job.target_dpb.
   PictureResult decode_picture(const PictureJob& job, const MemReader& mem);
@@ -149,6 +155,7 @@ class H264Model {
   const std::vector<MbMotion>& motion(int i) const { return motion_[i]; }
 
  private:
+  friend class CabacSliceDecoder;
   bool decode_slice(const JobSlice& s, int first, int limit, const MemReader& mem, int& next, PictureResult& res);
   bool decode_mb_cavlc(BitReader& br, const JobSlice& s, MbRecord& mb, int& qp_pred, std::string& err);
   bool parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, int mb_type, int& qp_pred, std::string& err);
@@ -159,6 +166,9 @@ class H264Model {
   int nc_chroma(const MbRecord& mb, int comp, int blk) const;
   void reconstruct_intra(MbRecord& mb);
   void reconstruct_pcm(MbRecord& mb);
+  // CABAC slices, hv_model_cabac.cpp
+  bool decode_slice_cabac(BitReader& br, const JobSlice& s, int first, int limit, int& next, PictureResult& res);
+  void fill_unmodelled_inter(MbRecord& mb);
   void conceal_mb(MbRecord& mb, int slice_num, const JobSlice* s);
   void deblock_picture();
   void store_to_dpb();

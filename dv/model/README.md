@@ -35,8 +35,8 @@ start of slice data, syntax errors, skipped slice entries and concealment
 follow the Interface Specification, sections "Decoding" and "Errors and
 concealment". With the default options a P or B slice entry is concealed
 and marks the picture UNSUPPORTED, as the current build does. With
-`inter_slices` set, which `hv_model` does, P and B slices are decoded as
-described under "Inter prediction". After the loop filter the picture is
+`inter_slices` set, which `hv_model` does, CAVLC and CABAC P and B slices
+of frame pictures are decoded as described under "Inter prediction". After the loop filter the picture is
 stored in the model's own copy of the DPB buffer named by TARGET_DPB, and
 the motion of a reference frame picture in the model's copy of its motion
 store.
@@ -44,14 +44,17 @@ store.
 ## Inter prediction
 
 Parsing and motion derivation are separate. The CAVLC parser of P and B
-slices (`decode_inter_slice`, `parse_inter_mb`) fills the syntax fields of
-`MbRecord`, and `derive_motion` and `reconstruct_inter` take a parsed record,
-so a CABAC parser can fill the same fields and reuse both. `ref_idx` holds
+slices (`decode_inter_slice`, `parse_inter_mb`) and the CABAC parser
+(`CabacSliceDecoder`) fill the syntax fields of `MbRecord`, and
+`derive_motion` and `reconstruct_inter` take a parsed record from either.
+`ref_idx` holds
 the reference index in use per 8x8 block, including the inferred index of
 P_8x8ref0 and P_Skip and the derived indices of direct blocks, and -1 for an
 unused list. `mvd` is repeated over the 4x4 blocks of its partition. `mv` and
 `ref_pic` (a DPB index, -1 for an unused list) are the derived motion per
-luma4x4BlkIdx.
+luma4x4BlkIdx. A ref_idx whose reference-table entry is not valid is a
+syntax error, whether it is coded or inferred because the list holds one
+entry.
 
 `derive_motion` follows clause 8.4.1 for frame pictures. A neighbouring
 partition inside the current macroblock is available only when it precedes
@@ -62,8 +65,9 @@ from the model's motion store of RefPicList1[0], at the corner block of each
 8x8 block when direct_8x8_inference_flag is 1. Temporal direct maps the
 co-located reference to list 0 with the rule of the co-located map of the
 reference table (the lowest list 0 index that refers to the same DPB
-buffer). A co-located picture with no stored motion (never decoded at this
-size, or a field picture) reads as intra.
+buffer), and uses index 0 when no list 0 entry refers to that buffer. A
+co-located picture with no stored motion (never decoded at this size, or a
+field picture) reads as intra.
 
 Prediction uses the interface of `hv_inter_pred.h`, which is the arithmetic
 of hv_interp. The reference rectangle is fetched with the margin rule of the
@@ -93,10 +97,74 @@ quarter samples. Mixed frame and field edges are not modelled.
 The motion store of a reference frame picture is kept per DPB buffer as
 `MbMotion`, with the layout of the Interface Specification, section "Buffers
 in memory". Vectors are stored per luma4x4BlkIdx, and a concealed
-macroblock is stored as intra. `motion_store_bytes` writes the 137 defined
-bytes of a macroblock. The reference index of each 8x8 block is kept as well,
-because the colZeroFlag of spatial direct needs it and the layout does not
-hold it.
+macroblock is stored as intra. `motion_store_bytes` writes the 148 defined
+bytes of a macroblock, including the reference indices of each 8x8 block
+that the colZeroFlag of spatial direct needs.
+
+## CABAC
+
+CABAC slices of I, P and B type are decoded by `CabacSliceDecoder` in
+`hv_model_cabac.cpp` on top of the arithmetic decoder of `hv_cabac.h`. The
+slice data starts with the cabac_alignment_one_bit run, the 460 contexts
+are initialised from SliceQPY and cabac_init_idc, and each macroblock is
+followed by end_of_slice_flag. The syntax of P and B macroblocks (mb_skip_flag,
+partitions, sub_mb_type, ref_idx and mvd) is stored in the `MbRecord`
+inter fields, with `partition` 3 for B_Skip and B_Direct_16x16. The parser
+leaves `ref_idx` at -1 for a direct block, and `derive_motion` then fills in
+the derived index, which the ctxIdxInc of ref_idx does not read. Each inter
+macroblock is derived and predicted before the next one is parsed, as in
+CAVLC slices. In field pictures, and without `inter_slices`, an inter macroblock
+takes the samples of the co-located macroblock of the concealment reference
+(128 without one) and its picture is marked UNSUPPORTED.
+
+`hw_decode_picture` completes a CABAC descriptor with UNSUPPORTED, as the
+hardware build does, unless `ModelOptions::hw_cabac` is set. A testbench
+sets it on its `H264Model` (`model.options.hw_cabac = true`) once the RTL
+decodes CABAC. `hv_model` sets it, so CABAC frame pictures are decoded
+through their descriptors.
+
+The ctxIdxInc of clause 9.3.3.1.1 reads the following state of the left
+and upper neighbours (A and B). Only the sum of the two absolute mvd
+values is compared, against 3 and 32, so each can be held saturated at 33.
+
+| Syntax element | State of neighbour A and B |
+| --- | --- |
+| mb_skip_flag | skipped |
+| mb_type in I slices | I_NxN |
+| mb_type in B slices | B_Skip or B_Direct_16x16 |
+| transform_size_8x8_flag | transform_size_8x8_flag |
+| intra_chroma_pred_mode | intra other than I_PCM, with a mode other than DC |
+| coded_block_pattern | CBP bit of the adjacent 8x8 block, chroma CBP |
+| ref_idx | ref_idx above 0 in the adjacent 8x8 block, which is not direct |
+| mvd | absolute mvd of the adjacent 4x4 block for the same list and component |
+| coded_block_flag | the adjacent block's flag (through the CBP bit for 8x8 blocks), I_PCM, skip, and whether the current macroblock is intra when the neighbour is missing |
+
+mb_qp_delta depends on the mb_qp_delta of the previous macroblock of the
+slice instead.
+
+The CAVLC error rules apply to CABAC as well. A syntax element outside its
+range, a read past the end of the NAL unit and a cabac_alignment_one_bit of
+0 are syntax errors. The slice must end exactly where its NAL unit does:
+
+* after end_of_slice_flag equal to 1, the last bit that the arithmetic
+  decoder read must be 1 (the rbsp_stop_one_bit), and only zero bytes and
+  cabac_zero_words may follow the byte that holds it;
+* end_of_slice_flag equal to 0 in the last macroblock of the picture is an
+  error.
+
+The bits between the stop bit and the end of its byte are not checked, nor
+are the bits between the terminate bin of an I_PCM mb_type and its samples.
+libx264 sets the last bit of that byte in about half of its pictures, and
+does the same before the samples of an I_PCM macroblock in lossless streams
+(cabac_i64_lossless_pcm).
+
+The decoder counts its bins (`CabacDecoder::bins()`). Because the parse
+stage decodes at most one bin per cycle, a macroblock of more than 16384
+bins must exceed the parse cycle limit of CABAC slices, and the model
+reports it as a syntax error. Below that count the model cannot tell
+whether the hardware keeps to the limit. Conforming macroblocks of libx264
+need up to 10107 bins at QP 1 (cabac_i64_q1_noise) and 8388 in a B slice
+at QP 2 (cabac_pb_q2).
 
 ## Build and run
 
@@ -110,6 +178,7 @@ the programs below.
 | `hv_gen_pcm template.264 out.264 [qp] [seed] [field]` | writes a test stream on the parameter sets of a CAVLC template |
 | `hv_model_selftest clip.264...` | serialises every picture job and checks the bytes read back |
 | `hv_inter_pred_selftest [seed]` | checks the interpolation and weighting against the equations evaluated directly |
+| `hv_cabac_selftest` | checks the CABAC engine and its context initialisation |
 
 `hv_model` decodes every picture through `hw_decode_picture`. A picture that
 the hardware rejects with DESC_ERROR or with UNSUPPORTED and no concealed
@@ -142,6 +211,12 @@ and direct), `sub` (sub_mb_type of the four 8x8 blocks), then per list `refN`
 (ref_idx per 8x8 block), `mvdN`, `mvN` (x:y per luma4x4BlkIdx) and `picN`
 (DPB index per luma4x4BlkIdx).
 
+`hv_cabac_selftest` codes 200 random runs of decision, bypass and
+terminate bins with an I_PCM break through `CabacEncoder` and
+`CabacDecoder`, and requires equal bins, equal context states and a decoder
+that stops exactly after the stop bit. It also checks m, n, pStateIdx and
+valMPS at 15 points of the tables against values worked out by hand.
+
 `hv_model_selftest` compares every field of each job with the job read back
 by `read_job`, including the reference lists, weights and the co-located map,
 and checks the expected status and the D_BS range. It prints `N passed, M
@@ -160,15 +235,25 @@ exits non-zero when a clip fails or when no clip was selected. Clips and logs
 are placed in `build/model/clips/`.
 
 `dv/model/run_inter_clips.sh [list] [name-filter]` does the same for P and B
-streams. The default list is `dv/tests/cases/inter_clips.txt` (libx264 CAVLC
-clips), and `dv/tests/cases/inter_gen_streams.txt` holds streams of the
-stream writer `dv/tb/hv_streamgen.cpp`, whose lines start with an option. A
+streams. It takes four lists:
+
+| List | Streams |
+| --- | --- |
+| `dv/tests/cases/inter_clips.txt` (default) | libx264 CAVLC clips |
+| `dv/tests/cases/inter_gen_streams.txt` | CAVLC streams of the stream writer |
+| `dv/tests/cases/cabac_inter_clips.txt` | the same libx264 clips coded with CABAC, and the usage clip of the requirements |
+| `dv/tests/cases/cabac_inter_gen_streams.txt` | the writer streams coded with CABAC |
+
+Lines of the stream writer `dv/tb/hv_streamgen.cpp` start with an option. A
 failing clip is reported with the first differing output frame and
 macroblock. For a monochrome stream only luma is compared, because ffmpeg
 predicts the chroma planes of a 4:0:0 stream with stale weights when explicit
 weighting is on.
 
-The stream writer covers inter syntax that libx264 does not produce.
+The stream writer covers inter syntax that libx264 does not produce. With
+`--cabac` the P and B pictures are coded with CABAC, including skipped
+macroblocks, every inter mb_type and sub_mb_type of the CABAC tables and
+mvd values beyond the prefix of nine bins.
 
 | Option | Effect |
 | --- | --- |
@@ -181,6 +266,41 @@ The stream writer covers inter syntax that libx264 does not produce.
 | `--long-term` | picture 1 becomes long-term frame index 0 through MMCO 4 and 6 |
 | `--far` | one vector difference in five is up to 400 samples |
 | `--skip-pct P` | share of skipped macroblocks |
+| `--invalid-ref` | list 0 holds one entry more than there are decoded references |
+| `--mvd-overflow` | one vector difference in twenty is outside [-32768, 32767] (CABAC only) |
+| `--huge-levels` | every coefficient level of a coded block is 32767 or -32768 |
+
+`dv/model/run_cabac_clips.sh [name-filter]` runs the CABAC self-test and
+the three CABAC lists below, with clips and logs in
+`build/model/cabac_clips/`. It ends with `N passed, M failed` and exits
+non-zero on a failure.
+
+| List | Source | Check |
+| --- | --- | --- |
+| `dv/tests/cases/cabac_clips.txt` | libx264 I slices | bit-exact to ffmpeg, no error reported by either |
+| `dv/tests/cases/cabac_pb_clips.txt` | libx264 P and B slices | bit-exact to ffmpeg, no error reported by either, macroblock types and partitions equal to those of `ffmpeg -debug mb_type` |
+| `dv/tests/cases/cabac_gen_streams.txt` | `hv_streamgen --cabac` | bit-exact to ffmpeg, or for a damaged stream at least one picture with errors, which for the last three options above must include the error they provoke |
+
+The first and third lists have the formats of `intra_clips.txt` and
+`gen_streams.txt`, so `dv/tests/make_clips.sh` and `dv/tests/make_gen.sh`
+write them into `build/clips/` as well.
+
+The CABAC streams come from `build/tb/hv_streamgen` (`dv/tb/hv_streamgen.cpp`),
+the testbench's random stream writer. `--cabac` sets
+entropy_coding_mode_flag and codes the slice data with `CabacEncoder`,
+including I8x8 macroblocks when `--t8x8` is given and I_PCM samples after
+the encoder flush. `--zero-words N` appends N cabac_zero_words, each stored
+as 0x000003, to every slice NAL unit. `--field` writes every frame as a top
+field (IDR in the first frame) and a reference bottom field, and works with
+either entropy coder. `--p-slices` and `--b-slices` code every picture
+after the first IDR picture or field as P or B slices (alternating when
+both are given) of intra macroblocks with a random cabac_init_idc. These
+check the context tables of P and B slices, including those of field
+pictures, and do not combine with `--inter`. Together with the libx264 clips they
+use every context that I, P and B slices can reach under each table,
+except ctxIdx 70 to 72 (MBAFF) and ctxIdx 236 of cabac_init_idc 1 (a
+fifth level above 1 in an Intra16x16 DC block). The damage
+options act on CABAC slices as they do on CAVLC slices.
 
 ## Library interface
 
@@ -200,6 +320,7 @@ and `hv_descriptor.h`. The lower-level headers `hv_bitreader.h`,
 | `hw_decode_picture(model, mem, desc_addr, stream_cfg, out, out_cfg, job_out)` | one picture as the hardware decodes it, optionally writing NV12 and tiled output into `out` |
 | `H264Model::decode_picture(job, mem)` | decodes a job directly and returns macroblock and concealment counts |
 | `H264Model::on_mb` | called for every macroblock in decoding order, before the loop filter |
+| `H264Model::on_cabac_bin` | called for every CABAC bin with the macroblock address, ctxIdx (-1 for bypass, 276 for terminate) and value |
 | `H264Model::records()` | macroblock records of the last picture, indexed by address |
 | `H264Model::unfiltered()`, `filtered()` | last picture before and after the loop filter (a field alone) |
 | `H264Model::dpb(i)` | DPB frame i (0 to 16) |
@@ -211,13 +332,36 @@ and `hv_descriptor.h`. The lower-level headers `hv_bitreader.h`,
 | `motion_store_bytes(motion, out)` | the defined bytes of one macroblock's motion store entry |
 | `pred_luma_rect`, `pred_chroma_rect`, `weight_samples` | inter prediction arithmetic, `hv_inter_pred.h` |
 
+`hv_cabac.h` is the reference for the arithmetic coding engine of clause
+9.3 and can be used on its own.
+
+| Name | Description |
+| --- | --- |
+| `CABAC_NUM_CTX` | 460 contexts, ctxIdx 0 to 459 |
+| `CabacCtx` | `state` (pStateIdx) and `mps` (valMPS) |
+| `cabac_init_contexts(ctx, slice_type, cabac_init_idc, slice_qp)` | clause 9.3.1.1 for an `HwSliceType` |
+| `cabac_init_mn(ctx_idx, slice_type, cabac_init_idc, m, n)` | m and n of tables 9-12 to 9-33 |
+| `CabacDecoder(br)` | decoder over a `BitReader` with `start()`, `decision(ctx)`, `bypass()`, `terminate()`, `range()` and `offset()` |
+| `CabacEncoder` | encoder with `start()`, `decision(ctx, bin)`, `bypass(bin)`, `terminate(bin)`, `finish()`, `put_bits(value, count)` and `bytes()` |
+| `kCabacRangeLps`, `kCabacNextLps` | rangeTabLPS and transIdxLPS |
+| `kCabacSig8x8`, `kCabacLast8x8` | ctxIdxInc of 8x8 blocks, table 9-43 |
+
+`CabacDecoder::start()` reads 9 bits. `terminate()` reads no bit when it
+returns 1, so the reader then stands right after the last bit of the
+encoder flush, which is where pcm_alignment_zero_bit or the trailing bits
+begin. `CabacEncoder::terminate(1)` performs the flush, and its last bit is
+the rbsp_stop_one_bit after end_of_slice_flag. `bytes()` holds RBSP bytes
+without emulation prevention.
+
 `MbRecord` follows `mb_info_t` and the data blocks of the Microarchitecture
 document, section "Macroblock records". `coef` holds the levels per block in
 raster order with the block indices of `mb_syn_t`, and I_PCM samples in blocks
 0 to 15 and 19 to 26. `res` holds the residual saturated to [-256, 255] and
 `pix` the reconstruction before the loop filter. `intra_modes` repeats an
 Intra8x8PredMode over its four blocks and holds 2 for other kinds. `qp_y` of
-an I_PCM macroblock is the running QPY, and its TotalCoeff counts are 16. The
+an I_PCM macroblock is the running QPY, and its TotalCoeff counts are 16.
+In a CABAC macroblock with the 8x8 transform the four counts of an 8x8
+block hold its number of non-zero levels. The
 `coef_sent` mask names the coded blocks and `res_sent` the blocks with a
 non-zero residual input, so records should be compared by value rather than
 by mask.
@@ -231,6 +375,7 @@ values serve as diagnostics.
 | `conceal_any_slice` | true | false conceals from neighbours of the same slice only |
 | `epb_state_from_memory` | true | false starts every slice with no zero bytes counted toward an emulation prevention byte |
 | `inter_slices` | false | true decodes P and B slices of frame pictures instead of concealing them |
+| `hw_cabac` | false | true lets `hw_decode_picture` decode CABAC descriptors |
 
 ## Files
 
@@ -244,17 +389,20 @@ values serve as diagnostics.
 | `hv_model.h`, `hv_model.cpp` | `H264Model` with parsing, reconstruction, concealment and loop filter |
 | `hv_model_inter.cpp` | P and B slice parsing, motion derivation, inter reconstruction, boundary strengths and motion store |
 | `hv_inter_pred.h`, `hv_inter_pred.cpp` | interpolation and weighted prediction |
+| `hv_cabac.h`, `hv_cabac.cpp` | CABAC engine, context tables and `hv_cabac_selftest` |
+| `hv_model_cabac.cpp` | CABAC slice data |
 | `hv_descriptor.h`, `hv_descriptor.cpp` | memory formats, `read_job`, `hw_decode_picture` and output writers |
 | `hv_model_main.cpp` | `hv_model` |
 | `hv_gen_pcm.cpp` | `hv_gen_pcm` |
 | `hv_model_selftest.cpp` | `hv_model_selftest` |
 | `hv_inter_pred_selftest.cpp` | `hv_inter_pred_selftest` |
-| `build.sh`, `run_intra_clips.sh`, `run_inter_clips.sh` | build and clip comparisons |
+| `build.sh`, `run_intra_clips.sh`, `run_inter_clips.sh`, `run_cabac_clips.sh` | build and clip comparisons |
+| `compare_mb_types.awk` | macroblock types of `hv_model` against `ffmpeg -debug mb_type` |
 
 ## Coverage
 
-The model decodes CAVLC I slices of 8-bit 4:2:0 and monochrome frame and
-field pictures exactly. This covers every I macroblock type including
+The model decodes CAVLC and CABAC I slices of 8-bit 4:2:0 and monochrome
+frame and field pictures exactly. This covers every I macroblock type including
 I_PCM, transform_size_8x8_flag, every intra prediction mode with its
 availability rules, constrained_intra_pred_flag, scaling matrices, both
 chroma QP offsets, transform bypass and the loop filter with every
@@ -262,13 +410,14 @@ disable_deblocking_filter_idc and offset. The driver handles POC types 0 to
 2, frame and field reference marking and the reference lists of P and B
 slices.
 
-With `inter_slices` the model decodes CAVLC P and B slices of frame pictures
-exactly. This covers skip runs, every P and B macroblock and sub-macroblock
+With `inter_slices` the model decodes CAVLC and CABAC P and B slices of
+frame pictures exactly. This covers skip runs, every P and B macroblock and sub-macroblock
 type, intra macroblocks in P and B slices, up to 16 references, long-term
 references, spatial and temporal direct with either direct_8x8_inference_flag,
 explicit and implicit weighted prediction and vectors far outside the
-picture. Every clip of both inter lists matches ffmpeg byte for byte (in
-luma only for the monochrome stream).
+picture. Every clip of the four inter lists and of `cabac_pb_clips.txt`
+matches ffmpeg byte for byte (in luma only for the monochrome streams).
 
-P and B field pictures, CABAC, MBAFF, 4:2:2 and 4:4:4, bit depths above 8 and
-the parse stage's cycle limit per macroblock are not modelled.
+P and B field pictures, MBAFF, 4:2:2 and 4:4:4 and bit depths above 8 are
+not modelled. Of the parse stage's cycle limit per macroblock only the bin
+count of CABAC macroblocks is checked.
