@@ -141,9 +141,9 @@ Upper-row context
 
 hv_nbr keeps three classes of upper-row context now (syntax, unfiltered
 rows and filtered rows), and a fourth class (motion) is defined for
-hv_mvp and will be added with inter prediction. For each class the producing stage writes one
-record per macroblock in decoding order, and the consuming stage reads
-one bundle per macroblock in decoding order.
+hv_mvp and will be added with inter prediction. For each class the
+producing stage writes one record per macroblock in decoding order, and
+the consuming stage reads one bundle per macroblock in decoding order.
 
 ======== ============ ============= ======================== =================
 Class    Record       Producer      Consumer bundle          Bits per record
@@ -342,7 +342,8 @@ prediction command and its fetch commands in the order given above. The
 motion record, the motion store record and the upper-row record leave
 after the last command.
 
-=========================== ====== ===========================================Port                        Dir.   Content
+=========================== ====== ==================================================
+Port                        Dir.   Content
 =========================== ====== ==================================================
 ``cmd_mvp_poc``             in     PicOrderCnt of the picture (D_POC), taken at
                                    ``cmd_pic_start``
@@ -457,7 +458,7 @@ bi-predicted 4 x 8x8   implicit   69 cycles            46 cycles
 bi-predicted 16 x 4x4  implicit   261 cycles           178 cycles
 B_Skip temporal 4x4    default    188 cycles           178 cycles
 ====================== ========== ==================== ===================
-=======
+
 Reference cache
 ~~~~~~~~~~~~~~~
 
