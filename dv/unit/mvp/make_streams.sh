@@ -1,5 +1,6 @@
 #!/bin/sh
-# encodes every line of the inter clip lists into $1, skipping streams already there
+# encodes every line of the given stream lists into $1. ffmpeg clips already
+# there are kept, and writer streams are written again, because the writer changes.
 set -u
 out=$1
 shift
@@ -7,10 +8,8 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$out"
 command -v ffmpeg >/dev/null 2>&1 || { echo "ffmpeg not found"; exit 1; }
 writer=$out/hv_streamgen
-if [ ! -x "$writer" ]; then
-  ${CXX:-g++} -std=c++17 -O2 -I"$root/dv/model" "$root/dv/tb/hv_streamgen.cpp" "$root/dv/model/hv_tables.cpp" \
-    -o "$writer" || exit 1
-fi
+${CXX:-g++} -std=c++17 -O2 -I"$root/dv/model" "$root/dv/tb/hv_streamgen.cpp" "$root/dv/model/hv_tables.cpp" \
+  "$root/dv/model/hv_cabac.cpp" -o "$writer" || exit 1
 cd "$root" || exit 1
 status=0
 for list in "$@"; do
@@ -19,10 +18,12 @@ for list in "$@"; do
     name=${line%% *}
     args=${line#* }
     f=$out/$name.264
-    [ -s "$f" ] && continue
     case "$args" in
       --*) eval "\"$writer\" --out \"$f\" $args" >/dev/null || { echo "encode of $name failed"; rm -f "$f"; status=1; } ;;
-      *) eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args \"$f\"" || { echo "encode of $name failed"; rm -f "$f"; status=1; } ;;
+      *)
+        [ -s "$f" ] && continue
+        eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args \"$f\"" || { echo "encode of $name failed"; rm -f "$f"; status=1; }
+        ;;
     esac
   done <"$list"
 done
