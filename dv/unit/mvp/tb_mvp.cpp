@@ -306,7 +306,7 @@ struct MbCase {
   std::vector<Bits> preds, fetches;
 };
 
-// control steps between macroblocks are applied with the design drained
+// a picture start waits for the design to drain, a slice table for its slot to empty
 struct Step {
   enum Kind { PIC, SLICE, MB } kind = MB;
   // picture
