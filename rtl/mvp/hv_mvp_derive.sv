@@ -250,8 +250,9 @@ module hv_mvp_derive
       op_pred = part_pred;
       op_last = (seq_part == part_count);
     end
-    op_valid = is_inter;
   end
+
+  assign op_valid = is_inter;
 
   // quadrant of the operation
   logic [1:0] op_quad;
