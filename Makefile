@@ -9,7 +9,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNITS := bsf vld itq ipred dbf mif nbr cmd interp mcf
+UNITS := bsf vld itq ipred dbf mif nbr cmd interp mcf mvp
 BUILDS := full avc
 CI_JOBS ?= $(shell nproc)
 
