@@ -404,6 +404,8 @@ module hv_cmd_pic
             target: '0,
             conceal_ref_valid: fetch_pic_next.conceal_ref_valid,
             conceal_ref_dpb: fetch_pic_next.conceal_ref_dpb,
+            col_valid: 1'b0,
+            col_dpb: '0,
             out_fmt: fetch_pic_next.out_fmt,
             out_luma: fetch_pic_next.out_luma,
             out_chroma: fetch_pic_next.out_chroma,

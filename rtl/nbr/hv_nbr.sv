@@ -7,6 +7,8 @@ module hv_nbr
     // only the size, structure and scratch address are needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  pic_cfg_t    cmd_pic_cfg,
+    // only the dpb bases are needed, for the co-located picture
+    input  fence_cfg_t  cmd_fence_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        cmd_eng_clear,
     output logic        nbr_cmd_idle,
@@ -31,6 +33,20 @@ module hv_nbr
     output logic        nbr_dbf_flt_up_valid,
     input  logic        dbf_nbr_flt_up_ready,
     output nbr_flt_up_t nbr_dbf_flt_up,
+    // motion class
+    input  logic        mvp_nbr_mot_wr_valid,
+    output logic        nbr_mvp_mot_wr_ready,
+    input  nbr_mot_t    mvp_nbr_mot_wr,
+    output logic        nbr_mvp_mot_up_valid,
+    input  logic        mvp_nbr_mot_up_ready,
+    output nbr_mot_up_t nbr_mvp_mot_up,
+    // motion store and co-located records
+    input  logic        mvp_nbr_store_valid,
+    output logic        nbr_mvp_store_ready,
+    input  mot_store_t  mvp_nbr_store,
+    output logic        nbr_mvp_col_valid,
+    input  logic        mvp_nbr_col_ready,
+    output mot_store_t  nbr_mvp_col,
     // row scratch reads
     output logic        nbr_mif_rd_req_valid,
     input  logic        mif_nbr_rd_req_ready,
@@ -49,15 +65,33 @@ module hv_nbr
     output mem_wdata_t  nbr_mif_wr_data,
     input  logic        mif_nbr_wr_rsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        mif_nbr_wr_rsp_error
+    input  logic        mif_nbr_wr_rsp_error,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // co-located reads
+    output logic        nbr_mif_col_rd_req_valid,
+    input  logic        mif_nbr_col_rd_req_ready,
+    output mem_req_t    nbr_mif_col_rd_req,
+    input  logic        mif_nbr_col_rd_rsp_valid,
+    input  mem_rdata_t  mif_nbr_col_rd_rsp,
+    // motion store writes
+    output logic        nbr_mif_mot_wr_req_valid,
+    input  logic        mif_nbr_mot_wr_req_ready,
+    output mem_req_t    nbr_mif_mot_wr_req,
+    output logic        nbr_mif_mot_wr_data_valid,
+    input  logic        mif_nbr_mot_wr_data_ready,
+    output mem_wdata_t  nbr_mif_mot_wr_data,
+    input  logic        mif_nbr_mot_wr_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        mif_nbr_mot_wr_rsp_error
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned NUM_CLASSES = 3;
+  localparam int unsigned NUM_CLASSES = 4;
   localparam int unsigned CLS_W = 2;
   localparam int unsigned CLS_SYN = 0;
   localparam int unsigned CLS_UNF = 1;
   localparam int unsigned CLS_FLT = 2;
+  localparam int unsigned CLS_MOT = 3;
   localparam int unsigned MERGE_W = 3;
   localparam int unsigned TAG_DEPTH = 8;
   localparam int unsigned OUT_W = 5;
@@ -82,14 +116,25 @@ module hv_nbr
   logic [  ADDR_W-1:0] base_flt;
   logic [  ADDR_W-1:0] base_unf;
   logic [  ADDR_W-1:0] base_syn;
+  logic [  ADDR_W-1:0] base_mot;
   logic                ctx_clear;
+  logic                start_s2;
+  logic                cfg_store;
+  logic                cfg_col;
+  logic [MB_ADDR_W-1:0] cfg_mbs;
+  logic [  ADDR_W-1:0] cfg_store_base;
+  logic [  ADDR_W-1:0] col_dpb_base;
+  logic [  ADDR_W-1:0] motion_offset;
+  logic [  ADDR_W-1:0] col_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_s1  <= 1'b0;
+      start_s2  <= 1'b0;
       cfg_valid <= 1'b0;
     end else begin
       start_s1 <= cmd_pic_start;
+      start_s2 <= start_s1 && !cmd_eng_clear;
       if (cmd_pic_start || cmd_eng_clear) begin
         cfg_valid <= 1'b0;
       end else if (start_s1) begin
@@ -104,11 +149,20 @@ module hv_nbr
       cfg_rows <= (cmd_pic_cfg.structure == PIC_MBAFF) ? (cmd_pic_cfg.height_mbs >> 1) : cmd_pic_cfg.height_mbs;
       cfg_mbaff <= (cmd_pic_cfg.structure == PIC_MBAFF);
       cfg_scratch <= cmd_pic_cfg.target.scratch;
+      cfg_mbs <= cmd_pic_cfg.pic_mbs;
+      cfg_store <= cmd_pic_cfg.is_reference && (cmd_pic_cfg.standard == STD_H264);
+      cfg_col <= cmd_pic_cfg.col_valid && (cmd_pic_cfg.standard == STD_H264);
+      cfg_store_base <= cmd_pic_cfg.target.motion;
+      col_dpb_base <= cmd_fence_cfg.dpb_base[cmd_pic_cfg.col_dpb];
+      motion_offset <= cmd_pic_cfg.target.motion - cmd_pic_cfg.target.luma;
     end
     if (start_s1) begin
       base_flt <= cfg_scratch;
       base_unf <= cfg_scratch + (ADDR_W'(cfg_width) << 8);
       base_syn <= cfg_scratch + (ADDR_W'(cfg_width) << 8) + (ADDR_W'(cfg_width) << 7);
+      base_mot <= cfg_scratch + (ADDR_W'(cfg_width) << 8) + (ADDR_W'(cfg_width) << 7)
+          + (ADDR_W'(cfg_width) << 6);
+      col_base <= col_dpb_base + motion_offset;
     end
   end
 
@@ -134,6 +188,10 @@ module hv_nbr
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     flt_right_avail;
   logic     [NBR_FLT_BITS-1:0]              flt_right;
+  logic     [             2:0]              left_avail;
+  logic     [NBR_SYN_BITS-1:0]              syn_left;
+  logic     [NBR_UNF_BITS-1:0]              unf_left;
+  logic     [NBR_FLT_BITS-1:0]              flt_left;
   /* verilator lint_on UNUSEDSIGNAL */
   btag_t                                    btag_head;
 
@@ -158,6 +216,8 @@ module hv_nbr
       .up_right_avail(nbr_vld_syn_up.above_right_avail),
       .up_above      (nbr_vld_syn_up.above),
       .up_right      (nbr_vld_syn_up.above_right),
+      .up_left_avail (left_avail[CLS_SYN]),
+      .up_left       (syn_left),
       .rd_req_valid  (rd_valid[CLS_SYN]),
       .rd_req_ready  (rd_ready[CLS_SYN]),
       .rd_req        (rd_req[CLS_SYN]),
@@ -196,6 +256,8 @@ module hv_nbr
       .up_right_avail(nbr_ipred_unf_up.above_right_avail),
       .up_above      (nbr_ipred_unf_up.above),
       .up_right      (nbr_ipred_unf_up.above_right),
+      .up_left_avail (left_avail[CLS_UNF]),
+      .up_left       (unf_left),
       .rd_req_valid  (rd_valid[CLS_UNF]),
       .rd_req_ready  (rd_ready[CLS_UNF]),
       .rd_req        (rd_req[CLS_UNF]),
@@ -234,6 +296,8 @@ module hv_nbr
       .up_right_avail(flt_right_avail),
       .up_above      (nbr_dbf_flt_up.above),
       .up_right      (flt_right),
+      .up_left_avail (left_avail[CLS_FLT]),
+      .up_left       (flt_left),
       .rd_req_valid  (rd_valid[CLS_FLT]),
       .rd_req_ready  (rd_ready[CLS_FLT]),
       .rd_req        (rd_req[CLS_FLT]),
@@ -249,6 +313,47 @@ module hv_nbr
       .wr_done_valid (done_valid[CLS_FLT]),
       .wr_done_chunks(btag_head.chunks[1:0]),
       .idle          (ctx_idle[CLS_FLT])
+  );
+
+  hv_nbr_ctx #(
+      .REC_BITS (NBR_MOT_BITS),
+      .HAS_RIGHT(1'b1),
+      .HAS_LEFT (1'b1)
+  ) u_mot (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (ctx_clear),
+      .enable        (cfg_valid),
+      .cfg_width     (cfg_width),
+      .cfg_rows      (cfg_rows),
+      .cfg_mbaff     (cfg_mbaff),
+      .cfg_base      (base_mot),
+      .prod_valid    (mvp_nbr_mot_wr_valid),
+      .prod_ready    (nbr_mvp_mot_wr_ready),
+      .prod_rec      (mvp_nbr_mot_wr),
+      .up_valid      (nbr_mvp_mot_up_valid),
+      .up_ready      (mvp_nbr_mot_up_ready),
+      .up_above_avail(nbr_mvp_mot_up.above_avail),
+      .up_right_avail(nbr_mvp_mot_up.above_right_avail),
+      .up_above      (nbr_mvp_mot_up.above),
+      .up_right      (nbr_mvp_mot_up.above_right),
+      .up_left_avail (nbr_mvp_mot_up.above_left_avail),
+      .up_left       (nbr_mvp_mot_up.above_left),
+      .rd_req_valid  (rd_valid[CLS_MOT]),
+      .rd_req_ready  (rd_ready[CLS_MOT]),
+      .rd_req        (rd_req[CLS_MOT]),
+      .rd_beat_valid (rd_beat_valid[CLS_MOT]),
+      .rd_beat_data  (mif_nbr_rd_rsp.data),
+      .wr_req_valid  (wr_valid[CLS_MOT]),
+      .wr_req_ready  (wr_ready[CLS_MOT]),
+      .wr_req        (wr_req[CLS_MOT]),
+      .wr_req_chunks (wr_chunks[CLS_MOT]),
+      .wr_data_valid (wd_valid[CLS_MOT]),
+      .wr_data_ready (wd_ready[CLS_MOT]),
+      .wr_data       (wd_data[CLS_MOT]),
+      .wr_done_valid (done_valid[CLS_MOT]),
+      .wr_done_chunks(btag_head.chunks),
+      .idle          (ctx_idle[CLS_MOT])
   );
 
   assign wr_chunks[CLS_UNF] = MERGE_W'(unf_merge);
@@ -480,7 +585,55 @@ module hv_nbr
     end
   end
 
+  // motion store and co-located motion
+  logic store_idle;
+  logic col_idle;
+
+  hv_nbr_store u_store (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctx_clear),
+      .start        (start_s1),
+      .enable       (cfg_valid),
+      .cfg_write    (cfg_store),
+      .cfg_base     (cfg_store_base),
+      .cfg_width    (cfg_width),
+      .cfg_mbaff    (cfg_mbaff),
+      .rec_valid    (mvp_nbr_store_valid),
+      .rec_ready    (nbr_mvp_store_ready),
+      .rec          (mvp_nbr_store),
+      .wr_req_valid (nbr_mif_mot_wr_req_valid),
+      .wr_req_ready (mif_nbr_mot_wr_req_ready),
+      .wr_req       (nbr_mif_mot_wr_req),
+      .wr_data_valid(nbr_mif_mot_wr_data_valid),
+      .wr_data_ready(mif_nbr_mot_wr_data_ready),
+      .wr_data      (nbr_mif_mot_wr_data),
+      .wr_rsp_valid (mif_nbr_mot_wr_rsp_valid),
+      .idle         (store_idle)
+  );
+
+  hv_nbr_col u_col (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (ctx_clear),
+      .start       (start_s2),
+      .cfg_read    (cfg_col),
+      .cfg_base    (col_base),
+      .cfg_width   (cfg_width),
+      .cfg_mbaff   (cfg_mbaff),
+      .cfg_mbs     (cfg_mbs),
+      .col_valid   (nbr_mvp_col_valid),
+      .col_ready   (mvp_nbr_col_ready),
+      .col         (nbr_mvp_col),
+      .rd_req_valid(nbr_mif_col_rd_req_valid),
+      .rd_req_ready(mif_nbr_col_rd_req_ready),
+      .rd_req      (nbr_mif_col_rd_req),
+      .rd_rsp_valid(mif_nbr_col_rd_rsp_valid),
+      .rd_rsp      (mif_nbr_col_rd_rsp),
+      .idle        (col_idle)
+  );
+
   assign nbr_cmd_idle = (ctx_idle == '1) && !rd_out_valid && !wr_out_valid && (rd_outstanding == '0)
-      && (wr_outstanding == '0);
+      && (wr_outstanding == '0) && store_idle && col_idle;
 
 endmodule

@@ -3,6 +3,7 @@ module hv_nbr_ctx
 #(
     parameter int unsigned REC_BITS = 512,
     parameter bit HAS_RIGHT = 1'b1,
+    parameter bit HAS_LEFT = 1'b0,
     parameter int unsigned RA_RECS = 4,
     parameter int unsigned WB_RECS = 4,
     localparam int unsigned BEATS = REC_BITS / DATA_W,
@@ -28,8 +29,10 @@ module hv_nbr_ctx
     input  logic                    up_ready,
     output logic                    up_above_avail,
     output logic                    up_right_avail,
+    output logic                    up_left_avail,
     output logic     [REC_BITS-1:0] up_above,
     output logic     [REC_BITS-1:0] up_right,
+    output logic     [REC_BITS-1:0] up_left,
     // row scratch reads
     output logic                    rd_req_valid,
     input  logic                    rd_req_ready,
@@ -496,6 +499,7 @@ module hv_nbr_ctx
       up_valid <= 1'b0;
       up_above_avail <= 1'b0;
       up_right_avail <= 1'b0;
+      up_left_avail <= 1'b0;
     end else if (clear) begin
       bx <= '0;
       by <= '0;
@@ -508,12 +512,14 @@ module hv_nbr_ctx
       up_valid <= 1'b0;
       up_above_avail <= 1'b0;
       up_right_avail <= 1'b0;
+      up_left_avail <= 1'b0;
     end else begin
       ld_pend <= ld_read;
       if (decide) begin
         asm_q <= 1'b1;
         up_above_avail <= (by != '0);
         up_right_avail <= HAS_RIGHT && (by != '0) && (bx + 1'b1 != cfg_width);
+        up_left_avail <= HAS_LEFT && (by != '0) && (bx != '0);
         plan[0] <= (by != '0) && (!HAS_RIGHT || (bx == '0));
         plan[1] <= HAS_RIGHT && (by != '0) && (bx + 1'b1 != cfg_width);
       end else begin
@@ -574,6 +580,19 @@ module hv_nbr_ctx
         up_above[i*DATA_W+:DATA_W] <= ra_rd_data;
       end
     end
+  end
+
+  // above-left is the previous bundle's above, so it needs no read
+  if (HAS_LEFT) begin : g_left
+    always_ff @(posedge clk) begin
+      if (decide_zero || (decide && (bx == '0))) begin
+        up_left <= '0;
+      end else if (decide_shift) begin
+        up_left <= up_above;
+      end
+    end
+  end else begin : g_no_left
+    assign up_left = '0;
   end
 
   assign idle = !ser_valid && (p_alloc == b_done) && (rd_beats_out == '0) && !rq_valid && !wq_valid

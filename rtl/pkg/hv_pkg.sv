@@ -188,6 +188,8 @@ package hv_pkg;
     dpb_addr_t            target;
     logic                 conceal_ref_valid;
     logic [DPB_IDX_W-1:0] conceal_ref_dpb;
+    logic                 col_valid;
+    logic [DPB_IDX_W-1:0] col_dpb;
     out_fmt_e             out_fmt;
     logic [ADDR_W-1:0]    out_luma;
     logic [ADDR_W-1:0]    out_chroma;

@@ -12,13 +12,19 @@ module hv_nbr_tb
     input  logic [   MB_ADDR_W-1:0] pic_mbs,
     input  logic                    mbaff,
     input  logic [      ADDR_W-1:0] scratch,
+    input  logic [      ADDR_W-1:0] motion,
     input  logic [      ADDR_W-1:0] fence_base,
     input  logic [      ADDR_W-1:0] fence_size,
+    input  logic                    is_reference,
+    input  logic                    col_valid,
+    input  logic [   DPB_IDX_W-1:0] col_dpb,
+    input  logic [      ADDR_W-1:0] col_dpb_base,
     input  logic                    eng_clear,
     input  logic                    drain,
     output logic                    nbr_idle,
     output logic                    mif_idle,
     output logic                    fence_error,
+    output logic                    col_rd_error,
     input  logic                    syn_wr_valid,
     output logic                    syn_wr_ready,
     input  logic [NBR_SYN_BITS-1:0] syn_wr,
@@ -42,6 +48,21 @@ module hv_nbr_tb
     input  logic                    flt_up_ready,
     output logic                    flt_up_avail,
     output logic [NBR_FLT_BITS-1:0] flt_up_above,
+    input  logic                    mot_wr_valid,
+    output logic                    mot_wr_ready,
+    input  logic [NBR_MOT_BITS-1:0] mot_wr,
+    output logic                    mot_up_valid,
+    input  logic                    mot_up_ready,
+    output logic [             2:0] mot_up_avail,
+    output logic [NBR_MOT_BITS-1:0] mot_up_above,
+    output logic [NBR_MOT_BITS-1:0] mot_up_right,
+    output logic [NBR_MOT_BITS-1:0] mot_up_left,
+    input  logic                    store_valid,
+    output logic                    store_ready,
+    input  mot_store_t              store,
+    output logic                    col_out_valid,
+    input  logic                    col_out_ready,
+    output mot_store_t              col_out,
     output logic [    AXI_ID_W-1:0] awid,
     output logic [      ADDR_W-1:0] awaddr,
     output logic [       LEN_W-1:0] awlen,
@@ -86,6 +107,7 @@ module hv_nbr_tb
   nbr_syn_up_t                      syn_up;
   nbr_unf_up_t                      unf_up;
   nbr_flt_up_t                      flt_up;
+  nbr_mot_up_t                      mot_up;
 
   logic        [NUM_RD_CLIENTS-1:0] rd_req_valid;
   logic        [NUM_RD_CLIENTS-1:0] rd_req_ready;
@@ -112,10 +134,17 @@ module hv_nbr_tb
     pic_cfg.height_mbs = height_mbs;
     pic_cfg.pic_mbs = pic_mbs;
     pic_cfg.structure = mbaff ? PIC_MBAFF : PIC_FRAME;
+    pic_cfg.standard = STD_H264;
+    pic_cfg.is_reference = is_reference;
+    pic_cfg.col_valid = col_valid;
+    pic_cfg.col_dpb = col_dpb;
+    pic_cfg.target.luma = fence_base;
+    pic_cfg.target.motion = motion;
     pic_cfg.target.scratch = scratch;
     fence_cfg = '0;
     fence_cfg.dpb_valid[0] = 1'b1;
     fence_cfg.dpb_base[0] = fence_base;
+    fence_cfg.dpb_base[col_dpb] = col_dpb_base;
     fence_cfg.dpb_size = fence_size;
   end
 
@@ -127,19 +156,33 @@ module hv_nbr_tb
   assign unf_up_right = unf_up.above_right;
   assign flt_up_avail = flt_up.above_avail;
   assign flt_up_above = flt_up.above;
+  assign mot_up_avail = {mot_up.above_avail, mot_up.above_right_avail, mot_up.above_left_avail};
+  assign mot_up_above = mot_up.above;
+  assign mot_up_right = mot_up.above_right;
+  assign mot_up_left = mot_up.above_left;
+  assign col_rd_error = rd_error[RD_COL];
 
-  // only the row scratch clients are active
+  // only the clients of hv_nbr are active
   logic       nbr_rd_valid;
   mem_req_t   nbr_rd_req;
   logic       nbr_wr_valid;
   mem_req_t   nbr_wr_req;
   logic       nbr_wd_valid;
   mem_wdata_t nbr_wd;
+  logic       col_rd_valid;
+  mem_req_t   col_rd_req;
+  logic       mot_wr_req_valid;
+  mem_req_t   mot_wr_req;
+  logic       mot_wd_valid;
+  mem_wdata_t mot_wd;
 
   for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd
     if (c == RD_NBR) begin : g_nbr
       assign rd_req_valid[c] = nbr_rd_valid;
       assign rd_req[c] = nbr_rd_req;
+    end else if (c == RD_COL) begin : g_col
+      assign rd_req_valid[c] = col_rd_valid;
+      assign rd_req[c] = col_rd_req;
     end else begin : g_idle
       assign rd_req_valid[c] = 1'b0;
       assign rd_req[c] = '0;
@@ -152,6 +195,11 @@ module hv_nbr_tb
       assign wr_req[c] = nbr_wr_req;
       assign wr_data_valid[c] = nbr_wd_valid;
       assign wr_data[c] = nbr_wd;
+    end else if (c == WR_MOT) begin : g_mot
+      assign wr_req_valid[c] = mot_wr_req_valid;
+      assign wr_req[c] = mot_wr_req;
+      assign wr_data_valid[c] = mot_wd_valid;
+      assign wr_data[c] = mot_wd;
     end else begin : g_idle
       assign wr_req_valid[c] = 1'b0;
       assign wr_req[c] = '0;
@@ -165,6 +213,7 @@ module hv_nbr_tb
       .rst_n                 (rst_n),
       .cmd_pic_start         (pic_start),
       .cmd_pic_cfg           (pic_cfg),
+      .cmd_fence_cfg         (fence_cfg),
       .cmd_eng_clear         (eng_clear),
       .nbr_cmd_idle          (nbr_idle),
       .vld_nbr_syn_wr_valid  (syn_wr_valid),
@@ -185,6 +234,18 @@ module hv_nbr_tb
       .nbr_dbf_flt_up_valid  (flt_up_valid),
       .dbf_nbr_flt_up_ready  (flt_up_ready),
       .nbr_dbf_flt_up        (flt_up),
+      .mvp_nbr_mot_wr_valid  (mot_wr_valid),
+      .nbr_mvp_mot_wr_ready  (mot_wr_ready),
+      .mvp_nbr_mot_wr        (mot_wr),
+      .nbr_mvp_mot_up_valid  (mot_up_valid),
+      .mvp_nbr_mot_up_ready  (mot_up_ready),
+      .nbr_mvp_mot_up        (mot_up),
+      .mvp_nbr_store_valid   (store_valid),
+      .nbr_mvp_store_ready   (store_ready),
+      .mvp_nbr_store         (store),
+      .nbr_mvp_col_valid     (col_out_valid),
+      .mvp_nbr_col_ready     (col_out_ready),
+      .nbr_mvp_col           (col_out),
       .nbr_mif_rd_req_valid  (nbr_rd_valid),
       .mif_nbr_rd_req_ready  (rd_req_ready[RD_NBR]),
       .nbr_mif_rd_req        (nbr_rd_req),
@@ -197,7 +258,20 @@ module hv_nbr_tb
       .mif_nbr_wr_data_ready (wr_data_ready[WR_NBR]),
       .nbr_mif_wr_data       (nbr_wd),
       .mif_nbr_wr_rsp_valid  (wr_rsp_valid[WR_NBR]),
-      .mif_nbr_wr_rsp_error  (wr_rsp_error[WR_NBR])
+      .mif_nbr_wr_rsp_error  (wr_rsp_error[WR_NBR]),
+      .nbr_mif_col_rd_req_valid(col_rd_valid),
+      .mif_nbr_col_rd_req_ready(rd_req_ready[RD_COL]),
+      .nbr_mif_col_rd_req(col_rd_req),
+      .mif_nbr_col_rd_rsp_valid(rd_rsp_valid[RD_COL]),
+      .mif_nbr_col_rd_rsp(rd_rsp[RD_COL]),
+      .nbr_mif_mot_wr_req_valid(mot_wr_req_valid),
+      .mif_nbr_mot_wr_req_ready(wr_req_ready[WR_MOT]),
+      .nbr_mif_mot_wr_req(mot_wr_req),
+      .nbr_mif_mot_wr_data_valid(mot_wd_valid),
+      .mif_nbr_mot_wr_data_ready(wr_data_ready[WR_MOT]),
+      .nbr_mif_mot_wr_data(mot_wd),
+      .mif_nbr_mot_wr_rsp_valid(wr_rsp_valid[WR_MOT]),
+      .mif_nbr_mot_wr_rsp_error(wr_rsp_error[WR_MOT])
   );
 
   hv_mif #(

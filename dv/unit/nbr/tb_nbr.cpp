@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstring>
+#include <functional>
+#include <iterator>
 #include <memory>
 #include <random>
 #include <string>
@@ -26,7 +28,19 @@ struct Picture {
   bool mbaff;
   int lookahead;
   bool late_records = false;  // frame pictures only
+  bool reference = true;
+  bool colocated = true;
 };
+
+// macroblock of the motion store at decoding position k, in raster order
+int store_index(int k, int width, bool mbaff) {
+  if (!mbaff) return k;
+  int pair = k / 2;
+  return (2 * (pair / width) + k % 2) * width + pair % width;
+}
+
+constexpr int kStoreBytes = 256;
+constexpr int kColBytes = 160;
 
 // a bundle whose records are all written is due within the per-macroblock
 // budget of the cycle bound
@@ -38,6 +52,7 @@ struct ClassAgent {
   int bytes;
   bool has_right;
   uint64_t region;  // byte offset of the class's row in the scratch, per macroblock of width
+  bool has_left = false;
 
   int width = 0, rows = 0, mbs = 0, lookahead = 0;
   bool mbaff = false;
@@ -119,14 +134,22 @@ struct ClassAgent {
     prod_valid = false;
   }
 
-  void check_bundle(bool above_avail, bool right_avail, const uint8_t* above, const uint8_t* right) {
+  void check_bundle(bool above_avail, bool right_avail, const uint8_t* above, const uint8_t* right,
+                    bool left_avail = false, const uint8_t* left = nullptr) {
     int x, y;
     unit_of(consumed, x, y);
     bool want_above = y > 0;
     bool want_right = has_right && y > 0 && x + 1 < width;
+    bool want_left = has_left && y > 0 && x > 0;
     Record zero(bytes, 0);
     const Record& exp_above = want_above ? unit_rec[static_cast<size_t>((y - 1) * width + x)] : zero;
     const Record& exp_right = want_right ? unit_rec[static_cast<size_t>((y - 1) * width + x + 1)] : zero;
+    const Record& exp_left = want_left ? unit_rec[static_cast<size_t>((y - 1) * width + x - 1)] : zero;
+    if (has_left) {
+      HVU_CHECK(left_avail == want_left, "%s mb %d above_left_avail %d", name, consumed, left_avail);
+      HVU_CHECK(std::memcmp(left, exp_left.data(), bytes) == 0, "%s mb %d (x %d, y %d) above-left record differs",
+                name, consumed, x, y);
+    }
     HVU_CHECK(above_avail == want_above, "%s mb %d above_avail %d", name, consumed, above_avail);
     HVU_CHECK(std::memcmp(above, exp_above.data(), bytes) == 0, "%s mb %d (x %d, y %d) above record differs", name,
               consumed, x, y);
@@ -138,6 +161,78 @@ struct ClassAgent {
     consumed++;
     bundles++;
     due_since = 0;
+  }
+};
+
+// hv_mvp's motion store records and the co-located records it takes
+struct MotionAgent {
+  int width = 0, mbs = 0;
+  bool mbaff = false, reference = false, colocated = false;
+  uint64_t store_base = 0, col_base = 0;
+  int stored = 0, col_taken = 0;
+  bool store_valid = false;
+  Record store_rec;
+  std::vector<Record> written;  // expected entry per macroblock in raster order
+  std::vector<Record> col_expect;  // per macroblock in decoding order
+  uint64_t stores = 0, cols = 0;
+
+  void start(const Picture& p, uint64_t store_motion, uint64_t col_motion, const hvu::Memory& mem) {
+    width = p.width;
+    mbs = p.width * p.height;
+    mbaff = p.mbaff;
+    reference = p.reference;
+    colocated = p.colocated;
+    store_base = store_motion;
+    col_base = col_motion;
+    stored = col_taken = 0;
+    store_valid = false;
+    written.assign(static_cast<size_t>(mbs), Record());
+    for (int m = 0; m < mbs; m++) {
+      Record& r = written[static_cast<size_t>(m)];
+      r.resize(kStoreBytes);
+      for (int i = 0; i < kStoreBytes; i++) r[i] = mem.read(store_base + kStoreBytes * static_cast<uint64_t>(m) + i);
+    }
+    col_expect.assign(static_cast<size_t>(mbs), Record(kStoreBytes, 0));
+    for (int k = 0; k < mbs; k++) {
+      uint64_t entry = col_base + kStoreBytes * static_cast<uint64_t>(store_index(k, width, mbaff));
+      for (int i = 0; i < kColBytes; i++) col_expect[static_cast<size_t>(k)][i] = mem.read(entry + i);
+    }
+  }
+
+  bool done() const { return stored == mbs && (!colocated || col_taken == mbs); }
+
+  void make_store(bool last_allowed) {
+    if (!store_valid && stored < mbs && (last_allowed || stored + 1 < mbs) && pct(40)) {
+      store_rec.resize(kStoreBytes);
+      for (auto& b : store_rec) b = static_cast<uint8_t>(rng());
+      store_valid = true;
+    }
+  }
+
+  void store_taken() {
+    if (reference) written[static_cast<size_t>(store_index(stored, width, mbaff))] = store_rec;
+    stored++;
+    stores++;
+    store_valid = false;
+  }
+
+  void check_col(const uint8_t* rec) {
+    HVU_CHECK(colocated, "co-located record in a picture without one");
+    HVU_CHECK(col_taken < mbs, "co-located record beyond the picture");
+    if (!colocated || col_taken >= mbs) return;
+    HVU_CHECK(std::memcmp(rec, col_expect[static_cast<size_t>(col_taken)].data(), kStoreBytes) == 0,
+              "co-located record %d differs", col_taken);
+    col_taken++;
+    cols++;
+  }
+
+  void check_memory(const hvu::Memory& mem, size_t pi) const {
+    for (int m = 0; m < mbs; m++) {
+      uint64_t entry = store_base + kStoreBytes * static_cast<uint64_t>(m);
+      bool same = true;
+      for (int i = 0; i < kStoreBytes; i++) same = same && mem.read(entry + i) == written[static_cast<size_t>(m)][i];
+      HVU_CHECK(same, "picture %zu: motion store entry %d at 0x%llx differs", pi, m, (unsigned long long)entry);
+    }
   }
 };
 
@@ -160,44 +255,77 @@ int main(int argc, char** argv) {
   scfg.num_wr_ids = 3;
   scfg.rd_error_pct = 2;  // read errors still return data
   scfg.wr_error_pct = 0;  // a failed write would leave stale context behind
-  hvu::AxiSlave slave(scfg, seed * 13 + 5);
+  auto slave = std::make_unique<hvu::AxiSlave>(scfg, seed * 13 + 5);
   hvu::AxiSlave::Pins pins;
 
-  ClassAgent agents[3] = {
+  ClassAgent agents[4] = {
       {"syn", 64, true, 384},
       {"unf", 128, true, 256},
       {"flt", 256, false, 0},
+      {"mot", 64, true, 448, true},
   };
+  MotionAgent motion;
 
   // pictures: the 48-pixel-wide ones put the above-right record two
   // macroblocks behind the consumer
   std::vector<Picture> pics = {
-      {3, 3, false, 1}, {3, 5, false, 0}, {20, 4, false, 3}, {3, 5, false, 1},
-      {1, 3, false, 0}, {2, 4, false, 0}, {3, 4, true, 2},   {20, 4, true, 6},
-      {20, 4, false, 0}, {5, 3, false, 0, true},
+      {3, 3, false, 1},
+      {3, 5, false, 0, false, true, false},
+      {20, 4, false, 3},
+      {3, 5, false, 1},
+      {1, 3, false, 0},
+      {2, 4, false, 0, false, false, true},
+      {3, 4, true, 2},
+      {20, 4, true, 6},
+      {20, 4, false, 0},
+      {5, 3, false, 0, true},
+      {256, 3, false, 2},
+      {3, 6, false, 0},
+      {7, 4, false, 1},
+      {256, 2, true, 3},
   };
-  // an engine reset cuts the picture with this index short
+  // an engine reset cuts one picture short, a reset another, and one picture
+  // starts while the previous one still has writes unanswered
   const size_t cut_pic = 2;
+  const size_t reset_pic = 8;
+  const size_t early_pic = 11;
 
   uint64_t dpb_base = 0x2345600000ull + (static_cast<uint64_t>(rnd(256)) << 12);
   uint64_t fence_errors = 0;
+  uint64_t col_errors = 0;
   uint64_t cycle_limit = 3000000;
-  uint64_t cuts = 0;
+  uint64_t cuts = 0, resets = 0, early_starts = 0;
+  std::function<void()> deferred;
 
   auto tick = [&](bool in_reset) {
     top->rst_n = !in_reset;
-    slave.drive(pins);
+    slave->drive(pins);
     hvu::axi_apply(top.get(), pins, bus_bytes);
     top->clk = 0;
     top->eval();
     hvu::axi_sample(top.get(), pins, bus_bytes);
-    slave.update(pins, in_reset);
+    slave->update(pins, in_reset);
     fence_errors += top->fence_error;
+    col_errors += top->col_rd_error;
     top->clk = 1;
     top->eval();
     hvu::g_cycle++;
   };
 
+  auto quiet_inputs = [&]() {
+    top->syn_wr_valid = 0;
+    top->unf_wr_valid = 0;
+    top->flt_wr_valid = 0;
+    top->mot_wr_valid = 0;
+    top->store_valid = 0;
+    top->syn_up_ready = 0;
+    top->unf_up_ready = 0;
+    top->flt_up_ready = 0;
+    top->mot_up_ready = 0;
+    top->col_out_ready = 0;
+  };
+
+  quiet_inputs();
   top->pic_start = 0;
   top->eng_clear = 0;
   top->drain = 0;
@@ -206,32 +334,42 @@ int main(int argc, char** argv) {
   for (size_t pi = 0; pi < pics.size() && !hvu::g_failed; pi++) {
     const Picture& p = pics[pi];
     // stream size at least the picture, odd macroblock counts give a
-    // scratch that is only 128-byte aligned
+    // scratch and motion store that are only 128-byte aligned
     int stream_w = p.width + rnd(2);
     int stream_h = p.height + rnd(3);
     if ((stream_w * stream_h) % 2 == 0) stream_w++;
     uint64_t n = static_cast<uint64_t>(stream_w) * stream_h;
     uint64_t scratch = dpb_base + 640 * n;
+    uint64_t store_motion = dpb_base + 384 * n;
     uint64_t dpb_bytes = 640 * n + 512 * static_cast<uint64_t>(stream_w);
+    int col_dpb = 1 + rnd(16);
+    uint64_t col_dpb_base = dpb_base + 0x40000000ull + (static_cast<uint64_t>(rnd(4096)) << 8);
+    uint64_t col_motion = col_dpb_base + 384 * n;
 
     top->width_mbs = p.width;
     top->height_mbs = p.height;
     top->pic_mbs = p.width * p.height;
     top->mbaff = p.mbaff;
     top->scratch = scratch;
+    top->motion = store_motion;
     top->fence_base = dpb_base;
     top->fence_size = dpb_bytes;
+    top->is_reference = p.reference;
+    top->col_valid = p.colocated;
+    top->col_dpb = col_dpb;
+    top->col_dpb_base = col_dpb_base;
     for (auto& a : agents) a.start(p);
+    motion.start(p, store_motion, col_motion, slave->mem);
 
     top->pic_start = 1;
     tick(false);
     top->pic_start = 0;
 
     uint64_t start = hvu::g_cycle;
-    uint64_t cut_at = (pi == cut_pic) ? start + 1500 + rnd(1000) : ~0ull;
+    uint64_t cut_at = (pi == cut_pic || pi == reset_pic) ? start + 1500 + rnd(1000) : ~0ull;
     bool cut = false;
     while (!hvu::g_failed) {
-      bool all_done = true;
+      bool all_done = motion.done();
       for (auto& a : agents) all_done = all_done && a.done();
       if (all_done) break;
       if (hvu::g_cycle >= cut_at) {
@@ -241,23 +379,35 @@ int main(int argc, char** argv) {
       HVU_CHECK(hvu::g_cycle - start < cycle_limit, "picture %zu timed out", pi);
 
       // drive producers and consumers
-      bool ready[3];
-      for (int c = 0; c < 3; c++) {
+      bool ready[4];
+      for (int c = 0; c < 4; c++) {
         agents[c].watch_bundle();
         agents[c].make_record();
         ready[c] = agents[c].may_take() && pct(70);
       }
+      // before an early start the last store record comes last of all, so
+      // its write is still unanswered when the next picture starts
+      bool others_done = !motion.colocated || motion.col_taken == motion.mbs;
+      for (auto& a : agents) others_done = others_done && a.done();
+      motion.make_store(pi + 1 != early_pic || others_done);
+      bool col_ready = pct(60);
       top->syn_wr_valid = agents[0].prod_valid;
       top->unf_wr_valid = agents[1].prod_valid;
       top->flt_wr_valid = agents[2].prod_valid;
+      top->mot_wr_valid = agents[3].prod_valid;
+      top->store_valid = motion.store_valid;
       if (agents[0].prod_valid) hvu::put_bytes(top->syn_wr, 0, agents[0].prod_rec.data(), 64);
       if (agents[1].prod_valid) hvu::put_bytes(top->unf_wr, 0, agents[1].prod_rec.data(), 128);
       if (agents[2].prod_valid) hvu::put_bytes(top->flt_wr, 0, agents[2].prod_rec.data(), 256);
+      if (agents[3].prod_valid) hvu::put_bytes(top->mot_wr, 0, agents[3].prod_rec.data(), 64);
+      if (motion.store_valid) hvu::put_bytes(top->store, 0, motion.store_rec.data(), kStoreBytes);
       top->syn_up_ready = ready[0];
       top->unf_up_ready = ready[1];
       top->flt_up_ready = ready[2];
+      top->mot_up_ready = ready[3];
+      top->col_out_ready = col_ready;
 
-      slave.drive(pins);
+      slave->drive(pins);
       hvu::axi_apply(top.get(), pins, bus_bytes);
       top->rst_n = 1;
       top->clk = 0;
@@ -265,7 +415,7 @@ int main(int argc, char** argv) {
       hvu::axi_sample(top.get(), pins, bus_bytes);
 
       // handshakes
-      uint8_t above[256], right[256];
+      uint8_t above[256], right[256], left[256], col[kStoreBytes];
       if (top->syn_up_valid) {
         HVU_CHECK(agents[0].consumed < agents[0].mbs, "syn bundle beyond the picture");
         if (ready[0]) {
@@ -289,12 +439,32 @@ int main(int argc, char** argv) {
           agents[2].check_bundle(top->flt_up_avail, false, above, right);
         }
       }
-      if (agents[0].prod_valid && top->syn_wr_ready) agents[0].record_taken();
-      if (agents[1].prod_valid && top->unf_wr_ready) agents[1].record_taken();
-      if (agents[2].prod_valid && top->flt_wr_ready) agents[2].record_taken();
+      if (top->mot_up_valid) {
+        HVU_CHECK(agents[3].consumed < agents[3].mbs, "mot bundle beyond the picture");
+        if (ready[3]) {
+          hvu::get_bytes(top->mot_up_above, 0, above, 64);
+          hvu::get_bytes(top->mot_up_right, 0, right, 64);
+          hvu::get_bytes(top->mot_up_left, 0, left, 64);
+          agents[3].check_bundle(top->mot_up_avail & 4, top->mot_up_avail & 2, above, right, top->mot_up_avail & 1,
+                                 left);
+        }
+      }
+      if (top->col_out_valid && col_ready) {
+        hvu::get_bytes(top->col_out, 0, col, kStoreBytes);
+        motion.check_col(col);
+      }
+      for (int c = 0; c < 4; c++) {
+        bool taken = (c == 0)   ? top->syn_wr_ready
+                     : (c == 1) ? top->unf_wr_ready
+                     : (c == 2) ? top->flt_wr_ready
+                                : top->mot_wr_ready;
+        if (agents[c].prod_valid && taken) agents[c].record_taken();
+      }
+      if (motion.store_valid && top->store_ready) motion.store_taken();
 
-      slave.update(pins, false);
+      slave->update(pins, false);
       fence_errors += top->fence_error;
+      col_errors += top->col_rd_error;
       top->clk = 1;
       top->eval();
       hvu::g_cycle++;
@@ -303,6 +473,25 @@ int main(int argc, char** argv) {
     top->syn_up_ready = 0;
     top->unf_up_ready = 0;
     top->flt_up_ready = 0;
+    top->mot_up_ready = 0;
+    top->col_out_ready = 0;
+
+    if (cut && pi == reset_pic) {
+      quiet_inputs();
+      // reset in mid-traffic: the block and the memory side are reset
+      // together, and memory keeps what was written
+      resets++;
+      for (int i = 0; i < 4; i++) tick(true);
+      auto fresh = std::make_unique<hvu::AxiSlave>(scfg, seed * 17 + pi);
+      fresh->mem = slave->mem;
+      slave = std::move(fresh);
+      for (int i = 0; i < 4; i++) tick(true);
+      tick(false);
+      HVU_CHECK(top->nbr_idle && top->mif_idle, "hv_nbr not idle after reset");
+      std::printf("picture %zu (%dx%d) cut after %d/%d/%d/%d bundles by a reset\n", pi, p.width, p.height,
+                  agents[0].consumed, agents[1].consumed, agents[2].consumed, agents[3].consumed);
+      continue;
+    }
 
     if (cut) {
       // engine reset: the memory side drains while the stages hold what they
@@ -314,59 +503,92 @@ int main(int argc, char** argv) {
         tick(false);
         HVU_CHECK(hvu::g_cycle - t0 < 20000, "drain did not reach idle");
       }
-      top->syn_wr_valid = 0;
-      top->unf_wr_valid = 0;
-      top->flt_wr_valid = 0;
+      quiet_inputs();
       top->eng_clear = 1;
       tick(false);
       top->eng_clear = 0;
       top->drain = 0;
       tick(false);
       HVU_CHECK(top->nbr_idle, "hv_nbr not idle after the clear");
-      std::printf("picture %zu (%dx%d) cut after %d/%d/%d bundles by an engine reset\n", pi, p.width, p.height,
-                  agents[0].consumed, agents[1].consumed, agents[2].consumed);
+      std::printf("picture %zu (%dx%d) cut after %d/%d/%d/%d bundles by an engine reset\n", pi, p.width, p.height,
+                  agents[0].consumed, agents[1].consumed, agents[2].consumed, agents[3].consumed);
       continue;
     }
 
-    top->syn_wr_valid = 0;
-    top->unf_wr_valid = 0;
-    top->flt_wr_valid = 0;
-
-    // the picture ends with every write answered
+    quiet_inputs();
     uint64_t t0 = hvu::g_cycle;
-    while (!(top->nbr_idle && top->mif_idle) && !hvu::g_failed) {
-      tick(false);
-      HVU_CHECK(hvu::g_cycle - t0 < 20000, "picture %zu: no idle after the last record", pi);
+    bool early = (pi + 1 == early_pic);
+    if (early) {
+      // every request and data beat has gone out, responses may still be due
+      int calm = 0;
+      while (calm < 8 && !hvu::g_failed) {
+        tick(false);
+        calm = (top->awvalid || top->wvalid || top->arvalid) ? 0 : calm + 1;
+        HVU_CHECK(hvu::g_cycle - t0 < 20000, "picture %zu: requests still going out", pi);
+      }
+      if (slave->busy()) early_starts++;
+      std::printf("picture %zu: %dx%d next picture starts with %s\n", pi, p.width, p.height,
+                  slave->busy() ? "responses outstanding" : "nothing outstanding");
+    } else {
+      // the picture ends with every write answered, the previous one's as well
+      while (!(top->nbr_idle && top->mif_idle) && !hvu::g_failed) {
+        tick(false);
+        HVU_CHECK(hvu::g_cycle - t0 < 20000, "picture %zu: no idle after the last record", pi);
+      }
+      HVU_CHECK(!slave->busy(), "slave busy after idle");
     }
-    HVU_CHECK(!slave.busy(), "slave busy after idle");
 
-    // layout: the last stored unit row sits in the scratch bit for bit
-    int rows = p.mbaff ? p.height / 2 : p.height;
-    if (rows >= 2) {
-      for (auto& a : agents) {
-        uint64_t region = scratch + a.region * static_cast<uint64_t>(p.width);
-        for (int x = 0; x < p.width; x++) {
-          const Record& r = a.unit_rec[static_cast<size_t>((rows - 2) * p.width + x)];
-          uint64_t addr = region + static_cast<uint64_t>(a.bytes) * x;
-          bool same = true;
-          for (int i = 0; i < a.bytes; i++) same = same && slave.mem.read(addr + i) == r[i];
-          HVU_CHECK(same, "picture %zu: %s record of column %d is not at 0x%llx", pi, a.name, x,
-                    (unsigned long long)addr);
+    // the layout is checked once the writes have landed, which an early
+    // start lets happen during the next picture. No later picture writes
+    // these buffers, so the expected contents stay valid until then.
+    std::vector<ClassAgent> rows_written(std::begin(agents), std::end(agents));
+    auto check = [rows_written, motion, p, pi, scratch, &slave]() {
+      int rows = p.mbaff ? p.height / 2 : p.height;
+      if (rows >= 2) {
+        for (auto& a : rows_written) {
+          uint64_t region = scratch + a.region * static_cast<uint64_t>(p.width);
+          for (int x = 0; x < p.width; x++) {
+            const Record& r = a.unit_rec[static_cast<size_t>((rows - 2) * p.width + x)];
+            uint64_t addr = region + static_cast<uint64_t>(a.bytes) * x;
+            bool same = true;
+            for (int i = 0; i < a.bytes; i++) same = same && slave->mem.read(addr + i) == r[i];
+            HVU_CHECK(same, "picture %zu: %s record of column %d is not at 0x%llx", pi, a.name, x,
+                      (unsigned long long)addr);
+          }
         }
       }
+      motion.check_memory(slave->mem, pi);
+    };
+    if (deferred) {
+      deferred();
+      deferred = nullptr;
     }
-    std::printf("picture %zu: %dx%d%s scratch 0x%llx, %llu cycles\n", pi, p.width, p.height, p.mbaff ? " mbaff" : "",
+    if (early) {
+      deferred = check;
+    } else {
+      check();
+    }
+    std::printf("picture %zu: %dx%d%s%s%s scratch 0x%llx, %llu cycles\n", pi, p.width, p.height,
+                p.mbaff ? " mbaff" : "", p.reference ? " reference" : "", p.colocated ? " co-located" : "",
                 (unsigned long long)scratch, (unsigned long long)(hvu::g_cycle - start));
     dpb_base += (dpb_bytes + 0xfff) & ~0xfffull;
   }
   top->final();
 
+  HVU_CHECK(!deferred, "a picture's memory was never checked");
+  HVU_CHECK(early_starts == 1, "no picture started with responses outstanding");
   HVU_CHECK(fence_errors == 0, "%llu fence errors", (unsigned long long)fence_errors);
   HVU_CHECK(cuts == 1, "the engine reset case did not run");
-  std::printf("hv_nbr AXI_DW=%d seed=%llu: %llu cycles, %llu/%llu/%llu bundles, %llu AR, %llu AW\n", bus_bytes * 8,
-              (unsigned long long)seed, (unsigned long long)hvu::g_cycle, (unsigned long long)agents[0].bundles,
-              (unsigned long long)agents[1].bundles, (unsigned long long)agents[2].bundles,
-              (unsigned long long)slave.rd_bursts, (unsigned long long)slave.wr_bursts);
+  HVU_CHECK(resets == 1, "the reset case did not run");
+  HVU_CHECK(col_errors > 0, "no error on a co-located read");
+  std::printf("hv_nbr AXI_DW=%d seed=%llu: %llu cycles, %llu/%llu/%llu/%llu bundles, %llu stores, %llu co-located, "
+              "%llu co-located errors, %llu early starts, %llu AR, %llu AW\n",
+              bus_bytes * 8, (unsigned long long)seed, (unsigned long long)hvu::g_cycle,
+              (unsigned long long)agents[0].bundles, (unsigned long long)agents[1].bundles,
+              (unsigned long long)agents[2].bundles, (unsigned long long)agents[3].bundles,
+              (unsigned long long)motion.stores, (unsigned long long)motion.cols, (unsigned long long)col_errors,
+              (unsigned long long)early_starts, (unsigned long long)slave->rd_bursts,
+              (unsigned long long)slave->wr_bursts);
   if (hvu::g_failed) {
     std::printf("FAIL\n");
     return 1;
