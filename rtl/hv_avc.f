@@ -49,6 +49,9 @@ dbf/hv_dbf_tbl.sv
 dbf/hv_dbf_wr.sv
 nbr/hv_nbr.sv
 nbr/hv_nbr_ctx.sv
+nbr/hv_nbr_col.sv
+nbr/hv_nbr_store.sv
+nbr/hv_nbr_walk.sv
 mif/hv_mif.sv
 mif/hv_mif_arb.sv
 mif/hv_mif_fence.sv

@@ -8,4 +8,6 @@ chk/hv_ipred_chk.sv
 chk/hv_itq_chk.sv
 chk/hv_mif_chk.sv
 chk/hv_nbr_chk.sv
+chk/hv_nbr_col_chk.sv
+chk/hv_nbr_store_chk.sv
 chk/hv_vld_chk.sv

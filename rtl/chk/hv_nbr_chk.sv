@@ -23,8 +23,10 @@ module hv_nbr_chk
     input logic                    up_ready,
     input logic                    up_above_avail,
     input logic                    up_right_avail,
+    input logic                    up_left_avail,
     input logic     [REC_BITS-1:0] up_above,
     input logic     [REC_BITS-1:0] up_right,
+    input logic     [REC_BITS-1:0] up_left,
     input logic                    rd_req_valid,
     input logic                    rd_req_ready,
     input mem_req_t                rd_req,
@@ -63,7 +65,7 @@ module hv_nbr_chk
   a_up_hold :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       up_valid && !up_ready |=> up_valid && $stable(
-      {up_above_avail, up_right_avail, up_above, up_right}
+      {up_above_avail, up_right_avail, up_left_avail, up_above, up_right, up_left}
   ));
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
@@ -88,6 +90,9 @@ module hv_nbr_chk
   a_right_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       up_valid && !up_right_avail |-> up_right == '0);
+  a_left_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_valid && !up_left_avail |-> up_left == '0);
 
   // scoreboard: memory reads only of chunks whose write was answered,
   // copies only of chunks still held in the write-behind buffer
@@ -138,8 +143,10 @@ bind hv_nbr_ctx hv_nbr_chk #(
     .up_ready      (up_ready),
     .up_above_avail(up_above_avail),
     .up_right_avail(up_right_avail),
+    .up_left_avail (up_left_avail),
     .up_above      (up_above),
     .up_right      (up_right),
+    .up_left       (up_left),
     .rd_req_valid  (rd_req_valid),
     .rd_req_ready  (rd_req_ready),
     .rd_req        (rd_req),
