@@ -107,25 +107,25 @@ module hv_nbr
   } btag_t;
 
   // picture configuration, region bases a cycle after the start
-  logic                start_s1;
-  logic                cfg_valid;
-  logic [MB_DIM_W-1:0] cfg_width;
-  logic [MB_DIM_W-1:0] cfg_rows;
-  logic                cfg_mbaff;
-  logic [  ADDR_W-1:0] cfg_scratch;
-  logic [  ADDR_W-1:0] base_flt;
-  logic [  ADDR_W-1:0] base_unf;
-  logic [  ADDR_W-1:0] base_syn;
-  logic [  ADDR_W-1:0] base_mot;
-  logic                ctx_clear;
-  logic                start_s2;
-  logic                cfg_store;
-  logic                cfg_col;
+  logic                 start_s1;
+  logic                 cfg_valid;
+  logic [ MB_DIM_W-1:0] cfg_width;
+  logic [ MB_DIM_W-1:0] cfg_rows;
+  logic                 cfg_mbaff;
+  logic [   ADDR_W-1:0] cfg_scratch;
+  logic [   ADDR_W-1:0] base_flt;
+  logic [   ADDR_W-1:0] base_unf;
+  logic [   ADDR_W-1:0] base_syn;
+  logic [   ADDR_W-1:0] base_mot;
+  logic                 ctx_clear;
+  logic                 start_s2;
+  logic                 cfg_store;
+  logic                 cfg_col;
   logic [MB_ADDR_W-1:0] cfg_mbs;
-  logic [  ADDR_W-1:0] cfg_store_base;
-  logic [  ADDR_W-1:0] col_dpb_base;
-  logic [  ADDR_W-1:0] motion_offset;
-  logic [  ADDR_W-1:0] col_base;
+  logic [   ADDR_W-1:0] cfg_store_base;
+  logic [   ADDR_W-1:0] col_dpb_base;
+  logic [   ADDR_W-1:0] motion_offset;
+  logic [   ADDR_W-1:0] col_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,29 +3,29 @@ module hv_nbr_col
 #(
     parameter int unsigned RECS = 4
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 clear,
-    input  logic                 start,
-    input  logic                 cfg_read,
-    input  logic [   ADDR_W-1:0] cfg_base,
-    input  logic [ MB_DIM_W-1:0] cfg_width,
-    input  logic                 cfg_mbaff,
-    input  logic [MB_ADDR_W-1:0] cfg_mbs,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       clear,
+    input  logic                       start,
+    input  logic                       cfg_read,
+    input  logic       [   ADDR_W-1:0] cfg_base,
+    input  logic       [ MB_DIM_W-1:0] cfg_width,
+    input  logic                       cfg_mbaff,
+    input  logic       [MB_ADDR_W-1:0] cfg_mbs,
     // co-located records to hv_mvp
-    output logic                 col_valid,
-    input  logic                 col_ready,
-    output mot_store_t           col,
+    output logic                       col_valid,
+    input  logic                       col_ready,
+    output mot_store_t                 col,
     // co-located reads
-    output logic                 rd_req_valid,
-    input  logic                 rd_req_ready,
-    output mem_req_t             rd_req,
-    input  logic                 rd_rsp_valid,
+    output logic                       rd_req_valid,
+    input  logic                       rd_req_ready,
+    output mem_req_t                   rd_req,
+    input  logic                       rd_rsp_valid,
     // errors reach hv_cmd from hv_mif, the data is used as returned
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mem_rdata_t           rd_rsp,
+    input  mem_rdata_t                 rd_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                 idle
+    output logic                       idle
 );
 
   // bytes 0 to 147 of an entry are defined, so ten beats are read
@@ -39,31 +39,31 @@ module hv_nbr_col
   localparam int unsigned OUT_W = $clog2(RECS * BEATS + 1) + 1;
   localparam int unsigned USED_BITS = BEATS * DATA_W;
 
-  logic                  active;
-  logic [MB_ADDR_W-1:0]  issued;
-  logic [ADDR_W-1:0]     entry_addr;
-  logic                  issue;
-  logic                  second_due;
-  logic [CNT_W-1:0]      reserved;
-  logic [CNT_W-1:0]      filled;
-  logic [OUT_W-1:0]      beats_out;
-  logic [OUT_W-1:0]      stale;
-  logic [OUT_W-1:0]      accepted_beats;
-  logic                  beat_live;
-  logic [REC_W-1:0]      wr_rec;
-  logic [BEAT_W-1:0]     wr_beat;
-  logic                  rec_done;
-  logic [REC_W-1:0]      rd_rec;
-  logic [BEAT_W-1:0]     ld_beat;
-  logic                  ld_read;
-  logic                  ld_pend;
-  logic [BEAT_W-1:0]     ld_pend_beat;
-  logic                  ld_last;
-  logic                  loading;
-  logic                  asm_full;
-  logic                  rec_free;
-  logic [USED_BITS-1:0]  asm_rec;
-  logic [DATA_W-1:0]     ram_rd_data;
+  logic                 active;
+  logic [MB_ADDR_W-1:0] issued;
+  logic [   ADDR_W-1:0] entry_addr;
+  logic                 issue;
+  logic                 second_due;
+  logic [    CNT_W-1:0] reserved;
+  logic [    CNT_W-1:0] filled;
+  logic [    OUT_W-1:0] beats_out;
+  logic [    OUT_W-1:0] stale;
+  logic [    OUT_W-1:0] accepted_beats;
+  logic                 beat_live;
+  logic [    REC_W-1:0] wr_rec;
+  logic [   BEAT_W-1:0] wr_beat;
+  logic                 rec_done;
+  logic [    REC_W-1:0] rd_rec;
+  logic [   BEAT_W-1:0] ld_beat;
+  logic                 ld_read;
+  logic                 ld_pend;
+  logic [   BEAT_W-1:0] ld_pend_beat;
+  logic                 ld_last;
+  logic                 loading;
+  logic                 asm_full;
+  logic                 rec_free;
+  logic [USED_BITS-1:0] asm_rec;
+  logic [   DATA_W-1:0] ram_rd_data;
 
   hv_nbr_walk u_walk (
       .clk      (clk),
@@ -101,7 +101,7 @@ module hv_nbr_col
         second_due <= (entry_addr[11:HALF_SHIFT] == '1);
       end else if (rd_req_valid && rd_req_ready) begin
         rd_req_valid <= second_due;
-        second_due <= 1'b0;
+        second_due   <= 1'b0;
       end
     end
   end
@@ -109,7 +109,7 @@ module hv_nbr_col
   always_ff @(posedge clk) begin
     if (issue) begin
       rd_req.addr <= entry_addr;
-      rd_req.len <= (entry_addr[11:HALF_SHIFT] == '1) ? LEN_W'(HALF_BEATS - 1) : LEN_W'(BEATS - 1);
+      rd_req.len  <= (entry_addr[11:HALF_SHIFT] == '1) ? LEN_W'(HALF_BEATS - 1) : LEN_W'(BEATS - 1);
     end else if (rd_req_valid && rd_req_ready && second_due) begin
       rd_req.addr <= rd_req.addr + ADDR_W'(HALF_BEATS * BEAT_BYTES);
       rd_req.len  <= LEN_W'(BEATS - HALF_BEATS - 1);
@@ -139,15 +139,15 @@ module hv_nbr_col
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_rec <= '0;
-      wr_beat <= '0;
+      wr_rec   <= '0;
+      wr_beat  <= '0;
       reserved <= '0;
-      filled <= '0;
+      filled   <= '0;
     end else if (clear) begin
-      wr_rec <= '0;
-      wr_beat <= '0;
+      wr_rec   <= '0;
+      wr_beat  <= '0;
       reserved <= '0;
-      filled <= '0;
+      filled   <= '0;
     end else begin
       if (beat_live) begin
         wr_beat <= rec_done ? '0 : wr_beat + 1'b1;
@@ -156,7 +156,7 @@ module hv_nbr_col
         end
       end
       reserved <= reserved + CNT_W'(issue) - CNT_W'(rec_free);
-      filled <= filled + CNT_W'(rec_done) - CNT_W'(rec_free);
+      filled   <= filled + CNT_W'(rec_done) - CNT_W'(rec_free);
     end
   end
 
@@ -174,8 +174,8 @@ module hv_nbr_col
   );
 
   // records are assembled behind the output register
-  assign ld_read = !asm_full && (filled != '0) && ((ld_beat != '0) || !loading);
-  assign ld_last = (ld_beat == BEAT_W'(BEATS - 1));
+  assign ld_read  = !asm_full && (filled != '0) && ((ld_beat != '0) || !loading);
+  assign ld_last  = (ld_beat == BEAT_W'(BEATS - 1));
   assign rec_free = ld_read && ld_last;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,28 +1,28 @@
 module hv_nbr_store
   import hv_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                clear,
-    input  logic                start,
-    input  logic                enable,
-    input  logic                cfg_write,
-    input  logic [  ADDR_W-1:0] cfg_base,
-    input  logic [MB_DIM_W-1:0] cfg_width,
-    input  logic                cfg_mbaff,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      clear,
+    input  logic                      start,
+    input  logic                      enable,
+    input  logic                      cfg_write,
+    input  logic       [  ADDR_W-1:0] cfg_base,
+    input  logic       [MB_DIM_W-1:0] cfg_width,
+    input  logic                      cfg_mbaff,
     // records from hv_mvp
-    input  logic                rec_valid,
-    output logic                rec_ready,
-    input  mot_store_t          rec,
+    input  logic                      rec_valid,
+    output logic                      rec_ready,
+    input  mot_store_t                rec,
     // motion store writes
-    output logic                wr_req_valid,
-    input  logic                wr_req_ready,
-    output mem_req_t            wr_req,
-    output logic                wr_data_valid,
-    input  logic                wr_data_ready,
-    output mem_wdata_t          wr_data,
-    input  logic                wr_rsp_valid,
-    output logic                idle
+    output logic                      wr_req_valid,
+    input  logic                      wr_req_ready,
+    output mem_req_t                  wr_req,
+    output logic                      wr_data_valid,
+    input  logic                      wr_data_ready,
+    output mem_wdata_t                wr_data,
+    input  logic                      wr_rsp_valid,
+    output logic                      idle
 );
 
   localparam int unsigned BEATS = DPB_MOTION_MB_BYTES / BEAT_BYTES;
@@ -31,15 +31,15 @@ module hv_nbr_store
   localparam int unsigned HALF_SHIFT = $clog2(DPB_MOTION_MB_BYTES / 2);
   localparam int unsigned OUT_W = 5;
 
-  logic                           take;
-  logic                           held;
-  logic [$bits(mot_store_t)-1:0]  shift;
-  logic [BEAT_W-1:0]              beat;
-  logic                           beat_take;
-  logic                           split;
-  logic                           second_due;
-  logic [ADDR_W-1:0]              entry_addr;
-  logic [OUT_W-1:0]               outstanding;
+  logic                          take;
+  logic                          held;
+  logic [$bits(mot_store_t)-1:0] shift;
+  logic [            BEAT_W-1:0] beat;
+  logic                          beat_take;
+  logic                          split;
+  logic                          second_due;
+  logic [            ADDR_W-1:0] entry_addr;
+  logic [             OUT_W-1:0] outstanding;
 
   hv_nbr_walk u_walk (
       .clk      (clk),
@@ -79,7 +79,7 @@ module hv_nbr_store
         second_due <= (entry_addr[11:HALF_SHIFT] == '1);
       end else if (wr_req_valid && wr_req_ready) begin
         wr_req_valid <= second_due;
-        second_due <= 1'b0;
+        second_due   <= 1'b0;
       end
       if (beat_take) begin
         beat <= beat + 1'b1;
@@ -93,7 +93,7 @@ module hv_nbr_store
   always_ff @(posedge clk) begin
     if (take && cfg_write) begin
       wr_req.addr <= entry_addr;
-      wr_req.len <= (entry_addr[11:HALF_SHIFT] == '1) ? LEN_W'(HALF_BEATS - 1) : LEN_W'(BEATS - 1);
+      wr_req.len  <= (entry_addr[11:HALF_SHIFT] == '1) ? LEN_W'(HALF_BEATS - 1) : LEN_W'(BEATS - 1);
     end else if (wr_req_valid && wr_req_ready && second_due) begin
       wr_req.addr <= wr_req.addr + ADDR_W'(DPB_MOTION_MB_BYTES / 2);
     end
