@@ -139,9 +139,8 @@ or more leading zeros, which no element of slice data may use.
 Upper-row context
 -----------------
 
-hv_nbr keeps three classes of upper-row context now (syntax, unfiltered
-rows and filtered rows), and a fourth class (motion) is defined for
-hv_mvp and will be added with inter prediction. For each class the producing stage writes one
+hv_nbr keeps four classes of upper-row context (syntax, unfiltered rows,
+filtered rows and motion). For each class the producing stage writes one
 record per macroblock in decoding order, and the consuming stage reads
 one bundle per macroblock in decoding order.
 
@@ -157,11 +156,15 @@ motion   ``nbr_mot_t`` hv_mvp       ``nbr_mot_up_t``         512
 The write ports are ``<producer>_nbr_<class>_wr_valid``, ``_ready`` and
 the record, and the read ports ``nbr_<consumer>_<class>_up_valid``,
 ``_ready`` and the bundle. A bundle for macroblock (x, y) carries the
-record of (x, y-1) and, for the syntax and unfiltered classes, of
-(x+1, y-1), each with an availability flag that is low outside the
-picture. Availability by slice is decided by the consumer from the slice
-numbers in the records. A bundle is delivered once the records it
-carries have been written, and hv_nbr waits for no other record.
+record of (x, y-1) and, for the syntax, unfiltered and motion classes, of
+(x+1, y-1). The motion bundle also carries the record of (x-1, y-1),
+because vector prediction replaces an unavailable C by D. Each record
+comes with an availability flag that is low outside the picture, and the
+record is then zero. Availability by slice is decided by the consumer
+from the slice numbers in the records. A bundle is delivered once the
+records it carries have been written, and hv_nbr waits for no other
+record. The above-left record is the previous bundle's above record, so
+it never delays a bundle.
 
 A record holds the bottom of a macroblock (or, in MBAFF frames, of a
 macroblock pair) as the consumer needs it:
@@ -186,9 +189,7 @@ macroblock pair) as the consumer needs it:
   changes.
 * motion: kind, slice number, field and bottom flags, and for the bottom
   4x4 blocks from left to right and both lists the used flag, the
-  reference index and the vector. The motion bundle also carries the
-  record of (x-1, y-1) with its own availability flag, because vector
-  prediction replaces an unavailable C by D.
+  reference index and the vector.
 
 In MBAFF frames the producers still write one record per macroblock.
 hv_nbr keeps the bottom macroblock's record as the pair's record, and
@@ -200,7 +201,76 @@ The records are stored bit for bit in the row scratch, one row of
 records per class, and a read is issued only after the record it returns
 has been written and its write response received, unless the record is
 still in hv_nbr's write-behind buffer, in which case it is served from
-there.
+there. With ``W`` the picture width in macroblocks, the rows are placed
+in the row scratch as follows:
+
+======== ======================= ===================
+Class    Byte offset of the row  Bytes per column
+======== ======================= ===================
+filtered 0                       256
+unfilt.  256 W                   128
+syntax   384 W                   64
+motion   448 W                   64
+======== ======================= ===================
+
+Motion store and co-located motion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+hv_nbr writes every ``mot_store_t`` that hv_mvp delivers on
+``mvp_nbr_store`` to the motion area of the current picture
+(``target.motion``). Macroblock (x, y) goes to ``target.motion + 256 m``
+with ``m = y*W + x``, so consecutive macroblocks of a frame picture are
+consecutive entries, and the two macroblocks of an MBAFF pair go to rows
+2y and 2y+1. An entry is written whole in one 16-beat burst, or in two
+8-beat bursts when it crosses a 4 KB boundary, which can happen because
+the motion area is only 128-byte aligned when ``N`` is odd. One entry
+already fills the longest burst, so entries are not merged. Records of
+pictures that are not H.264 reference pictures (``is_reference`` low) are
+taken and dropped.
+
+When ``col_valid`` is set in ``cmd_pic_cfg``, hv_nbr reads the motion
+store of DPB buffer ``col_dpb``, at
+``cmd_fence_cfg.dpb_base[col_dpb] + target.motion - target.luma``. It
+reads bytes 0 to 159 of each entry (ten beats, or eight and two at a 4 KB
+boundary) for the ``pic_mbs`` macroblocks of the current picture in
+decoding order, with the same addressing as the writes, and delivers one
+``mot_store_t`` per macroblock on ``nbr_mvp_col`` with bytes 160 to 255
+zero. Four entries are buffered behind the record being assembled and
+the one at the output, so up to six are ready ahead of hv_mvp, and a read
+is issued only for an entry that has a free place in the buffer. An error response is reported
+by hv_mif on ``mif_cmd_rd_error`` and the data is delivered as returned.
+hv_mvp takes a co-located record only for macroblocks of B slices, so
+hv_cmd must set ``col_valid`` only for pictures whose slices are all B
+slices. Records that hv_mvp has not taken are dropped at the next
+``cmd_pic_start`` or ``cmd_eng_clear``, and ``nbr_cmd_idle`` does not
+wait for them.
+
+hv_nbr takes ``width_mbs``, ``height_mbs``, ``pic_mbs``, ``structure``,
+``standard``, ``is_reference``, ``col_valid``, ``col_dpb`` and the
+``target`` addresses from ``cmd_pic_cfg``, and ``dpb_base`` from
+``cmd_fence_cfg``, at ``cmd_pic_start``. Its ports beyond those of the
+first three classes are:
+
+================================ ====== =============================================
+Port                             Dir.   Content
+================================ ====== =============================================
+``cmd_fence_cfg``                in     ``fence_cfg_t`` from hv_cmd
+``mvp_nbr_mot_wr``               in     ``nbr_mot_t`` with ``_valid`` and ``_ready``
+``nbr_mvp_mot_up``               out    ``nbr_mot_up_t`` with ``_valid`` and
+                                        ``_ready``
+``mvp_nbr_store``                in     ``mot_store_t`` with ``_valid`` and ``_ready``
+``nbr_mvp_col``                  out    ``mot_store_t`` with ``_valid`` and ``_ready``
+``nbr_mif_col_rd_req``           out    read client ``RD_COL`` (ARID 3), with
+                                        ``mif_nbr_col_rd_rsp``
+``nbr_mif_mot_wr_req``           out    write client ``WR_MOT`` (AWID 1), with
+                                        ``nbr_mif_mot_wr_data`` and
+                                        ``mif_nbr_mot_wr_rsp_valid``
+================================ ====== =============================================
+
+The client ports follow the names of the row scratch clients with
+``col_`` and ``mot_`` inserted (``nbr_mif_col_rd_req_valid``,
+``mif_nbr_mot_wr_data_ready``) and connect to entries ``RD_COL`` and
+``WR_MOT`` of hv_mif's client arrays.
 
 Inter prediction
 ----------------
@@ -490,10 +560,10 @@ Client    Dir.  Priority  Traffic
 hv_cmd    read  low       ring, descriptors, slice lists, tables
 hv_bsf    read  high      slice data
 hv_nbr    read  low       row scratch
-hv_nbr    read  low       co-located motion (with inter prediction)
+hv_nbr    read  low       co-located motion
 hv_mcf    read  high      reference cache fills (with inter prediction)
 hv_nbr    write high      row scratch
-hv_nbr    write low       motion store (with inter prediction)
+hv_nbr    write low       motion store
 hv_dbf    write low       tiled and raster output
 ========= ===== ========= ============================================
 
