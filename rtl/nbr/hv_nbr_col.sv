@@ -42,6 +42,7 @@ module hv_nbr_col
   logic                 active;
   logic [MB_ADDR_W-1:0] issued;
   logic [   ADDR_W-1:0] entry_addr;
+  logic                 due;
   logic                 issue;
   logic                 second_due;
   logic [    CNT_W-1:0] reserved;
@@ -77,8 +78,8 @@ module hv_nbr_col
   );
 
   // one request per entry, split at a 4 KB page, and only with a free slot
-  assign issue = active && (!rd_req_valid || (rd_req_ready && !second_due)) && (issued != cfg_mbs)
-      && (reserved != CNT_W'(RECS));
+  assign due   = active && (issued != cfg_mbs) && (reserved != CNT_W'(RECS));
+  assign issue = due && (!rd_req_valid || (rd_req_ready && !second_due));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,6 +237,7 @@ module hv_nbr_col
     end
   end
 
-  assign idle = !rd_req_valid && (beats_out == '0) && (stale == '0);
+  // records waiting for hv_mvp do not hold the picture open
+  assign idle = !due && !rd_req_valid && (beats_out == '0) && (stale == '0);
 
 endmodule
