@@ -283,6 +283,7 @@ int main(int argc, char** argv) {
       {3, 6, false, 0},
       {7, 4, false, 1},
       {256, 2, true, 3},
+      {3, 4, false, 0, true},
   };
   // an engine reset cuts one picture short, a reset another, and one picture
   // starts while the previous one still has writes unanswered
