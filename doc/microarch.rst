@@ -226,7 +226,8 @@ consecutive entries, and the two macroblocks of an MBAFF pair go to rows
 the motion area is only 128-byte aligned when ``N`` is odd. One entry
 already fills the longest burst, so entries are not merged. Records of
 pictures that are not H.264 reference pictures (``is_reference`` low) are
-taken and dropped.
+taken and dropped. Field pictures are addressed like frame pictures,
+because field decoding is not built.
 
 When ``col_valid`` is set in ``cmd_pic_cfg``, hv_nbr reads the motion
 store of DPB buffer ``col_dpb``, at
@@ -235,10 +236,10 @@ reads bytes 0 to 159 of each entry (ten beats, or eight and two at a 4 KB
 boundary) for the ``pic_mbs`` macroblocks of the current picture in
 decoding order, with the same addressing as the writes, and delivers one
 ``mot_store_t`` per macroblock on ``nbr_mvp_col`` with bytes 160 to 255
-zero. Four entries are buffered behind the record being assembled and
-the one at the output, so up to six are ready ahead of hv_mvp, and a read
-is issued only for an entry that has a free place in the buffer. An error response is reported
-by hv_mif on ``mif_cmd_rd_error`` and the data is delivered as returned.
+zero. Besides the record being assembled and the one at the output, up
+to four entries are held in a buffer, and a read is issued only for an
+entry that has a free place there. An error response is reported by
+hv_mif on ``mif_cmd_rd_error`` and the data is delivered as returned.
 hv_mvp takes a co-located record only for macroblocks of B slices, so
 hv_cmd must set ``col_valid`` only for pictures whose slices are all B
 slices. Records that hv_mvp has not taken are dropped at the next
