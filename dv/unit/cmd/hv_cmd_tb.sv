@@ -112,7 +112,10 @@ module hv_cmd_tb
 
   mem_req_t rd_req;
   mem_rdata_t rd_rsp;
+  // hv_cmd leaves the co-located fields low until the descriptor carries them
+  /* verilator lint_off UNUSEDSIGNAL */
   pic_cfg_t pic_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   fence_cfg_t fence_cfg;
   tbl_wr_t tbl_wr;
   slice_cmd_t slice;
