@@ -3,6 +3,7 @@ cmd/hv_cmd_pkg.sv
 ipred/hv_ipred_pkg.sv
 itq/hv_itq_pkg.sv
 vld/hv_vld_pkg.sv
+bsf/hv_bsf_pkg.sv
 common/hv_fifo.sv
 common/hv_ram_1r1w.sv
 common/hv_ram_sp.sv
@@ -10,6 +11,7 @@ common/hv_rst_sync.sv
 bsf/hv_bsf.sv
 bsf/hv_bsf_fetch.sv
 bsf/hv_bsf_unstuff.sv
+bsf/hv_bsf_scan.sv
 bsf/hv_bsf_window.sv
 vld/hv_vld.sv
 vld/hv_vld_coef.sv

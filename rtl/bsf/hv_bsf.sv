@@ -1,5 +1,6 @@
 module hv_bsf
   import hv_pkg::*;
+  import hv_bsf_pkg::*;
 #(
     parameter int unsigned BUF_BEATS = 64,
     parameter int unsigned BURST_BEATS = 4,
@@ -19,6 +20,10 @@ module hv_bsf
     output bsf_view_t        bsf_vld_view,
     input  logic             vld_bsf_consume_valid,
     input  logic       [5:0] vld_bsf_consume_bits,
+    input  logic             vld_bsf_search_valid,
+    input  bsf_search_t      vld_bsf_search,
+    output logic             bsf_vld_found_valid,
+    output bsf_found_t       bsf_vld_found,
 
     output logic       bsf_mif_rd_req_valid,
     input  logic       mif_bsf_rd_req_ready,
@@ -39,6 +44,7 @@ module hv_bsf
   logic [ADDR_W-1:0] last_byte;
   logic [ADDR_W-1:0] span_bytes;
   logic signed [LEFT_W-1:0] raw_bits;
+  logic signed [LEFT_W-1:0] slice_bits;
 
   assign bsf_vld_start_ready = 1'b1;
   assign launch = vld_bsf_start_valid && !cmd_eng_clear;
@@ -52,11 +58,14 @@ module hv_bsf
   // raw bit count before emulation prevention, saturated far beyond any slice
   always_comb begin
     if (launch_empty) begin
-      raw_bits = '0;
+      raw_bits   = '0;
+      slice_bits = '0;
     end else if (span_bytes[ADDR_W-1:COUNT_W-4] != '0) begin
-      raw_bits = LEFT_W'({1'b0, {(COUNT_W - 1) {1'b1}}});
+      raw_bits   = LEFT_W'({1'b0, {(COUNT_W - 1) {1'b1}}});
+      slice_bits = LEFT_W'({1'b0, {(COUNT_W - 1) {1'b1}}});
     end else begin
-      raw_bits = LEFT_W'({span_bytes[COUNT_W-5:0], 3'b000}) - LEFT_W'(vld_bsf_start.bit_offset);
+      raw_bits   = LEFT_W'({span_bytes[COUNT_W-5:0], 3'b000}) - LEFT_W'(vld_bsf_start.bit_offset);
+      slice_bits = LEFT_W'({span_bytes[COUNT_W-5:0], 3'b000});
     end
   end
 
@@ -94,6 +103,8 @@ module hv_bsf
   logic word_ready;
   logic [31:0] word_bytes;
   logic [2:0] word_count;
+  logic [3:0] word_after_drop;
+  logic word_pad;
   logic end_known;
   logic [COUNT_W-1:0] end_dropped_bits;
   logic end_has_stop;
@@ -118,24 +129,66 @@ module hv_bsf
       .out_ready          (word_ready),
       .out_bytes          (word_bytes),
       .out_count          (word_count),
+      .out_after_drop     (word_after_drop),
+      .out_pad            (word_pad),
       .end_known          (end_known),
       .end_dropped_bits   (end_dropped_bits),
       .end_has_stop       (end_has_stop),
       .end_tail_bits      (end_tail_bits)
   );
 
+  // marker search and replay
+  logic win_flush;
+  logic win_launch;
+  logic [2:0] win_launch_bit_offset;
+  logic signed [LEFT_W-1:0] win_launch_raw_bits;
+  logic win_word_valid;
+  logic win_word_ready;
+  logic [31:0] win_word_bytes;
+  logic [2:0] win_word_count;
+
+  hv_bsf_scan u_scan (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .flush                (flush || cmd_eng_clear),
+      .launch               (launch),
+      .launch_bit_offset    (vld_bsf_start.bit_offset),
+      .launch_raw_bits      (raw_bits),
+      .launch_slice_bits    (slice_bits),
+      .word_valid           (word_valid),
+      .word_ready           (word_ready),
+      .word_bytes           (word_bytes),
+      .word_count           (word_count),
+      .word_after_drop      (word_after_drop),
+      .word_pad             (word_pad),
+      .win_flush            (win_flush),
+      .win_launch           (win_launch),
+      .win_launch_bit_offset(win_launch_bit_offset),
+      .win_launch_raw_bits  (win_launch_raw_bits),
+      .win_word_valid       (win_word_valid),
+      .win_word_ready       (win_word_ready),
+      .win_word_bytes       (win_word_bytes),
+      .win_word_count       (win_word_count),
+      .consume_valid        (vld_bsf_consume_valid),
+      .consume_bits         (vld_bsf_consume_bits),
+      .search_valid         (vld_bsf_search_valid),
+      .search               (vld_bsf_search),
+      .found_valid          (bsf_vld_found_valid),
+      .found                (bsf_vld_found)
+  );
+
   // bit window
   hv_bsf_window u_window (
       .clk              (clk),
       .rst_n            (rst_n),
-      .flush            (flush || cmd_eng_clear),
-      .launch           (launch),
-      .launch_bit_offset(vld_bsf_start.bit_offset),
-      .launch_raw_bits  (raw_bits),
-      .word_valid       (word_valid),
-      .word_ready       (word_ready),
-      .word_bytes       (word_bytes),
-      .word_count       (word_count),
+      .flush            (flush || cmd_eng_clear || win_flush),
+      .launch           (win_launch),
+      .launch_bit_offset(win_launch_bit_offset),
+      .launch_raw_bits  (win_launch_raw_bits),
+      .word_valid       (win_word_valid),
+      .word_ready       (win_word_ready),
+      .word_bytes       (win_word_bytes),
+      .word_count       (win_word_count),
       .end_known        (end_known),
       .end_dropped_bits (end_dropped_bits),
       .end_has_stop     (end_has_stop),

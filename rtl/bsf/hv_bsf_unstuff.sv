@@ -25,6 +25,8 @@ module hv_bsf_unstuff
     input  logic               out_ready,
     output logic [8*LANES-1:0] out_bytes,
     output logic [        2:0] out_count,
+    output logic [  LANES-1:0] out_after_drop,
+    output logic               out_pad,
     output logic               end_known,
     output logic [COUNT_W-1:0] end_dropped_bits,
     output logic               end_has_stop,
@@ -60,6 +62,7 @@ module hv_bsf_unstuff
   logic prev_zero_1;
   logic prev_zero_2;
   logic prev_ff_1;
+  logic prev_drop_1;
 
   // counters of the emitted stream
   logic [COUNT_W-1:0] rbsp_bytes;
@@ -76,6 +79,7 @@ module hv_bsf_unstuff
   logic [LANES-1:0] lane_post;
   logic [LANES-1:0] lane_drop;
   logic [LANES-1:0] lane_keep;
+  logic [LANES-1:0] lane_after_drop;
   logic [3:0] lane_offset[LANES];
 
   always_comb begin
@@ -100,11 +104,15 @@ module hv_bsf_unstuff
       endcase
       lane_keep[lane] = !lane_pre[lane] && !lane_post[lane] && !lane_drop[lane];
     end
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_after_drop[lane] = (lane >= 1) ? lane_drop[(lane+LANES-1)%LANES] : prev_drop_1;
+    end
   end
 
   // compaction, kept bytes packed MSB first and zero behind
   logic [8*LANES-1:0] packed_bytes;
   logic [2:0] packed_count;
+  logic [LANES-1:0] packed_after_drop;
   logic [LANES-1:0] dropped_in_group;
   logic group_has_nz;
   logic [2:0] group_nz_rank;
@@ -112,6 +120,7 @@ module hv_bsf_unstuff
 
   always_comb begin
     packed_bytes = '0;
+    packed_after_drop = '0;
     packed_count = '0;
     group_has_nz = 1'b0;
     group_nz_rank = '0;
@@ -128,6 +137,7 @@ module hv_bsf_unstuff
           end
         end
         packed_bytes[8*(LANES-1-32'(packed_count))+:8] = lane_byte[lane];
+        packed_after_drop[LANES-1-32'(packed_count)] = lane_after_drop[lane];
         packed_count = packed_count + 1'b1;
       end
     end
@@ -165,6 +175,7 @@ module hv_bsf_unstuff
       prev_zero_1 <= 1'b0;
       prev_zero_2 <= 1'b0;
       prev_ff_1 <= 1'b0;
+      prev_drop_1 <= 1'b0;
     end else if (launch) begin
       phase <= launch_empty ? PHASE_DONE : PHASE_RUN;
       beat_held <= 1'b0;
@@ -173,6 +184,7 @@ module hv_bsf_unstuff
       prev_zero_1 <= 1'b0;
       prev_zero_2 <= 1'b0;
       prev_ff_1 <= 1'b0;
+      prev_drop_1 <= 1'b0;
     end else if (flush) begin
       phase <= PHASE_IDLE;
       beat_held <= 1'b0;
@@ -191,6 +203,7 @@ module hv_bsf_unstuff
         prev_zero_1 <= lane_zero[LANES-1];
         prev_zero_2 <= lane_zero[LANES-2];
         prev_ff_1   <= lane_ff[LANES-1];
+        prev_drop_1 <= lane_drop[LANES-1];
         if (group_last) begin
           phase <= PHASE_DONE;
         end
@@ -231,12 +244,15 @@ module hv_bsf_unstuff
 
   always_ff @(posedge clk) begin
     if (out_free) begin
+      out_pad <= (phase == PHASE_DONE);
       if (phase == PHASE_DONE) begin
         out_bytes <= '0;
         out_count <= 3'(LANES);
+        out_after_drop <= '0;
       end else begin
         out_bytes <= packed_bytes;
         out_count <= packed_count;
+        out_after_drop <= packed_after_drop;
       end
     end
   end

@@ -2,9 +2,11 @@
 /* verilator lint_off SYNCASYNCNET */
 module hv_bsf_chk
   import hv_pkg::*;
+  import hv_bsf_pkg::*;
 (
     input logic           clk,
     input logic           rst_n,
+    input logic           cmd_pic_start,
     input logic           cmd_eng_clear,
     input logic           vld_bsf_start_valid,
     input logic           bsf_vld_view_valid,
@@ -12,7 +14,14 @@ module hv_bsf_chk
     input logic     [5:0] vld_bsf_consume_bits,
     input logic           bsf_mif_rd_req_valid,
     input logic           mif_bsf_rd_req_ready,
-    input mem_req_t       bsf_mif_rd_req
+    input mem_req_t       bsf_mif_rd_req,
+
+    input logic              vld_bsf_search_valid,
+    input bsf_find_e         search_kind,
+    input logic        [4:0] search_zeros,
+    input logic              bsf_vld_found_valid,
+    input bsf_found_t        bsf_vld_found,
+    input logic        [5:0] scan_replay
 );
 
   // memory client rules
@@ -39,11 +48,51 @@ module hv_bsf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       vld_bsf_consume_valid |-> vld_bsf_consume_bits != 6'd0 && vld_bsf_consume_bits <= 6'd32);
 
+  // search handshake
+  logic search_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_pending <= 1'b0;
+    end else if (vld_bsf_start_valid || cmd_pic_start || cmd_eng_clear) begin
+      search_pending <= 1'b0;
+    end else if (vld_bsf_search_valid) begin
+      search_pending <= 1'b1;
+    end else if (bsf_vld_found_valid) begin
+      search_pending <= 1'b0;
+    end
+  end
+
+  a_search_on_view :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vld_bsf_search_valid |-> bsf_vld_view_valid && !vld_bsf_consume_valid && !vld_bsf_start_valid
+      && !search_pending);
+  a_search_zeros :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vld_bsf_search_valid && search_kind == BSF_FIND_RESYNC |->
+      search_zeros >= 5'(RESYNC_ZEROS_MIN) && search_zeros <= 5'(RESYNC_ZEROS_MAX));
+  a_found_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bsf_vld_found_valid |-> search_pending);
+  a_no_view_in_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_pending |-> !bsf_vld_view_valid);
+  a_search_drops_view :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      vld_bsf_search_valid |=> !bsf_vld_view_valid);
+  a_found_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bsf_vld_found_valid && !bsf_vld_found.found |-> bsf_vld_found.code == 8'h00);
+  a_replay_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_replay <= 6'd24);
+
 endmodule
 
 bind hv_bsf hv_bsf_chk u_hv_bsf_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .cmd_pic_start        (cmd_pic_start),
     .cmd_eng_clear        (cmd_eng_clear),
     .vld_bsf_start_valid  (vld_bsf_start_valid),
     .bsf_vld_view_valid   (bsf_vld_view_valid),
@@ -51,6 +100,12 @@ bind hv_bsf hv_bsf_chk u_hv_bsf_chk (
     .vld_bsf_consume_bits (vld_bsf_consume_bits),
     .bsf_mif_rd_req_valid (bsf_mif_rd_req_valid),
     .mif_bsf_rd_req_ready (mif_bsf_rd_req_ready),
-    .bsf_mif_rd_req       (bsf_mif_rd_req)
+    .bsf_mif_rd_req       (bsf_mif_rd_req),
+    .vld_bsf_search_valid (vld_bsf_search_valid),
+    .search_kind          (vld_bsf_search.kind),
+    .search_zeros         (vld_bsf_search.zeros),
+    .bsf_vld_found_valid  (bsf_vld_found_valid),
+    .bsf_vld_found        (bsf_vld_found),
+    .scan_replay          (u_scan.replay)
 );
 /* verilator lint_on SYNCASYNCNET */

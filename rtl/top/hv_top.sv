@@ -122,6 +122,12 @@ module hv_top
   logic vld_bsf_consume_valid;
   logic [5:0] vld_bsf_consume_bits;
 
+  // the parse stage does not search for markers yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bsf_vld_found_valid;
+  hv_bsf_pkg::bsf_found_t bsf_vld_found;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // pipeline links
   logic vld_itq_coef_valid;
   logic itq_vld_coef_ready;
@@ -306,6 +312,10 @@ module hv_top
       .bsf_vld_view(bsf_vld_view),
       .vld_bsf_consume_valid(vld_bsf_consume_valid),
       .vld_bsf_consume_bits(vld_bsf_consume_bits),
+      .vld_bsf_search_valid(1'b0),
+      .vld_bsf_search('0),
+      .bsf_vld_found_valid(bsf_vld_found_valid),
+      .bsf_vld_found(bsf_vld_found),
       .bsf_mif_rd_req_valid(cli_mif_rd_req_valid[RD_BSF]),
       .mif_bsf_rd_req_ready(mif_cli_rd_req_ready[RD_BSF]),
       .bsf_mif_rd_req(cli_mif_rd_req[RD_BSF]),
