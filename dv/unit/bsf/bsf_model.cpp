@@ -23,13 +23,23 @@ struct Case {
   uint64_t end = 0;
   std::vector<uint8_t> bits;  // expected bits from the first data bit on
   int64_t stop = -1;          // bit index of the last one bit
+  std::vector<uint8_t> stored;  // search cases: bytes from the data address to the end
 };
+
+enum Find { kFindStart = 0, kFindSlice = 1, kFindResync = 2, kFindJpeg = 3 };
 
 std::mt19937_64 rng;
 std::vector<uint8_t> mem(kMemSize);
 Case cur;
 int epb_offset_seen[16];
 int ff00_split_seen = 0;
+int start_offset_seen[16];
+int jpeg_offset_seen[16];
+int resync_bit_seen[8];
+int beat_split_seen[2];
+int word_split_seen[2];
+int fill_seen = 0;
+int end_in_marker_seen = 0;
 
 uint32_t rnd(uint32_t n) { return n ? (uint32_t)(rng() % n) : 0; }
 
@@ -87,6 +97,112 @@ std::vector<uint8_t> escape_jpeg(const std::vector<uint8_t>& data) {
   return out;
 }
 
+// search streams: MPEG-2 and MPEG-4 start codes, MPEG-4 resync markers and
+// JPEG markers among damaged data, built bit by bit for the unaligned markers
+void push_byte(std::vector<uint8_t>& bits, uint8_t b) {
+  for (int k = 7; k >= 0; --k) bits.push_back((b >> k) & 1);
+}
+
+std::vector<uint8_t> build_search_stream(int kind) {
+  std::vector<uint8_t> bits;
+  if (kind == 9) {
+    // a long run of damaged data before one start code
+    int n = 2000 + (int)rnd(4000);
+    for (int i = 0; i < n; ++i) push_byte(bits, (uint8_t)rnd(256));
+    push_byte(bits, 0);
+    push_byte(bits, 0);
+    push_byte(bits, 1);
+    push_byte(bits, 0xb3);
+    for (int i = 0; i < 16; ++i) push_byte(bits, (uint8_t)rnd(256));
+    return bits_to_bytes(bits);
+  }
+  size_t target = (size_t)(16 + rnd(900)) * 8;
+  while (bits.size() < target) {
+    uint32_t r = rnd(100);
+    if (kind == 6) {
+      if (r < 25) {
+        while (bits.size() % 8) bits.push_back((uint8_t)rnd(2));
+        if (rnd(3) == 0) push_byte(bits, 0);  // zero stuffing before the code
+        push_byte(bits, 0);
+        push_byte(bits, 0);
+        push_byte(bits, 1);
+        static const uint8_t edges[] = {0x00, 0x01, 0xaf, 0xb0, 0xb3, 0xb7, 0xb8, 0xff};
+        uint32_t c = rnd(4);
+        push_byte(bits, c == 0 ? (uint8_t)(1 + rnd(0xaf)) : c == 1 ? (uint8_t)(0xb0 + rnd(0x50))
+                        : c == 2 ? edges[rnd(8)] : (uint8_t)rnd(256));
+      } else {
+        int n = 1 + (int)rnd(40);
+        for (int i = 0; i < n; ++i) push_byte(bits, skewed_byte(kRaw));
+      }
+    } else if (kind == 7) {
+      if (r < 20) {
+        // a run of zeros then a one, at any bit, long enough or a near miss
+        int run = 10 + (int)rnd(16);
+        bits.insert(bits.end(), run, 0);
+        bits.push_back(1);
+      } else if (r < 25) {
+        while (bits.size() % 8) bits.push_back(0);
+        push_byte(bits, 0);
+        push_byte(bits, 0);
+        push_byte(bits, 1);
+        push_byte(bits, (uint8_t)rnd(256));
+      } else {
+        int n = 1 + (int)rnd(200);
+        for (int i = 0; i < n; ++i) bits.push_back(rnd(3) == 0 ? 1 : 0);
+      }
+    } else {
+      if (r < 25) {
+        // a marker, sometimes behind fill bytes
+        while (bits.size() % 8) bits.push_back((uint8_t)rnd(2));
+        int fill = rnd(3) == 0 ? 1 + (int)rnd(3) : 0;
+        for (int i = 0; i < fill; ++i) push_byte(bits, 0xff);
+        push_byte(bits, 0xff);
+        uint32_t c = rnd(4);
+        push_byte(bits, c == 0 ? (uint8_t)(0xd0 + rnd(8)) : c == 1 ? 0xd9 : (uint8_t)(1 + rnd(0xfe)));
+      } else {
+        // entropy-coded data, stuffed
+        std::vector<uint8_t> data;
+        int n = 1 + (int)rnd(40);
+        for (int i = 0; i < n; ++i) data.push_back(skewed_byte(kJpeg));
+        while (bits.size() % 8) bits.push_back((uint8_t)rnd(2));
+        for (uint8_t b : escape_jpeg(data)) push_byte(bits, b);
+      }
+    }
+  }
+  while (bits.size() % 8) bits.push_back(0);
+  std::vector<uint8_t> stored = bits_to_bytes(bits);
+
+  // an end inside a marker
+  if (rnd(4) == 0) {
+    end_in_marker_seen++;
+    if (kind == 8) {
+      stored.push_back(0xff);
+      if (rnd(2)) stored.push_back(0xff);
+    } else if (kind == 7) {
+      stored.push_back(0);
+      stored.push_back(0);
+      if (rnd(2)) stored.push_back(0);
+    } else {
+      stored.push_back(0);
+      stored.push_back(0);
+      if (rnd(2)) stored.push_back(1);
+    }
+  }
+  return stored;
+}
+
+// bytes as the window sees them, with the raw index of each
+std::vector<uint8_t> unstuff(const std::vector<uint8_t>& stored, int mode, std::vector<size_t>* raw_index) {
+  std::vector<uint8_t> out;
+  raw_index->clear();
+  for (size_t i = 0; i < stored.size(); ++i) {
+    if (mode == kJpeg && stored[i] == 0 && i > 0 && stored[i - 1] == 0xff) continue;
+    out.push_back(stored[i]);
+    raw_index->push_back(i);
+  }
+  return out;
+}
+
 }  // namespace
 
 extern "C" {
@@ -100,7 +216,13 @@ int tb_rand(int n) { return (int)rnd((uint32_t)n); }
 
 // kind: 0 H.264 bytes, 1 JPEG bytes, 2 raw bytes, 3 H.264 Exp-Golomb codes,
 // 4 long H.264 stream, 5 short H.264 stream
+void tb_new_search_case(int kind, int* mode, long long* addr, int* bit, long long* end_addr);
+
 void tb_new_case(int kind, int* mode, long long* addr, int* bit, long long* end_addr) {
+  if (kind >= 6) {
+    tb_new_search_case(kind, mode, addr, bit, end_addr);
+    return;
+  }
   cur = Case();
   int mode_sel = kind == 1 ? kJpeg : kind == 2 ? kRaw : kH264;
   cur.mode = mode_sel;
@@ -231,6 +353,140 @@ int tb_coverage_ok() {
     }
   if (!ff00_split_seen) {
     printf("coverage: no 0xff00 split across beats\n");
+    ok = 0;
+  }
+  return ok;
+}
+}
+
+extern "C" {
+
+// kind: 6 start codes, 7 resync markers, 8 JPEG markers, 9 damaged data before a start code
+void tb_new_search_case(int kind, int* mode, long long* addr, int* bit, long long* end_addr) {
+  cur = Case();
+  cur.mode = kind == 8 ? kJpeg : kRaw;
+  cur.stored = build_search_stream(kind);
+  uint64_t off = 64 + rnd(kMemSize - (uint32_t)cur.stored.size() - 256);
+  mem[off - 3] = 0;
+  mem[off - 2] = 0;
+  mem[off - 1] = 1;
+  for (size_t i = 0; i < cur.stored.size(); ++i) mem[off + i] = cur.stored[i];
+  cur.start = kMemBase + off;
+  cur.end = cur.start + cur.stored.size();
+  cur.bit = (int)rnd(8);
+
+  std::vector<size_t> raw_index;
+  std::vector<uint8_t> rbsp = unstuff(cur.stored, cur.mode, &raw_index);
+  for (size_t i = (size_t)cur.bit; i < rbsp.size() * 8; ++i)
+    cur.bits.push_back((rbsp[i / 8] >> (7 - i % 8)) & 1);
+  for (int64_t i = (int64_t)cur.bits.size() - 1; i >= 0; --i)
+    if (cur.bits[i]) {
+      cur.stop = i;
+      break;
+    }
+
+  // coverage of marker placement over beats and words
+  const std::vector<uint8_t>& st = cur.stored;
+  for (size_t i = 0; i + 3 < st.size(); ++i) {
+    uint64_t a = cur.start + i;
+    if (cur.mode == kRaw && st[i] == 0 && st[i + 1] == 0 && st[i + 2] == 1) {
+      start_offset_seen[a & 15]++;
+      if ((a & 15) > 12) beat_split_seen[0]++;
+      if ((a & 3) != 0) word_split_seen[0]++;
+    }
+    if (cur.mode == kJpeg && st[i] == 0xff && st[i + 1] != 0 && st[i + 1] != 0xff) {
+      jpeg_offset_seen[a & 15]++;
+      if ((a & 15) == 15) beat_split_seen[1]++;
+      if ((a & 3) == 3) word_split_seen[1]++;
+      if (i > 0 && st[i - 1] == 0xff) fill_seen++;
+    }
+  }
+  *mode = cur.mode;
+  *addr = (long long)cur.start;
+  *bit = cur.bit;
+  *end_addr = (long long)cur.end;
+}
+
+// The first marker from a bit position of the expected stream, found on the
+// stored bytes. Byte codes begin on a byte boundary at or after the position
+// and a resync marker's zeros all lie at or after it.
+void tb_search(int pos, int kind, int zeros, int keep, int* found, int* code, int* new_pos) {
+  const std::vector<uint8_t>& st = cur.stored;
+  std::vector<size_t> raw_index;
+  std::vector<uint8_t> rbsp = unstuff(st, cur.mode, &raw_index);
+  std::vector<int64_t> rbsp_of_raw(st.size(), -1);
+  for (size_t i = 0; i < raw_index.size(); ++i) rbsp_of_raw[raw_index[i]] = (int64_t)i;
+  int64_t from = (int64_t)cur.bit + pos;  // bits from the data address
+  int64_t end_bits = (int64_t)rbsp.size() * 8;
+  *found = 0;
+  *code = 0;
+  *new_pos = (int)(end_bits - cur.bit);
+  if (kind == kFindResync) {
+    std::vector<uint8_t> b;
+    for (uint8_t x : st)
+      for (int k = 7; k >= 0; --k) b.push_back((x >> k) & 1);
+    int64_t run = 0;
+    for (int64_t q = from; q < (int64_t)b.size(); ++q) {
+      if (b[q] == 0) {
+        ++run;
+        continue;
+      }
+      if (run >= zeros) {
+        *found = 1;
+        *new_pos = (int)((keep ? q - zeros : q + 1) - cur.bit);
+        resync_bit_seen[(q - zeros) & 7]++;
+        return;
+      }
+      run = 0;
+    }
+    return;
+  }
+  for (size_t i = 0; i < st.size(); ++i) {
+    int64_t r = rbsp_of_raw[i];
+    if (r < 0 || r * 8 < from) continue;
+    int len = 0;
+    uint8_t c = 0;
+    if (kind == kFindJpeg) {
+      if (i + 1 < st.size() && st[i] == 0xff && st[i + 1] != 0 && st[i + 1] != 0xff) {
+        len = 2;
+        c = st[i + 1];
+      }
+    } else if (i + 3 < st.size() && st[i] == 0 && st[i + 1] == 0 && st[i + 2] == 1) {
+      c = st[i + 3];
+      if (kind == kFindStart || (c >= 0x01 && c <= 0xaf)) len = 4;
+    }
+    if (len == 0) continue;
+    *found = 1;
+    *code = c;
+    *new_pos = (int)((keep ? r * 8 : (r + len) * 8) - cur.bit);
+    return;
+  }
+}
+
+int tb_search_coverage_ok() {
+  int ok = 1;
+  for (int i = 0; i < 16; ++i) {
+    if (!start_offset_seen[i]) {
+      printf("coverage: no start code at beat offset %d\n", i);
+      ok = 0;
+    }
+    if (!jpeg_offset_seen[i]) {
+      printf("coverage: no JPEG marker at beat offset %d\n", i);
+      ok = 0;
+    }
+  }
+  for (int i = 0; i < 8; ++i)
+    if (!resync_bit_seen[i]) {
+      printf("coverage: no resync marker found at bit %d\n", i);
+      ok = 0;
+    }
+  for (int i = 0; i < 2; ++i)
+    if (!beat_split_seen[i] || !word_split_seen[i]) {
+      printf("coverage: no %s marker split across beats and words\n", i ? "JPEG" : "start code");
+      ok = 0;
+    }
+  if (!fill_seen || !end_in_marker_seen) {
+    printf("coverage: fill bytes %d, ends inside a marker %d\n", fill_seen, end_in_marker_seen);
     ok = 0;
   }
   return ok;

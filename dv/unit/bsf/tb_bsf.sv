@@ -6,6 +6,7 @@
 /* verilator lint_off WIDTHEXPAND */
 module tb_bsf;
   import hv_pkg::*;
+  import hv_bsf_pkg::*;
 
   import "DPI-C" function void tb_seed(input int seed);
   import "DPI-C" function int tb_rand(input int n);
@@ -28,6 +29,16 @@ module tb_bsf;
     output int se
   );
   import "DPI-C" function int tb_coverage_ok();
+  import "DPI-C" function void tb_search(
+    input int pos,
+    input int kind,
+    input int zeros,
+    input int keep,
+    output int found,
+    output int code,
+    output int new_pos
+  );
+  import "DPI-C" function int tb_search_coverage_ok();
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -44,6 +55,10 @@ module tb_bsf;
   bsf_view_t bsf_vld_view;
   logic vld_bsf_consume_valid = 1'b0;
   logic [5:0] vld_bsf_consume_bits = '0;
+  logic vld_bsf_search_valid = 1'b0;
+  bsf_search_t vld_bsf_search = '0;
+  logic bsf_vld_found_valid;
+  bsf_found_t bsf_vld_found;
   logic bsf_mif_rd_req_valid;
   logic mif_bsf_rd_req_ready = 1'b0;
   mem_req_t bsf_mif_rd_req;
@@ -64,6 +79,10 @@ module tb_bsf;
       .bsf_vld_view         (bsf_vld_view),
       .vld_bsf_consume_valid(vld_bsf_consume_valid),
       .vld_bsf_consume_bits (vld_bsf_consume_bits),
+      .vld_bsf_search_valid (vld_bsf_search_valid),
+      .vld_bsf_search       (vld_bsf_search),
+      .bsf_vld_found_valid  (bsf_vld_found_valid),
+      .bsf_vld_found        (bsf_vld_found),
       .bsf_mif_rd_req_valid (bsf_mif_rd_req_valid),
       .mif_bsf_rd_req_ready (mif_bsf_rd_req_ready),
       .bsf_mif_rd_req       (bsf_mif_rd_req),
@@ -256,6 +275,130 @@ module tb_bsf;
     vld_bsf_consume_valid = 1'b0;
   endtask
 
+  // searches from random positions, checked against the model's marker positions
+  int searches = 0;
+  int searches_found = 0;
+  longint skip_cycles = 0;
+  longint skip_bytes = 0;
+
+  task automatic search(input int kind, input int zeros, input int keep, input int pos,
+                        output int found, output int new_pos, output int cycles);
+    int exp_found;
+    int exp_code;
+    int guard;
+    tb_search(pos, kind, zeros, keep, exp_found, exp_code, new_pos);
+    vld_bsf_search_valid = 1'b1;
+    vld_bsf_search.kind = bsf_find_e'(kind);
+    vld_bsf_search.zeros = 5'(zeros);
+    vld_bsf_search.keep = keep[0];
+    @(negedge clk);
+    vld_bsf_search_valid = 1'b0;
+    cycles = 1;
+    guard = 0;
+    while (!bsf_vld_found_valid) begin
+      if (bsf_vld_view_valid) begin
+        $display("ERROR %0d: view valid during a search", cycle);
+        errors++;
+      end
+      @(negedge clk);
+      cycles++;
+      if (++guard > 100000) begin
+        $display("ERROR %0d: search kind %0d from %0d never ended", cycle, kind, pos);
+        errors++;
+        break;
+      end
+    end
+    checks++;
+    searches++;
+    found = int'(bsf_vld_found.found);
+    if (found != exp_found || (found != 0 && int'(bsf_vld_found.code) != exp_code)) begin
+      $display("ERROR %0d: search kind %0d zeros %0d keep %0d from %0d found %0d code %h expected %0d %h at %0d",
+               cycle, kind, zeros, keep, pos, found, bsf_vld_found.code, exp_found, exp_code, new_pos);
+      errors++;
+    end
+    if (found != 0) searches_found++;
+  endtask
+
+  task automatic run_search_case(input int kind, input int restart);
+    int pos;
+    int total;
+    int stop;
+    int bit0;
+    int guard;
+    int done;
+    int n;
+    start_case(kind, total, stop, bit0);
+    pos   = 0;
+    guard = 0;
+    done  = 0;
+    while (done < 3) begin
+      @(negedge clk);
+      vld_bsf_consume_valid = 1'b0;
+      if (++guard > 200000) begin
+        $display("ERROR %0d: view stalled at pos %0d", cycle, pos);
+        errors++;
+        break;
+      end
+      if (!bsf_vld_view_valid) continue;
+      check_view(pos, total, stop, bit0);
+      if (pos >= total) begin
+        done++;
+        continue;
+      end
+      if (tb_rand(100) < 35) begin
+        int skind;
+        int zeros;
+        int keep;
+        int found;
+        int cycles;
+        case (kind)
+          6: skind = tb_rand(2);
+          7: skind = (tb_rand(5) == 0) ? int'(BSF_FIND_START) : int'(BSF_FIND_RESYNC);
+          8: skind = int'(BSF_FIND_JPEG);
+          default: skind = int'(BSF_FIND_START);
+        endcase
+        zeros = 16 + tb_rand(7);
+        keep  = tb_rand(2);
+        if (restart != 0 && tb_rand(4) == 0) begin
+          // a new start drops the search in flight
+          vld_bsf_search_valid = 1'b1;
+          vld_bsf_search.kind = bsf_find_e'(skind);
+          vld_bsf_search.zeros = 5'(zeros);
+          vld_bsf_search.keep = keep[0];
+          @(negedge clk);
+          vld_bsf_search_valid = 1'b0;
+          repeat (tb_rand(30)) @(negedge clk);
+          start_case(kind, total, stop, bit0);
+          pos = 0;
+          continue;
+        end
+        n = pos;
+        search(skind, zeros, keep, pos, found, pos, cycles);
+        if (kind == 9 && pos - n > 8000) begin
+          skip_cycles += longint'(cycles);
+          skip_bytes += longint'((pos - n) / 8);
+        end
+        if (found != 0 && keep != 0 && pos < total) begin
+          // step into the marker so the next search moves on
+          @(negedge clk);
+          while (!bsf_vld_view_valid) @(negedge clk);
+          check_view(pos, total, stop, bit0);
+          vld_bsf_consume_valid = 1'b1;
+          vld_bsf_consume_bits  = 6'(1 + tb_rand(24));
+          pos += int'(vld_bsf_consume_bits);
+        end
+        continue;
+      end
+      if (tb_rand(100) < 30) continue;
+      n = (tb_rand(4) == 0) ? 1 + tb_rand(32) : 1 + tb_rand(8);
+      vld_bsf_consume_valid = 1'b1;
+      vld_bsf_consume_bits  = 6'(n);
+      pos += n;
+    end
+    @(negedge clk);
+    vld_bsf_consume_valid = 1'b0;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -300,6 +443,23 @@ module tb_bsf;
     gap_pct   = 30;
     for (int i = 0; i < 20; i++) run_case(0, 1 << 30);
 
+    // marker search under random latency, back-pressure and restarts
+    for (int i = 0; i < 60; i++) run_search_case(6 + tb_rand(3), i % 3);
+
+    // marker search with a fast memory, and the skip rate over damaged data
+    lat_min   = 1;
+    lat_max   = 4;
+    ready_pct = 100;
+    gap_pct   = 0;
+    for (int i = 0; i < 90; i++) run_search_case(6 + i % 3, 0);
+    for (int i = 0; i < 8; i++) run_search_case(9, 0);
+    if (skip_bytes < 8000 || skip_cycles * 4 > skip_bytes * 3) begin
+      $display("ERROR: damaged data skipped at %0d cycles for %0d bytes", skip_cycles, skip_bytes);
+      errors++;
+    end
+    $display("skip rate %0d cycles for %0d bytes", skip_cycles, skip_bytes);
+    $display("%0d searches, %0d found", searches, searches_found);
+
     // drain and check idle
     repeat (2000) @(negedge clk);
     if (!bsf_cmd_idle) begin
@@ -307,6 +467,7 @@ module tb_bsf;
       errors++;
     end
     if (tb_coverage_ok() == 0) errors++;
+    if (tb_search_coverage_ok() == 0) errors++;
     if (errors == 0 && checks > 1000) begin
       $display("%0d checks", checks);
       $display("PASS");
