@@ -36,7 +36,11 @@ module hv_bsf
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned LEFT_W = COUNT_W + 2;
 
-  // start decode
+  // start decode, the start flushes at once and launches two cycles later
+  // so that the address arithmetic never follows an input port
+  logic start_take;
+  logic start_held;
+  bsf_start_t start;
   logic launch;
   logic flush;
   logic launch_empty;
@@ -47,13 +51,34 @@ module hv_bsf
   logic signed [LEFT_W-1:0] slice_bits;
 
   assign bsf_vld_start_ready = 1'b1;
-  assign launch = vld_bsf_start_valid && !cmd_eng_clear;
-  assign flush = launch || cmd_pic_start;
-  assign launch_empty = (vld_bsf_start.end_addr <= vld_bsf_start.addr);
-  assign first_beat = (vld_bsf_start.addr >= ADDR_W'(LOOKBACK_BYTES))
-      ? BEAT_ADDR_W'((vld_bsf_start.addr - ADDR_W'(LOOKBACK_BYTES)) >> 4) : '0;
-  assign last_byte = vld_bsf_start.end_addr - 1'b1;
-  assign span_bytes = vld_bsf_start.end_addr - vld_bsf_start.addr;
+  assign start_take = vld_bsf_start_valid && !cmd_eng_clear;
+  assign flush = start_take || cmd_pic_start || launch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_held <= 1'b0;
+      launch <= 1'b0;
+    end else begin
+      start_held <= start_take;
+      launch <= start_held && !start_take && !cmd_pic_start && !cmd_eng_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_take) begin
+      start <= vld_bsf_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_held) begin
+      launch_empty <= (start.end_addr <= start.addr);
+      first_beat <= (start.addr >= ADDR_W'(LOOKBACK_BYTES))
+          ? BEAT_ADDR_W'((start.addr - ADDR_W'(LOOKBACK_BYTES)) >> 4) : '0;
+      last_byte <= start.end_addr - 1'b1;
+      span_bytes <= start.end_addr - start.addr;
+    end
+  end
 
   // raw bit count before emulation prevention, saturated far beyond any slice
   always_comb begin
@@ -64,7 +89,7 @@ module hv_bsf
       raw_bits   = LEFT_W'({1'b0, {(COUNT_W - 1) {1'b1}}});
       slice_bits = LEFT_W'({1'b0, {(COUNT_W - 1) {1'b1}}});
     end else begin
-      raw_bits   = LEFT_W'({span_bytes[COUNT_W-5:0], 3'b000}) - LEFT_W'(vld_bsf_start.bit_offset);
+      raw_bits   = LEFT_W'({span_bytes[COUNT_W-5:0], 3'b000}) - LEFT_W'(start.bit_offset);
       slice_bits = LEFT_W'({span_bytes[COUNT_W-5:0], 3'b000});
     end
   end
@@ -115,11 +140,11 @@ module hv_bsf
       .rst_n              (rst_n),
       .flush              (flush || cmd_eng_clear),
       .launch             (launch),
-      .launch_mode        (vld_bsf_start.mode),
+      .launch_mode        (start.mode),
       .launch_empty       (launch_empty),
       .launch_first_beat  (first_beat),
-      .launch_start_beat  (vld_bsf_start.addr[ADDR_W-1:4]),
-      .launch_start_offset(vld_bsf_start.addr[3:0]),
+      .launch_start_beat  (start.addr[ADDR_W-1:4]),
+      .launch_start_offset(start.addr[3:0]),
       .launch_last_beat   (last_byte[ADDR_W-1:4]),
       .launch_last_offset (last_byte[3:0]),
       .beat_valid         (beat_valid),
@@ -152,7 +177,7 @@ module hv_bsf
       .rst_n                (rst_n),
       .flush                (flush || cmd_eng_clear),
       .launch               (launch),
-      .launch_bit_offset    (vld_bsf_start.bit_offset),
+      .launch_bit_offset    (start.bit_offset),
       .launch_raw_bits      (raw_bits),
       .launch_slice_bits    (slice_bits),
       .word_valid           (word_valid),

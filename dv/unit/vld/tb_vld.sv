@@ -127,6 +127,9 @@ module tb_vld;
   logic vld_nbr_syn_up_ready;
   nbr_syn_up_t nbr_vld_syn_up = '0;
 
+  logic bsf_vld_found_valid;
+  hv_bsf_pkg::bsf_found_t bsf_vld_found;
+
   hv_bsf u_bsf (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -141,6 +144,10 @@ module tb_vld;
       .bsf_vld_view         (bsf_vld_view),
       .vld_bsf_consume_valid(vld_bsf_consume_valid),
       .vld_bsf_consume_bits (vld_bsf_consume_bits),
+      .vld_bsf_search_valid (1'b0),
+      .vld_bsf_search       ('0),
+      .bsf_vld_found_valid  (bsf_vld_found_valid),
+      .bsf_vld_found        (bsf_vld_found),
       .bsf_mif_rd_req_valid (bsf_mif_rd_req_valid),
       .mif_bsf_rd_req_ready (mif_bsf_rd_req_ready),
       .bsf_mif_rd_req       (bsf_mif_rd_req),
