@@ -296,7 +296,8 @@ For MPEG-2, MPEG-4 and JPEG the list holds exactly one entry whose data
 and end addresses cover the picture data after the picture header, and
 whose E_SLICE[7:2] holds the initial quantiser where the standard has
 one. The hardware finds slices, video packets and restart intervals
-itself.
+itself. It reads no byte at or beyond the end address, and a start code
+or marker cut by it is not found.
 
 Tables
 ~~~~~~

@@ -136,6 +136,111 @@ false). ``ue_len``, ``ue_value`` and ``se_value`` decode the Exp-Golomb
 code at the head of the window. ``ue_valid`` is low when the code has 16
 or more leading zeros, which no element of slice data may use.
 
+A start flushes hv_bsf in the cycle it is taken and launches the new
+fetch two cycles later, so the address arithmetic is registered before
+it is used. The view stays invalid in between.
+
+The data passes four blocks in turn. hv_bsf_fetch reads beats into a
+64-beat prefetch buffer, hv_bsf_unstuff removes the emulation prevention
+or stuffing bytes and delivers one word of up to four bytes per cycle,
+hv_bsf_scan keeps a history of those bytes and searches them for
+markers, and hv_bsf_window shifts the words into the bit window.
+
+Marker search
+~~~~~~~~~~~~~
+
+MPEG-2, MPEG-4 and JPEG data is fetched in ``BSF_MODE_RAW`` or
+``BSF_MODE_JPEG`` with one start for the whole picture, and the parse
+stage finds slices, video packets and restart intervals by searching.
+It raises ``vld_bsf_search_valid`` for one cycle with a
+``bsf_search_t`` (package ``hv_bsf_pkg``) in a cycle where the view is
+valid and nothing is consumed. hv_bsf skips data from the window head
+until it finds the marker or reaches the end address, then pulses
+``bsf_vld_found_valid`` with a ``bsf_found_t``. The view is invalid from
+the cycle after the request until after the result, and it becomes
+valid again at the resume point a few cycles after the result. A new
+start, ``cmd_pic_start`` or ``cmd_eng_clear`` drops a search in flight
+without a result.
+
+========================= ====== ===============================================
+Signal                    Width  Meaning
+========================= ====== ===============================================
+``vld_bsf_search_valid``  1      search request, a pulse
+``search.kind``           2      ``bsf_find_e``, the marker to find
+``search.zeros``          5      zero bits before the one of a resync marker,
+                                 16 to 22 (16 + fcode - 1)
+``search.keep``           1      resume at the first bit of the marker instead
+                                 of the first bit after it
+``bsf_vld_found_valid``   1      search result, a pulse
+``found.found``           1      a marker was found before the end address
+``found.code``            8      the byte after ``00 00 01`` or after ``FF``,
+                                 zero for a resync marker or when not found
+========================= ====== ===============================================
+
+=================== =========================================== =======
+Kind                Marker                                      Aligned
+=================== =========================================== =======
+``BSF_FIND_START``  ``00 00 01 xx`` with any ``xx``             byte
+``BSF_FIND_SLICE``  ``00 00 01 xx`` with ``xx`` from 01 to AF   byte
+``BSF_FIND_RESYNC`` at least ``zeros`` zero bits, then a one    bit
+``BSF_FIND_JPEG``   ``FF xx`` with ``xx`` neither 00 nor FF     byte
+=================== =========================================== =======
+
+The first marker in stream order is reported. A byte-aligned marker must
+begin on a byte boundary at or after the head, and every zero of a
+resync marker must lie at or after the head. A resync marker is taken to
+begin ``zeros`` bits before its one, so a longer run of zeros leaves its
+first zeros in front of the marker, and a start code is also a resync
+marker. The window resumes either after the marker (the ``xx`` byte or
+the one bit) or, with ``keep``, at its first bit, which is the last
+``zeros`` bits of the run for a resync marker. JPEG fill bytes need no
+special handling because the marker is the last ``FF`` of the run.
+
+The search reads no byte at or beyond the end address. A marker cut by
+the end address is not found, and when no marker is found the window
+resumes at the end of the data with ``bits_left`` zero.
+
+In JPEG mode the marker test is made on the stored bytes. hv_bsf_unstuff
+flags every kept byte whose stored predecessor was a removed ``00``, and
+such a byte never completes a marker. An ``FF`` of entropy-coded data is
+therefore never taken for a marker, and a marker is never removed as
+stuffing.
+
+The search takes one word per cycle, so when memory keeps up it skips
+four bytes per cycle.
+
+Search pipeline
+~~~~~~~~~~~~~~~
+
+hv_bsf_scan keeps the last 24 bytes taken from hv_bsf_unstuff and their
+removal flags. A request flushes the window and rewinds to the byte under
+the head, which always lies in the history because the window holds at
+most 12 bytes. The replayed bytes and then new words pass three stages:
+
+#. an eight-byte context register takes the new word, with the bits
+   before the head forced to one and their bytes marked invalid,
+#. every byte of the word is tested as the last byte of a marker and
+   every bit as the one of a resync marker, and the oldest hit is kept,
+#. the resume point is the end of the word less the hit's distance
+   back, in bits.
+
+The resume point then sets the replay depth into the history and the
+raw bit count given to the window, which is relaunched there exactly as
+after a start.
+
+Data-partitioning cursors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window and the history hold one cursor. MPEG-4 data partitioning
+reads a video packet from three positions: the motion or DC partition,
+the texture partition after the marker, and the end of the packet for
+reversible VLC. They can be added as three head positions in
+hv_bsf_scan, with a cursor select beside the consume. A switch saves the
+current head and relaunches the window at the other one through the
+path a search result uses. A position that has left the history is
+fetched again, which in ``BSF_MODE_RAW`` is at the start address plus
+the head's byte count because no byte is removed.
+
 Upper-row context
 -----------------
 

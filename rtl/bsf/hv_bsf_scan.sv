@@ -29,7 +29,7 @@ module hv_bsf_scan
 
     output logic                     win_flush,
     output logic                     win_launch,
-    output logic              [ 2:0] win_launch_bit_offset,
+    output logic        [       2:0] win_launch_bit_offset,
     output logic signed [LEFT_W-1:0] win_launch_raw_bits,
     output logic                     win_word_valid,
     input  logic                     win_word_ready,
@@ -52,7 +52,7 @@ module hv_bsf_scan
   } mode_e;
 
   mode_e mode;
-  logic cancel;
+  logic  cancel;
 
   assign cancel = launch || flush;
 
@@ -206,8 +206,8 @@ module hv_bsf_scan
 
   always_ff @(posedge clk) begin
     if (search_valid) begin
-      kind <= search.kind;
-      keep <= search.keep;
+      kind  <= search.kind;
+      keep  <= search.keep;
       zeros <= search.zeros;
       for (int bit_index = 0; bit_index < RESYNC_ZEROS_MAX - RESYNC_ZEROS_MIN; bit_index++) begin
         extra_zeros[bit_index] <= (32'(search.zeros) > RESYNC_ZEROS_MIN + bit_index);
@@ -265,12 +265,12 @@ module hv_bsf_scan
 
   always_ff @(posedge clk) begin
     if (search_valid) begin
-      scan_end <= head_past_end ? live_pos : POS_W'(head_bits[BIT_POS_W-1:3]);
+      scan_end   <= head_past_end ? live_pos : POS_W'(head_bits[BIT_POS_W-1:3]);
       first_skip <= head_past_end ? '0 : head_bits[2:0];
-      ctx_bytes <= '0;
-      ctx_bits <= '1;
-      ctx_valid <= '0;
-      ctx_drop <= '0;
+      ctx_bytes  <= '0;
+      ctx_bits   <= '1;
+      ctx_valid  <= '0;
+      ctx_drop   <= '0;
     end else if (seek_take) begin
       e1_pad <= src_pad;
       e1_count <= new_count;
@@ -283,7 +283,7 @@ module hv_bsf_scan
   end
 
   // marker ends among the new bytes, slot 0 is the newest
-  logic [LANES-1:0] byte_hit;
+  logic [ LANES-1:0] byte_hit;
   logic [WORD_W-1:0] bit_hit;
 
   always_comb begin
@@ -369,13 +369,13 @@ module hv_bsf_scan
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stop_stage <= '0;
+      stop_stage  <= '0;
       found_valid <= 1'b0;
     end else if (cancel) begin
-      stop_stage <= '0;
+      stop_stage  <= '0;
       found_valid <= 1'b0;
     end else begin
-      stop_stage <= {stop_stage[1:0], seek_stop};
+      stop_stage  <= {stop_stage[1:0], seek_stop};
       found_valid <= stop_stage[2];
     end
   end
@@ -385,7 +385,7 @@ module hv_bsf_scan
       resume_bits <= {stop_end, 3'b000} - BIT_POS_W'(stop_back);
     end
     if (stop_stage[1]) begin
-      resume_replay <= live_pos[REPLAY_W-1:0] - resume_bits[REPLAY_W+2:3];
+      resume_replay   <= live_pos[REPLAY_W-1:0] - resume_bits[REPLAY_W+2:3];
       resume_raw_bits <= slice_bits - LEFT_W'(resume_bits);
     end
   end

@@ -16,12 +16,12 @@ module hv_bsf_chk
     input logic           mif_bsf_rd_req_ready,
     input mem_req_t       bsf_mif_rd_req,
 
-    input logic              vld_bsf_search_valid,
-    input bsf_find_e         search_kind,
-    input logic        [4:0] search_zeros,
-    input logic              bsf_vld_found_valid,
-    input bsf_found_t        bsf_vld_found,
-    input logic        [5:0] scan_replay
+    input logic             vld_bsf_search_valid,
+    input bsf_find_e        search_kind,
+    input logic       [4:0] search_zeros,
+    input logic             bsf_vld_found_valid,
+    input bsf_found_t       bsf_vld_found,
+    input logic       [5:0] scan_replay
 );
 
   // memory client rules
@@ -72,11 +72,9 @@ module hv_bsf_chk
       vld_bsf_search_valid && search_kind == BSF_FIND_RESYNC |->
       search_zeros >= 5'(RESYNC_ZEROS_MIN) && search_zeros <= 5'(RESYNC_ZEROS_MAX));
   a_found_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bsf_vld_found_valid |-> search_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) bsf_vld_found_valid |-> search_pending);
   a_no_view_in_search :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      search_pending |-> !bsf_vld_view_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) search_pending |-> !bsf_vld_view_valid);
   a_search_drops_view :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
       vld_bsf_search_valid |=> !bsf_vld_view_valid);
@@ -84,8 +82,7 @@ module hv_bsf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bsf_vld_found_valid && !bsf_vld_found.found |-> bsf_vld_found.code == 8'h00);
   a_replay_depth :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scan_replay <= 6'd24);
+  assert property (@(posedge clk) disable iff (!rst_n) scan_replay <= 6'd24);
 
 endmodule
 
