@@ -24,6 +24,7 @@ struct Case {
   std::vector<uint8_t> bits;  // expected bits from the first data bit on
   int64_t stop = -1;          // bit index of the last one bit
   std::vector<uint8_t> stored;  // search cases: bytes from the data address to the end
+  bool partial_end = false;     // the data ends inside a marker
 };
 
 enum Find { kFindStart = 0, kFindSlice = 1, kFindResync = 2, kFindJpeg = 3 };
@@ -33,13 +34,15 @@ std::vector<uint8_t> mem(kMemSize);
 Case cur;
 int epb_offset_seen[16];
 int ff00_split_seen = 0;
+// coverage of the markers found, over beat offsets and splits
 int start_offset_seen[16];
 int jpeg_offset_seen[16];
 int resync_bit_seen[8];
-int beat_split_seen[2];
-int word_split_seen[2];
+int beat_split_seen[3];
+int word_split_seen[3];
 int fill_seen = 0;
 int end_in_marker_seen = 0;
+bool partial_end_pending = false;
 
 uint32_t rnd(uint32_t n) { return n ? (uint32_t)(rng() % n) : 0; }
 
@@ -105,6 +108,7 @@ void push_byte(std::vector<uint8_t>& bits, uint8_t b) {
 
 std::vector<uint8_t> build_search_stream(int kind) {
   std::vector<uint8_t> bits;
+  partial_end_pending = false;
   if (kind == 9) {
     // a long run of damaged data before one start code
     int n = 2000 + (int)rnd(4000);
@@ -173,8 +177,8 @@ std::vector<uint8_t> build_search_stream(int kind) {
   std::vector<uint8_t> stored = bits_to_bytes(bits);
 
   // an end inside a marker
-  if (rnd(4) == 0) {
-    end_in_marker_seen++;
+  partial_end_pending = rnd(4) == 0;
+  if (partial_end_pending) {
     if (kind == 8) {
       stored.push_back(0xff);
       if (rnd(2)) stored.push_back(0xff);
@@ -366,6 +370,7 @@ void tb_new_search_case(int kind, int* mode, long long* addr, int* bit, long lon
   cur = Case();
   cur.mode = kind == 8 ? kJpeg : kRaw;
   cur.stored = build_search_stream(kind);
+  cur.partial_end = partial_end_pending;
   uint64_t off = 64 + rnd(kMemSize - (uint32_t)cur.stored.size() - 256);
   mem[off - 3] = 0;
   mem[off - 2] = 0;
@@ -385,22 +390,6 @@ void tb_new_search_case(int kind, int* mode, long long* addr, int* bit, long lon
       break;
     }
 
-  // coverage of marker placement over beats and words
-  const std::vector<uint8_t>& st = cur.stored;
-  for (size_t i = 0; i + 3 < st.size(); ++i) {
-    uint64_t a = cur.start + i;
-    if (cur.mode == kRaw && st[i] == 0 && st[i + 1] == 0 && st[i + 2] == 1) {
-      start_offset_seen[a & 15]++;
-      if ((a & 15) > 12) beat_split_seen[0]++;
-      if ((a & 3) != 0) word_split_seen[0]++;
-    }
-    if (cur.mode == kJpeg && st[i] == 0xff && st[i + 1] != 0 && st[i + 1] != 0xff) {
-      jpeg_offset_seen[a & 15]++;
-      if ((a & 15) == 15) beat_split_seen[1]++;
-      if ((a & 3) == 3) word_split_seen[1]++;
-      if (i > 0 && st[i - 1] == 0xff) fill_seen++;
-    }
-  }
   *mode = cur.mode;
   *addr = (long long)cur.start;
   *bit = cur.bit;
@@ -434,11 +423,15 @@ void tb_search(int pos, int kind, int zeros, int keep, int* found, int* code, in
       if (run >= zeros) {
         *found = 1;
         *new_pos = (int)((keep ? q - zeros : q + 1) - cur.bit);
-        resync_bit_seen[(q - zeros) & 7]++;
+        uint64_t first = (cur.start & 15) * 8 + (uint64_t)(q - zeros);
+        resync_bit_seen[first & 7]++;
+        if (first / 128 != (first + zeros) / 128) beat_split_seen[2]++;
+        if (first / 32 != (first + zeros) / 32) word_split_seen[2]++;
         return;
       }
       run = 0;
     }
+    if (cur.partial_end) end_in_marker_seen++;
     return;
   }
   for (size_t i = 0; i < st.size(); ++i) {
@@ -456,11 +449,18 @@ void tb_search(int pos, int kind, int zeros, int keep, int* found, int* code, in
       if (kind == kFindStart || (c >= 0x01 && c <= 0xaf)) len = 4;
     }
     if (len == 0) continue;
+    uint64_t a = cur.start + i;
+    int k = kind == kFindJpeg ? 1 : 0;
+    (k ? jpeg_offset_seen : start_offset_seen)[a & 15]++;
+    if ((a & 15) + len > 16) beat_split_seen[k]++;
+    if ((a & 3) + len > 4) word_split_seen[k]++;
+    if (k && i > 0 && st[i - 1] == 0xff) fill_seen++;
     *found = 1;
     *code = c;
     *new_pos = (int)((keep ? r * 8 : (r + len) * 8) - cur.bit);
     return;
   }
+  if (cur.partial_end) end_in_marker_seen++;
 }
 
 int tb_search_coverage_ok() {
@@ -480,9 +480,10 @@ int tb_search_coverage_ok() {
       printf("coverage: no resync marker found at bit %d\n", i);
       ok = 0;
     }
-  for (int i = 0; i < 2; ++i)
+  static const char* names[] = {"start code", "JPEG marker", "resync marker"};
+  for (int i = 0; i < 3; ++i)
     if (!beat_split_seen[i] || !word_split_seen[i]) {
-      printf("coverage: no %s marker split across beats and words\n", i ? "JPEG" : "start code");
+      printf("coverage: no %s found split across beats and words\n", names[i]);
       ok = 0;
     }
   if (!fill_seen || !end_in_marker_seen) {
