@@ -15,11 +15,12 @@ CI_JOBS ?= $(shell nproc)
 
 .PHONY: ci lint elab test unit mutants clean $(addprefix lint_,$(BUILDS)) $(addprefix elab_,$(BUILDS))
 
-# the independent steps run side by side
+# lint first, then every other step side by side. The mutants run at a lower
+# priority, so the top-level simulator builds on the longest path go first.
 ci:
-	$(MAKE) lint
-	$(MAKE) -j$(CI_JOBS) test elab
-	$(MAKE) mutants MUTANT_JOBS=$(CI_JOBS)
+	$(MAKE) -j2 lint
+	$(MAKE) -j$(CI_JOBS) test elab mutants HV_TB_JOBS=$(CI_JOBS) HV_TEST_JOBS=$(CI_JOBS) \
+		HV_CLIP_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) MUTANT_NICE="nice -n 10"
 
 # lint: verilator and slang on each shipped build, checkers included
 lint: $(addprefix lint_,$(BUILDS))
@@ -45,7 +46,7 @@ test: unit test_top
 -include dv/tests/Makefile.inc
 
 mutants:
-	bash scripts/mutants.sh run
+	$(MUTANT_NICE) bash scripts/mutants.sh run
 
 clean:
 	rm -rf $(BUILD) obj_full obj_avc

@@ -3,9 +3,12 @@
 # run:  apply each enabled row to a copy and expect its test to fail
 # one:   run a single row
 # equiv: prove a row equivalent with eqy on the module that holds it
+# cc:    compiler wrapper of the mutant builds (OBJCACHE)
 set -euo pipefail
 
-cd "$(dirname "$0")/.."
+self=$(realpath "$0")
+# the compiler wrapper runs in the object folder of a build
+[[ ${1:-} == cc ]] || cd "$(dirname "$self")/.."
 table=dv/mutants/table.tsv
 enabled=dv/mutants/enabled_units.txt
 equivalent=dv/mutants/equivalent.tsv
@@ -85,6 +88,49 @@ open(path, 'w').write('\n'.join(lines))
 PY
 }
 
+# An object is taken from the cache when the flags and the preprocessed source
+# match, so the Verilator runtime, the testbench C++ and every model file that a
+# fault leaves unchanged compile once for all mutants. A precompiled header is
+# hashed through its source header, which Verilator names without the suffix.
+compile_cached() {
+  local cache=$HV_OBJ_CACHE out='' src='' flags=() pre=() i=0 arg
+  local args=("$@")
+  while [[ $i -lt ${#args[@]} ]]; do
+    arg=${args[$i]}
+    case $arg in
+      -o) out=${args[$((i + 1))]}; i=$((i + 2)); continue ;;
+      -MF | -MT | -MQ) i=$((i + 2)); continue ;;
+      -MMD | -MP | -MD) ;;
+      -include)
+        flags+=("$arg" "${args[$((i + 1))]}")
+        pre+=("$arg" "$(sed -E 's/\.(fast|slow)$//' <<<"${args[$((i + 1))]}")")
+        i=$((i + 2))
+        continue
+        ;;
+      -I*) pre+=("$arg") ;;
+      *.cpp | *.cc) src=$arg ;;
+      *) flags+=("$arg"); pre+=("$arg") ;;
+    esac
+    i=$((i + 1))
+  done
+  if [[ -z $src ]]; then
+    exec "$@"
+  fi
+  [[ -n $out ]] || out=$(basename "${src%.*}").o
+  local key
+  key=$({
+    printf '%s\n' "${flags[@]}"
+    "${pre[@]}" -E -P "$src" | sed "s#$HV_MUTANT_ROOT#@#g"
+  } | sha256sum | cut -c1-40)
+  if [[ -s $cache/$key.o ]]; then
+    cp "$cache/$key.o" "$out"
+    return
+  fi
+  "$@"
+  mkdir -p "$cache"
+  cp "$out" "$cache/$key.o.$$" && mv -f "$cache/$key.o.$$" "$cache/$key.o"
+}
+
 run_one() {
   local fields unit class file line old new test
   # empty fields are kept, since a fault may delete its old text
@@ -92,7 +138,7 @@ run_one() {
   local id=${fields[0]}
   unit=${fields[1]} class=${fields[2]} file=${fields[3]} line=${fields[4]}
   old=${fields[5]} new=${fields[6]} test=${fields[7]}
-  local dir=$work/$id
+  local dir=$work/$id start=$SECONDS
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r Makefile rtl include dv scripts syn "$dir"/
@@ -101,14 +147,16 @@ run_one() {
     return
   fi
   # warnings are not errors here, so a fault that only leaves a signal unused still builds
+  export OBJCACHE="bash $self cc" HV_OBJ_CACHE=$PWD/$work/objcache HV_MUTANT_ROOT=$PWD/$dir
   if ! make -C "$dir" -s VERILATOR="verilator -Wno-fatal" BUILD=build "${test}_build" >"$dir/build.log" 2>&1; then
     echo "$id $unit: does not build" | tee "$dir/result"
     return
   fi
+  local built=$SECONDS
   if make -C "$dir" -s VERILATOR="verilator -Wno-fatal" BUILD=build "$test" >"$dir/test.log" 2>&1; then
-    echo "$id $unit: SURVIVED $file:$line '$old' -> '$new'" | tee "$dir/result"
+    echo "$id $unit: SURVIVED $file:$line '$old' -> '$new' (build $((built - start)) s, test $((SECONDS - built)) s)" | tee "$dir/result"
   else
-    echo "$id $unit: killed by $test" | tee "$dir/result"
+    echo "$id $unit: killed by $test (build $((built - start)) s, test $((SECONDS - built)) s)" | tee "$dir/result"
   fi
 }
 
@@ -123,6 +171,13 @@ run() {
   awk -F'\t' 'FNR > 1 { print $1 ": waived, " $2 }' "$waived"
   [[ $(($(wc -l <"$waived") - 1)) -le 2 ]] || { echo "more than two mutants waived" >&2; exit 1; }
   [[ -n $ids ]] || { echo "no mutant enabled" >&2; exit 1; }
+  # the units with the longest runs start first, so none is left running alone at the end
+  local order=" dbf vld nbr cmd bsf ipred itq mif "
+  ids=$(for id in $ids; do
+    unit=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$table")
+    rest=${order%% $unit *}
+    printf '%03d %s\n' "$(wc -w <<<"$rest")" "$id"
+  done | sort -s -n -k1,1 | cut -d' ' -f2)
   echo "$ids" | xargs -P "${MUTANT_JOBS:-2}" -n 1 bash "$0" one
   local total killed survived
   total=$(echo "$ids" | wc -l)
@@ -165,5 +220,6 @@ case ${1:-} in
   run) run ;;
   one) run_one "$2" ;;
   equiv) equiv "$2" "$3" ;;
+  cc) shift; compile_cached "$@" ;;
   *) echo "usage: $0 draw [count] [seed] | run | one ID | equiv ID MODULE" >&2; exit 2 ;;
 esac

@@ -110,6 +110,14 @@ module tb_bsf;
     cycle <= cycle + 1;
   end
 
+  // a broken design stops at once rather than at every stall guard
+  always @(negedge clk) begin
+    if (errors > 20) begin
+      $display("FAIL: stopped after %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
       // request rules
