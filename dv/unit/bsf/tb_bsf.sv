@@ -30,10 +30,10 @@ module tb_bsf;
   );
   import "DPI-C" function int tb_coverage_ok();
   import "DPI-C" function void tb_search(
-    input int pos,
-    input int kind,
-    input int zeros,
-    input int keep,
+    input  int pos,
+    input  int kind,
+    input  int zeros,
+    input  int keep,
     output int found,
     output int code,
     output int new_pos
@@ -296,9 +296,9 @@ module tb_bsf;
     int guard;
     tb_search(pos, kind, zeros, keep, exp_found, exp_code, new_pos);
     vld_bsf_search_valid = 1'b1;
-    vld_bsf_search.kind = bsf_find_e'(kind);
+    vld_bsf_search.kind  = bsf_find_e'(kind);
     vld_bsf_search.zeros = 5'(zeros);
-    vld_bsf_search.keep = keep[0];
+    vld_bsf_search.keep  = keep[0];
     @(negedge clk);
     vld_bsf_search_valid = 1'b0;
     cycles = 1;
@@ -320,8 +320,9 @@ module tb_bsf;
     searches++;
     found = int'(bsf_vld_found.found);
     if (found != exp_found || (found != 0 && int'(bsf_vld_found.code) != exp_code)) begin
-      $display("ERROR %0d: search kind %0d zeros %0d keep %0d from %0d found %0d code %h expected %0d %h at %0d",
-               cycle, kind, zeros, keep, pos, found, bsf_vld_found.code, exp_found, exp_code, new_pos);
+      $display(
+          "ERROR %0d: search kind %0d zeros %0d keep %0d from %0d found %0d code %h expected %0d %h at %0d",
+          cycle, kind, zeros, keep, pos, found, bsf_vld_found.code, exp_found, exp_code, new_pos);
       errors++;
     end
     if (found != 0) searches_found++;
@@ -370,9 +371,9 @@ module tb_bsf;
         if (restart != 0 && tb_rand(4) == 0) begin
           // a new start drops the search in flight
           vld_bsf_search_valid = 1'b1;
-          vld_bsf_search.kind = bsf_find_e'(skind);
+          vld_bsf_search.kind  = bsf_find_e'(skind);
           vld_bsf_search.zeros = 5'(zeros);
-          vld_bsf_search.keep = keep[0];
+          vld_bsf_search.keep  = keep[0];
           @(negedge clk);
           vld_bsf_search_valid = 1'b0;
           repeat (tb_rand(30)) @(negedge clk);
@@ -400,7 +401,7 @@ module tb_bsf;
       if (tb_rand(100) < 30) continue;
       n = (tb_rand(4) == 0) ? 1 + tb_rand(32) : 1 + tb_rand(8);
       vld_bsf_consume_valid = 1'b1;
-      vld_bsf_consume_bits  = 6'(n);
+      vld_bsf_consume_bits = 6'(n);
       pos += n;
     end
     @(negedge clk);
