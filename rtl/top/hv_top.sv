@@ -141,10 +141,16 @@ module hv_top
   logic itq_ipred_mb_valid;
   logic ipred_itq_mb_ready;
   mb_res_t itq_ipred_mb;
-  // the inter links of hv_ipred are tied off until the inter units are placed
+  // the inter links of hv_ipred and hv_nbr are tied off until hv_mvp is placed
   /* verilator lint_off UNUSEDSIGNAL */
   logic ipred_interp_pred_ready;
   logic ipred_mvp_mot_ready;
+  logic nbr_mvp_mot_wr_ready;
+  logic nbr_mvp_mot_up_valid;
+  nbr_mot_up_t nbr_mvp_mot_up;
+  logic nbr_mvp_store_ready;
+  logic nbr_mvp_col_valid;
+  mot_store_t nbr_mvp_col;
   /* verilator lint_on UNUSEDSIGNAL */
   logic ipred_dbf_pix_valid;
   logic dbf_ipred_pix_ready;
@@ -293,15 +299,9 @@ module hv_top
       .rready(rready)
   );
 
-  // inter clients stay idle until their units are built
-  assign cli_mif_rd_req_valid[RD_COL] = 1'b0;
-  assign cli_mif_rd_req[RD_COL] = '0;
+  // the cache client stays idle until the inter path is wired
   assign cli_mif_rd_req_valid[RD_MCF] = 1'b0;
   assign cli_mif_rd_req[RD_MCF] = '0;
-  assign cli_mif_wr_req_valid[WR_MOT] = 1'b0;
-  assign cli_mif_wr_req[WR_MOT] = '0;
-  assign cli_mif_wr_data_valid[WR_MOT] = 1'b0;
-  assign cli_mif_wr_data[WR_MOT] = '0;
 
   hv_bsf u_bsf (
       .clk(clk),
@@ -458,6 +458,7 @@ module hv_top
       .rst_n(rst_sync_n),
       .cmd_pic_start(cmd_pic_start),
       .cmd_pic_cfg(cmd_pic_cfg),
+      .cmd_fence_cfg(cmd_fence_cfg),
       .cmd_eng_clear(cmd_eng_clear),
       .nbr_cmd_idle(nbr_cmd_idle),
       .vld_nbr_syn_wr_valid(vld_nbr_syn_wr_valid),
@@ -478,6 +479,18 @@ module hv_top
       .nbr_dbf_flt_up_valid(nbr_dbf_flt_up_valid),
       .dbf_nbr_flt_up_ready(dbf_nbr_flt_up_ready),
       .nbr_dbf_flt_up(nbr_dbf_flt_up),
+      .mvp_nbr_mot_wr_valid(1'b0),
+      .nbr_mvp_mot_wr_ready(nbr_mvp_mot_wr_ready),
+      .mvp_nbr_mot_wr('0),
+      .nbr_mvp_mot_up_valid(nbr_mvp_mot_up_valid),
+      .mvp_nbr_mot_up_ready(1'b0),
+      .nbr_mvp_mot_up(nbr_mvp_mot_up),
+      .mvp_nbr_store_valid(1'b0),
+      .nbr_mvp_store_ready(nbr_mvp_store_ready),
+      .mvp_nbr_store('0),
+      .nbr_mvp_col_valid(nbr_mvp_col_valid),
+      .mvp_nbr_col_ready(1'b0),
+      .nbr_mvp_col(nbr_mvp_col),
       .nbr_mif_rd_req_valid(cli_mif_rd_req_valid[RD_NBR]),
       .mif_nbr_rd_req_ready(mif_cli_rd_req_ready[RD_NBR]),
       .nbr_mif_rd_req(cli_mif_rd_req[RD_NBR]),
@@ -490,7 +503,20 @@ module hv_top
       .mif_nbr_wr_data_ready(mif_cli_wr_data_ready[WR_NBR]),
       .nbr_mif_wr_data(cli_mif_wr_data[WR_NBR]),
       .mif_nbr_wr_rsp_valid(mif_cli_wr_rsp_valid[WR_NBR]),
-      .mif_nbr_wr_rsp_error(mif_cli_wr_rsp_error[WR_NBR])
+      .mif_nbr_wr_rsp_error(mif_cli_wr_rsp_error[WR_NBR]),
+      .nbr_mif_col_rd_req_valid(cli_mif_rd_req_valid[RD_COL]),
+      .mif_nbr_col_rd_req_ready(mif_cli_rd_req_ready[RD_COL]),
+      .nbr_mif_col_rd_req(cli_mif_rd_req[RD_COL]),
+      .mif_nbr_col_rd_rsp_valid(mif_cli_rd_rsp_valid[RD_COL]),
+      .mif_nbr_col_rd_rsp(mif_cli_rd_rsp[RD_COL]),
+      .nbr_mif_mot_wr_req_valid(cli_mif_wr_req_valid[WR_MOT]),
+      .mif_nbr_mot_wr_req_ready(mif_cli_wr_req_ready[WR_MOT]),
+      .nbr_mif_mot_wr_req(cli_mif_wr_req[WR_MOT]),
+      .nbr_mif_mot_wr_data_valid(cli_mif_wr_data_valid[WR_MOT]),
+      .mif_nbr_mot_wr_data_ready(mif_cli_wr_data_ready[WR_MOT]),
+      .nbr_mif_mot_wr_data(cli_mif_wr_data[WR_MOT]),
+      .mif_nbr_mot_wr_rsp_valid(mif_cli_wr_rsp_valid[WR_MOT]),
+      .mif_nbr_mot_wr_rsp_error(mif_cli_wr_rsp_error[WR_MOT])
   );
 
 endmodule
