@@ -1,0 +1,70 @@
+/* verilator lint_off UNUSEDPARAM */
+package hv_cabac_pkg;
+
+  import hv_cabac_tbl_pkg::*;
+
+  localparam int unsigned CTX_W = 9;
+  localparam int unsigned RANGE_W = 9;
+  localparam int unsigned HEAD_W = 16;
+  localparam int unsigned USED_W = 4;
+
+  // work of the engine in one cycle
+  typedef enum logic [2:0] {
+    BIN_NONE,
+    BIN_DECISION,
+    BIN_BYPASS,
+    BIN_TERMINATE,
+    BIN_INIT,
+    BIN_ALIGN,
+    BIN_RAW8
+  } bin_kind_e;
+
+  typedef struct packed {
+    bin_kind_e        kind;
+    logic [CTX_W-1:0] ctx;
+  } bin_req_t;
+
+  typedef struct packed {
+    logic [5:0] state;
+    logic       mps;
+  } ctx_state_t;
+
+  // a context with its rangeTabLPS row and both successor states looked up
+  typedef struct packed {
+    ctx_state_t       ctx;
+    logic [3:0][7:0]  range_lps;
+    logic [3:0][2:0]  lps_shift;
+    ctx_state_t       after_mps;
+    ctx_state_t       after_lps;
+  } ctx_info_t;
+
+  // ctxBlockCat of 4:2:0 residual blocks
+  localparam logic [2:0] CAT_LUMA_DC = 3'd0;
+  localparam logic [2:0] CAT_LUMA_AC = 3'd1;
+  localparam logic [2:0] CAT_LUMA_4X4 = 3'd2;
+  localparam logic [2:0] CAT_CHROMA_DC = 3'd3;
+  localparam logic [2:0] CAT_CHROMA_AC = 3'd4;
+  localparam logic [2:0] CAT_LUMA_8X8 = 3'd5;
+
+  // one residual block for the decoder
+  typedef struct packed {
+    logic [2:0] cat;
+    logic       field;
+    logic [1:0] cbf_inc;
+    logic [6:0] max_coeff;
+  } res_job_t;
+
+  function automatic ctx_info_t ctx_lookup(input ctx_state_t ctx);
+    ctx_info_t info;
+    info.ctx = ctx;
+    info.range_lps = RANGE_LPS[ctx.state];
+    info.lps_shift = RANGE_LPS_SHIFT[ctx.state];
+    info.after_mps.state = (ctx.state < 6'd62) ? ctx.state + 1'b1 : ctx.state;
+    info.after_mps.mps = ctx.mps;
+    info.after_lps.state = TRANS_LPS[ctx.state];
+    info.after_lps.mps = (ctx.state == '0) ? !ctx.mps : ctx.mps;
+    return info;
+  endfunction
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */
