@@ -9,7 +9,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-UNITS := bsf vld itq ipred dbf mif nbr cmd
+UNITS := bsf vld cabac itq ipred dbf mif nbr cmd
 BUILDS := full avc
 CI_JOBS ?= $(shell nproc)
 

@@ -164,6 +164,12 @@ Block random_block() {
   }
   if (rnd(10) == 0) b.coef.assign(b.max_coeff, 0);
   if (rnd(8) == 0) b.coef[b.max_coeff - 1] = random_level();
+  // an 8x8 block has no coded_block_flag in 4:2:0, so it holds at least one level
+  if (b.cat == 5) {
+    bool any = false;
+    for (int v : b.coef) any = any || v != 0;
+    if (!any) b.coef[rnd(64)] = random_level();
+  }
   return b;
 }
 

@@ -5,6 +5,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDLOOP */
 module tb_cabac;
   import hv_pkg::*;
   import hv_cabac_pkg::*;
@@ -471,6 +472,7 @@ module tb_cabac;
   end
 
 endmodule
+/* verilator lint_on UNUSEDLOOP */
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */
 /* verilator lint_on UNUSEDSIGNAL */
