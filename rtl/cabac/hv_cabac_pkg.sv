@@ -1,6 +1,7 @@
 /* verilator lint_off UNUSEDPARAM */
 package hv_cabac_pkg;
 
+  import hv_pkg::*;
   import hv_cabac_tbl_pkg::*;
 
   localparam int unsigned CTX_W = 9;
@@ -53,6 +54,40 @@ package hv_cabac_pkg;
     logic [1:0] cbf_inc;
     logic [6:0] max_coeff;
   } res_job_t;
+
+  // slice parameters the syntax machine needs
+  typedef struct packed {
+    slice_type_e     slice_type;
+    logic [1:0]      cabac_init_idc;
+    logic [QP_W-1:0] slice_qp;
+    logic            transform_8x8_mode;
+    logic            mono;
+    logic            field;
+  } cabac_slice_t;
+
+  // neighbours of the next macroblock, the left one is kept by the syntax machine
+  typedef struct packed {
+    logic     above_ok;
+    logic     left_ok;
+    logic     prev_ok;
+    nbr_syn_t above;
+  } cabac_nbr_t;
+
+  // syntax of one macroblock, its coded blocks go out ahead of it
+  typedef struct packed {
+    mb_kind_e                 kind;
+    logic                     transform_8x8;
+    logic [1:0]               i16_mode;
+    logic [15:0]              prev_flag;
+    logic [15:0][2:0]         rem_mode;
+    logic [1:0]               chroma_mode;
+    logic [5:0]               cbp;
+    logic [QP_W-1:0]          qp_y;
+    logic [NUM_COEF_BLKS-1:0] coef_sent;
+    logic [NUM_COEF_BLKS-1:0] cbf;
+    logic                     end_of_slice;
+    nbr_cabac_t               nbr;
+  } cabac_mb_t;
 
   function automatic ctx_info_t ctx_lookup(input ctx_state_t ctx);
     ctx_info_t info;

@@ -373,8 +373,33 @@ package hv_pkg;
   localparam int unsigned BLK_MOTION_BITS = DPB_IDX_W + 28;
   localparam int unsigned NBR_FLT_USED = 1536 + 4 + 17 + 1 + 1 + QP_W + 4 + 31 + 8 + 8 * BLK_MOTION_BITS;
 
+  // CABAC neighbour fields of one macroblock, bottom row of 4x4 blocks from left to right
+  localparam int unsigned MVD_SAT_W = 6;
+
   typedef struct packed {
-    logic [NBR_SYN_BITS-NBR_SYN_USED-1:0] cabac;
+    logic                                skip;
+    logic                                direct_16x16;
+    logic                                chroma_pred_nz;
+    logic                                luma_dc_cbf;
+    logic [1:0]                          chroma_dc_cbf;
+    logic [3:0]                          luma_cbf;
+    logic [1:0]                          cb_ac_cbf;
+    logic [1:0]                          cr_ac_cbf;
+    logic [1:0][1:0]                     ref_gt0;
+    logic [1:0][3:0][1:0][MVD_SAT_W-1:0] abs_mvd;
+  } nbr_cabac_t;
+
+  localparam int unsigned NBR_CABAC_BITS = $bits(nbr_cabac_t);
+
+  // an MBAFF bottom macroblock also carries the fields of its top macroblock
+  typedef struct packed {
+    logic [NBR_SYN_BITS-NBR_SYN_USED-2*NBR_CABAC_BITS-1:0] spare;
+    nbr_cabac_t                                            pair_top;
+    nbr_cabac_t                                            own;
+  } nbr_syn_cabac_t;
+
+  typedef struct packed {
+    nbr_syn_cabac_t              cabac;
     mb_kind_e                    kind;
     logic [SLICE_NUM_W-1:0]      slice_num;
     logic                        field;
