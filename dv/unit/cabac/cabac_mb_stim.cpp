@@ -1,0 +1,453 @@
+// Random CABAC I slices for the macroblock testbench. The macroblock layer is
+// written with the syntax of ITU-T H.264, clause 7.3.5, the binarizations of
+// clause 9.3.2 and the ctxIdxInc rules of clause 9.3.3.1.1, on the model's
+// encoder and contexts.
+#include <cstdint>
+#include <cstdio>
+#include <random>
+#include <vector>
+
+#include "cabac_res_enc.h"
+#include "hv_cabac.h"
+#include "svdpi.h"
+
+namespace {
+
+using cabac_tb::Block;
+
+constexpr uint64_t kMemBase = 0x2b00000000ull;
+enum Kind { kI4x4 = 0, kI8x8 = 1, kI16x16 = 2, kIpcm = 3 };
+
+struct Mb {
+  int kind = kI4x4;
+  int t8 = 0;
+  int i16 = 0;
+  int prev[16] = {0};
+  int rem[16] = {0};
+  int chroma = 0;
+  int cbp_luma = 0;
+  int cbp_chroma = 0;
+  int qp_delta = 0;
+  int qp = 26;
+  int slice = 0;
+  bool end_of_slice = false;
+  Block blk[27];  // by syntax slot
+  int cbf[27] = {0};
+  uint8_t pcm[384];
+};
+
+struct Slice {
+  int first = 0, count = 0, qp = 26;
+  uint64_t addr = 0, end = 0;
+};
+
+std::mt19937_64 rng;
+uint32_t rnd(uint32_t n) { return n ? (uint32_t)(rng() % n) : 0; }
+
+int width = 1, height = 1, mono = 0, t8_mode = 0, field = 0;
+std::vector<Mb> mbs;
+std::vector<Slice> slices;
+std::vector<uint8_t> mem;
+hv::CabacCtx ctx[hv::CABAC_NUM_CTX];
+int mismatches = 0;
+uint64_t records_checked = 0, blocks_checked = 0;
+
+std::vector<uint8_t> escape(const std::vector<uint8_t>& rbsp) {
+  std::vector<uint8_t> out;
+  int zeros = 0;
+  for (uint8_t b : rbsp) {
+    if (zeros >= 2 && b <= 3) {
+      out.push_back(3);
+      zeros = 0;
+    }
+    out.push_back(b);
+    zeros = b == 0 ? zeros + 1 : 0;
+  }
+  return out;
+}
+
+// luma4x4BlkIdx of block column x and row y
+int blk_at(int x, int y) { return 8 * (y / 2) + 4 * (x / 2) + 2 * (y % 2) + x % 2; }
+
+// neighbour macroblock in the same slice, or null
+const Mb* neighbour(int addr, int dx, int dy) {
+  int x = addr % width + dx, y = addr / width + dy;
+  if (x < 0 || y < 0) return nullptr;
+  int n = y * width + x;
+  if (mbs[n].slice != mbs[addr].slice) return nullptr;
+  return &mbs[n];
+}
+
+// coded_block_flag of a block of a neighbour, by syntax slot, clause 9.3.3.1.1.9
+int nbr_cbf(const Mb* n, int slot) {
+  if (!n) return 1;
+  if (n->kind == kIpcm) return 1;
+  if (slot >= 1 && slot <= 16 && n->t8) return (n->cbp_luma >> ((slot - 1) / 4)) & 1;
+  return n->cbf[slot];
+}
+
+int cbf_inc(int addr, const Mb& m, int slot) {
+  const Mb* left = neighbour(addr, -1, 0);
+  const Mb* above = neighbour(addr, 0, -1);
+  int a, b;
+  if (slot == 0) {
+    a = nbr_cbf(left, 0);
+    b = nbr_cbf(above, 0);
+  } else if (slot <= 16) {
+    int blk = slot - 1, x = (blk & 1) | ((blk >> 1) & 2), y = ((blk >> 1) & 1) | ((blk >> 2) & 2);
+    a = x > 0 ? m.cbf[1 + blk_at(x - 1, y)] : nbr_cbf(left, 1 + blk_at(3, y));
+    b = y > 0 ? m.cbf[1 + blk_at(x, y - 1)] : nbr_cbf(above, 1 + blk_at(x, 3));
+  } else if (slot <= 18) {
+    a = nbr_cbf(left, slot);
+    b = nbr_cbf(above, slot);
+  } else {
+    int base = slot >= 23 ? 23 : 19, i = slot - base, x = i & 1, y = i >> 1;
+    a = x ? m.cbf[slot - 1] : nbr_cbf(left, base + 1 + 2 * y);
+    b = y ? m.cbf[slot - 2] : nbr_cbf(above, base + 2 + x);
+  }
+  return a + 2 * b;
+}
+
+int random_level() {
+  uint32_t r = rnd(100);
+  int mag = r < 60 ? 1 : r < 85 ? 2 + rnd(4) : r < 97 ? 6 + rnd(20) : 26 + rnd(3000);
+  return rnd(2) ? -mag : mag;
+}
+
+Block make_block(int cat) {
+  static const int kMax[6] = {16, 15, 16, 4, 15, 64};
+  Block b;
+  b.cat = cat;
+  b.field = field;
+  b.max_coeff = kMax[cat];
+  b.coef.assign(b.max_coeff, 0);
+  int density = rnd(4);
+  for (int i = 0; i < b.max_coeff && density; ++i)
+    if (density == 3 || rnd(4) < (uint32_t)density) b.coef[i] = random_level();
+  if (cat == 5) {
+    bool any = false;
+    for (int v : b.coef) any = any || v;
+    if (!any) b.coef[rnd(64)] = random_level();
+  }
+  return b;
+}
+
+void encode_mb(hv::CabacEncoder& enc, int addr, int& qp, const Mb* prev) {
+  Mb& m = mbs[addr];
+  const Mb* left = neighbour(addr, -1, 0);
+  const Mb* above = neighbour(addr, 0, -1);
+
+  // mb_type, table 9-36 and clause 9.3.3.1.1.3
+  auto not_nxn = [](const Mb* n) { return n && n->kind != kI4x4 && n->kind != kI8x8; };
+  enc.decision(ctx[3 + not_nxn(left) + not_nxn(above)], m.kind == kI16x16 || m.kind == kIpcm);
+  if (m.kind == kIpcm) {
+    enc.terminate(1);
+    while (!enc.byte_aligned()) enc.put_bits(0, 1);
+    for (int k = 0; k < (mono ? 256 : 384); ++k) enc.put_bits(m.pcm[k], 8);
+    enc.start();
+    m.qp = qp;
+    return;
+  }
+  if (m.kind == kI16x16) {
+    enc.terminate(0);
+    enc.decision(ctx[6], m.cbp_luma != 0);
+    enc.decision(ctx[7], m.cbp_chroma != 0);
+    if (m.cbp_chroma) enc.decision(ctx[8], m.cbp_chroma == 2);
+    enc.decision(ctx[9], m.i16 >> 1);
+    enc.decision(ctx[10], m.i16 & 1);
+  } else {
+    if (t8_mode) {
+      int inc = (left && left->t8) + (above && above->t8);
+      enc.decision(ctx[399 + inc], m.t8);
+    }
+    for (int k = 0; k < (m.t8 ? 4 : 16); ++k) {
+      enc.decision(ctx[68], m.prev[k]);
+      if (!m.prev[k])
+        for (int b = 0; b < 3; ++b) enc.decision(ctx[69], (m.rem[k] >> b) & 1);
+    }
+  }
+  if (!mono) {
+    auto nz = [](const Mb* n) { return n && n->kind != kIpcm && n->chroma != 0; };
+    int c0 = 64 + nz(left) + nz(above);
+    for (int b = 0; b < 3; ++b) {
+      int bit = m.chroma > b;
+      enc.decision(ctx[b == 0 ? c0 : 67], bit);
+      if (!bit) break;
+    }
+  }
+  if (m.kind != kI16x16) {
+    // coded_block_pattern prefix and suffix, clause 9.3.3.1.1.4
+    auto luma_zero = [](const Mb* n, int b8) { return n && n->kind != kIpcm && !((n->cbp_luma >> b8) & 1); };
+    for (int b8 = 0; b8 < 4; ++b8) {
+      int a = (b8 & 1) ? !((m.cbp_luma >> (b8 - 1)) & 1) : luma_zero(left, b8 + 1);
+      int b = (b8 & 2) ? !((m.cbp_luma >> (b8 - 2)) & 1) : luma_zero(above, b8 + 2);
+      enc.decision(ctx[73 + a + 2 * b], (m.cbp_luma >> b8) & 1);
+    }
+    if (!mono) {
+      auto coded = [](const Mb* n, int two) {
+        return n && (n->kind == kIpcm || (two ? n->cbp_chroma == 2 : n->cbp_chroma != 0));
+      };
+      enc.decision(ctx[77 + coded(left, 0) + 2 * coded(above, 0)], m.cbp_chroma != 0);
+      if (m.cbp_chroma) enc.decision(ctx[81 + coded(left, 1) + 2 * coded(above, 1)], m.cbp_chroma == 2);
+    }
+  }
+  bool has_residual = m.kind == kI16x16 || m.cbp_luma || m.cbp_chroma;
+  if (has_residual) {
+    // mb_qp_delta, unary of the mapped value, clause 9.3.3.1.1.5
+    int prev_nz = prev && prev->kind != kIpcm && (prev->kind == kI16x16 || prev->cbp_luma || prev->cbp_chroma) &&
+                  prev->qp_delta != 0;
+    int mapped = m.qp_delta > 0 ? 2 * m.qp_delta - 1 : -2 * m.qp_delta;
+    for (int k = 0; k <= mapped; ++k) enc.decision(ctx[k == 0 ? 60 + prev_nz : k == 1 ? 62 : 63], k < mapped);
+    qp = (qp + m.qp_delta + 52) % 52;
+  } else {
+    m.qp_delta = 0;
+  }
+  m.qp = qp;
+
+  // residual in syntax order
+  for (int slot = 0; slot < 27; ++slot) m.cbf[slot] = 0;
+  for (int slot = 0; slot < 27; ++slot) {
+    bool present;
+    if (slot == 0)
+      present = m.kind == kI16x16;
+    else if (slot <= 16)
+      present = ((m.cbp_luma >> ((slot - 1) / 4)) & 1) && (!m.t8 || (slot - 1) % 4 == 0);
+    else if (slot <= 18)
+      present = !mono && m.cbp_chroma != 0;
+    else
+      present = !mono && m.cbp_chroma == 2;
+    if (!present) continue;
+    Block& b = m.blk[slot];
+    if (b.cat != 5) b.cbf_inc = cbf_inc(addr, m, slot);
+    cabac_tb::encode_block(enc, ctx, b);
+    bool any = false;
+    for (int v : b.coef) any = any || v;
+    m.cbf[slot] = any;
+    if (b.cat == 5)
+      for (int k = 0; k < 4; ++k) m.cbf[slot + k] = 1;
+  }
+}
+
+void random_mb(Mb& m) {
+  uint32_t r = rnd(100);
+  m = Mb();
+  m.kind = r < 8 ? kIpcm : r < 40 ? kI16x16 : (t8_mode && rnd(2)) ? kI8x8 : kI4x4;
+  m.t8 = m.kind == kI8x8;
+  m.i16 = rnd(4);
+  for (int k = 0; k < 16; ++k) {
+    m.prev[k] = rnd(2);
+    m.rem[k] = m.prev[k] ? 0 : rnd(8);
+  }
+  if (m.kind != kI4x4 && m.kind != kI8x8)
+    for (int k = 0; k < 16; ++k) m.prev[k] = m.rem[k] = 0;
+  if (m.t8)
+    for (int k = 4; k < 16; ++k) m.prev[k] = m.rem[k] = 0;
+  m.chroma = mono ? 0 : rnd(4);
+  m.cbp_luma = m.kind == kI16x16 ? (rnd(2) ? 15 : 0) : rnd(16);
+  m.cbp_chroma = mono ? 0 : rnd(3);
+  m.qp_delta = rnd(3) ? 0 : (int)rnd(52) - 26;
+  for (int k = 0; k < 384; ++k) m.pcm[k] = rnd(256);
+  if (m.kind == kIpcm) {
+    m.chroma = m.cbp_luma = m.cbp_chroma = m.qp_delta = 0;
+  }
+  for (int slot = 0; slot < 27; ++slot) {
+    int cat = slot == 0 ? 0 : slot <= 16 ? (m.t8 ? 5 : m.kind == kI16x16 ? 1 : 2) : slot <= 18 ? 3 : 4;
+    m.blk[slot] = make_block(cat);
+  }
+}
+
+int expected_sent(const Mb& m) {
+  int sent = 0;
+  if (m.kind == kIpcm) return mono ? 0xffff : 0x7f8ffff;
+  for (int slot = 0; slot < 27; ++slot) {
+    if (!m.cbf[slot]) continue;
+    int blk = slot == 0 ? 16 : slot <= 16 ? slot - 1 : slot;
+    sent |= 1 << blk;
+  }
+  return sent;
+}
+
+// expected blocks of the macroblock being checked, in output order
+std::vector<std::pair<int, std::vector<int>>> expect_blocks;
+size_t expect_pos = 0;
+
+void build_expected(const Mb& m) {
+  expect_blocks.clear();
+  expect_pos = 0;
+  if (m.kind == kIpcm) {
+    for (int strip = 0; strip < 4; ++strip)
+      for (int col = 0; col < 4; ++col) {
+        std::vector<int> v(16);
+        for (int r = 0; r < 4; ++r)
+          for (int c = 0; c < 4; ++c) v[4 * r + c] = m.pcm[16 * (4 * strip + r) + 4 * col + c];
+        expect_blocks.push_back({blk_at(col, strip), v});
+      }
+    if (!mono)
+      for (int plane = 0; plane < 2; ++plane)
+        for (int strip = 0; strip < 2; ++strip)
+          for (int col = 0; col < 2; ++col) {
+            std::vector<int> v(16);
+            for (int r = 0; r < 4; ++r)
+              for (int c = 0; c < 4; ++c) v[4 * r + c] = m.pcm[256 + 64 * plane + 8 * (4 * strip + r) + 4 * col + c];
+            expect_blocks.push_back({19 + 4 * plane + 2 * strip + col, v});
+          }
+    return;
+  }
+  for (int slot = 0; slot < 27; ++slot) {
+    if (!m.cbf[slot] || (m.t8 && slot >= 1 && slot <= 16 && (slot - 1) % 4)) continue;
+    int want[64];
+    cabac_tb::place_levels(m.blk[slot], want);
+    int blk = slot == 0 ? 16 : slot <= 16 ? slot - 1 : slot;
+    for (int q = 0; q < (m.blk[slot].cat == 5 ? 4 : 1); ++q)
+      expect_blocks.push_back({blk + q, std::vector<int>(want + 16 * q, want + 16 * q + 16)});
+  }
+}
+
+int checking_mb = -1;
+
+}  // namespace
+
+extern "C" {
+
+void tb_seed(int seed) { rng.seed((uint64_t)seed * 0x2545f4914f6cdd1dull + 3); }
+
+int tb_rand(int n) { return (int)rnd((uint32_t)n); }
+
+int tb_mem(long long addr) {
+  uint64_t a = (uint64_t)addr;
+  if (a < kMemBase || a >= kMemBase + mem.size()) return 0;
+  return mem[a - kMemBase];
+}
+
+void tb_new_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, int* slice_count) {
+  width = 1 + rnd(5);
+  height = 1 + rnd(3);
+  mono = rnd(5) == 0;
+  t8_mode = rnd(2);
+  field = rnd(4) == 0;
+  int total = width * height;
+  mbs.assign(total, Mb());
+  slices.clear();
+  for (int first = 0; first < total;) {
+    Slice s;
+    s.first = first;
+    s.count = rnd(3) == 0 ? 1 + rnd(total - first) : total - first;
+    s.qp = rnd(52);
+    first += s.count;
+    slices.push_back(s);
+  }
+  mem.assign(64, 0x5a);
+  for (size_t si = 0; si < slices.size(); ++si) {
+    Slice& s = slices[si];
+    hv::cabac_init_contexts(ctx, 2, 0, s.qp);
+    hv::CabacEncoder enc;
+    enc.start();
+    int qp = s.qp;
+    for (int k = 0; k < s.count; ++k) {
+      int addr = s.first + k;
+      random_mb(mbs[addr]);
+      mbs[addr].slice = (int)si;
+    }
+    for (int k = 0; k < s.count; ++k) {
+      int addr = s.first + k;
+      encode_mb(enc, addr, qp, k ? &mbs[addr - 1] : nullptr);
+      mbs[addr].end_of_slice = k == s.count - 1;
+      enc.terminate(mbs[addr].end_of_slice);
+    }
+    enc.finish();
+    std::vector<uint8_t> rbsp = enc.bytes();
+    int zero_words = rnd(3) == 0 ? 1 + rnd(8) : 0;
+    for (int k = 0; k < zero_words; ++k) {
+      rbsp.push_back(0);
+      rbsp.push_back(0);
+    }
+    std::vector<uint8_t> nal = escape(rbsp);
+    if (zero_words) nal.push_back(3);
+    s.addr = kMemBase + mem.size();
+    mem.insert(mem.end(), nal.begin(), nal.end());
+    s.end = kMemBase + mem.size();
+    mem.resize(mem.size() + 16 + rnd(32), 0xc3);
+  }
+  mem.resize(mem.size() + 256, 0);
+  *w = width;
+  *h = height;
+  *mono_out = mono;
+  *t8_out = t8_mode;
+  *field_out = field;
+  *slice_count = (int)slices.size();
+}
+
+void tb_slice(int k, int* first, int* count, int* qp, long long* addr, long long* end) {
+  *first = slices[k].first;
+  *count = slices[k].count;
+  *qp = slices[k].qp;
+  *addr = (long long)slices[k].addr;
+  *end = (long long)slices[k].end;
+}
+
+int tb_got_block(int addr, int blk, const svBitVecVal* coef) {
+  if (addr != checking_mb) {
+    checking_mb = addr;
+    build_expected(mbs[addr]);
+  }
+  ++blocks_checked;
+  int bad = 0;
+  if (expect_pos >= expect_blocks.size()) {
+    bad = 1;
+  } else {
+    const auto& e = expect_blocks[expect_pos++];
+    if (e.first != blk) bad = 1;
+    for (int p = 0; p < 16; ++p) {
+      int16_t got = (int16_t)((coef[p / 2] >> (16 * (p % 2))) & 0xffff);
+      if (got != e.second[p]) bad = 1;
+    }
+  }
+  if (bad && ++mismatches < 10) {
+    printf("macroblock %d kind %d: block %d not as expected", addr, mbs[addr].kind, blk);
+    if (expect_pos <= expect_blocks.size() && expect_pos > 0) {
+      const auto& e = expect_blocks[expect_pos - 1];
+      printf(", expected block %d:", e.first);
+      for (int p = 0; p < 16; ++p) printf(" %d", e.second[p]);
+    }
+    printf("\n  got:");
+    for (int p = 0; p < 16; ++p) printf(" %d", (int16_t)((coef[p / 2] >> (16 * (p % 2))) & 0xffff));
+    printf("\n");
+  }
+  return bad;
+}
+
+int tb_check_record(int addr, int kind, int t8, int i16, int prev, const svBitVecVal* rem, int chroma, int cbp,
+                    int qp, int sent, int end_of_slice) {
+  const Mb& m = mbs[addr];
+  if (addr != checking_mb) {
+    checking_mb = addr;
+    build_expected(m);
+  }
+  int want_prev = 0, bad = 0;
+  for (int k = 0; k < 16; ++k) {
+    want_prev |= m.prev[k] << k;
+    int got_rem = (int)((((uint64_t)rem[1] << 32) | rem[0]) >> (3 * k)) & 7;
+    if (got_rem != m.rem[k]) bad = 1;
+  }
+  int want_cbp = m.kind == kIpcm ? 0 : (m.cbp_chroma << 4) | m.cbp_luma;
+  if (kind != m.kind || t8 != m.t8 || (m.kind == kI16x16 && i16 != m.i16) || prev != want_prev ||
+      chroma != m.chroma || cbp != want_cbp || qp != m.qp || sent != expected_sent(m) ||
+      end_of_slice != (int)m.end_of_slice || expect_pos != expect_blocks.size())
+    bad = 1;
+  ++records_checked;
+  if (bad && ++mismatches < 10) {
+    printf("macroblock %d: kind %d/%d t8 %d/%d i16 %d/%d prev %x/%x chroma %d/%d cbp %d/%d qp %d/%d sent %x/%x "
+           "end %d/%d blocks %zu/%zu\n",
+           addr, kind, m.kind, t8, m.t8, i16, m.i16, prev, want_prev, chroma, m.chroma, cbp, want_cbp, qp, m.qp,
+           sent, expected_sent(m), end_of_slice, (int)m.end_of_slice, expect_pos, expect_blocks.size());
+  }
+  checking_mb = -1;
+  return bad;
+}
+
+int tb_summary() {
+  printf("%llu macroblocks and %llu blocks checked, %d mismatches\n", (unsigned long long)records_checked,
+         (unsigned long long)blocks_checked, mismatches);
+  return records_checked > 0 && mismatches == 0;
+}
+}

@@ -1,0 +1,341 @@
+// stimulus is driven from initial blocks and DPI results are read whole
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off MULTIDRIVENPROC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDLOOP */
+module tb_cabac_mb;
+  import hv_pkg::*;
+  import hv_cabac_pkg::*;
+
+  import "DPI-C" function void tb_seed(input int seed);
+  import "DPI-C" function int tb_rand(input int n);
+  import "DPI-C" function int tb_mem(input longint addr);
+  import "DPI-C" function void tb_new_picture(
+    output int w,
+    output int h,
+    output int mono,
+    output int t8,
+    output int field,
+    output int slice_count
+  );
+  import "DPI-C" function void tb_slice(
+    input  int     k,
+    output int     first,
+    output int     count,
+    output int     qp,
+    output longint addr,
+    output longint end_addr
+  );
+  import "DPI-C" function int tb_got_block(
+    input int addr,
+    input int blk,
+    input bit [255:0] coef
+  );
+  import "DPI-C" function int tb_check_record(
+    input int addr,
+    input int kind,
+    input int t8,
+    input int i16,
+    input int prev,
+    input bit [47:0] rem,
+    input int chroma,
+    input int cbp,
+    input int qp,
+    input int sent,
+    input int end_of_slice
+  );
+  import "DPI-C" function int tb_summary();
+
+  localparam int unsigned MAX_MBS = 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // bitstream fetch and its memory
+  logic cmd_pic_start = 1'b0;
+  pic_cfg_t cmd_pic_cfg = '0;
+  logic bsf_cmd_idle;
+  logic start_valid = 1'b0;
+  logic start_ready;
+  bsf_start_t start = '0;
+  logic view_valid;
+  bsf_view_t view;
+  logic consume_valid;
+  logic [5:0] consume_bits;
+  logic bsf_mif_rd_req_valid;
+  logic mif_bsf_rd_req_ready = 1'b0;
+  mem_req_t bsf_mif_rd_req;
+  logic mif_bsf_rd_rsp_valid = 1'b0;
+  mem_rdata_t mif_bsf_rd_rsp = '0;
+
+  hv_bsf u_bsf (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_pic_start        (cmd_pic_start),
+      .cmd_pic_cfg          (cmd_pic_cfg),
+      .cmd_eng_clear        (1'b0),
+      .bsf_cmd_idle         (bsf_cmd_idle),
+      .vld_bsf_start_valid  (start_valid),
+      .bsf_vld_start_ready  (start_ready),
+      .vld_bsf_start        (start),
+      .bsf_vld_view_valid   (view_valid),
+      .bsf_vld_view         (view),
+      .vld_bsf_consume_valid(consume_valid),
+      .vld_bsf_consume_bits (consume_bits),
+      .bsf_mif_rd_req_valid (bsf_mif_rd_req_valid),
+      .mif_bsf_rd_req_ready (mif_bsf_rd_req_ready),
+      .bsf_mif_rd_req       (bsf_mif_rd_req),
+      .mif_bsf_rd_rsp_valid (mif_bsf_rd_rsp_valid),
+      .mif_bsf_rd_rsp       (mif_bsf_rd_rsp)
+  );
+
+  int ready_pct = 80;
+  int lat_min = 1;
+  int lat_max = 40;
+  longint pend_addr[$];
+  int pend_len[$];
+  longint pend_due[$];
+  int beat_in_burst = 0;
+
+  always @(negedge clk) mif_bsf_rd_req_ready <= (tb_rand(100) < ready_pct);
+
+  always @(posedge clk) begin
+    if (bsf_mif_rd_req_valid && mif_bsf_rd_req_ready) begin
+      pend_addr.push_back(longint'(bsf_mif_rd_req.addr));
+      pend_len.push_back(int'(bsf_mif_rd_req.len) + 1);
+      pend_due.push_back(cycle + longint'(lat_min + tb_rand(lat_max - lat_min + 1)));
+    end
+  end
+
+  always @(posedge clk) begin
+    mif_bsf_rd_rsp_valid <= 1'b0;
+    if (pend_addr.size() != 0 && pend_due[0] <= cycle) begin
+      mem_rdata_t rsp;
+      longint a;
+      a = pend_addr[0] + longint'(16 * beat_in_burst);
+      for (int b = 0; b < 16; b++) rsp.data[8*b+:8] = 8'(tb_mem(a + b));
+      rsp.error = 1'b0;
+      rsp.last  = (beat_in_burst == pend_len[0] - 1);
+      mif_bsf_rd_rsp <= rsp;
+      mif_bsf_rd_rsp_valid <= 1'b1;
+      if (rsp.last) begin
+        void'(pend_addr.pop_front());
+        void'(pend_len.pop_front());
+        void'(pend_due.pop_front());
+        beat_in_burst = 0;
+      end else begin
+        beat_in_burst++;
+      end
+    end
+  end
+
+  // decoder under test
+  logic cabac_idle;
+  logic slice_valid = 1'b0;
+  logic slice_ready;
+  cabac_slice_t slice = '0;
+  logic slice_done;
+  logic slice_clean;
+  logic slice_error;
+  logic mb_valid = 1'b0;
+  logic mb_ready;
+  cabac_nbr_t mb_nbr = '0;
+  logic cabac_coef_valid;
+  logic coef_cabac_ready = 1'b0;
+  coef_blk_t cabac_coef;
+  logic cabac_mb_valid;
+  logic mb_cabac_ready = 1'b0;
+  cabac_mb_t cabac_mb;
+
+  hv_cabac u_cabac (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cmd_eng_clear          (1'b0),
+      .cabac_idle             (cabac_idle),
+      .slice_valid            (slice_valid),
+      .slice_ready            (slice_ready),
+      .slice                  (slice),
+      .slice_done             (slice_done),
+      .slice_clean            (slice_clean),
+      .slice_error            (slice_error),
+      .bsf_cabac_view_valid   (view_valid),
+      .bsf_cabac_view         (view),
+      .cabac_bsf_consume_valid(consume_valid),
+      .cabac_bsf_consume_bits (consume_bits),
+      .mb_valid               (mb_valid),
+      .mb_ready               (mb_ready),
+      .mb_nbr                 (mb_nbr),
+      .cabac_coef_valid       (cabac_coef_valid),
+      .coef_cabac_ready       (coef_cabac_ready),
+      .cabac_coef             (cabac_coef),
+      .cabac_mb_valid         (cabac_mb_valid),
+      .mb_cabac_ready         (mb_cabac_ready),
+      .cabac_mb               (cabac_mb)
+  );
+
+  int errors = 0;
+  int width = 1;
+  int height = 1;
+  int records = 0;
+  int slice_first = 0;
+  nbr_syn_t nbr_rows[MAX_MBS];
+  longint mb_cycles = 0;
+  longint mb_count = 0;
+
+  always @(negedge clk) begin
+    coef_cabac_ready <= (tb_rand(100) < ready_pct);
+    mb_cabac_ready   <= (tb_rand(100) < ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (cabac_coef_valid && coef_cabac_ready) begin
+      if (tb_got_block(records, int'(cabac_coef.blk), cabac_coef.coef) != 0) errors++;
+    end
+    if (cabac_mb_valid && mb_cabac_ready) begin
+      nbr_syn_t row;
+      if (tb_check_record(
+              records,
+              int'(cabac_mb.kind),
+              int'(cabac_mb.transform_8x8),
+              int'(cabac_mb.i16_mode),
+              int'(cabac_mb.prev_flag),
+              cabac_mb.rem_mode,
+              int'(cabac_mb.chroma_mode),
+              int'(cabac_mb.cbp),
+              int'(cabac_mb.qp_y),
+              int'(cabac_mb.coef_sent),
+              int'(cabac_mb.end_of_slice)
+          ) != 0) begin
+        errors++;
+      end
+      row = '0;
+      row.kind = cabac_mb.kind;
+      row.transform_8x8 = cabac_mb.transform_8x8;
+      row.cbp = cabac_mb.cbp;
+      row.chroma_mode = cabac_mb.chroma_mode;
+      row.cabac.own = cabac_mb.nbr;
+      nbr_rows[records] = row;
+      records++;
+    end
+  end
+
+  // macroblocks of one slice with their neighbours
+  task automatic run_slice(input int first, input int count, input int qp, input longint addr,
+                           input longint end_addr, input int mono, input int t8, input int field);
+    longint t0;
+    @(negedge clk);
+    start = '{mode: BSF_MODE_H264, addr: ADDR_W'(addr), bit_offset: 3'd0, end_addr: ADDR_W'(end_addr)};
+    start_valid = 1'b1;
+    slice = '{
+        slice_type: SLICE_I,
+        cabac_init_idc: 2'd0,
+        slice_qp: QP_W'(qp),
+        transform_8x8_mode: t8[0],
+        mono: mono[0],
+        field: field[0]
+    };
+    slice_valid = 1'b1;
+    @(negedge clk);
+    start_valid = 1'b0;
+    slice_valid = 1'b0;
+    t0 = cycle;
+    for (int k = 0; k < count; k++) begin
+      int mb;
+      int x;
+      int y;
+      mb = first + k;
+      x  = mb % width;
+      y  = mb / width;
+      repeat (tb_rand(3)) @(negedge clk);
+      mb_nbr.left_ok = (x > 0) && (k > 0);
+      mb_nbr.above_ok = (y > 0) && (mb - width >= first);
+      mb_nbr.prev_ok = (k > 0);
+      while (records < mb - width + ((x < width - 1) ? 1 : 0) + 1 && y > 0) @(negedge clk);
+      mb_nbr.above = (y > 0) ? nbr_rows[mb-width] : nbr_syn_t'(tb_rand(1 << 30));
+      // ready only changes at a clock edge, so a high ready here is taken at the next one
+      mb_valid = 1'b1;
+      while (!mb_ready) begin
+        @(negedge clk);
+        if (slice_error || cycle - t0 > 200000) break;
+      end
+      @(negedge clk);
+      mb_valid = 1'b0;
+      if (slice_error) break;
+    end
+    while (!slice_done && !slice_error && cycle - t0 < 400000) @(negedge clk);
+    if (!slice_done) begin
+      $display("ERROR: slice at %0d %s", first, slice_error ? "failed" : "timed out");
+      errors++;
+    end else if (!slice_clean) begin
+      $display("ERROR: slice at %0d ends with data after the stop bit", first);
+      errors++;
+    end
+    mb_cycles += cycle - t0;
+    mb_count += count;
+    while (records < first + count && cycle - t0 < 400000) @(negedge clk);
+  endtask
+
+  task automatic run_picture();
+    int mono;
+    int t8;
+    int field;
+    int slice_count;
+    tb_new_picture(width, height, mono, t8, field, slice_count);
+    records = 0;
+    for (int k = 0; k < slice_count && errors == 0; k++) begin
+      int first;
+      int count;
+      int qp;
+      longint addr;
+      longint end_addr;
+      tb_slice(k, first, count, qp, addr, end_addr);
+      run_slice(first, count, qp, addr, end_addr, mono, t8, field);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_seed(seed);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    cmd_pic_cfg.standard = STD_H264;
+    cmd_pic_start = 1'b1;
+    @(negedge clk);
+    cmd_pic_start = 1'b0;
+
+    for (int p = 0; p < 40 && errors == 0; p++) run_picture();
+
+    ready_pct = 100;
+    lat_max = 4;
+    mb_cycles = 0;
+    mb_count = 0;
+    for (int p = 0; p < 10 && errors == 0; p++) run_picture();
+    $display("intra macroblocks: %0d cycles per macroblock with fast memory", mb_cycles / mb_count);
+
+    if (tb_summary() == 0) errors++;
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDLOOP */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on MULTIDRIVENPROC */
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on PROCASSINIT */

@@ -1,0 +1,98 @@
+// assertions sample the reset synchronously through disable iff, which is harmless
+/* verilator lint_off SYNCASYNCNET */
+module hv_cabac_chk
+  import hv_pkg::*;
+  import hv_cabac_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_eng_clear,
+
+    input logic            cabac_bsf_consume_valid,
+    input logic      [5:0] cabac_bsf_consume_bits,
+    input logic            bsf_cabac_view_valid,
+    input logic            cabac_coef_valid,
+    input logic            coef_cabac_ready,
+    input coef_blk_t       cabac_coef,
+    input logic            cabac_mb_valid,
+    input logic            mb_cabac_ready,
+    input cabac_mb_t       cabac_mb,
+
+    input logic                   engine_step,
+    input bin_kind_e              engine_kind,
+    input logic [CTX_W-1:0]       engine_ctx,
+    input logic [RANGE_W-1:0]     engine_range,
+    input logic                   bits_used_valid,
+    input logic [USED_W-1:0]      bits_used,
+    input logic                   ctx_wr_valid,
+    input logic                   ctx_init_busy,
+    input logic                   job_valid,
+    input logic                   res_busy
+);
+
+  // producers hold their payload until taken
+  a_coef_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      cabac_coef_valid && !coef_cabac_ready |=> cabac_coef_valid && $stable(
+      cabac_coef
+  ));
+  a_mb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      cabac_mb_valid && !mb_cabac_ready |=> cabac_mb_valid && $stable(
+      cabac_mb
+  ));
+
+  // refills take whole views of at most 32 bits
+  a_consume_view :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cabac_bsf_consume_valid |-> bsf_cabac_view_valid && cabac_bsf_consume_bits != '0
+      && cabac_bsf_consume_bits <= 6'd32);
+
+  // the range stays renormalised and a bin never takes more than the initialisation reads
+  a_range :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_range >= RANGE_W'(256));
+  a_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bits_used_valid |-> bits_used <= USED_W'(RANGE_W));
+
+  // decisions name a context of 4:2:0 coding
+  a_ctx_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_kind == BIN_DECISION |-> engine_ctx < CTX_W'(460));
+
+  // no bin is decoded while the contexts are being initialised
+  a_init_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_init_busy |-> !ctx_wr_valid);
+
+  // a residual job starts only on an idle decoder and in a cycle the engine moves
+  a_job_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> !res_busy && engine_step);
+
+endmodule
+
+bind hv_cabac hv_cabac_chk u_hv_cabac_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cmd_eng_clear          (cmd_eng_clear),
+    .cabac_bsf_consume_valid(cabac_bsf_consume_valid),
+    .cabac_bsf_consume_bits (cabac_bsf_consume_bits),
+    .bsf_cabac_view_valid   (bsf_cabac_view_valid),
+    .cabac_coef_valid       (cabac_coef_valid),
+    .coef_cabac_ready       (coef_cabac_ready),
+    .cabac_coef             (cabac_coef),
+    .cabac_mb_valid         (cabac_mb_valid),
+    .mb_cabac_ready         (mb_cabac_ready),
+    .cabac_mb               (cabac_mb),
+    .engine_step            (step),
+    .engine_kind            (u_engine.cur.kind),
+    .engine_ctx             (u_engine.cur.ctx_idx),
+    .engine_range           (u_engine.range),
+    .bits_used_valid        (bits_used_valid),
+    .bits_used              (bits_used),
+    .ctx_wr_valid           (ctx_wr_valid),
+    .ctx_init_busy          (init_busy),
+    .job_valid              (job_valid),
+    .res_busy               (res_busy)
+);
+/* verilator lint_on SYNCASYNCNET */
