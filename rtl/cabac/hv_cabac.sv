@@ -7,6 +7,7 @@ module hv_cabac
     input  logic cmd_eng_clear,
     output logic cabac_idle,
 
+    input  logic         slice_abort,
     input  logic         slice_valid,
     output logic         slice_ready,
     input  cabac_slice_t slice,
@@ -52,7 +53,7 @@ module hv_cabac
   logic drain_clean;
 
   assign slice_ready = (state == ST_IDLE);
-  assign clear = cmd_eng_clear || (slice_valid && slice_ready);
+  assign clear = cmd_eng_clear || slice_abort || (slice_valid && slice_ready);
   assign init_start = slice_valid && slice_ready;
   assign slice_go = (state == ST_INIT) && init_seen && !init_busy;
   assign drain_start = slice_end;
@@ -67,7 +68,7 @@ module hv_cabac
       slice_done <= 1'b0;
       slice_clean <= 1'b0;
       slice_error <= 1'b0;
-    end else if (cmd_eng_clear) begin
+    end else if (cmd_eng_clear || slice_abort) begin
       state <= ST_IDLE;
       init_seen <= 1'b0;
       slice_done <= 1'b0;

@@ -87,7 +87,9 @@ module hv_cabac_mb
   } mb_state_t;
 
   localparam int unsigned LIMIT_W = $clog2(PARSE_MB_CYCLE_LIMIT + 1);
-  localparam logic [5:0] QP_DELTA_BINS = 6'd52;
+  // mb_qp_delta codes 51 (+26) and above 52 (-26) are out of range
+  localparam logic [5:0] QP_DELTA_HIGH = 6'd51;
+  localparam logic [5:0] QP_DELTA_LOW = 6'd52;
 
   mb_state_t cur;
   cabac_slice_t cfg;
@@ -430,7 +432,8 @@ module hv_cabac_mb
           n.index = s.index + 1'b1;
           if (!b) begin
             n.state = ST_RESIDUAL;
-          end else if (s.index == QP_DELTA_BINS) begin
+            n.syntax_error = (s.index == QP_DELTA_HIGH);
+          end else if (s.index == QP_DELTA_LOW) begin
             n.syntax_error = 1'b1;
           end
         end

@@ -269,6 +269,7 @@ int expected_sent(const Mb& m) {
 
 // expected blocks of the macroblock being checked, in output order
 std::vector<std::pair<int, std::vector<int>>> expect_blocks;
+int checking_mb = -1;
 size_t expect_pos = 0;
 
 void build_expected(const Mb& m) {
@@ -303,8 +304,6 @@ void build_expected(const Mb& m) {
   }
 }
 
-int checking_mb = -1;
-
 }  // namespace
 
 extern "C" {
@@ -319,7 +318,16 @@ int tb_mem(long long addr) {
   return mem[a - kMemBase];
 }
 
-void tb_new_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, int* slice_count) {
+// damage 0 writes a correct picture, 1 an mb_qp_delta of +26, 2 random byte errors and 3 a slice
+// cut short. A damaged picture is one slice, and checking stops at the damage.
+int damage = 0;
+bool checking = true;
+
+void tb_new_picture(int damage_kind, int* w, int* h, int* mono_out, int* t8_out, int* field_out,
+                    int* slice_count, int* expect_error) {
+  damage = damage_kind;
+  checking = damage != 2;
+  checking_mb = -1;
   width = 1 + rnd(5);
   height = 1 + rnd(3);
   mono = rnd(5) == 0;
@@ -331,7 +339,7 @@ void tb_new_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, 
   for (int first = 0; first < total;) {
     Slice s;
     s.first = first;
-    s.count = rnd(3) == 0 ? 1 + rnd(total - first) : total - first;
+    s.count = (rnd(3) == 0 && !damage) ? 1 + rnd(total - first) : total - first;
     s.qp = rnd(52);
     first += s.count;
     slices.push_back(s);
@@ -348,6 +356,21 @@ void tb_new_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, 
       random_mb(mbs[addr]);
       mbs[addr].slice = (int)si;
     }
+    if (damage == 1) {
+      // a random macroblock becomes Intra16x16 with the out-of-range delta
+      Mb& m = mbs[s.first + rnd(s.count)];
+      m.kind = kI16x16;
+      m.t8 = 0;
+      m.chroma = mono ? 0 : m.chroma;
+      m.cbp_luma = rnd(2) ? 15 : 0;
+      m.cbp_chroma = mono ? 0 : rnd(3);
+      m.qp_delta = 26;
+      for (int k = 0; k < 16; ++k) m.prev[k] = m.rem[k] = 0;
+      for (int slot = 0; slot < 27; ++slot) {
+        int cat = slot == 0 ? 0 : slot <= 16 ? 1 : slot <= 18 ? 3 : 4;
+        m.blk[slot] = make_block(cat);
+      }
+    }
     for (int k = 0; k < s.count; ++k) {
       int addr = s.first + k;
       encode_mb(enc, addr, qp, k ? &mbs[addr - 1] : nullptr);
@@ -361,8 +384,11 @@ void tb_new_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, 
       rbsp.push_back(0);
       rbsp.push_back(0);
     }
+    if (damage == 2)
+      for (int k = 0, n = 1 + rnd(4); k < n; ++k) rbsp[rnd((uint32_t)rbsp.size())] ^= 1 << rnd(8);
+    if (damage == 3) rbsp.resize(rbsp.size() / 2);
     std::vector<uint8_t> nal = escape(rbsp);
-    if (zero_words) nal.push_back(3);
+    if (zero_words && damage != 3) nal.push_back(3);
     s.addr = kMemBase + mem.size();
     mem.insert(mem.end(), nal.begin(), nal.end());
     s.end = kMemBase + mem.size();
@@ -375,6 +401,7 @@ void tb_new_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, 
   *t8_out = t8_mode;
   *field_out = field;
   *slice_count = (int)slices.size();
+  *expect_error = damage == 1 || damage == 3 ? 1 : damage == 2 ? 2 : 0;
 }
 
 void tb_slice(int k, int* first, int* count, int* qp, long long* addr, long long* end) {
@@ -386,6 +413,7 @@ void tb_slice(int k, int* first, int* count, int* qp, long long* addr, long long
 }
 
 int tb_got_block(int addr, int blk, const svBitVecVal* coef) {
+  if (!checking) return 0;
   if (addr != checking_mb) {
     checking_mb = addr;
     build_expected(mbs[addr]);
@@ -418,6 +446,7 @@ int tb_got_block(int addr, int blk, const svBitVecVal* coef) {
 
 int tb_check_record(int addr, int kind, int t8, int i16, int prev, const svBitVecVal* rem, int chroma, int cbp,
                     int qp, int sent, int end_of_slice) {
+  if (!checking || addr >= (int)mbs.size()) return checking ? 1 : 0;
   const Mb& m = mbs[addr];
   if (addr != checking_mb) {
     checking_mb = addr;

@@ -14,12 +14,14 @@ module tb_cabac_mb;
   import "DPI-C" function int tb_rand(input int n);
   import "DPI-C" function int tb_mem(input longint addr);
   import "DPI-C" function void tb_new_picture(
+    input  int damage,
     output int w,
     output int h,
     output int mono,
     output int t8,
     output int field,
-    output int slice_count
+    output int slice_count,
+    output int expect_error
   );
   import "DPI-C" function void tb_slice(
     input  int     k,
@@ -138,6 +140,7 @@ module tb_cabac_mb;
 
   // decoder under test
   logic cabac_idle;
+  logic slice_abort = 1'b0;
   logic slice_valid = 1'b0;
   logic slice_ready;
   cabac_slice_t slice = '0;
@@ -159,6 +162,7 @@ module tb_cabac_mb;
       .rst_n                  (rst_n),
       .cmd_eng_clear          (1'b0),
       .cabac_idle             (cabac_idle),
+      .slice_abort            (slice_abort),
       .slice_valid            (slice_valid),
       .slice_ready            (slice_ready),
       .slice                  (slice),
@@ -188,6 +192,23 @@ module tb_cabac_mb;
   nbr_syn_t nbr_rows[MAX_MBS];
   longint mb_cycles = 0;
   longint mb_count = 0;
+
+  // slice ends are pulses, held here until the next slice
+  logic done_seen = 1'b0;
+  logic error_seen = 1'b0;
+  logic clean_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (slice_valid && slice_ready) begin
+      done_seen  <= 1'b0;
+      error_seen <= 1'b0;
+    end
+    if (slice_done) begin
+      done_seen  <= 1'b1;
+      clean_seen <= slice_clean;
+    end
+    if (slice_error) error_seen <= 1'b1;
+  end
 
   always @(negedge clk) begin
     coef_cabac_ready <= (tb_rand(100) < ready_pct);
@@ -226,9 +247,23 @@ module tb_cabac_mb;
     end
   end
 
+  // a stall anywhere fails the test
+  longint last_event = 0;
+  always @(posedge clk) begin
+    if (cabac_mb_valid || slice_done || slice_error || slice_valid || cabac_coef_valid) last_event <= cycle;
+    if (cycle - last_event > 300000) begin
+      $display("ERROR %0d: no progress, syntax state %0d, residual phase %0d, engine %0d, bits ready %0d",
+               cycle, u_cabac.u_mb.cur.state, u_cabac.u_res.cur.phase, u_cabac.u_engine.cur.kind,
+               u_cabac.bits_ready);
+      $display("FAIL");
+      $fatal(1);
+    end
+  end
+
   // macroblocks of one slice with their neighbours
   task automatic run_slice(input int first, input int count, input int qp, input longint addr,
-                           input longint end_addr, input int mono, input int t8, input int field);
+                           input longint end_addr, input int mono, input int t8, input int field,
+                           input int expect_error);
     longint t0;
     @(negedge clk);
     start = '{mode: BSF_MODE_H264, addr: ADDR_W'(addr), bit_offset: 3'd0, end_addr: ADDR_W'(end_addr)};
@@ -257,37 +292,55 @@ module tb_cabac_mb;
       mb_nbr.left_ok = (x > 0) && (k > 0);
       mb_nbr.above_ok = (y > 0) && (mb - width >= first);
       mb_nbr.prev_ok = (k > 0);
-      while (records < mb - width + ((x < width - 1) ? 1 : 0) + 1 && y > 0) @(negedge clk);
+      while (records < mb - width + ((x < width - 1) ? 1 : 0) + 1 && y > 0 && !error_seen && !done_seen)
+        @(negedge clk);
       mb_nbr.above = (y > 0) ? nbr_rows[mb-width] : nbr_syn_t'(tb_rand(1 << 30));
       // ready only changes at a clock edge, so a high ready here is taken at the next one
       mb_valid = 1'b1;
       while (!mb_ready) begin
         @(negedge clk);
-        if (slice_error || cycle - t0 > 200000) break;
+        if (error_seen || done_seen || cycle - t0 > 200000) break;
       end
       @(negedge clk);
       mb_valid = 1'b0;
-      if (slice_error) break;
+      if (error_seen || done_seen) break;
     end
-    while (!slice_done && !slice_error && cycle - t0 < 400000) @(negedge clk);
-    if (!slice_done) begin
-      $display("ERROR: slice at %0d %s", first, slice_error ? "failed" : "timed out");
+    // damage can hide the end of the slice, which the picture size then gives
+    while (!done_seen && !error_seen && cycle - t0 < 400000
+        && !(expect_error == 2 && records == first + count && mb_ready)) begin
+      @(negedge clk);
+    end
+    if (expect_error == 2 && !done_seen && !error_seen && records == first + count) begin
+      slice_abort = 1'b1;
+      @(negedge clk);
+      slice_abort = 1'b0;
+      error_seen  = 1'b1;
+    end
+    if (!done_seen && !error_seen) begin
+      $display("ERROR: slice at %0d timed out", first);
       errors++;
-    end else if (!slice_clean) begin
-      $display("ERROR: slice at %0d ends with data after the stop bit", first);
+    end else if (expect_error == 1 && !error_seen) begin
+      $display("ERROR: damaged slice at %0d ended without an error", first);
+      errors++;
+    end else if (expect_error == 0 && (error_seen || !clean_seen)) begin
+      $display("ERROR: slice at %0d %s", first, error_seen ? "failed" : "ends with data after the stop bit");
       errors++;
     end
-    mb_cycles += cycle - t0;
-    mb_count += count;
-    while (records < first + count && cycle - t0 < 400000) @(negedge clk);
+    if (expect_error == 0) begin
+      mb_cycles += cycle - t0;
+      mb_count += count;
+      while (records < first + count && cycle - t0 < 400000) @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
   endtask
 
-  task automatic run_picture();
+  task automatic run_picture(input int damage);
     int mono;
     int t8;
     int field;
     int slice_count;
-    tb_new_picture(width, height, mono, t8, field, slice_count);
+    int expect_error;
+    tb_new_picture(damage, width, height, mono, t8, field, slice_count, expect_error);
     records = 0;
     for (int k = 0; k < slice_count && errors == 0; k++) begin
       int first;
@@ -296,7 +349,7 @@ module tb_cabac_mb;
       longint addr;
       longint end_addr;
       tb_slice(k, first, count, qp, addr, end_addr);
-      run_slice(first, count, qp, addr, end_addr, mono, t8, field);
+      run_slice(first, count, qp, addr, end_addr, mono, t8, field, expect_error);
     end
   endtask
 
@@ -312,13 +365,16 @@ module tb_cabac_mb;
     @(negedge clk);
     cmd_pic_start = 1'b0;
 
-    for (int p = 0; p < 40 && errors == 0; p++) run_picture();
+    for (int p = 0; p < 40 && errors == 0; p++) run_picture(0);
+
+    // out-of-range mb_qp_delta, random damage and slices cut short, each ending the slice
+    for (int p = 0; p < 30 && errors == 0; p++) run_picture(1 + p % 3);
 
     ready_pct = 100;
     lat_max = 4;
     mb_cycles = 0;
     mb_count = 0;
-    for (int p = 0; p < 10 && errors == 0; p++) run_picture();
+    for (int p = 0; p < 10 && errors == 0; p++) run_picture(0);
     $display("intra macroblocks: %0d cycles per macroblock with fast memory", mb_cycles / mb_count);
 
     if (tb_summary() == 0) errors++;
