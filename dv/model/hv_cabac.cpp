@@ -328,6 +328,24 @@ const uint8_t kCabacNextLps[64] = {
     31, 32, 32, 33, 33, 33, 34, 34, 35, 35, 35, 36, 36, 36, 37, 37, 37, 38, 38, 63,
 };
 
+const uint8_t kCabacSig8x8[2][63] = {
+    {
+        0,  1,  2,  3,  4,  5,  5,  4,  4,  3,  3,  4,  4,  4,  5,  5,  4,  4,  4,  4,  3,
+        3,  6,  7,  7,  7,  8,  9,  10, 9,  8,  7,  7,  6,  11, 12, 13, 11, 6,  7,  8,  9,
+        14, 10, 9,  8,  6,  11, 12, 13, 11, 6,  9,  14, 10, 9,  11, 12, 13, 11, 14, 10, 12,
+    },
+    {
+        0,  1,  1,  2,  2,  3,  3,  4,  5,  6,  7,  7,  7,  8,  4,  5,  6,  9,  10, 10, 8,
+        11, 12, 11, 9,  9,  10, 10, 8,  11, 12, 11, 9,  9,  10, 10, 8,  11, 12, 11, 9,  9,
+        10, 10, 8,  13, 13, 9,  9,  10, 10, 8,  13, 13, 9,  9,  10, 10, 14, 14, 14, 14, 14,
+    },
+};
+
+const uint8_t kCabacLast8x8[63] = {
+    0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2,
+    3, 3, 3, 3, 3, 3, 3, 3, 4, 4, 4, 4, 4, 4, 4, 4, 5, 5, 5, 5, 6, 6, 6, 6, 7, 7, 7, 7, 8, 8, 8,
+};
+
 void cabac_init_mn(int ctx_idx, int slice_type, int cabac_init_idc, int& m, int& n) {
   bool intra = slice_type == SLICE_I;
   int idc = cabac_init_idc < 0 ? 0 : cabac_init_idc > 2 ? 2 : cabac_init_idc;
@@ -364,6 +382,7 @@ void cabac_init_contexts(CabacCtx* ctx, int slice_type, int cabac_init_idc, int 
 void CabacDecoder::start() {
   range_ = 510;
   offset_ = br_->u(9);
+  last_bit_ = offset_ & 1;
 }
 
 int CabacDecoder::decision(CabacCtx& ctx) {
@@ -381,16 +400,14 @@ int CabacDecoder::decision(CabacCtx& ctx) {
     bin = ctx.mps;
     if (ctx.state < 62) ++ctx.state;
   }
-  while (range_ < 256) {
-    range_ <<= 1;
-    offset_ = (offset_ << 1) | br_->u1();
-  }
+  renorm();
   return bin;
 }
 
 int CabacDecoder::bypass() {
   ++bins_;
-  offset_ = (offset_ << 1) | br_->u1();
+  last_bit_ = (int)br_->u1();
+  offset_ = (offset_ << 1) | (uint32_t)last_bit_;
   if (offset_ >= range_) {
     offset_ -= range_;
     return 1;
@@ -404,11 +421,16 @@ int CabacDecoder::terminate() {
   ++bins_;
   range_ -= 2;
   if (offset_ >= range_) return 1;
+  renorm();
+  return 0;
+}
+
+void CabacDecoder::renorm() {
   while (range_ < 256) {
     range_ <<= 1;
-    offset_ = (offset_ << 1) | br_->u1();
+    last_bit_ = (int)br_->u1();
+    offset_ = (offset_ << 1) | (uint32_t)last_bit_;
   }
-  return 0;
 }
 
 void CabacEncoder::start() {
@@ -643,7 +665,8 @@ void check_engine(uint32_t seed, int count) {
   expect(dec.terminate() == 1, "end of slice");
   expect(br.bits_consumed() == stop_bit, "decoder stops after the stop bit");
   expect(!br.more_rbsp_data(), "nothing after the stop bit");
-  for (int i = 0; i < 16; ++i) expect(enc_ctx[i].state == dec_ctx[i].state && enc_ctx[i].mps == dec_ctx[i].mps, "context states");
+  for (int i = 0; i < 16; ++i)
+    expect(enc_ctx[i].state == dec_ctx[i].state && enc_ctx[i].mps == dec_ctx[i].mps, "context states");
 }
 
 }  // namespace

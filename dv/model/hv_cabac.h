@@ -36,12 +36,17 @@ class CabacDecoder {
   uint32_t range() const { return range_; }
   uint32_t offset() const { return offset_; }
   uint64_t bins() const { return bins_; }
+  // last bit taken from the reader
+  int last_bit() const { return last_bit_; }
 
  private:
+  void renorm();
+
   BitReader* br_ = nullptr;
   uint32_t range_ = 510;
   uint32_t offset_ = 0;
   uint64_t bins_ = 0;
+  int last_bit_ = 0;
 };
 
 // arithmetic encoding engine, clause 9.3.4.2. The output is RBSP bytes
@@ -84,5 +89,10 @@ int cabac_self_test();
 // rangeTabLPS and the state transitions, clause 9.3.3.2.1
 extern const uint8_t kCabacRangeLps[64][4];
 extern const uint8_t kCabacNextLps[64];
+
+// ctxIdxInc of significant_coeff_flag (frame, field) and
+// last_significant_coeff_flag in 8x8 blocks by levelListIdx, table 9-43
+extern const uint8_t kCabacSig8x8[2][63];
+extern const uint8_t kCabacLast8x8[63];
 
 }  // namespace hv
