@@ -52,8 +52,20 @@ module hv_cabac_bits
   assign ready = !drain_busy && (count >= COUNT_W'(9) || exhausted);
   assign head = buffer[BUF_W-1-:HEAD_W];
 
+  // the rest of the byte holding the stop bit is not checked, libx264 sets its last bit
   logic [COUNT_W-1:0] shift;
-  assign shift = drain_busy ? count : (used_valid ? COUNT_W'(used_bits) : '0);
+  logic [2:0] byte_rest;
+  logic last_bit;
+  assign byte_rest = 3'd0 - bit_pos;
+  always_comb begin
+    if (drain_busy) begin
+      shift = count;
+    end else if (drain_start) begin
+      shift = COUNT_W'(byte_rest);
+    end else begin
+      shift = used_valid ? COUNT_W'(used_bits) : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,6 +76,7 @@ module hv_cabac_bits
       overrun <= 1'b0;
       drain_busy <= 1'b0;
       drain_clean <= 1'b0;
+      last_bit <= 1'b0;
     end else if (clear) begin
       buffer <= '0;
       count <= '0;
@@ -72,6 +85,7 @@ module hv_cabac_bits
       overrun <= 1'b0;
       drain_busy <= 1'b0;
       drain_clean <= 1'b0;
+      last_bit <= 1'b0;
     end else begin
       buffer <= joined << shift;
       count <= (joined_count > shift) ? joined_count - shift : '0;
@@ -84,11 +98,14 @@ module hv_cabac_bits
       if (used_valid && !drain_busy && COUNT_W'(used_bits) > joined_count) begin
         overrun <= 1'b1;
       end
+      if (used_valid && used_bits != '0) begin
+        last_bit <= head[HEAD_W-32'(used_bits)];
+      end
 
       // everything after the last bit of the slice data must be zero
       if (drain_start) begin
         drain_busy  <= 1'b1;
-        drain_clean <= 1'b1;
+        drain_clean <= last_bit;
       end else if (drain_busy) begin
         if (joined != '0) begin
           drain_clean <= 1'b0;

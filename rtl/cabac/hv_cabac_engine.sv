@@ -73,7 +73,7 @@ module hv_cabac_engine
   assign term_range = range - RANGE_W'(2);
   assign term_one = (offset >= term_range);
 
-  // alignment before PCM samples
+  // alignment before PCM samples and before the slice data
   logic [2:0] align_bits;
   logic [7:0] align_mask;
   assign align_bits = 3'd0 - bits_pos;
@@ -133,6 +133,10 @@ module hv_cabac_engine
       end
       BIN_ALIGN: begin
         bin = (bits_head[HEAD_W-1-:8] & align_mask) != '0;
+        bits_used = USED_W'(align_bits);
+      end
+      BIN_ALIGN_ONES: begin
+        bin = (bits_head[HEAD_W-1-:8] & align_mask) != align_mask;
         bits_used = USED_W'(align_bits);
       end
       BIN_RAW8: begin

@@ -42,6 +42,7 @@ module hv_cabac_mb
 
   typedef enum logic [4:0] {
     ST_IDLE,
+    ST_SLICE_ALIGN,
     ST_SLICE_INIT,
     ST_MB_WAIT,
     ST_MB_START,
@@ -216,6 +217,7 @@ module hv_cabac_mb
     logic cond_b;
     req = '{kind: BIN_NONE, ctx: '0};
     unique case (s.state)
+      ST_SLICE_ALIGN: req.kind = BIN_ALIGN_ONES;
       ST_SLICE_INIT, ST_PCM_INIT: req.kind = BIN_INIT;
       ST_TYPE: begin
         req.kind = BIN_DECISION;
@@ -292,6 +294,12 @@ module hv_cabac_mb
     n = s;
     last_mode = (s.index == (s.transform_8x8 ? 6'd3 : 6'd15));
     unique case (s.state)
+      ST_SLICE_ALIGN: begin
+        if (decoded) begin
+          n.syntax_error = b;
+          n.state = ST_SLICE_INIT;
+        end
+      end
       ST_SLICE_INIT: if (decoded) n.state = ST_MB_WAIT;
       ST_MB_WAIT: if (mb_take) n.state = ST_MB_START;
       ST_MB_START: begin
@@ -718,7 +726,7 @@ module hv_cabac_mb
         qp <= slice.slice_qp;
         left <= '0;
         cur <= '0;
-        cur.state <= ST_SLICE_INIT;
+        cur.state <= ST_SLICE_ALIGN;
       end else if (step) begin
         cur <= nxt;
       end
@@ -731,7 +739,7 @@ module hv_cabac_mb
         sent <= '0;
         mb_cycles <= '0;
         pcm_row <= '0;
-      end else if (!(cur.state inside {ST_IDLE, ST_SLICE_INIT, ST_MB_WAIT, ST_RECORD})
+      end else if (!(cur.state inside {ST_IDLE, ST_SLICE_ALIGN, ST_SLICE_INIT, ST_MB_WAIT, ST_RECORD})
           && mb_cycles < LIMIT_W'(PARSE_MB_CYCLE_LIMIT)) begin
         mb_cycles <= mb_cycles + 1'b1;
       end
@@ -758,14 +766,6 @@ module hv_cabac_mb
         out_count <= out_finish ? '0 : out_count + 1'b1;
       end
 
-      // PCM samples
-      if (cur.state == ST_PCM && decoded) begin
-        if (cur.sub == 2'd0) begin
-          strip[{cur.index[5:4], cur.index[3:0]}] <= raw;
-        end else begin
-          strip[{cur.index[4:3], 1'b0, cur.index[2:0]}] <= raw;
-        end
-      end
       if (cur.state == ST_PCM_OUT && out_finish) begin
         pcm_row <= (pcm_row == ((cur.sub == 2'd0) ? 4'd12 : 4'd4)) ? '0 : pcm_row + 4'd4;
       end
@@ -775,6 +775,17 @@ module hv_cabac_mb
         left <= left_next;
         prev_qp_nz <= (cur.kind != MB_IPCM) && (rec.cbp != '0 || cur.kind == MB_I16X16)
             && (qp_delta_bins != 6'd1);
+      end
+    end
+  end
+
+  // PCM samples
+  always_ff @(posedge clk) begin
+    if (cur.state == ST_PCM && decoded) begin
+      if (cur.sub == 2'd0) begin
+        strip[{cur.index[5:4], cur.index[3:0]}] <= raw;
+      end else begin
+        strip[{cur.index[4:3], 1'b0, cur.index[2:0]}] <= raw;
       end
     end
   end

@@ -17,7 +17,8 @@ package hv_cabac_pkg;
     BIN_TERMINATE,
     BIN_INIT,
     BIN_ALIGN,
-    BIN_RAW8
+    BIN_RAW8,
+    BIN_ALIGN_ONES
   } bin_kind_e;
 
   typedef struct packed {

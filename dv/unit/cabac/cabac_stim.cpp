@@ -18,7 +18,7 @@ using cabac_tb::encode_block;
 
 constexpr uint64_t kMemBase = 0x2a00000000ull;
 
-enum Kind { kNone = 0, kDecision = 1, kBypass = 2, kTerminate = 3, kInit = 4, kAlign = 5, kRaw8 = 6, kJob = 7 };
+enum Kind { kNone = 0, kDecision = 1, kBypass = 2, kTerminate = 3, kInit = 4, kAlign = 5, kRaw8 = 6, kJob = 8 };
 
 struct Req {
   int kind = kNone;

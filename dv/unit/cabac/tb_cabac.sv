@@ -54,7 +54,7 @@ module tb_cabac;
   );
   import "DPI-C" function int tb_summary();
 
-  localparam int unsigned KIND_JOB = 7;
+  localparam int unsigned KIND_JOB = 8;
   localparam int unsigned MAX_REQS = 200000;
 
   logic clk = 1'b0;
