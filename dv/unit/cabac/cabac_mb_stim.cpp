@@ -9,6 +9,9 @@
 
 #include "cabac_res_enc.h"
 #include "hv_cabac.h"
+#include "hv_driver.h"
+#include "hv_model.h"
+#include "hv_syntax.h"
 #include "svdpi.h"
 
 namespace {
@@ -268,6 +271,25 @@ int expected_sent(const Mb& m) {
 }
 
 // expected blocks of the macroblock being checked, in output order
+// I pictures of a libx264 clip with the reference model's records
+constexpr uint64_t kClipBase = 0x10000;
+struct ClipBin {
+  int addr, ctx, bin;
+};
+struct ClipPicture {
+  hv::PictureJob job;
+  std::vector<hv::MbRecord> mbs;
+  std::vector<ClipBin> bins;
+};
+size_t clip_bin_pos = 0;
+bool clip_mode = false;
+std::vector<uint8_t> clip;
+std::vector<ClipPicture> clip_pictures;
+size_t clip_next = 0;
+const ClipPicture* clip_pic = nullptr;
+uint32_t clip_seen[27] = {0};
+uint64_t clip_mbs_checked = 0;
+
 std::vector<std::pair<int, std::vector<int>>> expect_blocks;
 int checking_mb = -1;
 size_t expect_pos = 0;
@@ -314,6 +336,7 @@ int tb_rand(int n) { return (int)rnd((uint32_t)n); }
 
 int tb_mem(long long addr) {
   uint64_t a = (uint64_t)addr;
+  if (clip_mode) return a >= kClipBase && a < kClipBase + clip.size() ? clip[a - kClipBase] : 0;
   if (a < kMemBase || a >= kMemBase + mem.size()) return 0;
   return mem[a - kMemBase];
 }
@@ -404,6 +427,132 @@ void tb_new_picture(int damage_kind, int* w, int* h, int* mono_out, int* t8_out,
   *expect_error = damage == 1 || damage == 3 ? 1 : damage == 2 ? 2 : 0;
 }
 
+// reads a clip and keeps its CABAC I frames, returns how many
+int tb_open_clip(const char* path) {
+  FILE* f = fopen(path, "rb");
+  if (!f) return 0;
+  uint8_t buf[65536];
+  size_t n;
+  while ((n = fread(buf, 1, sizeof buf, f)) > 0) clip.insert(clip.end(), buf, buf + n);
+  fclose(f);
+  clip_mode = true;
+  hv::SpanMem mem(clip.data(), clip.size(), kClipBase);
+  hv::H264Driver drv;
+  hv::H264Model model;
+  ClipPicture pic;
+  model.on_mb = [&](const hv::MbRecord& m) { pic.mbs.push_back(m); };
+  model.on_cabac_bin = [&](int addr, int ctx_idx, int bin) { pic.bins.push_back({addr, ctx_idx, bin}); };
+  auto drain = [&]() {
+    while (!drv.events.empty()) {
+      hv::DriverEvent ev = drv.events.front();
+      drv.events.pop_front();
+      if (ev.kind != hv::DriverEvent::DECODE) continue;
+      pic = ClipPicture();
+      pic.job = ev.job;
+      hv::PictureResult r = model.decode_picture(ev.job, mem);
+      bool intra = true;
+      for (const auto& sl : ev.job.slices) intra = intra && sl.slice_type == hv::SLICE_I;
+      if (ev.job.cabac && intra && ev.job.structure == hv::PIC_FRAME && ev.job.chroma <= 1 && !r.parse_error &&
+          r.concealed == 0)
+        clip_pictures.push_back(pic);
+    }
+  };
+  for (const hv::NalUnit& nal : hv::split_annexb(clip.data(), clip.size(), kClipBase)) {
+    drv.push_nal(mem, nal);
+    drain();
+  }
+  drv.flush();
+  drain();
+  return (int)clip_pictures.size();
+}
+
+void tb_clip_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, int* slice_count) {
+  clip_pic = &clip_pictures[clip_next++];
+  clip_bin_pos = 0;
+  const hv::PictureJob& j = clip_pic->job;
+  width = j.width_mbs;
+  height = j.height_mbs;
+  mono = j.chroma == 0;
+  field = 0;
+  checking = true;
+  checking_mb = -1;
+  *w = width;
+  *h = height;
+  *mono_out = mono;
+  *t8_out = j.transform_8x8_mode;
+  *field_out = 0;
+  *slice_count = (int)j.slices.size();
+}
+
+void tb_clip_slice(int k, int* first, int* count, int* qp, long long* addr, int* bit, long long* end) {
+  const std::vector<hv::JobSlice>& sl = clip_pic->job.slices;
+  *first = sl[k].first_mb;
+  *count = (k + 1 < (int)sl.size() ? sl[k + 1].first_mb : clip_pic->job.pic_mbs) - sl[k].first_mb;
+  *qp = sl[k].slice_qp;
+  *addr = (long long)sl[k].data_addr;
+  *bit = sl[k].data_bit;
+  *end = (long long)sl[k].end_addr;
+}
+
+// every bin against the model's, ctxIdx -1 for bypass and 276 for terminate
+int tb_clip_bin(int ctx_idx, int bin) {
+  if (!clip_mode || !clip_pic) return 0;
+  int bad = 0;
+  if (clip_bin_pos >= clip_pic->bins.size()) {
+    bad = 1;
+  } else {
+    const ClipBin& want = clip_pic->bins[clip_bin_pos];
+    bad = want.ctx != ctx_idx || want.bin != bin;
+    if (bad && ++mismatches < 10)
+      printf("clip bin %zu of macroblock %d: ctxIdx %d bin %d, model ctxIdx %d bin %d\n", clip_bin_pos, want.addr,
+             ctx_idx, bin, want.ctx, want.bin);
+  }
+  ++clip_bin_pos;
+  return bad;
+}
+
+// blocks against the model's levels, a block the model lists but the decoder leaves out must be zero
+int clip_block(int addr, int blk, const svBitVecVal* coef) {
+  const hv::MbRecord& m = clip_pic->mbs[addr];
+  int bad = 0;
+  for (int p = 0; p < 16; ++p) {
+    int16_t got = (int16_t)((coef[p / 2] >> (16 * (p % 2))) & 0xffff);
+    int16_t want = (m.coef_sent >> blk) & 1 ? m.coef[blk][p] : 0;
+    if (got != want) bad = 1;
+  }
+  clip_seen[blk] = (uint32_t)addr + 1;
+  ++blocks_checked;
+  if (bad && ++mismatches < 10) {
+    printf("clip macroblock %d kind %d: block %d differs from the model\n  model:", addr, m.kind, blk);
+    for (int p = 0; p < 16; ++p) printf(" %d", (m.coef_sent >> blk) & 1 ? m.coef[blk][p] : 0);
+    printf("\n  got:  ");
+    for (int p = 0; p < 16; ++p) printf(" %d", (int16_t)((coef[p / 2] >> (16 * (p % 2))) & 0xffff));
+    printf("\n");
+  }
+  return bad;
+}
+
+int clip_record(int addr, int kind, int t8, int i16, int chroma, int cbp, int qp, int end_of_slice) {
+  const hv::MbRecord& m = clip_pic->mbs[addr];
+  int bad = 0;
+  for (int blk = 0; blk < 27; ++blk) {
+    if (clip_seen[blk] == (uint32_t)addr + 1 || !((m.coef_sent >> blk) & 1)) continue;
+    for (int p = 0; p < 16; ++p)
+      if (m.coef[blk][p]) bad = 1;
+  }
+  if (kind != m.kind || t8 != (int)m.transform_8x8 || (m.kind == hv::MB_I16X16 && i16 != m.i16_mode) ||
+      (m.kind != hv::MB_IPCM && (chroma != m.chroma_mode || cbp != m.cbp)) || qp != m.qp_y ||
+      end_of_slice != (int)m.last_in_slice)
+    bad = 1;
+  ++records_checked;
+  ++clip_mbs_checked;
+  if (bad && ++mismatches < 10)
+    printf("clip macroblock %d: kind %d/%d t8 %d/%d i16 %d/%d chroma %d/%d cbp %d/%d qp %d/%d end %d/%d\n", addr,
+           kind, m.kind, t8, (int)m.transform_8x8, i16, m.i16_mode, chroma, m.chroma_mode, cbp, m.cbp, qp, m.qp_y,
+           end_of_slice, (int)m.last_in_slice);
+  return bad;
+}
+
 void tb_slice(int k, int* first, int* count, int* qp, long long* addr, long long* end) {
   *first = slices[k].first;
   *count = slices[k].count;
@@ -414,6 +563,7 @@ void tb_slice(int k, int* first, int* count, int* qp, long long* addr, long long
 
 int tb_got_block(int addr, int blk, const svBitVecVal* coef) {
   if (!checking) return 0;
+  if (clip_mode) return clip_block(addr, blk, coef);
   if (addr != checking_mb) {
     checking_mb = addr;
     build_expected(mbs[addr]);
@@ -446,6 +596,7 @@ int tb_got_block(int addr, int blk, const svBitVecVal* coef) {
 
 int tb_check_record(int addr, int kind, int t8, int i16, int prev, const svBitVecVal* rem, int chroma, int cbp,
                     int qp, int sent, int end_of_slice) {
+  if (clip_mode) return clip_record(addr, kind, t8, i16, chroma, cbp, qp, end_of_slice);
   if (!checking || addr >= (int)mbs.size()) return checking ? 1 : 0;
   const Mb& m = mbs[addr];
   if (addr != checking_mb) {
@@ -477,6 +628,9 @@ int tb_check_record(int addr, int kind, int t8, int i16, int prev, const svBitVe
 int tb_summary() {
   printf("%llu macroblocks and %llu blocks checked, %d mismatches\n", (unsigned long long)records_checked,
          (unsigned long long)blocks_checked, mismatches);
+  if (clip_mode)
+    printf("clip: %zu CABAC I pictures, %llu macroblocks compared with the model\n", clip_pictures.size(),
+           (unsigned long long)clip_mbs_checked);
   return records_checked > 0 && mismatches == 0;
 }
 }

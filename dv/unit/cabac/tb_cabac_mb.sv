@@ -50,8 +50,30 @@ module tb_cabac_mb;
     input int end_of_slice
   );
   import "DPI-C" function int tb_summary();
+  import "DPI-C" function int tb_open_clip(input string path);
+  import "DPI-C" function int tb_clip_bin(
+    input int ctx_idx,
+    input int bin
+  );
+  import "DPI-C" function void tb_clip_picture(
+    output int w,
+    output int h,
+    output int mono,
+    output int t8,
+    output int field,
+    output int slice_count
+  );
+  import "DPI-C" function void tb_clip_slice(
+    input  int     k,
+    output int     first,
+    output int     count,
+    output int     qp,
+    output longint addr,
+    output int     bit_offset,
+    output longint end_addr
+  );
 
-  localparam int unsigned MAX_MBS = 64;
+  localparam int unsigned MAX_MBS = 16384;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -247,6 +269,20 @@ module tb_cabac_mb;
     end
   end
 
+  // bins of clips against the model
+  logic clip_run = 1'b0;
+  always @(posedge clk) begin
+    if (clip_run && u_cabac.bin_valid) begin
+      unique case (u_cabac.u_engine.cur.kind)
+        BIN_DECISION: if (tb_clip_bin(int'(u_cabac.u_engine.cur.ctx_idx), int'(u_cabac.bin)) != 0) errors++;
+        BIN_BYPASS: if (tb_clip_bin(-1, int'(u_cabac.bin)) != 0) errors++;
+        BIN_TERMINATE: if (tb_clip_bin(276, int'(u_cabac.bin)) != 0) errors++;
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // a stall anywhere fails the test
   longint last_event = 0;
   always @(posedge clk) begin
@@ -262,11 +298,19 @@ module tb_cabac_mb;
 
   // macroblocks of one slice with their neighbours
   task automatic run_slice(input int first, input int count, input int qp, input longint addr,
-                           input longint end_addr, input int mono, input int t8, input int field,
-                           input int expect_error);
+                           input int bit_offset, input longint end_addr, input int mono, input int t8,
+                           input int field, input int expect_error);
     longint t0;
+    longint t_mb;
+    longint limit;
     @(negedge clk);
-    start = '{mode: BSF_MODE_H264, addr: ADDR_W'(addr), bit_offset: 3'd0, end_addr: ADDR_W'(end_addr)};
+    limit = 400000 + 10000 * longint'(count);
+    start = '{
+        mode: BSF_MODE_H264,
+        addr: ADDR_W'(addr),
+        bit_offset: 3'(bit_offset),
+        end_addr: ADDR_W'(end_addr)
+    };
     start_valid = 1'b1;
     slice = '{
         slice_type: SLICE_I,
@@ -297,16 +341,17 @@ module tb_cabac_mb;
       mb_nbr.above = (y > 0) ? nbr_rows[mb-width] : nbr_syn_t'(tb_rand(1 << 30));
       // ready only changes at a clock edge, so a high ready here is taken at the next one
       mb_valid = 1'b1;
+      t_mb = cycle;
       while (!mb_ready) begin
         @(negedge clk);
-        if (error_seen || done_seen || cycle - t0 > 200000) break;
+        if (error_seen || done_seen || cycle - t_mb > 200000) break;
       end
       @(negedge clk);
       mb_valid = 1'b0;
       if (error_seen || done_seen) break;
     end
     // damage can hide the end of the slice, which the picture size then gives
-    while (!done_seen && !error_seen && cycle - t0 < 400000
+    while (!done_seen && !error_seen && cycle - t0 < limit
         && !(expect_error == 2 && records == first + count && mb_ready)) begin
       @(negedge clk);
     end
@@ -323,13 +368,14 @@ module tb_cabac_mb;
       $display("ERROR: damaged slice at %0d ended without an error", first);
       errors++;
     end else if (expect_error == 0 && (error_seen || !clean_seen)) begin
-      $display("ERROR: slice at %0d %s", first, error_seen ? "failed" : "ends with data after the stop bit");
+      if (error_seen) $display("ERROR: slice at %0d failed", first);
+      else $display("ERROR: slice at %0d ends with data after the stop bit", first);
       errors++;
     end
     if (expect_error == 0) begin
       mb_cycles += cycle - t0;
       mb_count += count;
-      while (records < first + count && cycle - t0 < 400000) @(negedge clk);
+      while (records < first + count && cycle - t0 < limit) @(negedge clk);
     end
     repeat (4) @(negedge clk);
   endtask
@@ -349,11 +395,42 @@ module tb_cabac_mb;
       longint addr;
       longint end_addr;
       tb_slice(k, first, count, qp, addr, end_addr);
-      run_slice(first, count, qp, addr, end_addr, mono, t8, field, expect_error);
+      run_slice(first, count, qp, addr, 0, end_addr, mono, t8, field, expect_error);
+    end
+  endtask
+
+  // every CABAC I picture of a clip against the reference model
+  task automatic run_clip(input string path);
+    int pictures;
+    pictures = tb_open_clip(path);
+    clip_run = 1'b1;
+    if (pictures == 0) begin
+      $display("ERROR: no CABAC I picture in %s", path);
+      errors++;
+    end
+    for (int p = 0; p < pictures && errors == 0; p++) begin
+      int mono;
+      int t8;
+      int field;
+      int slice_count;
+      tb_clip_picture(width, height, mono, t8, field, slice_count);
+      records = 0;
+      for (int k = 0; k < slice_count && errors == 0; k++) begin
+        int first;
+        int count;
+        int qp;
+        longint addr;
+        int bit_offset;
+        longint end_addr;
+        tb_clip_slice(k, first, count, qp, addr, bit_offset, end_addr);
+        while (records < first) @(negedge clk);
+        run_slice(first, count, qp, addr, bit_offset, end_addr, mono, t8, field, 0);
+      end
     end
   endtask
 
   initial begin
+    string clip_path;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_seed(seed);
@@ -364,6 +441,17 @@ module tb_cabac_mb;
     cmd_pic_start = 1'b1;
     @(negedge clk);
     cmd_pic_start = 1'b0;
+
+    if ($value$plusargs("clip=%s", clip_path)) begin
+      run_clip(clip_path);
+      if (tb_summary() == 0) errors++;
+      if (errors != 0) begin
+        $display("FAIL: %0d errors", errors);
+        $fatal(1);
+      end
+      $display("PASS");
+      $finish;
+    end
 
     for (int p = 0; p < 40 && errors == 0; p++) run_picture(0);
 
