@@ -299,6 +299,172 @@ write burst (``mif_cmd_fence_error``), and ``mif_cmd_idle`` when no
 transaction is outstanding and no burst is partly sent. While
 ``cmd_mif_drain`` is high it accepts no new client request.
 
+CABAC
+-----
+
+hv_cabac decodes the slice data of CABAC slices. It is made of an
+arithmetic decoding engine (``hv_cabac_engine``), a bit buffer in front of
+hv_bsf (``hv_cabac_bits``), the context memory (``hv_cabac_ctx``), a
+residual block decoder (``hv_cabac_res``) and the macroblock syntax machine
+(``hv_cabac_mb``). I slices are decoded today. P and B syntax elements and
+the connection into the parse stage beside hv_vld are not built yet, so
+hv_cabac delivers its own macroblock record (``cabac_mb_t``) and takes its
+neighbours from its client.
+
+Engine
+~~~~~~
+
+The engine decodes one bin per cycle. It holds ``codIRange``,
+``codIOffset`` and the bin in flight, which is a request (``bin_req_t``)
+of one of the kinds below together with its context, already looked up.
+
+=================== =========================================================
+Kind                Work
+=================== =========================================================
+``BIN_DECISION``    DecodeDecision with the named context
+``BIN_BYPASS``      DecodeBypass
+``BIN_TERMINATE``   DecodeTerminate
+``BIN_INIT``        initialisation of the engine, 9 bits read
+``BIN_ALIGN``       skip to a byte boundary, the bin is 1 when a skipped bit is 1
+``BIN_ALIGN_ONES``  skip to a byte boundary, the bin is 1 when a skipped bit is 0
+``BIN_RAW8``        read 8 bits, returned on ``raw``
+``BIN_NONE``        nothing in flight
+=================== =========================================================
+
+A client drives the engine with ``next_req[1:0]``, the request of the next
+bin for each value of the bin decoded in the current cycle. Each cycle the
+engine reads the contexts of both requests, looks up their rangeTabLPS rows
+and successor states, and the decoded bin selects one of them. A client
+therefore keeps its state for the bin in flight and computes both possible
+successors of that state every cycle. ``step`` is high when the engine moves
+on (a bin decoded or nothing in flight), and the client advances only with
+it. When a candidate names the context that the current bin writes back,
+the updated state is forwarded. ``codIRange`` minus rLPS is formed for all
+four values of ``qCodIRangeIdx`` and compared with ``codIOffset`` in
+parallel, and renormalisation shifts by the table's count for an LPS and
+by at most one for an MPS.
+
+The residual decoder and the syntax machine share the engine. The
+residual decoder owns it from a job's first bin to its last, and the
+syntax machine issues no bin meanwhile. Inside a coefficient block
+(significance map, coeff_abs_level_minus1 and signs) one bin is decoded
+every cycle as long as the bit buffer holds at least 9 bits. A block costs
+two further cycles for its hand-over, and a decoded block is then sent in
+one cycle per 4x4 block.
+
+Bit buffer
+~~~~~~~~~~
+
+The buffer holds 64 bits. It consumes whole words of 32 bits from hv_bsf
+while it holds at most 32, or the remaining bits when
+``bits_left_exact`` gives fewer, so hv_bsf's consume loop is not in the
+bin loop. The engine uses at most 9 bits a cycle and waits while fewer are
+held, unless the data has ended. Past the end the buffer reads as zeros and
+a bit used there sets ``overrun``.
+
+After end_of_slice_flag equal to 1 the buffer checks the rest of the NAL
+unit. The last bit the engine read must be 1 (the rbsp_stop_one_bit), the
+remaining bits of its byte are not checked, and every later bit must be
+zero, which accepts cabac_zero_words. The check consumes 32 bits a cycle.
+
+Contexts
+~~~~~~~~
+
+The 460 contexts of 4:2:0 coding (ctxIdx 0 to 459, frame and field
+significance tables included) are flops of 7 bits (``pStateIdx`` and
+``valMPS``). At a slice start they are initialised from SliceQPY and
+cabac_init_idc (or the I table) eight at a time from the constant m,n
+tables in ``hv_cabac_tbl_pkg``, which ``scripts/gen_cabac_tables.py``
+generates. A slice start takes 60 cycles.
+
+Syntax machine
+~~~~~~~~~~~~~~
+
+The syntax machine decodes cabac_alignment_one_bit, the engine
+initialisation and then, per macroblock, mb_type of I slices,
+transform_size_8x8_flag, prev_intra4x4_pred_mode_flag and
+rem_intra4x4_pred_mode (or the 8x8 forms), intra_chroma_pred_mode,
+coded_block_pattern, mb_qp_delta, the residual blocks in syntax order and
+end_of_slice_flag. An I_PCM macroblock is read through the same engine
+with ``BIN_ALIGN`` and 384 (256 in monochrome) ``BIN_RAW8`` bins, and the
+engine is initialised again after the samples. The ctxIdxInc of each
+element follows clause 9.3.3.1.1 of ITU-T H.264. The left neighbour is the
+previous macroblock's own state, and the upper one comes from the
+``nbr_syn_t`` record of the macroblock above.
+
+Interface
+~~~~~~~~~
+
+=========================== ====== =================================================
+Port                        Dir.   Use
+=========================== ====== =================================================
+``slice_valid``, ``_ready`` in/out start of a slice with ``cabac_slice_t``
+``slice_abort``             in     ends the slice at once, for example at the
+                                   picture's last macroblock
+``slice_done``              out    pulse after end_of_slice_flag equal to 1 and
+                                   the check of the rest of the NAL unit
+``slice_clean``             out    with ``slice_done``, the rest of the NAL unit
+                                   was as required
+``slice_error``             out    pulse on a syntax error, the slice is over
+``bsf_cabac_view*``,        in/out view and consume of hv_bsf
+``cabac_bsf_consume*``
+``mb_valid``, ``_ready``    in/out next macroblock with ``cabac_nbr_t`` (upper
+                                   record, availability of the upper, left and
+                                   previous macroblock)
+``cabac_coef_valid``,       out/in ``coef_blk_t`` blocks of the macroblock, in the
+``coef_cabac_ready``               order and layout of hv_vld
+``cabac_mb_valid``,         out/in ``cabac_mb_t`` after the last block
+``mb_cabac_ready``
+=========================== ====== =================================================
+
+The client starts hv_bsf at the slice entry's data address and bit offset
+together with ``slice_valid``. Only coded blocks are sent, an 8x8 block as
+four 4x4 blocks. I_PCM samples are sent as levels in blocks 0 to 15 and 19
+to 26. ``cabac_mb_t`` carries the syntax of the macroblock as decoded (the
+prediction mode flags and remainders, not the derived modes), QPY after
+mb_qp_delta, the masks of sent blocks and of coded_block_flag by block
+index, end_of_slice_flag and the ``nbr_cabac_t`` fields that the client
+writes into the macroblock's upper-row record.
+
+Upper-row fields
+~~~~~~~~~~~~~~~~
+
+The ``cabac`` field of ``nbr_syn_t`` holds two ``nbr_cabac_t`` records,
+``own`` for the macroblock and ``pair_top`` for the top macroblock of an
+MBAFF pair, written by the bottom one.
+
+======================= ======= ================================================
+Field                   Bits    Content
+======================= ======= ================================================
+``skip``                1       P_Skip or B_Skip
+``direct_16x16``        1       B_Skip or B_Direct_16x16
+``chroma_pred_nz``      1       intra other than I_PCM with a chroma mode other
+                                than DC
+``luma_dc_cbf``         1       coded_block_flag of the Intra16x16 DC block
+``chroma_dc_cbf``       2       coded_block_flag of the Cb and Cr DC blocks
+``luma_cbf``            4       coded_block_flag of the bottom 4x4 blocks, left
+                                to right, the CBP bit for 8x8 blocks
+``cb_ac_cbf``,          2 + 2   coded_block_flag of the bottom chroma AC blocks
+``cr_ac_cbf``
+``ref_gt0``             2 x 2   ref_idx above 0 per list and bottom 8x8 block
+``abs_mvd``             96      absolute mvd per list, bottom 4x4 column and
+                                component, saturated at 63
+======================= ======= ================================================
+
+I_PCM sets every coded_block_flag field. The inter fields are zero until P
+and B slices are decoded.
+
+Errors
+~~~~~~
+
+A slice ends with ``slice_error`` on a cabac_alignment_one_bit of 0, a
+pcm_alignment_zero_bit of 1, an mb_qp_delta outside -26 to 25, a
+coeff_abs_level_minus1 whose Exp-Golomb suffix has more than 14 leading
+ones, a read past the end of the NAL unit, or a macroblock that takes more than the parse stage's limit
+of cycles (``PARSE_MB_CYCLE_LIMIT``). Note that conforming libx264
+macroblocks at QP 4 and below can need more than 4,096 bins, so this limit
+rejects them.
+
 Errors in the pipeline
 ----------------------
 
