@@ -325,9 +325,9 @@ def renorm_shift(value):
     return shift
 
 
-def packed(values, width):
+def packed(values, width, indent=4):
     # highest index first, so that index 0 is the least significant element
-    return ",\n".join(f"    {width}'d{v}" for v in reversed(values))
+    return ",\n".join(" " * indent + f"{width}'d{v}" for v in reversed(values))
 
 
 def mn_word(pair):
@@ -352,7 +352,10 @@ def array(name, width, dims, rows):
     out = [f"  localparam logic {dims}[{width - 1}:0] {name} = {{"]
     body = []
     for row in reversed(rows):
-        body.append("    {" + ", ".join(f"{width}'d{v}" for v in reversed(row)) + "}")
+        line = "    {" + ", ".join(f"{width}'d{v}" for v in reversed(row)) + "}"
+        if len(line) + 1 > 100:
+            line = "    {\n" + packed(row, width, 6) + "\n    }"
+        body.append(line)
     out.append(",\n".join(body))
     out.append("  };")
     return out
@@ -375,7 +378,7 @@ def main():
     ]
     tables = []
     for table in (INIT_IDC0, INIT_IDC1, INIT_IDC2, INIT_I):
-        tables.append("  {\n" + packed([mn_word(p) for p in table], 16) + "\n  }")
+        tables.append("    {\n" + packed([mn_word(p) for p in table], 16, 6) + "\n    }")
     lines.append(",\n".join(reversed(tables)))
     lines.append("  };")
     lines.append("")

@@ -2,8 +2,8 @@ module hv_cabac_bits
   import hv_pkg::*;
   import hv_cabac_pkg::*;
 #(
-    localparam int unsigned BUF_W = 64,
-    localparam int unsigned WORD_W = 32,
+    localparam int unsigned BUF_W   = 64,
+    localparam int unsigned WORD_W  = 32,
     localparam int unsigned COUNT_W = $clog2(BUF_W + 1)
 ) (
     input logic clk,
@@ -88,10 +88,10 @@ module hv_cabac_bits
       last_bit <= 1'b0;
     end else begin
       buffer <= joined << shift;
-      count <= (joined_count > shift) ? joined_count - shift : '0;
+      count  <= (joined_count > shift) ? joined_count - shift : '0;
       if (!pos_known && take) begin
         pos_known <= 1'b1;
-        bit_pos <= view.bit_pos + 3'(shift);
+        bit_pos   <= view.bit_pos + 3'(shift);
       end else begin
         bit_pos <= bit_pos + 3'(shift);
       end

@@ -7,17 +7,17 @@ module hv_cabac_ctx
     input logic rst_n,
     input logic clear,
 
-    input  logic                  init_start,
-    input  slice_type_e           init_slice_type,
-    input  logic        [    1:0] init_idc,
+    input  logic                   init_start,
+    input  slice_type_e            init_slice_type,
+    input  logic        [     1:0] init_idc,
     input  logic        [QP_W-1:0] init_qp,
-    output logic                  init_busy,
+    output logic                   init_busy,
 
-    input  logic       [1:0][CTX_W-1:0] rd_idx,
-    output ctx_state_t [1:0]            rd_state,
-    input  logic                        wr_valid,
-    input  logic       [CTX_W-1:0]      wr_idx,
-    input  ctx_state_t                  wr_state
+    input  logic       [      1:0][CTX_W-1:0] rd_idx,
+    output ctx_state_t [      1:0]            rd_state,
+    input  logic                              wr_valid,
+    input  logic       [CTX_W-1:0]            wr_idx,
+    input  ctx_state_t                        wr_state
 );
 
   localparam int unsigned LANES = 8;
@@ -54,7 +54,7 @@ module hv_cabac_ctx
       calc_group <= '0;
     end else if (clear) begin
       fetch_valid <= 1'b0;
-      calc_valid <= 1'b0;
+      calc_valid  <= 1'b0;
     end else if (init_start) begin
       table_sel <= (init_slice_type == SLICE_I) ? 2'd3 : init_idc;
       qp <= (init_qp > QP_W'(51)) ? QP_W'(51) : init_qp;

@@ -5,18 +5,18 @@ module hv_cabac_engine
     input logic rst_n,
     input logic clear,
 
-    input  bin_req_t [1:0] next_req,
-    output logic           step,
-    output logic           bin_valid,
-    output logic           bin,
-    output logic     [7:0] raw,
-    output bin_kind_e      cur_kind,
+    input  bin_req_t  [1:0] next_req,
+    output logic            step,
+    output logic            bin_valid,
+    output logic            bin,
+    output logic      [7:0] raw,
+    output bin_kind_e       cur_kind,
 
-    output logic       [1:0][CTX_W-1:0] ctx_rd_idx,
-    input  ctx_state_t [1:0]            ctx_rd_state,
-    output logic                        ctx_wr_valid,
-    output logic       [CTX_W-1:0]      ctx_wr_idx,
-    output ctx_state_t                  ctx_wr_state,
+    output logic       [      1:0][CTX_W-1:0] ctx_rd_idx,
+    input  ctx_state_t [      1:0]            ctx_rd_state,
+    output logic                              ctx_wr_valid,
+    output logic       [CTX_W-1:0]            ctx_wr_idx,
+    output ctx_state_t                        ctx_wr_state,
 
     input  logic              bits_ready,
     input  logic [HEAD_W-1:0] bits_head,
@@ -50,7 +50,7 @@ module hv_cabac_engine
 
   always_comb begin
     for (int q = 0; q < 4; q++) begin
-      range_mps[q] = range - RANGE_W'(cur.info.range_lps[q]);
+      range_mps[q]   = range - RANGE_W'(cur.info.range_lps[q]);
       offset_diff[q] = {1'b0, offset} - {1'b0, range_mps[q]};
     end
   end
@@ -98,13 +98,13 @@ module hv_cabac_engine
       BIN_DECISION: begin
         bin = cur.info.ctx.mps ^ lps;
         if (lps) begin
-          range_next = RANGE_W'({1'b0, lps_range} << lps_shift);
+          range_next  = RANGE_W'({1'b0, lps_range} << lps_shift);
           offset_next = lps_offset;
-          bits_used = USED_W'(lps_shift);
+          bits_used   = USED_W'(lps_shift);
         end else if (!mps_range[RANGE_W-1]) begin
-          range_next = {mps_range[RANGE_W-2:0], 1'b0};
+          range_next  = {mps_range[RANGE_W-2:0], 1'b0};
           offset_next = {offset[RANGE_W-2:0], bits_head[HEAD_W-1]};
-          bits_used = USED_W'(1);
+          bits_used   = USED_W'(1);
         end else begin
           range_next = mps_range;
         end
@@ -118,18 +118,18 @@ module hv_cabac_engine
         bin = term_one;
         if (!term_one) begin
           if (!term_range[RANGE_W-1]) begin
-            range_next = {term_range[RANGE_W-2:0], 1'b0};
+            range_next  = {term_range[RANGE_W-2:0], 1'b0};
             offset_next = {offset[RANGE_W-2:0], bits_head[HEAD_W-1]};
-            bits_used = USED_W'(1);
+            bits_used   = USED_W'(1);
           end else begin
             range_next = term_range;
           end
         end
       end
       BIN_INIT: begin
-        range_next = RANGE_W'(510);
+        range_next  = RANGE_W'(510);
         offset_next = bits_head[HEAD_W-1-:RANGE_W];
-        bits_used = USED_W'(RANGE_W);
+        bits_used   = USED_W'(RANGE_W);
       end
       BIN_ALIGN: begin
         bin = (bits_head[HEAD_W-1-:8] & align_mask) != '0;

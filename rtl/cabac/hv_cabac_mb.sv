@@ -18,14 +18,14 @@ module hv_cabac_mb
     input  logic           bin,
     input  logic     [7:0] raw,
 
-    output logic                         job_valid,
-    output res_job_t                     job,
-    input  logic                         res_busy,
-    input  bin_req_t [1:0]               res_req,
-    input  logic                         res_done,
-    input  logic                         res_coded,
-    input  logic                         res_error,
-    input  logic     [63:0][COEF_W-1:0]  res_levels,
+    output logic                        job_valid,
+    output res_job_t                    job,
+    input  logic                        res_busy,
+    input  bin_req_t [ 1:0]             res_req,
+    input  logic                        res_done,
+    input  logic                        res_coded,
+    input  logic                        res_error,
+    input  logic     [63:0][COEF_W-1:0] res_levels,
 
     output logic      blk_valid,
     input  logic      blk_ready,
@@ -113,8 +113,8 @@ module hv_cabac_mb
   side_t left;
   side_t left_next;
   side_t above_in;
-  logic prev_ok;
-  logic prev_qp_nz;
+  logic  prev_ok;
+  logic  prev_qp_nz;
 
   assign above_in = '{
           ok: mb_nbr.above_ok,
@@ -159,7 +159,8 @@ module hv_cabac_mb
   endfunction
 
   // coded_block_flag ctxIdxInc of a syntax slot
-  function automatic logic [1:0] cbf_inc(input logic [4:0] slot, input logic [NUM_COEF_BLKS-1:0] flags);
+  function automatic logic [1:0] cbf_inc(input logic [4:0] slot,
+                                         input logic [NUM_COEF_BLKS-1:0] flags);
     logic cond_a;
     logic cond_b;
     logic [3:0] b;
@@ -177,12 +178,12 @@ module hv_cabac_mb
       x = {b[2], b[0]};
       y = {b[3], b[1]};
       if (x != 2'd0) begin
-        cond_a = flags[5'd1+5'(blk_at(x - 1'b1, y))];
+        cond_a = flags[5'd1+5'(blk_at(x-1'b1, y))];
       end else if (left.ok) begin
         cond_a = (left.kind == MB_IPCM) || left.luma_cbf[y];
       end
       if (y != 2'd0) begin
-        cond_b = flags[5'd1+5'(blk_at(x, y - 1'b1))];
+        cond_b = flags[5'd1+5'(blk_at(x, y-1'b1))];
       end else if (above.ok) begin
         cond_b = (above.kind == MB_IPCM) || above.luma_cbf[x];
       end
@@ -221,7 +222,7 @@ module hv_cabac_mb
       ST_SLICE_INIT, ST_PCM_INIT: req.kind = BIN_INIT;
       ST_TYPE: begin
         req.kind = BIN_DECISION;
-        req.ctx = CTX_W'(3) + CTX_W'(not_nxn(left)) + CTX_W'(not_nxn(above));
+        req.ctx  = CTX_W'(3) + CTX_W'(not_nxn(left)) + CTX_W'(not_nxn(above));
       end
       ST_TYPE_PCM, ST_END: req.kind = BIN_TERMINATE;
       ST_TYPE_LUMA: req = '{kind: BIN_DECISION, ctx: CTX_W'(6)};
@@ -238,8 +239,8 @@ module hv_cabac_mb
       ST_REM_MODE: req = '{kind: BIN_DECISION, ctx: CTX_W'(69)};
       ST_CHROMA_MODE: begin
         req.kind = BIN_DECISION;
-        req.ctx = (s.index == '0) ? CTX_W'(64) + CTX_W'(chroma_nz(left)) + CTX_W'(chroma_nz(above))
-            : CTX_W'(67);
+        req.ctx = (s.index == '0) ?
+            CTX_W'(64) + CTX_W'(chroma_nz(left)) + CTX_W'(chroma_nz(above)) : CTX_W'(67);
       end
       ST_CBP_LUMA: begin
         b8 = s.index[1:0];
@@ -248,10 +249,10 @@ module hv_cabac_mb
         req = '{kind: BIN_DECISION, ctx: CTX_W'(73) + CTX_W'({cond_b, cond_a})};
       end
       ST_CBP_CHROMA: begin
-        cond_a = chroma_coded(left, s.index[0]);
-        cond_b = chroma_coded(above, s.index[0]);
+        cond_a   = chroma_coded(left, s.index[0]);
+        cond_b   = chroma_coded(above, s.index[0]);
         req.kind = BIN_DECISION;
-        req.ctx = CTX_W'(77) + (s.index[0] ? CTX_W'(4) : CTX_W'(0)) + CTX_W'({cond_b, cond_a});
+        req.ctx  = CTX_W'(77) + (s.index[0] ? CTX_W'(4) : CTX_W'(0)) + CTX_W'({cond_b, cond_a});
       end
       ST_QP_DELTA: begin
         req.kind = BIN_DECISION;
@@ -305,7 +306,7 @@ module hv_cabac_mb
       ST_MB_START: begin
         n = '0;
         n.state = ST_TYPE;
-        n.kind  = MB_I4X4;
+        n.kind = MB_I4X4;
       end
       ST_TYPE: begin
         if (decoded) begin
@@ -570,8 +571,8 @@ module hv_cabac_mb
     out_last = '0;
     if (cur.state == ST_RES_OUT) begin
       blk_valid = res_coded;
-      out_last = cur.transform_8x8 && slot >= 5'd1 && slot <= 5'd16 ? 2'd3 : 2'd0;
-      blk.coef = res_levels[16*out_count+:16];
+      out_last  = cur.transform_8x8 && slot >= 5'd1 && slot <= 5'd16 ? 2'd3 : 2'd0;
+      blk.coef  = res_levels[16*out_count+:16];
       if (slot == 5'd0) begin
         blk.blk = BLK_IDX_W'(BLK_LUMA_DC);
       end else if (slot <= 5'd16) begin
@@ -581,7 +582,7 @@ module hv_cabac_mb
       end
     end else if (cur.state == ST_PCM_OUT) begin
       blk_valid = 1'b1;
-      out_last = (cur.sub == 2'd0) ? 2'd3 : 2'd1;
+      out_last  = (cur.sub == 2'd0) ? 2'd3 : 2'd1;
       for (int row = 0; row < 4; row++) begin
         for (int column = 0; column < 4; column++) begin
           blk.coef[4*row+column] = COEF_W'(strip[16*row+4*out_count+column]);
@@ -618,7 +619,7 @@ module hv_cabac_mb
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      succ[b] = advance(cur, decoded, 1'(b), mb_take, res_finish, out_finish);
+      succ[b]   = advance(cur, decoded, 1'(b), mb_take, res_finish, out_finish);
       mb_req[b] = request(succ[b]);
     end
     nxt = bin ? succ[1] : succ[0];

@@ -33,11 +33,11 @@ package hv_cabac_pkg;
 
   // a context with its rangeTabLPS row and both successor states looked up
   typedef struct packed {
-    ctx_state_t       ctx;
-    logic [3:0][7:0]  range_lps;
-    logic [3:0][2:0]  lps_shift;
-    ctx_state_t       after_mps;
-    ctx_state_t       after_lps;
+    ctx_state_t      ctx;
+    logic [3:0][7:0] range_lps;
+    logic [3:0][2:0] lps_shift;
+    ctx_state_t      after_mps;
+    ctx_state_t      after_lps;
   } ctx_info_t;
 
   // ctxBlockCat of 4:2:0 residual blocks

@@ -16,10 +16,10 @@ module hv_cabac_res
     input  logic           bin_valid,
     input  logic           bin,
 
-    output logic                         done,
-    output logic                         coded,
-    output logic                         error,
-    output logic [63:0][COEF_W-1:0]      levels
+    output logic                    done,
+    output logic                    coded,
+    output logic                    error,
+    output logic [63:0][COEF_W-1:0] levels
 );
 
   typedef enum logic [2:0] {
@@ -57,8 +57,8 @@ module hv_cabac_res
   } res_effect_t;
 
   res_state_t cur;
-  res_job_t cfg;
-  res_job_t cfg_now;
+  res_job_t   cfg;
+  res_job_t   cfg_now;
 
   assign cfg_now = (job_valid && cur.phase == PH_IDLE) ? job : cfg;
   assign busy = (cur.phase != PH_IDLE);
@@ -166,7 +166,7 @@ module hv_cabac_res
           if (b) begin
             n.phase = PH_SIG;
           end else begin
-            n.phase = PH_IDLE;
+            n.phase   = PH_IDLE;
             fx.finish = 1'b1;
           end
         end
@@ -197,7 +197,7 @@ module hv_cabac_res
             n.prefix = s.prefix + 1'b1;
             if (s.prefix == 4'd13) begin
               n.phase = PH_SUFFIX;
-              n.gt1 = count_up(s.gt1);
+              n.gt1   = count_up(s.gt1);
             end
           end else begin
             n.magnitude = 16'(s.prefix) + 1'b1;
@@ -214,7 +214,7 @@ module hv_cabac_res
         if (decoded) begin
           if (!s.fixed && b) begin
             n.suffix = s.suffix + (15'd1 << s.order);
-            n.order = s.order + 1'b1;
+            n.order  = s.order + 1'b1;
             if (s.order == 4'd14) begin
               fx.overflow = 1'b1;
               n.phase = PH_IDLE;
@@ -227,7 +227,7 @@ module hv_cabac_res
             n.fixed_left = s.order;
             n.magnitude = '0;
           end else begin
-            n.magnitude = {s.magnitude[14:0], b};
+            n.magnitude  = {s.magnitude[14:0], b};
             n.fixed_left = s.fixed_left - 1'b1;
             if (s.fixed_left == 4'd1) begin
               n.magnitude = 16'd15 + 16'(s.suffix) + {s.magnitude[14:0], b};
@@ -239,15 +239,15 @@ module hv_cabac_res
       PH_SIGN: begin
         if (decoded) begin
           fx.write = 1'b1;
-          n.count = s.count - 1'b1;
+          n.count  = s.count - 1'b1;
           n.prefix = '0;
-          n.fixed = 1'b0;
-          n.order = '0;
+          n.fixed  = 1'b0;
+          n.order  = '0;
           n.suffix = '0;
           if (s.count == 7'd1) begin
-            n.phase = PH_IDLE;
+            n.phase   = PH_IDLE;
             fx.finish = 1'b1;
-            fx.coded = 1'b1;
+            fx.coded  = 1'b1;
           end else begin
             n.phase = PH_PREFIX;
           end
@@ -268,7 +268,7 @@ module hv_cabac_res
   res_effect_t fx;
   res_state_t nxt;
 
-  assign start = job_valid && (cur.phase == PH_IDLE);
+  assign start   = job_valid && (cur.phase == PH_IDLE);
   assign decoded = step && bin_valid && (cur.phase != PH_IDLE);
 
   always_comb begin
@@ -277,7 +277,7 @@ module hv_cabac_res
       next_req[b] = request(succ[b], cfg_now);
     end
     nxt = bin ? succ[1] : succ[0];
-    fx = bin ? effect[1] : effect[0];
+    fx  = bin ? effect[1] : effect[0];
   end
 
   // block position of a scan position
@@ -314,8 +314,8 @@ module hv_cabac_res
       coded <= 1'b0;
       error <= 1'b0;
     end else if (clear) begin
-      cur <= '0;
-      done <= 1'b0;
+      cur   <= '0;
+      done  <= 1'b0;
       coded <= 1'b0;
       error <= 1'b0;
     end else begin

@@ -18,16 +18,16 @@ module hv_cabac_chk
     input logic            mb_cabac_ready,
     input cabac_mb_t       cabac_mb,
 
-    input logic                   engine_step,
-    input bin_kind_e              engine_kind,
-    input logic [CTX_W-1:0]       engine_ctx,
-    input logic [RANGE_W-1:0]     engine_range,
-    input logic                   bits_used_valid,
-    input logic [USED_W-1:0]      bits_used,
-    input logic                   ctx_wr_valid,
-    input logic                   ctx_init_busy,
-    input logic                   job_valid,
-    input logic                   res_busy
+    input logic                    engine_step,
+    input bin_kind_e               engine_kind,
+    input logic      [  CTX_W-1:0] engine_ctx,
+    input logic      [RANGE_W-1:0] engine_range,
+    input logic                    bits_used_valid,
+    input logic      [ USED_W-1:0] bits_used,
+    input logic                    ctx_wr_valid,
+    input logic                    ctx_init_busy,
+    input logic                    job_valid,
+    input logic                    res_busy
 );
 
   // producers hold their payload until taken
@@ -66,8 +66,7 @@ module hv_cabac_chk
 
   // a residual job starts only on an idle decoder and in a cycle the engine moves
   a_job_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> !res_busy && engine_step);
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !res_busy && engine_step);
 
 endmodule
 

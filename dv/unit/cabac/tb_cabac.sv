@@ -376,7 +376,12 @@ module tb_cabac;
         int cbf_inc;
         int max_coeff;
         tb_job(j, cat, field, cbf_inc, max_coeff);
-        jobs[k] = '{cat: 3'(cat), field: field[0], cbf_inc: 2'(cbf_inc), max_coeff: 7'(max_coeff)};
+        jobs[k] = '{
+            cat: 3'(cat),
+            field: field[0],
+            cbf_inc: 2'(cbf_inc),
+            max_coeff: 7'(max_coeff)
+        };
         req_ctx[k] = j;
         j++;
       end
@@ -384,7 +389,12 @@ module tb_cabac;
 
     @(negedge clk);
     clear = 1'b1;
-    start = '{mode: BSF_MODE_H264, addr: ADDR_W'(data_addr), bit_offset: 3'd0, end_addr: ADDR_W'(end_addr)};
+    start = '{
+        mode: BSF_MODE_H264,
+        addr: ADDR_W'(data_addr),
+        bit_offset: 3'd0,
+        end_addr: ADDR_W'(end_addr)
+    };
     start_valid = 1'b1;
     @(negedge clk);
     clear = 1'b0;
@@ -409,7 +419,8 @@ module tb_cabac;
     drain_start = 1'b0;
     while (drain_busy) @(negedge clk);
     if (drain_clean != (tail != 2)) begin
-      $display("ERROR: end of slice data %s with tail %0d", drain_clean ? "clean" : "not clean", tail);
+      $display("ERROR: end of slice data %s with tail %0d", drain_clean ? "clean" : "not clean",
+               tail);
       errors++;
     end
     if (overrun) begin
@@ -457,8 +468,9 @@ module tb_cabac;
     busy_cycles = 0;
     busy_bins = 0;
     for (int s = 0; s < 4 && errors == 0; s++) run_stream(3, 2, 0);
-    $display("inside coefficient blocks: %0d bins in %0d cycles, %0d.%03d bins per cycle", block_bins,
-             block_cycles, block_bins / block_cycles, (1000 * block_bins / block_cycles) % 1000);
+    $display("inside coefficient blocks: %0d bins in %0d cycles, %0d.%03d bins per cycle",
+             block_bins, block_cycles, block_bins / block_cycles,
+             (1000 * block_bins / block_cycles) % 1000);
     $display("whole blocks with coded_block_flag: %0d bins in %0d cycles", busy_bins, busy_cycles);
 
     if (tb_summary() == 0) errors++;

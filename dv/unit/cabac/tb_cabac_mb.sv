@@ -274,7 +274,8 @@ module tb_cabac_mb;
   always @(posedge clk) begin
     if (clip_run && u_cabac.bin_valid) begin
       unique case (u_cabac.u_engine.cur.kind)
-        BIN_DECISION: if (tb_clip_bin(int'(u_cabac.u_engine.cur.ctx_idx), int'(u_cabac.bin)) != 0) errors++;
+        BIN_DECISION:
+        if (tb_clip_bin(int'(u_cabac.u_engine.cur.ctx_idx), int'(u_cabac.bin)) != 0) errors++;
         BIN_BYPASS: if (tb_clip_bin(-1, int'(u_cabac.bin)) != 0) errors++;
         BIN_TERMINATE: if (tb_clip_bin(276, int'(u_cabac.bin)) != 0) errors++;
         default: begin
@@ -286,11 +287,13 @@ module tb_cabac_mb;
   // a stall anywhere fails the test
   longint last_event = 0;
   always @(posedge clk) begin
-    if (cabac_mb_valid || slice_done || slice_error || slice_valid || cabac_coef_valid) last_event <= cycle;
+    if (cabac_mb_valid || slice_done || slice_error || slice_valid || cabac_coef_valid)
+      last_event <= cycle;
     if (cycle - last_event > 300000) begin
-      $display("ERROR %0d: no progress, syntax state %0d, residual phase %0d, engine %0d, bits ready %0d",
-               cycle, u_cabac.u_mb.cur.state, u_cabac.u_res.cur.phase, u_cabac.u_engine.cur.kind,
-               u_cabac.bits_ready);
+      $display(
+          "ERROR %0d: no progress, syntax state %0d, residual phase %0d, engine %0d, bits ready %0d",
+          cycle, u_cabac.u_mb.cur.state, u_cabac.u_res.cur.phase, u_cabac.u_engine.cur.kind,
+          u_cabac.bits_ready);
       $display("FAIL");
       $fatal(1);
     end
@@ -298,8 +301,8 @@ module tb_cabac_mb;
 
   // macroblocks of one slice with their neighbours
   task automatic run_slice(input int first, input int count, input int qp, input longint addr,
-                           input int bit_offset, input longint end_addr, input int mono, input int t8,
-                           input int field, input int expect_error);
+                           input int bit_offset, input longint end_addr, input int mono,
+                           input int t8, input int field, input int expect_error);
     longint t0;
     longint t_mb;
     longint limit;
@@ -333,11 +336,11 @@ module tb_cabac_mb;
       x  = mb % width;
       y  = mb / width;
       repeat (tb_rand(3)) @(negedge clk);
-      mb_nbr.left_ok = (x > 0) && (k > 0);
+      mb_nbr.left_ok  = (x > 0) && (k > 0);
       mb_nbr.above_ok = (y > 0) && (mb - width >= first);
-      mb_nbr.prev_ok = (k > 0);
+      mb_nbr.prev_ok  = (k > 0);
       while (records < mb - width + ((x < width - 1) ? 1 : 0) + 1 && y > 0 && !error_seen && !done_seen)
-        @(negedge clk);
+      @(negedge clk);
       mb_nbr.above = (y > 0) ? nbr_rows[mb-width] : nbr_syn_t'(tb_rand(1 << 30));
       // ready only changes at a clock edge, so a high ready here is taken at the next one
       mb_valid = 1'b1;
@@ -459,9 +462,9 @@ module tb_cabac_mb;
     for (int p = 0; p < 30 && errors == 0; p++) run_picture(1 + p % 3);
 
     ready_pct = 100;
-    lat_max = 4;
+    lat_max   = 4;
     mb_cycles = 0;
-    mb_count = 0;
+    mb_count  = 0;
     for (int p = 0; p < 10 && errors == 0; p++) run_picture(0);
     $display("intra macroblocks: %0d cycles per macroblock with fast memory", mb_cycles / mb_count);
 
