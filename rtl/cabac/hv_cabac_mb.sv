@@ -94,6 +94,8 @@ module hv_cabac_mb
 
   mb_state_t cur;
   cabac_slice_t cfg;
+  logic [3:0] pcm_row;
+  logic [5:0] qp_delta_bins;
 
   // neighbours, above from the upper-row record and left from the previous macroblock
   typedef struct packed {
@@ -558,7 +560,6 @@ module hv_cabac_mb
   end
 
   // block output, one 4x4 block a cycle
-  logic [3:0] pcm_row;
   logic [1:0] out_count;
   logic [1:0] out_last;
   logic out_finish;
@@ -792,7 +793,6 @@ module hv_cabac_mb
   end
 
   // number of mb_qp_delta bins of the current macroblock, one means a delta of zero
-  logic [5:0] qp_delta_bins;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qp_delta_bins <= '0;
