@@ -214,6 +214,12 @@ module tb_cabac_mb;
   nbr_syn_t nbr_rows[MAX_MBS];
   longint mb_cycles = 0;
   longint mb_count = 0;
+  longint mb_bins = 0;
+  always @(posedge clk) begin
+    if (u_cabac.bin_valid && u_cabac.u_engine.cur.kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE}) begin
+      mb_bins <= mb_bins + 1;
+    end
+  end
 
   // slice ends are pulses, held here until the next slice
   logic done_seen = 1'b0;
@@ -465,8 +471,10 @@ module tb_cabac_mb;
     lat_max   = 4;
     mb_cycles = 0;
     mb_count  = 0;
+    mb_bins   = 0;
     for (int p = 0; p < 10 && errors == 0; p++) run_picture(0);
-    $display("intra macroblocks: %0d cycles per macroblock with fast memory", mb_cycles / mb_count);
+    $display("intra macroblocks: %0d cycles and %0d bins per macroblock with fast memory",
+             mb_cycles / mb_count, mb_bins / mb_count);
 
     if (tb_summary() == 0) errors++;
     if (errors == 0) begin
