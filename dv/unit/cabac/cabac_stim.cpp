@@ -121,12 +121,13 @@ int tb_ctx_expect(int slice_type, int idc, int qp, int idx) {
 
 // mode 0: random bins over every context, mode 1: residual blocks, mode 2: PCM breaks,
 // mode 3: residual blocks only, for throughput
-void tb_new_stream(int mode, int qp_mode, int tail, long long* data_addr, long long* end_addr,
+// table_sel 0 to 2 picks cabac_init_idc of a P or B slice, 3 an I slice
+void tb_new_stream(int mode, int qp_mode, int tail, int table_sel, long long* data_addr, long long* end_addr,
                    int* slice_type, int* idc, int* qp, int* count) {
   reqs.clear();
   blocks.clear();
-  stream_slice_type = rnd(3);
-  stream_idc = rnd(3);
+  stream_slice_type = table_sel == 3 ? 2 : (int)rnd(2);
+  stream_idc = table_sel == 3 ? (int)rnd(3) : table_sel;
   stream_qp = qp_mode == 0 ? 0 : qp_mode == 1 ? 51 : (int)rnd(52);
   hv::cabac_init_contexts(ctx, stream_slice_type, stream_idc, stream_qp);
   bias.resize(hv::CABAC_NUM_CTX);

@@ -23,6 +23,7 @@ module tb_cabac;
     input  int     mode,
     input  int     qp_mode,
     input  int     tail,
+    input  int     table_sel,
     output longint data_addr,
     output longint end_addr,
     output int     slice_type,
@@ -353,7 +354,7 @@ module tb_cabac;
     end
   endtask
 
-  task automatic run_stream(input int mode, input int qp_mode, input int tail);
+  task automatic run_stream(input int mode, input int qp_mode, input int tail, input int table_sel);
     longint data_addr;
     longint end_addr;
     int slice_type;
@@ -361,7 +362,7 @@ module tb_cabac;
     int qp;
     int init_cycles;
     longint t0;
-    tb_new_stream(mode, qp_mode, tail, data_addr, end_addr, slice_type, idc, qp, count);
+    tb_new_stream(mode, qp_mode, tail, table_sel, data_addr, end_addr, slice_type, idc, qp, count);
     for (int k = 0; k < count; k++) begin
       int kind;
       int ctx_idx;
@@ -453,11 +454,11 @@ module tb_cabac;
     end
     $display("context initialisation: %0d cycles per slice start", worst_init);
 
-    // random bins at both QP extremes and in between, then blocks, then PCM breaks
-    for (int s = 0; s < 6 && errors == 0; s++) run_stream(0, s % 3, s % 2);
-    for (int s = 0; s < 6 && errors == 0; s++) run_stream(1, 2, s % 2);
-    for (int s = 0; s < 4 && errors == 0; s++) run_stream(2, 2, 1);
-    if (errors == 0) run_stream(0, 2, 2);
+    // random bins on every table at both QP extremes and in between, then blocks, then PCM breaks
+    for (int s = 0; s < 12 && errors == 0; s++) run_stream(0, s % 3, s % 2, s % 4);
+    for (int s = 0; s < 6 && errors == 0; s++) run_stream(1, 2, s % 2, s % 4);
+    for (int s = 0; s < 4 && errors == 0; s++) run_stream(2, 2, 1, s);
+    if (errors == 0) run_stream(0, 2, 2, 3);
 
     // throughput inside coefficient blocks with a fast memory
     ready_pct = 100;
@@ -467,11 +468,15 @@ module tb_cabac;
     block_bins = 0;
     busy_cycles = 0;
     busy_bins = 0;
-    for (int s = 0; s < 4 && errors == 0; s++) run_stream(3, 2, 0);
+    for (int s = 0; s < 4 && errors == 0; s++) run_stream(3, 2, 0, s);
     $display("inside coefficient blocks: %0d bins in %0d cycles, %0d.%03d bins per cycle",
              block_bins, block_cycles, block_bins / block_cycles,
              (1000 * block_bins / block_cycles) % 1000);
     $display("whole blocks with coded_block_flag: %0d bins in %0d cycles", busy_bins, busy_cycles);
+    if (block_cycles == 0 || 100 * block_bins < 99 * block_cycles) begin
+      $display("ERROR: fewer than one bin per cycle inside coefficient blocks");
+      errors++;
+    end
 
     if (tb_summary() == 0) errors++;
     if (errors == 0) begin
