@@ -155,7 +155,7 @@ module hv_cabac_mb
     return n.ok && ((n.kind == MB_IPCM) || (two ? (n.cbp[5:4] == 2'd2) : (n.cbp[5:4] != 2'd0)));
   endfunction
 
-  // luma4x4BlkIdx from block coordinates and back
+  // luma4x4BlkIdx from block coordinates
   function automatic logic [3:0] blk_at(input logic [1:0] x, input logic [1:0] y);
     return {y[1], x[1], y[0], x[0]};
   endfunction
@@ -564,7 +564,7 @@ module hv_cabac_mb
   logic [1:0] out_last;
   logic out_finish;
   logic [63:0][PIX_W-1:0] strip;
-  logic [4:0] pcm_blk_base;
+  logic [4:0] pcm_blk;
 
   always_comb begin
     blk_valid = 1'b0;
@@ -589,16 +589,16 @@ module hv_cabac_mb
           blk.coef[4*row+column] = COEF_W'(strip[16*row+4*out_count+column]);
         end
       end
-      blk.blk = pcm_blk_base;
+      blk.blk = pcm_blk;
     end
   end
 
-  // the strip of rows 4k to 4k+3 of a plane, luma blocks of one strip are 4k-spaced apart
+  // block of the PCM strip being sent
   always_comb begin
     if (cur.sub == 2'd0) begin
-      pcm_blk_base = 5'(blk_at(out_count, pcm_row[3:2]));
+      pcm_blk = 5'(blk_at(out_count, pcm_row[3:2]));
     end else begin
-      pcm_blk_base = ((cur.sub == 2'd1) ? 5'(BLK_CB_AC) : 5'(BLK_CR_AC)) + {3'b000, pcm_row[2], 1'b0}
+      pcm_blk = ((cur.sub == 2'd1) ? 5'(BLK_CB_AC) : 5'(BLK_CR_AC)) + {3'b000, pcm_row[2], 1'b0}
           + 5'(out_count);
     end
   end
