@@ -48,9 +48,11 @@ module hv_cabac_bits
   assign consume_valid = take;
   assign consume_bits = take_bits;
 
-  // past the end of the data the buffer reads as zeros
-  assign ready = !drain_busy && (count >= COUNT_W'(9) || exhausted);
-  assign head = buffer[BUF_W-1-:HEAD_W];
+  // past the end of the data the buffer reads as zeros, known a cycle late to keep hv_bsf's view
+  // out of the bin loop
+  logic ended;
+  assign ready = !drain_busy && (count >= COUNT_W'(9) || ended);
+  assign head  = buffer[BUF_W-1-:HEAD_W];
 
   // the rest of the byte holding the stop bit is not checked, libx264 sets its last bit
   logic [COUNT_W-1:0] shift;
@@ -77,6 +79,7 @@ module hv_cabac_bits
       drain_busy <= 1'b0;
       drain_clean <= 1'b0;
       last_bit <= 1'b0;
+      ended <= 1'b0;
     end else if (clear) begin
       buffer <= '0;
       count <= '0;
@@ -86,7 +89,9 @@ module hv_cabac_bits
       drain_busy <= 1'b0;
       drain_clean <= 1'b0;
       last_bit <= 1'b0;
+      ended <= 1'b0;
     end else begin
+      ended  <= exhausted;
       buffer <= joined << shift;
       count  <= (joined_count > shift) ? joined_count - shift : '0;
       if (!pos_known && take) begin
