@@ -91,7 +91,7 @@ module hv_cabac_bits
       last_bit <= 1'b0;
       ended <= 1'b0;
     end else begin
-      ended  <= exhausted;
+      ended  <= ended || exhausted;
       buffer <= joined << shift;
       count  <= (joined_count > shift) ? joined_count - shift : '0;
       if (!pos_known && take) begin
