@@ -3,10 +3,11 @@
 
 The values are those of ITU-T H.264, clause 9.3.1.1 (context initialisation for
 ctxIdx 0 to 459) and clause 9.3.3.2.1.1 (rangeTabLPS and transIdxLPS).
-Run from the repository root: python3 scripts/gen_cabac_tables.py
+Run from the repository root: python3 scripts/gen_cabac_tables.py [output]
 """
 
 import pathlib
+import sys
 
 NUM_CTX = 460
 
@@ -420,6 +421,8 @@ def main():
     lines.append("endpackage")
     lines.append("/* verilator lint_on UNUSEDPARAM */")
     out = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "cabac" / "hv_cabac_tbl_pkg.sv"
+    if len(sys.argv) > 1:
+        out = pathlib.Path(sys.argv[1])
     out.write_text("\n".join(lines) + "\n")
 
 
