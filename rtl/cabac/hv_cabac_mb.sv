@@ -98,25 +98,12 @@ module hv_cabac_mb
   logic [5:0] qp_delta_bins;
 
   // neighbours, above from the upper-row record and left from the previous macroblock
-  typedef struct packed {
-    logic       ok;
-    mb_kind_e   kind;
-    logic       transform_8x8;
-    logic [5:0] cbp;
-    logic [1:0] chroma_mode;
-    logic       luma_dc_cbf;
-    logic [1:0] chroma_dc_cbf;
-    logic [3:0] luma_cbf;
-    logic [1:0] cb_ac_cbf;
-    logic [1:0] cr_ac_cbf;
-  } side_t;
-
-  side_t above;
-  side_t left;
-  side_t left_next;
-  side_t above_in;
-  logic  prev_ok;
-  logic  prev_qp_nz;
+  cabac_side_t above;
+  cabac_side_t left;
+  cabac_side_t left_next;
+  cabac_side_t above_in;
+  logic prev_ok;
+  logic prev_qp_nz;
 
   assign above_in = '{
           ok: mb_nbr.above_ok,
@@ -139,25 +126,20 @@ module hv_cabac_mb
   /* verilator lint_off UNUSEDSIGNAL */
 
   // condTermFlagN of ctxIdxInc, clause 9.3.3.1.1
-  function automatic logic not_nxn(input side_t n);
+  function automatic logic not_nxn(input cabac_side_t n);
     return n.ok && (n.kind != MB_I4X4) && (n.kind != MB_I8X8);
   endfunction
 
-  function automatic logic chroma_nz(input side_t n);
+  function automatic logic chroma_nz(input cabac_side_t n);
     return n.ok && (n.kind != MB_IPCM) && (n.chroma_mode != 2'd0);
   endfunction
 
-  function automatic logic luma_zero(input side_t n, input logic [1:0] b8);
+  function automatic logic luma_zero(input cabac_side_t n, input logic [1:0] b8);
     return n.ok && (n.kind != MB_IPCM) && !n.cbp[{1'b0, b8}];
   endfunction
 
-  function automatic logic chroma_coded(input side_t n, input logic two);
+  function automatic logic chroma_coded(input cabac_side_t n, input logic two);
     return n.ok && ((n.kind == MB_IPCM) || (two ? (n.cbp[5:4] == 2'd2) : (n.cbp[5:4] != 2'd0)));
-  endfunction
-
-  // luma4x4BlkIdx from block coordinates
-  function automatic logic [3:0] blk_at(input logic [1:0] x, input logic [1:0] y);
-    return {y[1], x[1], y[0], x[0]};
   endfunction
 
   // coded_block_flag ctxIdxInc of a syntax slot
@@ -180,12 +162,12 @@ module hv_cabac_mb
       x = {b[2], b[0]};
       y = {b[3], b[1]};
       if (x != 2'd0) begin
-        cond_a = flags[5'd1+5'(blk_at(x-1'b1, y))];
+        cond_a = flags[5'd1+5'(luma_blk_at(x-1'b1, y))];
       end else if (left.ok) begin
         cond_a = (left.kind == MB_IPCM) || left.luma_cbf[y];
       end
       if (y != 2'd0) begin
-        cond_b = flags[5'd1+5'(blk_at(x, y-1'b1))];
+        cond_b = flags[5'd1+5'(luma_blk_at(x, y-1'b1))];
       end else if (above.ok) begin
         cond_b = (above.kind == MB_IPCM) || above.luma_cbf[x];
       end
@@ -497,13 +479,6 @@ module hv_cabac_mb
     return n;
   endfunction
 
-  // block index of a syntax slot
-  function automatic logic [BLK_IDX_W-1:0] slot_blk(input logic [4:0] s);
-    if (s == 5'd0) return BLK_IDX_W'(BLK_LUMA_DC);
-    if (s <= 5'd16) return BLK_IDX_W'(s - 1'b1);
-    return BLK_IDX_W'(s);
-  endfunction
-
   // PCM samples come in plane raster order, a strip of four rows makes whole 4x4 blocks
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pcm_strip_end(input mb_state_t s);
@@ -596,7 +571,7 @@ module hv_cabac_mb
   // block of the PCM strip being sent
   always_comb begin
     if (cur.sub == 2'd0) begin
-      pcm_blk = 5'(blk_at(out_count, pcm_row[3:2]));
+      pcm_blk = 5'(luma_blk_at(out_count, pcm_row[3:2]));
     end else begin
       pcm_blk = ((cur.sub == 2'd1) ? 5'(BLK_CB_AC) : 5'(BLK_CR_AC)) + {3'b000, pcm_row[2], 1'b0}
           + 5'(out_count);
@@ -650,51 +625,22 @@ module hv_cabac_mb
     end
   end
 
-  always_comb begin
-    rec = '0;
-    rec.kind = cur.kind;
-    rec.transform_8x8 = cur.transform_8x8;
-    rec.i16_mode = cur.i16_mode;
-    rec.prev_flag = cur.prev_flag;
-    rec.rem_mode = cur.rem_mode;
-    rec.chroma_mode = cur.chroma_mode;
-    rec.cbp = (cur.kind == MB_IPCM) ? '0 : {cur.cbp_chroma, cur.cbp_luma};
-    rec.qp_y = qp;
-    rec.coef_sent = sent;
-    for (int s = 0; s < NUM_COEF_BLKS; s++) begin
-      rec.cbf[slot_blk(5'(s))] = cbf[s];
-    end
-    rec.end_of_slice = cur.end_of_slice;
-    rec.nbr.chroma_pred_nz = (cur.kind != MB_IPCM) && (cur.chroma_mode != 2'd0);
-    rec.nbr.luma_dc_cbf = (cur.kind == MB_IPCM) || cbf[0];
-    rec.nbr.chroma_dc_cbf = (cur.kind == MB_IPCM) ? 2'b11 : cbf[18:17];
-    for (int x = 0; x < 4; x++) begin
-      rec.nbr.luma_cbf[x] = (cur.kind == MB_IPCM) || cbf[1+blk_at(2'(x), 2'd3)];
-    end
-    for (int x = 0; x < 2; x++) begin
-      rec.nbr.cb_ac_cbf[x] = (cur.kind == MB_IPCM) || cbf[21+x];
-      rec.nbr.cr_ac_cbf[x] = (cur.kind == MB_IPCM) || cbf[25+x];
-    end
-  end
-
-  // the finished macroblock as the left neighbour of the next
-  always_comb begin
-    left_next = '0;
-    left_next.ok = 1'b1;
-    left_next.kind = cur.kind;
-    left_next.transform_8x8 = cur.transform_8x8;
-    left_next.cbp = (cur.kind == MB_IPCM) ? '0 : {cur.cbp_chroma, cur.cbp_luma};
-    left_next.chroma_mode = cur.chroma_mode;
-    left_next.luma_dc_cbf = (cur.kind == MB_IPCM) || cbf[0];
-    left_next.chroma_dc_cbf = (cur.kind == MB_IPCM) ? 2'b11 : cbf[18:17];
-    for (int y = 0; y < 4; y++) begin
-      left_next.luma_cbf[y] = (cur.kind == MB_IPCM) || cbf[1+blk_at(2'd3, 2'(y))];
-    end
-    for (int y = 0; y < 2; y++) begin
-      left_next.cb_ac_cbf[y] = (cur.kind == MB_IPCM) || cbf[20+2*y];
-      left_next.cr_ac_cbf[y] = (cur.kind == MB_IPCM) || cbf[24+2*y];
-    end
-  end
+  hv_cabac_rec u_rec (
+      .kind         (cur.kind),
+      .transform_8x8(cur.transform_8x8),
+      .i16_mode     (cur.i16_mode),
+      .prev_flag    (cur.prev_flag),
+      .rem_mode     (cur.rem_mode),
+      .chroma_mode  (cur.chroma_mode),
+      .cbp_luma     (cur.cbp_luma),
+      .cbp_chroma   (cur.cbp_chroma),
+      .end_of_slice (cur.end_of_slice),
+      .qp           (qp),
+      .cbf          (cbf),
+      .sent         (sent),
+      .rec          (rec),
+      .left_next    (left_next)
+  );
 
   // errors end the slice
   logic res_fail;

@@ -74,6 +74,25 @@ package hv_cabac_pkg;
     nbr_syn_t above;
   } cabac_nbr_t;
 
+  // state of a neighbour that ctxIdxInc reads
+  typedef struct packed {
+    logic       ok;
+    mb_kind_e   kind;
+    logic       transform_8x8;
+    logic [5:0] cbp;
+    logic [1:0] chroma_mode;
+    logic       luma_dc_cbf;
+    logic [1:0] chroma_dc_cbf;
+    logic [3:0] luma_cbf;
+    logic [1:0] cb_ac_cbf;
+    logic [1:0] cr_ac_cbf;
+  } cabac_side_t;
+
+  // luma4x4BlkIdx from block coordinates
+  function automatic logic [3:0] luma_blk_at(input logic [1:0] x, input logic [1:0] y);
+    return {y[1], x[1], y[0], x[0]};
+  endfunction
+
   // syntax of one macroblock, its coded blocks go out ahead of it
   typedef struct packed {
     mb_kind_e                 kind;
