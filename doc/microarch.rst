@@ -306,7 +306,7 @@ hv_cabac decodes the slice data of CABAC slices. It is made of an
 arithmetic decoding engine (``hv_cabac_engine``), a bit buffer in front of
 hv_bsf (``hv_cabac_bits``), the context memory (``hv_cabac_ctx``), a
 residual block decoder (``hv_cabac_res``) and the macroblock syntax machine
-(``hv_cabac_mb``). I slices are decoded today. P and B syntax elements and
+(``hv_cabac_mb``), whose record is assembled by ``hv_cabac_rec``. I slices are decoded today. P and B syntax elements and
 the connection into the parse stage beside hv_vld are not built yet, so
 hv_cabac delivers its own macroblock record (``cabac_mb_t``) and takes its
 neighbours from its client.
