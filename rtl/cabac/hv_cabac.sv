@@ -219,6 +219,12 @@ module hv_cabac
   );
 
   // macroblock layer
+  logic blk_valid;
+  logic blk_ready;
+  coef_blk_t blk;
+  logic rec_valid;
+  logic rec_ready;
+
   hv_cabac_mb u_mb (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -241,16 +247,39 @@ module hv_cabac
       .res_coded (res_coded),
       .res_error (res_error),
       .res_levels(res_levels),
-      .blk_valid (cabac_coef_valid),
-      .blk_ready (coef_cabac_ready),
-      .blk       (cabac_coef),
-      .rec_valid (cabac_mb_valid),
-      .rec_ready (mb_cabac_ready),
+      .blk_valid (blk_valid),
+      .blk_ready (blk_ready),
+      .blk       (blk),
+      .rec_valid (rec_valid),
+      .rec_ready (rec_ready),
       .rec       (cabac_mb),
       .overrun   (overrun),
       .mb_error  (mb_error),
       .slice_end (slice_end)
   );
+
+  // blocks leave through a FIFO so that the ready of hv_itq stays out of the bin loop, and the
+  // record waits until the FIFO is empty
+  logic [1:0] coef_count;
+
+  hv_fifo #(
+      .WIDTH($bits(coef_blk_t)),
+      .DEPTH(2)
+  ) u_coef_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (blk_valid),
+      .in_ready (blk_ready),
+      .in_data  (blk),
+      .out_valid(cabac_coef_valid),
+      .out_ready(coef_cabac_ready),
+      .out_data (cabac_coef),
+      .count    (coef_count)
+  );
+
+  assign cabac_mb_valid = rec_valid && (coef_count == '0);
+  assign rec_ready = mb_cabac_ready && (coef_count == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_kind;
