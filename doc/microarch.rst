@@ -247,6 +247,8 @@ block of width w with a fractional horizontal phase it starts two
 samples left of the integer position and is w + 5 wide, otherwise w wide,
 and likewise vertically. A chroma rectangle is one pair wider and one row
 higher than the block when the phase in that direction is not zero. The
+margin of each rectangle follows the vector of the fetch's list, so the
+list 0 and list 1 rectangles of one command can differ in size. The
 position may lie anywhere, far outside the picture included. hv_mcf
 clamps every row and column to the picture (``pic_cfg_t`` width and
 height in macroblocks), so samples outside it repeat the edge. ``field``
@@ -259,8 +261,26 @@ pair i in sample 2i, Cr in sample 2i+1). ``error`` is set on a row that
 contains data from a read that returned an AXI error.
 
 ``pred_cmd_t`` gives the partition's position in 4x4 units, its size in
-luma samples, the luma quarter-sample and chroma eighth-sample phases,
-the lists used and the weights. With ``weighted`` low the prediction is
+luma samples, the lists used, a set of phases per list and the weights.
+The phase fields are indexed by list (``frac_x[0]`` for list 0,
+``frac_x[1]`` for list 1), because the two vectors of a bi-predicted
+partition need not share their fractional parts.
+
+========================= ====== ==============================================
+Field                     Bits   Content
+========================= ====== ==============================================
+``frac_x[list]``          2      horizontal luma phase, quarter samples
+``frac_y[list]``          2      vertical luma phase, quarter samples
+``chroma_frac_x[list]``   3      horizontal chroma phase, eighth samples
+``chroma_frac_y[list]``   3      vertical chroma phase, eighth samples
+========================= ====== ==============================================
+
+For 4:2:0 the luma phase is bits 1:0 of the vector component and the
+chroma phase is bits 2:0, so the low two bits of a chroma phase equal
+the luma phase of the same list. The phases of an unused list are zero.
+hv_interp filters the rows of each list with the phases of that list.
+
+With ``weighted`` low the prediction is
 the default one (a single list, or the rounded average of both).
 With ``weighted`` high hv_interp applies the explicit formula of the
 standard with the log2 denominators and the weights and offsets of the
@@ -280,9 +300,10 @@ blocks of the same index.
 
 The commands of a macroblock must cover all 16 of its 4x4 luma blocks,
 because a block that no command writes is sent with stale samples.
-hv_interp counts the rows of every fetch from its command (h rows, or
-h + 5 with a vertical luma phase, and h/2 or h/2 + 1 for chroma), so
-``last`` must be set on exactly that row. ``error`` is not read by
+hv_interp counts the rows of every fetch from its command and the phases
+of the fetch's list (h rows, or h + 5 with a vertical luma phase, and h/2
+or h/2 + 1 with a vertical chroma phase), so ``last`` must be set on
+exactly that row. ``error`` is not read by
 hv_interp, which predicts from the samples as delivered. In monochrome
 pictures (``CHROMA_MONO`` in ``pic_cfg_t``, sampled at ``cmd_pic_start``)
 hv_mvp issues no chroma fetches, and hv_interp sends blocks 16 to 23 with
@@ -292,7 +313,9 @@ hv_interp takes one reference row per cycle. A row passes the horizontal
 six-tap filter, a window of the five rows before it with the vertical
 six-tap filter, the selection of the quarter-sample position and the
 weighting stage, and is written into the macroblock buffer eleven
-register stages after it was accepted. Each filter is built as pair sums
+register stages after it was accepted. The phases of the row's list
+travel with the row in its tag, and no stage after the sequencer reads
+the command. Each filter is built as pair sums
 of symmetric taps followed by ``outer + 5 * (4 * inner - mid)``, one
 pipeline stage each. The half-sample position j is filtered vertically
 from the unrounded horizontal sums, and chroma rows use the same stages

@@ -74,30 +74,30 @@ module hv_interp_seq
   endfunction
 
   // active command
-  logic       act_valid;
-  logic [1:0] act_blk_x;
-  logic [1:0] act_blk_y;
-  logic [4:0] act_width;
-  logic [1:0] act_frac_x;
-  logic [1:0] act_frac_y;
-  logic [2:0] act_chroma_frac_x;
-  logic [2:0] act_chroma_frac_y;
-  logic       act_bi;
-  logic       act_use_l1;
-  logic       act_last_in_mb;
-  logic [4:0] act_luma_rows;
-  logic [4:0] act_chroma_rows;
-  wgt_t       act_wgt_luma;
-  wgt_t       act_wgt_cb;
-  wgt_t       act_wgt_cr;
-  logic       act_list;
-  logic       act_chroma;
-  logic [4:0] row_count;
+  logic            act_valid;
+  logic [1:0]      act_blk_x;
+  logic [1:0]      act_blk_y;
+  logic [4:0]      act_width;
+  logic [1:0][1:0] act_frac_x;
+  logic [1:0][1:0] act_frac_y;
+  logic [1:0][2:0] act_chroma_frac_x;
+  logic [1:0][2:0] act_chroma_frac_y;
+  logic            act_bi;
+  logic            act_use_l1;
+  logic            act_last_in_mb;
+  logic [1:0][4:0] act_luma_rows;
+  logic [1:0][4:0] act_chroma_rows;
+  wgt_t            act_wgt_luma;
+  wgt_t            act_wgt_cb;
+  wgt_t            act_wgt_cr;
+  logic            act_list;
+  logic            act_chroma;
+  logic [4:0]      row_count;
 
-  logic       row_accept;
-  logic       row_final;
-  logic       last_pass;
-  logic       act_finish;
+  logic            row_accept;
+  logic            row_final;
+  logic            last_pass;
+  logic            act_finish;
 
   assign next_load = next_valid && (!act_valid || act_finish);
 
@@ -125,8 +125,11 @@ module hv_interp_seq
       act_bi <= next_cmd.use_l0 && next_cmd.use_l1;
       act_use_l1 <= next_cmd.use_l1;
       act_last_in_mb <= next_cmd.last_in_mb;
-      act_luma_rows <= next_cmd.height + ((next_cmd.frac_y != '0) ? 5'd5 : 5'd0);
-      act_chroma_rows <= (next_cmd.height >> 1) + ((next_cmd.chroma_frac_y != '0) ? 5'd1 : 5'd0);
+      for (int list = 0; list < 2; list++) begin
+        act_luma_rows[list] <= next_cmd.height + ((next_cmd.frac_y[list] != '0) ? 5'd5 : 5'd0);
+        act_chroma_rows[list] <= (next_cmd.height >> 1) +
+            ((next_cmd.chroma_frac_y[list] != '0) ? 5'd1 : 5'd0);
+      end
       act_wgt_luma <= make_wgt(
           next_cmd.luma, next_cmd.luma_log_wd, next_cmd.weighted, next_cmd.use_l0, next_cmd.use_l1
       );
@@ -175,7 +178,8 @@ module hv_interp_seq
 
   assign interp_mcf_row_ready = act_valid && !bank_pending[in_bank];
   assign row_accept = mcf_interp_row_valid && interp_mcf_row_ready;
-  assign row_final = row_count == (act_chroma ? act_chroma_rows : act_luma_rows) - 1'b1;
+  assign row_final = row_count ==
+      (act_chroma ? act_chroma_rows[act_list] : act_luma_rows[act_list]) - 1'b1;
   assign last_pass = (act_chroma || cfg_mono) && (act_list || !act_use_l1);
   assign act_finish = row_accept && row_final && last_pass;
 
@@ -209,6 +213,17 @@ module hv_interp_seq
 
   assign seq_idle = !next_valid && !act_valid && !mb_open && (bank_pending == '0);
 
+  // phases of the list in progress
+  logic [1:0] list_frac_x;
+  logic [1:0] list_frac_y;
+  logic [2:0] list_chroma_frac_x;
+  logic [2:0] list_chroma_frac_y;
+
+  assign list_frac_x = act_frac_x[act_list];
+  assign list_frac_y = act_frac_y[act_list];
+  assign list_chroma_frac_x = act_chroma_frac_x[act_list];
+  assign list_chroma_frac_y = act_chroma_frac_y[act_list];
+
   // row tag
   logic [4:0] skip_rows;
   logic [3:0] out_index;
@@ -219,9 +234,9 @@ module hv_interp_seq
 
   always_comb begin
     if (act_chroma) begin
-      skip_rows = (act_chroma_frac_y != '0) ? 5'd1 : 5'd0;
+      skip_rows = (list_chroma_frac_y != '0) ? 5'd1 : 5'd0;
     end else begin
-      skip_rows = (act_frac_y != '0) ? 5'd5 : 5'd0;
+      skip_rows = (list_frac_y != '0) ? 5'd5 : 5'd0;
     end
     out_index = 4'(row_count - skip_rows);
     if (act_chroma) begin
@@ -238,8 +253,8 @@ module hv_interp_seq
     endcase
 
     tag.chroma = act_chroma;
-    tag.phase_x = act_chroma ? act_chroma_frac_x : {1'b0, act_frac_x};
-    tag.phase_y = act_chroma ? act_chroma_frac_y : {1'b0, act_frac_y};
+    tag.phase_x = act_chroma ? list_chroma_frac_x : {1'b0, list_frac_x};
+    tag.phase_y = act_chroma ? list_chroma_frac_y : {1'b0, list_frac_y};
     tag.out_row = row_count >= skip_rows;
     tag.row = out_index;
     if (!act_bi) begin
@@ -274,7 +289,7 @@ module hv_interp_seq
   always_ff @(posedge clk) begin
     if (row_accept) begin
       seq_filt_tag_s0 <= tag;
-      if (!act_chroma && act_frac_x == '0) begin
+      if (!act_chroma && list_frac_x == '0) begin
         seq_filt_pix_s0 <= {mcf_interp_row_pix[REF_ROW_SAMPLES-3:0], 16'h0000};
       end else begin
         seq_filt_pix_s0 <= mcf_interp_row_pix;

@@ -202,12 +202,10 @@ module hv_mvp_cmd
   end
 
   // prediction command
-  mv_t  [1:0] cmd_mv;
-  logic       phase_list;
+  mv_t [1:0] cmd_mv;
 
-  assign cmd_mv[0]  = mb.mv[0][cmd_blk];
-  assign cmd_mv[1]  = mb.mv[1][cmd_blk];
-  assign phase_list = !cmd_used[0];
+  assign cmd_mv[0] = mb.mv[0][cmd_blk];
+  assign cmd_mv[1] = mb.mv[1][cmd_blk];
 
   function automatic pred_weight_t plane_weights(input plane_wgt_t l0, input plane_wgt_t l1,
                                                  input logic [1:0] used);
@@ -230,10 +228,14 @@ module hv_mvp_cmd
     pred.blk_y = cmd_y;
     pred.width = 5'd4 << cmd_size;
     pred.height = 5'd4 << cmd_size;
-    pred.frac_x = cmd_mv[phase_list].mv_x[1:0];
-    pred.frac_y = cmd_mv[phase_list].mv_y[1:0];
-    pred.chroma_frac_x = cmd_mv[phase_list].mv_x[2:0];
-    pred.chroma_frac_y = cmd_mv[phase_list].mv_y[2:0];
+    for (int list = 0; list < 2; list++) begin
+      if (cmd_used[list]) begin
+        pred.frac_x[list] = cmd_mv[list].mv_x[1:0];
+        pred.frac_y[list] = cmd_mv[list].mv_y[1:0];
+        pred.chroma_frac_x[list] = cmd_mv[list].mv_x[2:0];
+        pred.chroma_frac_y[list] = cmd_mv[list].mv_y[2:0];
+      end
+    end
     pred.use_l0 = cmd_used[0];
     pred.use_l1 = cmd_used[1];
     pred.last_in_mb = cmd_last;

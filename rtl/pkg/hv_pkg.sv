@@ -480,23 +480,23 @@ package hv_pkg;
   } pred_weight_t;
 
   typedef struct packed {
-    logic [1:0]   blk_x;
-    logic [1:0]   blk_y;
-    logic [4:0]   width;
-    logic [4:0]   height;
-    logic [1:0]   frac_x;
-    logic [1:0]   frac_y;
-    logic [2:0]   chroma_frac_x;
-    logic [2:0]   chroma_frac_y;
-    logic         use_l0;
-    logic         use_l1;
-    logic         weighted;
-    logic [2:0]   luma_log_wd;
-    logic [2:0]   chroma_log_wd;
-    pred_weight_t luma;
-    pred_weight_t cb;
-    pred_weight_t cr;
-    logic         last_in_mb;
+    logic [1:0]      blk_x;
+    logic [1:0]      blk_y;
+    logic [4:0]      width;
+    logic [4:0]      height;
+    logic [1:0][1:0] frac_x;
+    logic [1:0][1:0] frac_y;
+    logic [1:0][2:0] chroma_frac_x;
+    logic [1:0][2:0] chroma_frac_y;
+    logic            use_l0;
+    logic            use_l1;
+    logic            weighted;
+    logic [2:0]      luma_log_wd;
+    logic [2:0]      chroma_log_wd;
+    pred_weight_t    luma;
+    pred_weight_t    cb;
+    pred_weight_t    cr;
+    logic            last_in_mb;
   } pred_cmd_t;
 
   // motion class of the upper-row context and the motion store, read by hv_mvp

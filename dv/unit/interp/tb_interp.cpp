@@ -49,7 +49,8 @@ void fail(const char* fmt, ...) {
 
 struct Cmd {
   int blk_x = 0, blk_y = 0, width = 16, height = 16;
-  int frac_x = 0, frac_y = 0, chroma_frac_x = 0, chroma_frac_y = 0;
+  // phases indexed by list, zero for an unused list
+  int frac_x[2] = {}, frac_y[2] = {}, chroma_frac_x[2] = {}, chroma_frac_y[2] = {};
   bool use_l0 = true, use_l1 = false, weighted = false;
   int luma_log_wd = 0, chroma_log_wd = 0;
   int weight_l0[3] = {}, weight_l1[3] = {}, offset_l0[3] = {}, offset_l1[3] = {};
@@ -71,6 +72,7 @@ struct Coverage {
   std::set<int> luma_phase_size;
   std::set<int> chroma_phase;
   std::set<std::string> weighting;
+  std::set<std::string> bi_phase;
   bool mono = false;
   bool reset = false;
   bool clear = false;
@@ -227,21 +229,21 @@ int size_code(int width, int height) { return width * 32 + height; }
 // expected prediction of one command from the reference model
 void predict(Mb& mb, const Cmd& cmd, bool mono) {
   int w = cmd.width, h = cmd.height;
-  int luma_w = w + (cmd.frac_x ? 5 : 0), luma_h = h + (cmd.frac_y ? 5 : 0);
   int cw = w / 2, ch = h / 2;
-  int pairs = cw + (cmd.chroma_frac_x ? 1 : 0), chroma_h = ch + (cmd.chroma_frac_y ? 1 : 0);
   std::vector<uint8_t> luma_pred[2], cb_pred[2], cr_pred[2];
   for (int list = 0; list < 2; list++) {
     luma_pred[list].assign(size_t(w) * h, 0);
     cb_pred[list].assign(size_t(cw) * ch, 0);
     cr_pred[list].assign(size_t(cw) * ch, 0);
     if (!(list == 0 ? cmd.use_l0 : cmd.use_l1)) continue;
+    int luma_w = w + (cmd.frac_x[list] ? 5 : 0), luma_h = h + (cmd.frac_y[list] ? 5 : 0);
     auto luma_rect = make_rect(luma_w, luma_h);
-    hv::pred_luma_rect(luma_rect.data(), luma_w, w, h, cmd.frac_x, cmd.frac_y, luma_pred[list].data());
+    hv::pred_luma_rect(luma_rect.data(), luma_w, w, h, cmd.frac_x[list], cmd.frac_y[list], luma_pred[list].data());
     push_rows(mb.rows, luma_rect, luma_w, luma_h);
     if (mono) continue;
+    int pairs = cw + (cmd.chroma_frac_x[list] ? 1 : 0), chroma_h = ch + (cmd.chroma_frac_y[list] ? 1 : 0);
     auto chroma_rect = make_rect(2 * pairs, chroma_h);
-    hv::pred_chroma_rect(chroma_rect.data(), 2 * pairs, cw, ch, cmd.chroma_frac_x, cmd.chroma_frac_y,
+    hv::pred_chroma_rect(chroma_rect.data(), 2 * pairs, cw, ch, cmd.chroma_frac_x[list], cmd.chroma_frac_y[list],
                          cb_pred[list].data(), cr_pred[list].data());
     push_rows(mb.rows, chroma_rect, 2 * pairs, chroma_h);
   }
@@ -315,25 +317,44 @@ Mb make_mb(bool mono, const MbSpec& spec) {
     cmd.blk_y = parts[i].y4;
     cmd.width = parts[i].width;
     cmd.height = parts[i].height;
-    if (spec.force_frac >= 0) {
-      cmd.frac_x = spec.force_frac & 3;
-      cmd.frac_y = (spec.force_frac >> 2) & 3;
-      cmd.chroma_frac_x = cmd.frac_x * 2 + 1;
-      cmd.chroma_frac_y = cmd.frac_y * 2 + 1;
-    } else {
-      cmd.frac_x = rand_int(0, 3);
-      cmd.frac_y = rand_int(0, 3);
-      cmd.chroma_frac_x = chance(0.2) ? 0 : rand_int(0, 7);
-      cmd.chroma_frac_y = chance(0.2) ? 0 : rand_int(0, 7);
-    }
     int lists = spec.lists >= 0 ? spec.lists : rand_int(0, 2);
     cmd.use_l0 = lists != 1;
     cmd.use_l1 = lists != 0;
+    for (int list = 0; list < 2; list++) {
+      if (!(list == 0 ? cmd.use_l0 : cmd.use_l1)) continue;
+      if (spec.force_frac >= 0) {
+        cmd.frac_x[list] = spec.force_frac & 3;
+        cmd.frac_y[list] = (spec.force_frac >> 2) & 3;
+        cmd.chroma_frac_x[list] = cmd.frac_x[list] * 2 + 1;
+        cmd.chroma_frac_y[list] = cmd.frac_y[list] * 2 + 1;
+      } else {
+        cmd.frac_x[list] = rand_int(0, 3);
+        cmd.frac_y[list] = rand_int(0, 3);
+        cmd.chroma_frac_x[list] = chance(0.2) ? 0 : rand_int(0, 7);
+        cmd.chroma_frac_y[list] = chance(0.2) ? 0 : rand_int(0, 7);
+      }
+      coverage.luma_phase_size.insert(size_code(cmd.width, cmd.height) * 16 + cmd.frac_x[list] * 4 +
+                                      cmd.frac_y[list]);
+      if (!mono) coverage.chroma_phase.insert(cmd.chroma_frac_x[list] * 8 + cmd.chroma_frac_y[list]);
+    }
+    if (cmd.use_l0 && cmd.use_l1) {
+      bool luma_split = cmd.frac_x[0] != cmd.frac_x[1] || cmd.frac_y[0] != cmd.frac_y[1];
+      coverage.bi_phase.insert(luma_split ? "luma_split" : "luma_same");
+      if ((cmd.frac_x[0] == 0) != (cmd.frac_x[1] == 0)) coverage.bi_phase.insert("luma_margin_x_split");
+      if ((cmd.frac_y[0] == 0) != (cmd.frac_y[1] == 0)) coverage.bi_phase.insert("luma_margin_y_split");
+      if (!mono) {
+        bool chroma_split =
+            cmd.chroma_frac_x[0] != cmd.chroma_frac_x[1] || cmd.chroma_frac_y[0] != cmd.chroma_frac_y[1];
+        coverage.bi_phase.insert(chroma_split ? "chroma_split" : "chroma_same");
+        if ((cmd.chroma_frac_x[0] == 0) != (cmd.chroma_frac_x[1] == 0))
+          coverage.bi_phase.insert("chroma_margin_x_split");
+        if ((cmd.chroma_frac_y[0] == 0) != (cmd.chroma_frac_y[1] == 0))
+          coverage.bi_phase.insert("chroma_margin_y_split");
+      }
+    }
     Weighting weighting = spec.random_weighting ? Weighting(rand_int(0, 3)) : spec.weighting;
     make_weights(cmd, weighting);
     cmd.last_in_mb = i + 1 == parts.size();
-    coverage.luma_phase_size.insert(size_code(cmd.width, cmd.height) * 16 + cmd.frac_x * 4 + cmd.frac_y);
-    if (!mono) coverage.chroma_phase.insert(cmd.chroma_frac_x * 8 + cmd.chroma_frac_y);
     predict(mb, cmd, mono);
     mb.cmds.push_back(cmd);
   }
@@ -421,10 +442,10 @@ class Bench {
       top_->cmd_blk_y = c.blk_y;
       top_->cmd_width = c.width;
       top_->cmd_height = c.height;
-      top_->cmd_frac_x = c.frac_x;
-      top_->cmd_frac_y = c.frac_y;
-      top_->cmd_chroma_frac_x = c.chroma_frac_x;
-      top_->cmd_chroma_frac_y = c.chroma_frac_y;
+      top_->cmd_frac_x = c.frac_x[1] << 2 | c.frac_x[0];
+      top_->cmd_frac_y = c.frac_y[1] << 2 | c.frac_y[0];
+      top_->cmd_chroma_frac_x = c.chroma_frac_x[1] << 3 | c.chroma_frac_x[0];
+      top_->cmd_chroma_frac_y = c.chroma_frac_y[1] << 3 | c.chroma_frac_y[0];
       top_->cmd_use_l0 = c.use_l0;
       top_->cmd_use_l1 = c.use_l1;
       top_->cmd_weighted = c.weighted;
@@ -641,6 +662,10 @@ int main(int argc, char** argv) {
   for (const char* mode : {"default_l0", "default_l1", "default_bi", "explicit_l0", "explicit_l1", "explicit_bi",
                            "extreme_l0", "extreme_l1", "extreme_bi", "implicit_bi"}) {
     if (!coverage.weighting.count(mode)) fail("weighting %s not hit", mode);
+  }
+  for (const char* bin : {"luma_same", "luma_split", "luma_margin_x_split", "luma_margin_y_split", "chroma_same",
+                          "chroma_split", "chroma_margin_x_split", "chroma_margin_y_split"}) {
+    if (!coverage.bi_phase.count(bin)) fail("bi-predicted phase bin %s not hit", bin);
   }
   if (!coverage.mono) fail("no monochrome picture");
   if (!coverage.reset) fail("no reset in mid-traffic");

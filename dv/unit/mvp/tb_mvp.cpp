@@ -29,7 +29,7 @@ constexpr int kMotUpBits = 1539;
 constexpr int kStoreBits = 2048;
 constexpr int kMotBits = 512;
 constexpr int kMotionBits = 1088;
-constexpr int kPredBits = 136;
+constexpr int kPredBits = 146;
 constexpr int kFetchBits = 52;
 constexpr int kSlots = 4;
 
@@ -256,16 +256,24 @@ struct Weights {
   int w[3][2] = {}, o[3][2] = {};
 };
 
-Bits pack_pred(int bx, int by, int size, const int* mv, bool use0, bool use1, const Weights& wt, bool last) {
+// phases per list, list 1 in the upper bits and zero for an unused list
+Bits pack_pred(int bx, int by, int size, const int* mv0, const int* mv1, bool use0, bool use1, const Weights& wt,
+               bool last) {
   Bits b;
   b.put(bx, 2, "blk_x");
   b.put(by, 2, "blk_y");
   b.put(size, 5, "width");
   b.put(size, 5, "height");
-  b.put(mv[0] & 3, 2, "frac_x");
-  b.put(mv[1] & 3, 2, "frac_y");
-  b.put(mv[0] & 7, 3, "chroma_frac_x");
-  b.put(mv[1] & 7, 3, "chroma_frac_y");
+  const int* mv[2] = {mv0, mv1};
+  const bool use[2] = {use0, use1};
+  const char* list_names[2] = {"[0]", "[1]"};
+  const struct {
+    const char* name;
+    int axis, mask, width;
+  } phases[4] = {{"frac_x", 0, 3, 2}, {"frac_y", 1, 3, 2}, {"chroma_frac_x", 0, 7, 3}, {"chroma_frac_y", 1, 7, 3}};
+  for (auto& p : phases)
+    for (int l = 1; l >= 0; --l)
+      b.put(use[l] ? mv[l][p.axis] & p.mask : 0, p.width, std::string(p.name) + list_names[l]);
   b.put(use0, 1, "use_l0");
   b.put(use1, 1, "use_l1");
   b.put(wt.weighted, 1, "weighted");
@@ -326,8 +334,6 @@ struct Coverage {
   void hit(const std::string& s) { bins[s]++; }
 };
 Coverage coverage;
-long phase_split_commands = 0;
-long bi_commands = 0;
 
 // prediction commands and fetches of a macroblock, from the model's motion
 void expect_commands(const PictureJob& job, const JobSlice& s, const MbRecord& mb, MbCase& c) {
@@ -364,12 +370,12 @@ void expect_commands(const PictureJob& job, const JobSlice& s, const MbRecord& m
     int b = blk_index(cmd.x, cmd.y), q = b / 4;
     int ref[2] = {mb.ref_idx[0][q], mb.ref_idx[1][q]};
     bool use[2] = {ref[0] >= 0, ref[1] >= 0};
-    int phase_list = use[0] ? 0 : 1;
     for (int l = 0; l < 2; ++l)
       if (use[l] && s.ref_list[l][ref[l]].long_term) coverage.hit("long_term_used");
-    if (use[0] && use[1]) ++bi_commands;
-    if (use[0] && use[1] && ((mb.mv[0][b][0] & 7) != (mb.mv[1][b][0] & 7) || (mb.mv[0][b][1] & 7) != (mb.mv[1][b][1] & 7)))
-      ++phase_split_commands;
+    if (use[0] && use[1]) {
+      bool split = (mb.mv[0][b][0] & 7) != (mb.mv[1][b][0] & 7) || (mb.mv[0][b][1] & 7) != (mb.mv[1][b][1] & 7);
+      coverage.hit(split ? "bi_phase_split" : "bi_phase_same");
+    }
 
     Weights wt;
     if (s.explicit_weights) {
@@ -413,7 +419,7 @@ void expect_commands(const PictureJob& job, const JobSlice& s, const MbRecord& m
     } else {
       coverage.hit("weights_default");
     }
-    c.preds.push_back(pack_pred(cmd.x / 4, cmd.y / 4, cmd.size, mb.mv[phase_list][b], use[0], use[1], wt, last));
+    c.preds.push_back(pack_pred(cmd.x / 4, cmd.y / 4, cmd.size, mb.mv[0][b], mb.mv[1][b], use[0], use[1], wt, last));
 
     // fetch rectangles with the margin rule
     std::vector<Bits> f;
@@ -443,7 +449,7 @@ void expect_commands(const PictureJob& job, const JobSlice& s, const MbRecord& m
 void expect_copy(const PictureJob& job, const MbRecord& m, MbCase& c) {
   int zero[2] = {0, 0};
   Weights wt;
-  c.preds.push_back(pack_pred(0, 0, 16, zero, true, false, wt, true));
+  c.preds.push_back(pack_pred(0, 0, 16, zero, zero, true, false, wt, true));
   c.fetches.push_back(pack_fetch(job.conceal_ref_dpb, 0, m.mb_x * 16, m.mb_y * 16, 16, 16, job.chroma == 0));
   if (job.chroma != 0) c.fetches.push_back(pack_fetch(job.conceal_ref_dpb, 1, m.mb_x * 8, m.mb_y * 8, 8, 8, true));
   coverage.hit("conceal_copy");
@@ -1116,14 +1122,13 @@ int main(int argc, char** argv) {
         "b_direct16_spatial", "b_direct16_temporal", "weights_default", "weights_explicit_p", "weights_explicit_b",
         "weights_implicit", "weights_implicit_fallback", "refs_1", "refs_16", "long_term_entry", "col_intra",
         "col_inter", "inference_on", "inference_off", "reset_in_traffic", "clear_in_traffic", "conceal_copy",
-        "cmd_16x16", "cmd_8x8", "cmd_mixed", "table_in_traffic", "mono", "chroma_420", "long_term_used"};
+        "cmd_16x16", "cmd_8x8", "cmd_mixed", "table_in_traffic", "mono", "chroma_420", "long_term_used",
+        "bi_phase_same", "bi_phase_split"};
     for (int t = 0; t < 13; ++t) required.push_back("b_sub_" + std::to_string(t));
     for (int t = 0; t < 4; ++t) required.push_back("p_sub_" + std::to_string(t));
     for (auto& r : required)
       if (!coverage.bins.count(r)) fail("coverage bin %s not hit", r.c_str());
   }
-  printf("bi-predicted commands whose lists differ in phase (one phase set in pred_cmd_t): %ld of %ld\n",
-         phase_split_commands, bi_commands);
   printf("checked %ld outputs of %ld macroblocks in %d pictures (%d field pictures skipped), %llu cycles\n", checks, mbs,
          pictures, skipped, (unsigned long long)cycle);
   printf("%s\n", failures ? "FAIL" : "PASS");
