@@ -280,13 +280,12 @@ chroma phase is bits 2:0, so the low two bits of a chroma phase equal
 the luma phase of the same list. The phases of an unused list are zero.
 hv_interp filters the rows of each list with the phases of that list.
 
-With ``weighted`` low the prediction is
-the default one (a single list, or the rounded average of both).
-With ``weighted`` high hv_interp applies the explicit formula of the
-standard with the log2 denominators and the weights and offsets of the
-command, for one list or both. hv_mvp gives implicit weights in the same
-form (denominator 5, offsets zero). Offsets are already scaled for 8-bit
-samples.
+With ``weighted`` low the prediction is the default one (a single list,
+or the rounded average of both). With ``weighted`` high hv_interp
+applies the explicit formula of the standard with the log2 denominators
+and the weights and offsets of the command, for one list or both. hv_mvp
+gives implicit weights in the same form (denominator 5, offsets zero).
+Offsets are already scaled for 8-bit samples.
 
 hv_interp sends the 24 predicted blocks of every inter macroblock (skipped
 ones included) in block order 0 to 23, with the same block numbering as
@@ -301,13 +300,12 @@ blocks of the same index.
 The commands of a macroblock must cover all 16 of its 4x4 luma blocks,
 because a block that no command writes is sent with stale samples.
 hv_interp counts the rows of every fetch from its command and the phases
-of the fetch's list (h rows, or h + 5 with a vertical luma phase, and h/2
-or h/2 + 1 with a vertical chroma phase), so ``last`` must be set on
-exactly that row. ``error`` is not read by
-hv_interp, which predicts from the samples as delivered. In monochrome
-pictures (``CHROMA_MONO`` in ``pic_cfg_t``, sampled at ``cmd_pic_start``)
-hv_mvp issues no chroma fetches, and hv_interp sends blocks 16 to 23 with
-every sample at 128.
+of the fetch's list (h rows, or h + 5 with a vertical luma phase, and
+h/2 or h/2 + 1 with a vertical chroma phase), so ``last`` must be set on
+exactly that row. ``error`` is not read by hv_interp, which predicts
+from the samples as delivered. In monochrome pictures (``CHROMA_MONO``
+in ``pic_cfg_t``, sampled at ``cmd_pic_start``) hv_mvp issues no chroma
+fetches, and hv_interp sends blocks 16 to 23 with every sample at 128.
 
 hv_interp takes one reference row per cycle. A row passes the horizontal
 six-tap filter, a window of the five rows before it with the vertical
@@ -315,15 +313,15 @@ six-tap filter, the selection of the quarter-sample position and the
 weighting stage, and is written into the macroblock buffer eleven
 register stages after it was accepted. The phases of the row's list
 travel with the row in its tag, and no stage after the sequencer reads
-the command. Each filter is built as pair sums
-of symmetric taps followed by ``outer + 5 * (4 * inner - mid)``, one
-pipeline stage each. The half-sample position j is filtered vertically
-from the unrounded horizontal sums, and chroma rows use the same stages
-for their two bilinear products. The list 0 rows of a bi-predicted
-command wait in a 24-row store until the list 1 rows with the same index
-reach the weighting stage. Default prediction is handled as explicit
-weighting with unit weights, so one datapath of multiply, round, shift,
-offset and clip serves every mode.
+the command. Each filter is built as pair sums of symmetric taps
+followed by ``outer + 5 * (4 * inner - mid)``, one pipeline stage each.
+The half-sample position j is filtered vertically from the unrounded
+horizontal sums, and chroma rows use the same stages for their two
+bilinear products. The list 0 rows of a bi-predicted command wait in a
+24-row store until the list 1 rows with the same index reach the
+weighting stage. Default prediction is handled as explicit weighting
+with unit weights, so one datapath of multiply, round, shift, offset and
+clip serves every mode.
 
 The macroblock buffer holds two macroblocks in eight RAMs of 48 rows of
 two samples. Consecutive rows are rotated by two RAMs, so a row of a
