@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# draw: pick one-line faults into dv/mutants/table.tsv (appends new rows only)
+# draw: pick one-line faults into dv/mutants/table.tsv (appends new rows only), optionally for named units
 # run:  apply each enabled row to a copy and expect its test to fail
 # one:   run a single row
 # equiv: prove a row equivalent with eqy on the module that holds it
@@ -21,11 +21,18 @@ operators=(' == : != ' ' != : == ' ' && : || ' ' || : && ' ' >= : > ' ' < : <= '
 
 draw() {
   local count=$1 seed=$2
+  shift 2
+  # a later draw for units that joined names them, so rows of the others stay as drawn
   local units
-  units=$(cat dv/mutants/units.txt)
+  if [[ $# -gt 0 ]]; then
+    units="$*"
+  else
+    units=$(cat dv/mutants/units.txt)
+  fi
   [[ -f $table ]] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
   local next_id
-  next_id=$(($(wc -l <"$table")))
+  # rows leave the table, so numbering continues after the highest id ever used
+  next_id=$(awk -F'\t' 'FNR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
 
   # shuffled candidate lines per unit and class, generated tables left out
   local lists
@@ -172,7 +179,7 @@ run() {
   [[ $(($(wc -l <"$waived") - 1)) -le 2 ]] || { echo "more than two mutants waived" >&2; exit 1; }
   [[ -n $ids ]] || { echo "no mutant enabled" >&2; exit 1; }
   # the units with the longest runs start first, so none is left running alone at the end
-  local order=" dbf vld nbr cmd bsf ipred itq mif "
+  local order=" mvp dbf vld cabac nbr cmd mcf bsf interp ipred itq mif "
   ids=$(for id in $ids; do
     unit=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$table")
     rest=${order%% $unit *}
@@ -216,10 +223,10 @@ equiv() {
 }
 
 case ${1:-} in
-  draw) draw "${2:-30}" "${3:-2026}" ;;
+  draw) draw "${2:-30}" "${3:-2026}" "${@:4}" ;;
   run) run ;;
   one) run_one "$2" ;;
   equiv) equiv "$2" "$3" ;;
   cc) shift; compile_cached "$@" ;;
-  *) echo "usage: $0 draw [count] [seed] | run | one ID | equiv ID MODULE" >&2; exit 2 ;;
+  *) echo "usage: $0 draw [count] [seed] [unit...] | run | one ID | equiv ID MODULE" >&2; exit 2 ;;
 esac

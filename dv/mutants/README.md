@@ -6,7 +6,9 @@ RTL that a unit's own testbench must catch. The rows were drawn by
 `shuf` from each unit in turn, half from control logic (lines naming a
 valid, ready, state, counter or condition) and half from the datapath,
 and picks the fault from a fixed list of operators. Generated tables are
-left out of the draw.
+left out of the draw. Rows m31 and m32 came from `draw 2 2026`, and
+m33 to m40 from `draw 8 2026 interp mcf mvp cabac` when those units
+joined, so their share of the table was drawn from their own lines only.
 
 `scripts/mutants.sh run` applies each row of the units listed in
 `enabled_units.txt` to a copy of the repository under `build/mutants/`,
