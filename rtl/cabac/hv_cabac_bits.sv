@@ -125,7 +125,7 @@ module hv_cabac_bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_view;
   assign unused_view = ^{view.window[WORD_W-1:0], view.bits_left[15:6], view.trailing, view.ue_len,
-      view.ue_valid, view.ue_value, view.se_value};
+      view.ue_valid, view.ue_value, view.se_value, view.zeros};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

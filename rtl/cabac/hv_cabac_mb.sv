@@ -87,7 +87,7 @@ module hv_cabac_mb
     logic             syntax_error;
   } mb_state_t;
 
-  localparam int unsigned LIMIT_W = $clog2(PARSE_MB_CYCLE_LIMIT + 1);
+  localparam int unsigned LIMIT_W = $clog2(PARSE_MB_CYCLE_LIMIT_CABAC + 1);
   // mb_qp_delta codes 51 (+26) and above 52 (-26) are out of range
   localparam logic [5:0] QP_DELTA_HIGH = 6'd51;
   localparam logic [5:0] QP_DELTA_LOW = 6'd52;
@@ -437,9 +437,9 @@ module hv_cabac_mb
       end
       ST_RES_WAIT: if (res_finish) n.state = ST_RES_OUT;
       ST_RES_OUT: if (out_finish) n.state = ST_RESIDUAL;
+      // libx264 sets one of these bits, so their values are not checked
       ST_PCM_ALIGN: begin
         if (decoded) begin
-          n.syntax_error = b;
           n.index = '0;
           n.sub = '0;
           n.state = ST_PCM;
@@ -646,7 +646,7 @@ module hv_cabac_mb
   logic res_fail;
   assign res_fail = res_error;
   assign mb_error = (cur.state != ST_IDLE) && (cur.syntax_error || overrun || res_fail
-      || mb_cycles >= LIMIT_W'(PARSE_MB_CYCLE_LIMIT));
+      || mb_cycles >= LIMIT_W'(PARSE_MB_CYCLE_LIMIT_CABAC));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -688,7 +688,7 @@ module hv_cabac_mb
         mb_cycles <= '0;
         pcm_row <= '0;
       end else if (!(cur.state inside {ST_IDLE, ST_SLICE_ALIGN, ST_SLICE_INIT, ST_MB_WAIT, ST_RECORD})
-          && mb_cycles < LIMIT_W'(PARSE_MB_CYCLE_LIMIT)) begin
+          && mb_cycles < LIMIT_W'(PARSE_MB_CYCLE_LIMIT_CABAC)) begin
         mb_cycles <= mb_cycles + 1'b1;
       end
 

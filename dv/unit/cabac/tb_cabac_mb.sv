@@ -99,6 +99,9 @@ module tb_cabac_mb;
   logic mif_bsf_rd_rsp_valid = 1'b0;
   mem_rdata_t mif_bsf_rd_rsp = '0;
 
+  logic bsf_found_valid;
+  hv_bsf_pkg::bsf_found_t bsf_found;
+
   hv_bsf u_bsf (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -113,6 +116,10 @@ module tb_cabac_mb;
       .bsf_vld_view         (view),
       .vld_bsf_consume_valid(consume_valid),
       .vld_bsf_consume_bits (consume_bits),
+      .vld_bsf_search_valid (1'b0),
+      .vld_bsf_search       ('0),
+      .bsf_vld_found_valid  (bsf_found_valid),
+      .bsf_vld_found        (bsf_found),
       .bsf_mif_rd_req_valid (bsf_mif_rd_req_valid),
       .mif_bsf_rd_req_ready (mif_bsf_rd_req_ready),
       .bsf_mif_rd_req       (bsf_mif_rd_req),
