@@ -44,6 +44,9 @@ test: unit test_top
 -include dv/tb/Makefile.inc
 -include dv/tests/Makefile.inc
 
+# synthesis and timing, run outside ci
+include syn/Makefile.inc
+
 mutants:
 	bash scripts/mutants.sh run
 

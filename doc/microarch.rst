@@ -306,3 +306,58 @@ The parse stage reports each picture's result on ``vld_cmd_result_valid``
 with ``parse_result_t`` (macroblocks and concealed macroblocks) when the
 last record has left it. Units after the parse stage never detect errors,
 because every record they receive is well formed.
+
+Memories
+--------
+
+Every RAM of the block is an instance of ``hv_ram_1r1w`` (one read port
+and one write port) or ``hv_ram_sp`` (one port) from ``rtl/common``. Both
+read with a latency of one cycle, and the read data holds until the next
+read. A read of ``hv_ram_1r1w`` at the address written in the same cycle
+returns the old word, and a write to ``hv_ram_sp`` leaves its read data
+unchanged. Every write is a whole word, so no unit needs a write mask.
+
+An array of up to 4,096 bits is kept in flops. When ``HV_ASAP7_MACROS``
+is defined, as it is for synthesis, a larger ``hv_ram_1r1w`` is built from
+ASAP7 fakeregfile macros (1R1W) and a larger ``hv_ram_sp`` from fakeram7
+macros (one port, no write mask). The wrapper tiles the width with zero
+padding and the depth with a row select from the upper address bits, and
+it takes the macro whose tiling has the least area with its 2 µm halo.
+The row of the last read is registered, so the output holds while no read
+is made. Simulation models of the macros are in ``rtl/common/asap7``. They
+have the same ports and read latency as the macros, and ``make ram_check``
+runs every size in use with and without the define against a reference
+model.
+
+``hv_fifo`` keeps its storage in flops up to 4,096 bits. A larger FIFO
+stores its words in ``hv_ram_1r1w`` in every build and reads them ahead
+into three output registers, so its output still comes from flops and a
+word can leave every cycle. A word written to an empty FIFO of this kind
+is offered three cycles later instead of one.
+
+The RAM instances are the same in the full and AVC builds.
+
+======== ================================ ============= ======= ===========================
+Unit     Instance                         Depth x width Bits    Implementation
+======== ================================ ============= ======= ===========================
+hv_bsf   ``u_fetch.u_buffer``             64 x 128      8,192   2 fakeregfile_64x64
+hv_vld   ``u_coef.g_ram[0..3].u_blocks``  16 x 256      4,096   flops
+hv_itq   ``u_bank_even``                  32 x 256      8,192   6 fakeregfile_32x46
+hv_itq   ``u_bank_odd``                   32 x 256      8,192   6 fakeregfile_32x46
+hv_itq   ``g_scale[0..1].u_scale``        28 x 32       896     flops
+hv_ipred ``u_res_ram``                    48 x 144      6,912   3 fakeregfile_64x64
+hv_dbf   ``u_filt.u_in.u_in_ram``         64 x 128      8,192   2 fakeregfile_64x64
+hv_dbf   ``u_nv12.u_gather_ram``          256 x 128     32,768  4 fakeregfile_128x64
+hv_dbf   ``u_out.u_data_fifo.u_ram``      32 x 145      4,640   4 fakeregfile_32x46
+hv_nbr   ``u_syn.u_ra_ram``, ``u_wb_ram`` 16 x 128      2,048   flops
+hv_nbr   ``u_unf.u_ra_ram``, ``u_wb_ram`` 32 x 128      4,096   flops
+hv_nbr   ``u_flt.u_ra_ram``, ``u_wb_ram`` 64 x 128      8,192   2 fakeregfile_64x64 each
+hv_cmd   ``u_ctx.u_cpl_ram``              128 x 70      8,960   2 fakeregfile_128x64
+hv_cmd   ``u_regs.u_dpb_lo``              272 x 24      6,528   3 fakeregfile_128x64
+hv_cmd   ``u_regs.u_dpb_hi``              272 x 8       2,176   flops
+hv_cmd   ``u_fetch.u_tbl_ram``            14 x 128      1,792   flops
+======== ================================ ============= ======= ===========================
+
+No unit instantiates ``hv_ram_sp``. hv_itq splits its coefficient blocks
+over two banks so that one cycle reads an even and an odd block, because
+a fakeregfile has one read port.

@@ -11,7 +11,11 @@ if {$stage eq "synth"} {
   error "unknown stage $stage"
 }
 
-# instance counts and area
+# the netlist has neither wires nor a clock tree, so setup checks keep a margin for both
+set uncertainty 200
+set_clock_uncertainty -setup $uncertainty [get_clocks clk]
+
+# instance counts and area, and the top-level instances that hold cells
 set block [ord::get_db_block]
 set dbu [[[ord::get_db] getTech] getDbUnitsPerMicron]
 set cells 0
@@ -19,6 +23,7 @@ set macros 0
 set cell_area 0.0
 set macro_area 0.0
 set macro_masters {}
+set units {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
@@ -30,14 +35,15 @@ foreach inst [$block getInsts] {
     incr cells
     set cell_area [expr {$cell_area + $area}]
   }
+  if {[regexp {^([^.]+)\.} [$inst getName] -> unit]} {
+    dict set units $unit 1
+  }
 }
 
 # combinational cells between the start and end points
 proc logic_levels {path_end} {
-  set start [get_property $path_end startpoint]
-  set end [get_property $path_end endpoint]
   set skip {}
-  foreach pin [list $start $end] {
+  foreach pin [list [get_property $path_end startpoint] [get_property $path_end endpoint]] {
     if {[get_property $pin is_port] != 1} {
       lappend skip [get_full_name [get_cells -of_objects $pin]]
     }
@@ -67,7 +73,7 @@ proc worst_path {corner delay args} {
   return $worst
 }
 
-proc class_slack {args} {
+proc setup_slack {args} {
   set path_end [worst_path WC max {*}$args]
   if {$path_end eq ""} {
     return "none"
@@ -76,24 +82,27 @@ proc class_slack {args} {
 }
 
 set report [open $::env(REPORTS_DIR)/hv_sta_$stage.txt w]
-puts $report "design $::env(DESIGN_NAME), stage $stage, clock period [get_property [get_clocks clk] period] ps"
-puts $report "standard cells $cells, area [format %.1f $cell_area] um2"
-puts $report "macros $macros, area [format %.1f $macro_area] um2"
+puts $report "design $::env(DESIGN_NICKNAME) stage $stage period [get_property [get_clocks clk] period] uncertainty $uncertainty"
+puts $report [format "cells %d area %.1f" $cells $cell_area]
+puts $report [format "macros %d area %.1f" $macros $macro_area]
 dict for {name count} $macro_masters {
-  puts $report "  $name x $count"
+  puts $report "macro $name $count"
 }
 
-# path objects die with the next search, so the setup path is read out first
+# path objects die with the next search, so the worst path is read out first
 set setup [worst_path WC max]
 if {$setup eq ""} {
   error "no constrained setup path in $::env(DESIGN_NAME)"
 }
-set setup_slack [get_property $setup slack]
-set setup_start [get_full_name [get_property $setup startpoint]]
-set setup_end [get_full_name [get_property $setup endpoint]]
-set setup_levels [logic_levels $setup]
-set failing [sta::endpoint_violation_count max]
-set tns [total_negative_slack -corner WC -max]
+puts $report [format "setup %.1f tns %.1f failing %d levels %d" [get_property $setup slack] \
+  [total_negative_slack -corner WC -max] [sta::endpoint_violation_count max] [logic_levels $setup]]
+puts $report "from [get_full_name [get_property $setup startpoint]]"
+puts $report "to [get_full_name [get_property $setup endpoint]]"
+
+# worst path ending in each top-level instance
+foreach unit [lsort [dict keys $units]] {
+  puts $report "unit $unit [setup_slack -to [get_cells $unit.*]]"
+}
 
 # port paths depend on the assumed port budgets, so they are reported apart from internal paths
 set storage [all_registers]
@@ -101,30 +110,18 @@ foreach master [dict keys $macro_masters] {
   set storage [concat $storage [get_cells -filter "ref_name == $master" *]]
 }
 set data_inputs [all_inputs -no_clocks]
-group_path -name in2out -from $data_inputs -to [all_outputs]
-group_path -name in2reg -from $data_inputs -to $storage
-group_path -name reg2out -from $storage -to [all_outputs]
-set internal_slack [class_slack -path_group clk]
-set in2reg_slack [class_slack -path_group in2reg]
-set reg2out_slack [class_slack -path_group reg2out]
-set in2out_slack [class_slack -path_group in2out]
+puts $report "class internal [setup_slack -from $storage -to $storage]\
+  in2reg [setup_slack -from $data_inputs -to $storage]\
+  reg2out [setup_slack -from $storage -to [all_outputs]]\
+  in2out [setup_slack -from $data_inputs -to [all_outputs]]"
 
+# hold before the clock tree and hold repair is for information only
 set hold [worst_path BC min]
-set hold_slack [expr {$hold eq "" ? "none" : [format %.1f [get_property $hold slack]]}]
-
-puts $report "setup WC: worst slack [format %.1f $setup_slack] ps, tns [format %.1f $tns] ps, failing endpoints $failing"
-puts $report "  from $setup_start"
-puts $report "  to $setup_end"
-puts $report "  logic levels $setup_levels"
-puts $report "setup WC by group: internal $internal_slack, in2reg $in2reg_slack, reg2out $reg2out_slack, in2out $in2out_slack"
-puts $report "hold BC: worst slack $hold_slack ps, ideal clocks and no hold repair"
-puts $report [format "summary %s %s cells=%d macros=%d wns_wc=%.1f internal=%s failing=%d levels=%d start=%s end=%s" \
-  $::env(DESIGN_NAME) $stage $cells $macros $setup_slack $internal_slack $failing $setup_levels \
-  $setup_start $setup_end]
+puts $report "hold [expr {$hold eq "" ? "none" : [format %.1f [get_property $hold slack]]}]"
 close $report
 
 # the worst paths in full
 set paths $::env(REPORTS_DIR)/hv_sta_${stage}_paths.txt
-report_checks -path_delay max -corner WC -group_path_count 3 -fields {fanout cap slew} \
-  -digits 1 > $paths
+report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $paths
 report_checks -path_delay min -corner BC -group_path_count 1 -digits 1 >> $paths

@@ -1,7 +1,7 @@
 module hv_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
-    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
@@ -9,22 +9,25 @@ module hv_fifo #(
     input  logic               clear,
     input  logic               in_valid,
     output logic               in_ready,
-    input  logic [WIDTH-1:0]   in_data,
+    input  logic [  WIDTH-1:0] in_data,
     output logic               out_valid,
     input  logic               out_ready,
-    output logic [WIDTH-1:0]   out_data,
+    output logic [  WIDTH-1:0] out_data,
     output logic [COUNT_W-1:0] count
 );
 
-  logic [DEPTH-1:0][WIDTH-1:0] storage;
+  // storage above the flop limit of the memory wrappers goes to hv_ram_1r1w in every build,
+  // so simulation sees the same latency as the macros
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit USE_RAM = (WIDTH * DEPTH > FLOP_MAX_BITS);
+
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
   logic push;
   logic pop;
+  logic read;
 
   assign in_ready = (count != COUNT_W'(DEPTH));
-  assign out_valid = (count != '0);
-  assign out_data = storage[read_ptr];
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
 
@@ -49,7 +52,7 @@ module hv_fifo #(
       if (push) begin
         write_ptr <= next_ptr(write_ptr);
       end
-      if (pop) begin
+      if (read) begin
         read_ptr <= next_ptr(read_ptr);
       end
       if (push != pop) begin
@@ -58,10 +61,87 @@ module hv_fifo #(
     end
   end
 
-  // storage, no reset
-  always_ff @(posedge clk) begin
-    if (push) begin
-      storage[write_ptr] <= in_data;
+  if (!USE_RAM) begin : g_flops
+    logic [DEPTH-1:0][WIDTH-1:0] storage;
+
+    assign read = pop;
+    assign out_valid = (count != '0);
+    assign out_data = storage[read_ptr];
+
+    // storage, no reset
+    always_ff @(posedge clk) begin
+      if (push) begin
+        storage[write_ptr] <= in_data;
+      end
+    end
+  end else begin : g_ram
+    // three output slots cover the two-cycle fetch, so a word can be fetched every cycle
+    // without a path from out_ready to the ram
+    localparam int unsigned SLOTS = 3;
+
+    logic [COUNT_W-1:0] stored;
+    logic arriving;
+    logic [1:0] held;
+    logic [SLOTS-1:0][WIDTH-1:0] slot;
+    logic [WIDTH-1:0] ram_data;
+
+    assign read = (stored != '0) && ({1'b0, held} + 3'(arriving) <= 3'd2);
+    assign out_valid = (held != '0);
+    assign out_data = slot[0];
+
+    hv_ram_1r1w #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (push),
+        .wr_addr(write_ptr),
+        .wr_data(in_data),
+        .rd_en  (read),
+        .rd_addr(read_ptr),
+        .rd_data(ram_data)
+    );
+
+    // words in the ram, and fetches on their way to the slots
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stored <= '0;
+        arriving <= 1'b0;
+        held <= '0;
+      end else if (clear) begin
+        stored <= '0;
+        arriving <= 1'b0;
+        held <= '0;
+      end else begin
+        if (push != read) begin
+          stored <= push ? stored + 1'b1 : stored - 1'b1;
+        end
+        arriving <= read;
+        if (arriving != pop) begin
+          held <= arriving ? held + 1'b1 : held - 1'b1;
+        end
+      end
+    end
+
+    // slot 0 is the head, a fetched word lands behind the last held one
+    for (genvar index = 0; index < SLOTS; index++) begin : g_slot
+      logic [1:0] fill;
+      logic [WIDTH-1:0] next;
+
+      assign fill = pop ? held - 1'b1 : held;
+      if (index < SLOTS - 1) begin : g_shift
+        assign next = slot[index+1];
+      end else begin : g_last
+        assign next = slot[index];
+      end
+
+      always_ff @(posedge clk) begin
+        if (arriving && (fill == 2'(index))) begin
+          slot[index] <= ram_data;
+        end else if (pop) begin
+          slot[index] <= next;
+        end
+      end
     end
   end
 

@@ -1,0 +1,66 @@
+#!/usr/bin/env python3
+import re
+import sys
+from pathlib import Path
+
+SLACK = r"(-?\d+\.\d|none)"
+LINES = {
+    "design": r"design (\S+) stage (\S+) period (\d+(?:\.\d+)?) uncertainty (\d+)",
+    "cells": r"cells (\d+) area (\d+\.\d)",
+    "macros": r"macros (\d+) area (\d+\.\d)",
+    "macro": r"macro (\S+) (\d+)",
+    "setup": r"setup (-?\d+\.\d) tns (-?\d+\.\d) failing (\d+) levels (\d+)",
+    "from": r"from (\S+)",
+    "to": r"to (\S+)",
+    "unit": r"unit (\S+) " + SLACK,
+    "class": rf"class internal {SLACK} in2reg {SLACK} reg2out {SLACK} in2out {SLACK}",
+    "hold": r"hold " + SLACK,
+}
+REQUIRED = ("design", "cells", "macros", "setup", "from", "to", "class", "hold")
+
+
+def parse(path):
+    report = {"unit": {}, "macro": {}}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        key = line.split(" ", 1)[0]
+        match = re.fullmatch(LINES.get(key, "(?!)"), line)
+        if not match:
+            sys.exit(f"{path}:{number}: cannot parse: {line}")
+        if key in ("unit", "macro"):
+            report[key][match[1]] = match[2]
+        else:
+            report[key] = match.groups()
+    missing = [key for key in REQUIRED if key not in report]
+    if missing:
+        sys.exit(f"{path}: missing {' '.join(missing)}")
+    return report
+
+
+def main():
+    units = sys.argv[1].split()
+    failures = []
+    print(f"{'design':<16} {'unit':<10} {'cells':>8} {'area um2':>10} {'macros':>6} {'slack ps':>9}")
+    for path in map(Path, sys.argv[2:]):
+        if not path.is_file():
+            sys.exit(f"{path}: report missing")
+        report = parse(path)
+        design = report["design"][0]
+        area = float(report["cells"][1]) + float(report["macros"][1])
+        slack = report["setup"][0]
+        print(f"{design:<16} {'all':<10} {report['cells'][0]:>8} {area:>10.1f} "
+              f"{report['macros'][0]:>6} {slack:>9}")
+        for unit in units:
+            if unit not in report["unit"]:
+                sys.exit(f"{path}: no slack for {unit}")
+            print(f"{design:<16} {unit:<10} {'':>8} {'':>10} {'':>6} {report['unit'][unit]:>9}")
+        slacks = [slack, *report["unit"].values(), *report["class"]]
+        if any(value != "none" and float(value) < 0 for value in slacks):
+            failures.append(f"{design}: worst setup slack {slack} ps, "
+                            f"{report['from'][0]} to {report['to'][0]}")
+    for failure in failures:
+        print(f"FAIL {failure}", file=sys.stderr)
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
