@@ -25,6 +25,7 @@ module hv_fifo #(
   logic [PTR_W-1:0] read_ptr;
   logic push;
   logic pop;
+  logic write;
   logic read;
 
   assign in_ready = (count != COUNT_W'(DEPTH));
@@ -49,7 +50,7 @@ module hv_fifo #(
       read_ptr <= '0;
       count <= '0;
     end else begin
-      if (push) begin
+      if (write) begin
         write_ptr <= next_ptr(write_ptr);
       end
       if (read) begin
@@ -64,6 +65,7 @@ module hv_fifo #(
   if (!USE_RAM) begin : g_flops
     logic [DEPTH-1:0][WIDTH-1:0] storage;
 
+    assign write = push;
     assign read = pop;
     assign out_valid = (count != '0);
     assign out_data = storage[read_ptr];
@@ -76,16 +78,24 @@ module hv_fifo #(
     end
   end else begin : g_ram
     // three output slots cover the two-cycle fetch, so a word can be fetched every cycle
-    // without a path from out_ready to the ram
+    // without a path from out_ready to the ram. a word that finds the ram empty and a slot
+    // free goes straight to the slots, which keeps the latency of the flop form.
     localparam int unsigned SLOTS = 3;
 
     logic [COUNT_W-1:0] stored;
     logic arriving;
+    logic bypass;
+    logic enter;
+    logic [WIDTH-1:0] enter_data;
     logic [1:0] held;
     logic [SLOTS-1:0][WIDTH-1:0] slot;
     logic [WIDTH-1:0] ram_data;
 
+    assign bypass = (stored == '0) && !arriving && (held != 2'(SLOTS));
+    assign write = push && !bypass;
     assign read = (stored != '0) && ({1'b0, held} + 3'(arriving) <= 3'd2);
+    assign enter = arriving || (push && bypass);
+    assign enter_data = arriving ? ram_data : in_data;
     assign out_valid = (held != '0);
     assign out_data = slot[0];
 
@@ -94,7 +104,7 @@ module hv_fifo #(
         .DEPTH(DEPTH)
     ) u_ram (
         .clk    (clk),
-        .wr_en  (push),
+        .wr_en  (write),
         .wr_addr(write_ptr),
         .wr_data(in_data),
         .rd_en  (read),
@@ -102,7 +112,7 @@ module hv_fifo #(
         .rd_data(ram_data)
     );
 
-    // words in the ram, and fetches on their way to the slots
+    // words in the ram, fetches on their way and words in the slots
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         stored <= '0;
@@ -113,17 +123,17 @@ module hv_fifo #(
         arriving <= 1'b0;
         held <= '0;
       end else begin
-        if (push != read) begin
-          stored <= push ? stored + 1'b1 : stored - 1'b1;
+        if (write != read) begin
+          stored <= write ? stored + 1'b1 : stored - 1'b1;
         end
         arriving <= read;
-        if (arriving != pop) begin
-          held <= arriving ? held + 1'b1 : held - 1'b1;
+        if (enter != pop) begin
+          held <= enter ? held + 1'b1 : held - 1'b1;
         end
       end
     end
 
-    // slot 0 is the head, a fetched word lands behind the last held one
+    // slot 0 is the head, an entering word lands behind the last held one
     for (genvar index = 0; index < SLOTS; index++) begin : g_slot
       logic [1:0] fill;
       logic [WIDTH-1:0] next;
@@ -136,8 +146,8 @@ module hv_fifo #(
       end
 
       always_ff @(posedge clk) begin
-        if (arriving && (fill == 2'(index))) begin
-          slot[index] <= ram_data;
+        if (enter && (fill == 2'(index))) begin
+          slot[index] <= enter_data;
         end else if (pop) begin
           slot[index] <= next;
         end
