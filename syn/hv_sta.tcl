@@ -82,7 +82,8 @@ proc setup_slack {args} {
 }
 
 set report [open $::env(REPORTS_DIR)/hv_sta_$stage.txt w]
-puts $report "design $::env(DESIGN_NICKNAME) stage $stage period [get_property [get_clocks clk] period] uncertainty $uncertainty"
+puts $report [format "design %s stage %s period %.0f uncertainty %d" $::env(DESIGN_NICKNAME) $stage \
+  [get_property [get_clocks clk] period] $uncertainty]
 puts $report [format "cells %d area %.1f" $cells $cell_area]
 puts $report [format "macros %d area %.1f" $macros $macro_area]
 dict for {name count} $macro_masters {
@@ -94,14 +95,36 @@ set setup [worst_path WC max]
 if {$setup eq ""} {
   error "no constrained setup path in $::env(DESIGN_NAME)"
 }
-puts $report [format "setup %.1f tns %.1f failing %d levels %d" [get_property $setup slack] \
-  [total_negative_slack -corner WC -max] [sta::endpoint_violation_count max] [logic_levels $setup]]
-puts $report "from [get_full_name [get_property $setup startpoint]]"
-puts $report "to [get_full_name [get_property $setup endpoint]]"
+set setup_slack [get_property $setup slack]
+set setup_levels [logic_levels $setup]
+set setup_start [get_full_name [get_property $setup startpoint]]
+set setup_end [get_full_name [get_property $setup endpoint]]
+puts $report [format "setup %.1f tns %.1f failing %d levels %d" $setup_slack \
+  [total_negative_slack -corner WC -max] [sta::endpoint_violation_count max] $setup_levels]
+puts $report "from $setup_start"
+puts $report "to $setup_end"
 
-# worst path ending in each top-level instance
+# worst slack of the data pins in each top-level instance, read per pin because an
+# exception that names whole instances makes the path search far slower
+set endpoints [all_registers -edge_triggered -data_pins]
+foreach master [dict keys $macro_masters] {
+  set endpoints [concat $endpoints [get_pins -of_objects [get_cells -filter "ref_name == $master" *] \
+                                      -filter "direction == input"]]
+}
+set unit_slack {}
+foreach pin $endpoints {
+  if {![regexp {^([^.]+)\.} [get_full_name $pin] -> unit]} {
+    continue
+  }
+  set slack [get_property $pin slack_max]
+  if {$slack ne "" && abs($slack) < 1e20 &&
+      (![dict exists $unit_slack $unit] || $slack < [dict get $unit_slack $unit])} {
+    dict set unit_slack $unit $slack
+  }
+}
 foreach unit [lsort [dict keys $units]] {
-  puts $report "unit $unit [setup_slack -to [get_cells $unit.*]]"
+  set slack [expr {[dict exists $unit_slack $unit] ? [format %.1f [dict get $unit_slack $unit]] : "none"}]
+  puts $report "unit $unit $slack"
 }
 
 # port paths depend on the assumed port budgets, so they are reported apart from internal paths
@@ -110,10 +133,13 @@ foreach master [dict keys $macro_masters] {
   set storage [concat $storage [get_cells -filter "ref_name == $master" *]]
 }
 set data_inputs [all_inputs -no_clocks]
-puts $report "class internal [setup_slack -from $storage -to $storage]\
-  in2reg [setup_slack -from $data_inputs -to $storage]\
-  reg2out [setup_slack -from $storage -to [all_outputs]]\
-  in2out [setup_slack -from $data_inputs -to [all_outputs]]"
+group_path -name in2out -from $data_inputs -to [all_outputs]
+group_path -name in2reg -from $data_inputs -to $storage
+group_path -name reg2out -from $storage -to [all_outputs]
+puts $report "class internal [setup_slack -path_group clk]\
+  in2reg [setup_slack -path_group in2reg]\
+  reg2out [setup_slack -path_group reg2out]\
+  in2out [setup_slack -path_group in2out]"
 
 # hold before the clock tree and hold repair is for information only
 set hold [worst_path BC min]
