@@ -35,7 +35,7 @@ foreach inst [$block getInsts] {
     incr cells
     set cell_area [expr {$cell_area + $area}]
   }
-  if {[regexp {^([^.]+)\.} [string map {\\ {}} [$inst getName]] -> unit]} {
+  if {[regexp {^([^./]+)[./]} [string map {\\ {}} [$inst getName]] -> unit]} {
     dict set units $unit 1
   }
 }
@@ -113,7 +113,7 @@ foreach master [dict keys $macro_masters] {
 }
 set unit_slack {}
 foreach pin $endpoints {
-  if {![regexp {^([^.]+)\.} [string map {\\ {}} [get_full_name $pin]] -> unit]} {
+  if {![regexp {^([^./]+)[./]} [string map {\\ {}} [get_full_name $pin]] -> unit]} {
     continue
   }
   set slack [get_property $pin slack_max]
