@@ -331,32 +331,34 @@ model.
 
 ``hv_fifo`` keeps its storage in flops up to 4,096 bits. A larger FIFO
 stores its words in ``hv_ram_1r1w`` in every build and reads them ahead
-into three output registers, so its output still comes from flops and a
-word can leave every cycle. A word written to an empty FIFO of this kind
-is offered three cycles later instead of one.
+into three output registers, so its output comes from flops and a word
+can leave every cycle. A word that finds the RAM empty and an output
+register free is written straight to the output registers, so a word
+written to an empty FIFO is offered in the next cycle, as in the flop
+form. ``make ram_check`` also runs this form against a reference queue.
 
 The RAM instances are the same in the full and AVC builds.
 
-======== ================================ ============= ======= ===========================
-Unit     Instance                         Depth x width Bits    Implementation
-======== ================================ ============= ======= ===========================
-hv_bsf   ``u_fetch.u_buffer``             64 x 128      8,192   2 fakeregfile_64x64
-hv_vld   ``u_coef.g_ram[0..3].u_blocks``  16 x 256      4,096   flops
-hv_itq   ``u_bank_even``                  32 x 256      8,192   6 fakeregfile_32x46
-hv_itq   ``u_bank_odd``                   32 x 256      8,192   6 fakeregfile_32x46
-hv_itq   ``g_scale[0..1].u_scale``        28 x 32       896     flops
-hv_ipred ``u_res_ram``                    48 x 144      6,912   3 fakeregfile_64x64
-hv_dbf   ``u_filt.u_in.u_in_ram``         64 x 128      8,192   2 fakeregfile_64x64
-hv_dbf   ``u_nv12.u_gather_ram``          256 x 128     32,768  4 fakeregfile_128x64
-hv_dbf   ``u_out.u_data_fifo.u_ram``      32 x 145      4,640   4 fakeregfile_32x46
-hv_nbr   ``u_syn.u_ra_ram``, ``u_wb_ram`` 16 x 128      2,048   flops
-hv_nbr   ``u_unf.u_ra_ram``, ``u_wb_ram`` 32 x 128      4,096   flops
-hv_nbr   ``u_flt.u_ra_ram``, ``u_wb_ram`` 64 x 128      8,192   2 fakeregfile_64x64 each
-hv_cmd   ``u_ctx.u_cpl_ram``              128 x 70      8,960   2 fakeregfile_128x64
-hv_cmd   ``u_regs.u_dpb_lo``              272 x 24      6,528   3 fakeregfile_128x64
-hv_cmd   ``u_regs.u_dpb_hi``              272 x 8       2,176   flops
-hv_cmd   ``u_fetch.u_tbl_ram``            14 x 128      1,792   flops
-======== ================================ ============= ======= ===========================
+======== ================================= ============= ====== ========================
+Unit     Instance                          Depth x width Bits   Implementation
+======== ================================= ============= ====== ========================
+hv_bsf   ``u_fetch.u_buffer``              64 x 128      8,192  2 fakeregfile_64x64
+hv_vld   ``u_coef.g_ram[0..3].u_blocks``   16 x 256      4,096  flops
+hv_itq   ``u_bank_even``                   32 x 256      8,192  6 fakeregfile_32x46
+hv_itq   ``u_bank_odd``                    32 x 256      8,192  6 fakeregfile_32x46
+hv_itq   ``g_scale[0..1].u_scale``         28 x 32       896    flops
+hv_ipred ``u_res_ram``                     48 x 144      6,912  3 fakeregfile_64x64
+hv_dbf   ``u_filt.u_in.u_in_ram``          64 x 128      8,192  2 fakeregfile_64x64
+hv_dbf   ``u_nv12.u_gather_ram``           256 x 128     32,768 4 fakeregfile_128x64
+hv_dbf   ``u_out.u_data_fifo.g_ram.u_ram`` 32 x 145      4,640  4 fakeregfile_32x46
+hv_nbr   ``u_syn.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
+hv_nbr   ``u_unf.u_ra_ram``, ``u_wb_ram``  32 x 128      4,096  flops
+hv_nbr   ``u_flt.u_ra_ram``, ``u_wb_ram``  64 x 128      8,192  2 fakeregfile_64x64 each
+hv_cmd   ``u_ctx.u_cpl_ram``               128 x 70      8,960  2 fakeregfile_128x64
+hv_cmd   ``u_regs.u_dpb_lo``               272 x 24      6,528  3 fakeregfile_128x64
+hv_cmd   ``u_regs.u_dpb_hi``               272 x 8       2,176  flops
+hv_cmd   ``u_fetch.u_tbl_ram``             14 x 128      1,792  flops
+======== ================================= ============= ====== ========================
 
 No unit instantiates ``hv_ram_sp``. hv_itq splits its coefficient blocks
 over two banks so that one cycle reads an even and an odd block, because

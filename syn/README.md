@@ -30,9 +30,10 @@ includes. They are not part of `make ci`. `FLOW_HOME` must point at the
 | `SYN_BUILD` | build/syn | ORFS work folder |
 | `SYN_NOABC` | 1 | 0 drops `-noabc` and writes to the `abc` variant folder |
 
-The full build takes about REPLACE_TOP_TIME of Yosys time on a loaded machine and
-REPLACE_TOP_MEM of memory, so it should be started in the background with a
-modest `SYN_CORES`.
+Yosys runs single-threaded for most of a run, and a flat run of the full
+build holds about 4 GB. On a shared machine it takes several hours, most
+of it in the liberty mapping by ABC, so `synth` should be started in the
+background.
 
 A unit with its own list (`rtl/<unit>/hv_<unit>.f`) is read from that
 list after `hv_pkg` and the common files. Without one, `syn/hv_flist.py`
