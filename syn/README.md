@@ -122,3 +122,35 @@ assumption about the neighbouring unit. They are settled by the top run,
 where only the block's own ports keep a budget.
 
 ## Results
+
+Slack is in ps at a 2353 ps period with the 200 ps uncertainty, and area
+is in µm² of standard cells and macros together. The figures move with
+the RTL.
+
+### Units
+
+Measured with `make synth_unit UNIT=<unit>`. The internal column covers
+register and macro to register and macro paths, and the path is the
+worst one over all classes.
+
+| Unit | Standard cells | Macros | Area | Worst slack | Internal | in2reg | reg2out | in2out | Failing endpoints | Worst path |
+|---|---|---|---|---|---|---|---|---|---|---|
+| hv_itq | 72,223 | 12 | 10,518 | 501.4 | 501.4 | 957.7 | 966.0 | none | 0 | `u_deq.level_s3[3][8]` to `u_deq.product_s4[0][119]` |
+| hv_ipred | 63,720 | 3 | 8,563 | 475.9 | 972.3 | 1016.3 | 791.7 | 475.9 | 0 | `nbr_ipred_unf_up_valid` to `ipred_nbr_unf_up_ready` |
+| hv_dbf | 139,348 | 10 | 19,934 | 322.3 | 888.7 | 322.3 | 997.8 | 460.1 | 0 | `cmd_pic_cfg[346]` to `u_wr.tile_chroma_above[39]` |
+| hv_mif | 15,791 | 0 | 2,166 | 396.1 | 1196.3 | 588.8 | 938.7 | 396.1 | 0 | `cmd_mif_drain` to `mif_cli_rd_req_ready[2]` |
+| hv_nbr | 135,130 | 4 | 19,588 | 442.0 | 872.1 | 715.2 | 442.0 | none | 0 | `u_flt.b_done[1]` to `nbr_dbf_flt_wr_ready` |
+| hv_cmd | 78,221 | 5 | 12,270 | 777.7 | 777.7 | 877.7 | 1158.7 | none | 0 | `u_fetch.fetch_pic_next[411]` to `u_ctx.ctx_seq[510]` |
+| hv_bsf | 9,401 | 2 | 1,612 | -143.9 | 507.4 | -143.9 | 253.5 | none | 1 | `vld_bsf_start[2]` to `u_fetch.active` |
+| hv_vld | 129,491 | 0 | 17,302 | -701.1 | 533.8 | -125.2 | 44.0 | -701.1 | 1477 | `bsf_vld_view[66]` to `vld_bsf_consume_bits[2]` |
+
+`make synth_unit` fails for hv_bsf and hv_vld. Both failures lie on the
+bitstream window loop, from the view of hv_bsf through the decoders of
+hv_vld to `vld_bsf_consume_bits` and back into the window and fetch
+state of hv_bsf. At unit level the loop also carries both 706 ps port
+budgets.
+
+`make ram_check` passes for every RAM size in `SYN_RAM_CHECKS` and every
+FIFO size in `SYN_FIFO_CHECKS`, with and without the macros.
+
+### Whole design
