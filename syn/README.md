@@ -20,7 +20,7 @@ includes. They are not part of `make ci`. `FLOW_HOME` must point at the
 | `synth_unit UNIT=<unit>` | lint, synthesis, timing and report check of `hv_<unit>` |
 | `place_unit UNIT=<unit>` | as above, then ORFS floorplan and placement, timed with estimated wires |
 | `syn_summary` | the report check over the last unit runs |
-| `ram_check` | RAM wrappers and the RAM form of `hv_fifo`, with and without macros, against reference models |
+| `ram_check` | RAM wrappers and `hv_fifo`, with and without macros, against reference models |
 | `syn_clean` | removes `build/syn` |
 
 | Variable | Default | Meaning |
@@ -66,9 +66,10 @@ reports folder holds `synth_stat.txt` (Yosys cell statistics),
 | `GDS_ALLOW_EMPTY` | `fake.*` | the macros have no layout |
 | `PRE_CTS_TCL` | `syn/hv_time_resets.tcl` | restores reset timing once the reset net is buffered |
 
-The liberty mapping by ABC runs with or without `-noabc`. On hv_itq and
-hv_bsf the generic ABC pass gave 66 ps and 203 ps more slack and less
-than 2 % less area, at two and a half times the Yosys time on hv_itq.
+The liberty mapping by ABC runs with or without `-noabc`. With the
+generic pass (`SYN_NOABC=0`, before the setup uncertainty was added),
+hv_itq gained 67 ps of slack and hv_bsf 203 ps, area fell by less than
+2 %, and the Yosys time of hv_itq grew from 328 s to 775 s.
 
 The macro Liberty files have one characterisation (0.7 V, 25 °C), which
 is read for both corners. Every macro has a clock-to-output delay of
@@ -154,3 +155,13 @@ budgets.
 FIFO size in `SYN_FIFO_CHECKS`, with and without the macros.
 
 ### Whole design
+
+| Target | Build | Result |
+|---|---|---|
+| `make synth` (`syn_top_full`) | full | not finished: the flat Yosys run spent more than two and a half hours on a shared machine, most of it in ABC, without completing |
+| `make synth` (`syn_top_avc`) | avc | not run |
+
+There is therefore no flat whole-design figure yet. The worst path at the
+top is expected on the bitstream window loop between hv_bsf and hv_vld,
+the loop that fails at unit level, so `make synth` will fail on it until
+that loop is retimed.
