@@ -31,8 +31,8 @@ includes. They are not part of `make ci`. `FLOW_HOME` must point at the
 | `SYN_NOABC` | 1 | 0 drops `-noabc` and writes to the `abc` variant folder |
 
 Yosys runs single-threaded for most of a run, and a flat run of the full
-build holds about 4 GB. On a shared machine it takes several hours, most
-of it in the liberty mapping by ABC, so `synth` should be started in the
+build holds about 4 GB for more than an hour of CPU time, most of it in
+the liberty mapping by ABC, so `synth` should be started in the
 background.
 
 A unit with its own list (`rtl/<unit>/hv_<unit>.f`) is read from that
@@ -156,12 +156,23 @@ FIFO size in `SYN_FIFO_CHECKS`, with and without the macros.
 
 ### Whole design
 
-| Target | Build | Result |
-|---|---|---|
-| `make synth` (`syn_top_full`) | full | not finished: the flat Yosys run spent more than two and a half hours on a shared machine, most of it in ABC, without completing |
-| `make synth` (`syn_top_avc`) | avc | not run |
+Measured with `make syn_top_full`, the first half of `make synth`, on the
+RTL before `hv_fifo` moved storage above 4,096 bits into `hv_ram_1r1w`.
+That run still holds the 4,640-bit write-data FIFO of hv_dbf in flops, so
+it has 32 macros where the current RTL has 36.
 
-There is therefore no flat whole-design figure yet. The worst path at the
-top is expected on the bitstream window loop between hv_bsf and hv_vld,
-the loop that fails at unit level, so `make synth` will fail on it until
-that loop is retimed.
+| Build | Standard cells | Macros | Area | Worst slack | Failing endpoints | Worst path |
+|---|---|---|---|---|---|---|
+| full | 570,735 | 32 | 83,182 | 154.8 | 0 | `u_bsf.u_window.head_zeros[1]` to `u_vld.u_coef.collect[839]` (41 levels) |
+| avc | not run | | | | | |
+
+| Instance | u_cmd | u_mif | u_bsf | u_vld | u_itq | u_ipred | u_dbf | u_nbr |
+|---|---|---|---|---|---|---|---|---|
+| Worst slack, full | 301.1 | 538.0 | 165.0 | 154.8 | 397.8 | 654.9 | 390.6 | 321.9 |
+
+The internal paths give the worst slack, and the port classes of the
+full build have 1206.5 ps (in2reg) and 1152.3 ps (reg2out). The bitstream
+window loop, which fails at unit level under the two port budgets, meets
+timing in the flat netlist. Yosys took 2 h 19 min of wall time and
+68 min of CPU time on a shared machine and peaked at 4.0 GB. The avc
+build was not run, so `make synth` as a whole has not completed.
