@@ -75,7 +75,7 @@ Findings
      - A per-class scoreboard of the producer's last finished macroblock.
        Reads wait for their newest source and are served from the
        write-behind buffer or the stage output.
-     - ``unit_nbr`` (pictures three macroblocks wide, consumers running ahead of their own records) and the top-level tests ``clip_i48_*`` and ``gen_w48_random``, equal to ffmpeg.
+     - ``unit_nbr`` (pictures three macroblocks wide, consumers running ahead of their own records, the motion class waiting on its above-right record) and the top-level tests ``clip_i48_*`` and ``gen_w48_random``, equal to ffmpeg. The 48-wide P and B clips decode bit-exact in the reference model but do not run at the top yet.
    * - DR-7
      - major
      - In MBAFF a field pair below a frame pair needs pair rows 24 to 31,
@@ -97,21 +97,27 @@ Findings
      - A data-partitioned MPEG-4 packet has three sections but the plan
        ran two cursors.
      - Three passes, the last with three cursors in step.
-     - None yet. MPEG-4 is not built.
+     - ``unit_bsf`` covers the marker search the first pass uses. The
+       three cursors and MPEG-4 are not built.
    * - DR-10
      - major
      - CABAC contexts in a macro behind a two-stage loop halve the bin
        rate, giving about 530 cycles per macroblock at 4K30.
      - Contexts in flops, both candidate next contexts read every cycle,
        range minus rLPS formed for all four quarters.
-     - None yet. CABAC is not built.
+     - ``unit_cabac`` streams residual blocks through the engine and fails
+       below 0.99 bins per cycle (it measures 1.000). ``synth_unit
+       UNIT=cabac`` meets 2,353 ps with 200 ps uncertainty (+50.6 ps).
+       hv_cabac is not yet in the top.
    * - DR-11
      - major
      - Whole 16x4 line fills put bi-predicted macroblocks at about 4.5
        reference bytes per luma sample.
      - A valid bit per 16-byte row of each line. Misses fetch only the
        needed rows, merged into runs.
-     - None yet. The reference cache is not built.
+     - ``unit_mcf`` and ``perf_mcf`` (bytes per output sample and mean
+       burst on synthetic 720p streams). The B-clip figure at the top
+       waits for the inter path.
    * - DR-12
      - major
      - Field lines in a frame-tiled macroblock are every other beat, so
