@@ -13,6 +13,10 @@ module hv_vld
     output logic       vld_cmd_slice_ready,
     input  slice_cmd_t cmd_vld_slice,
 
+    input logic        cfg_vld_inter_enable = 1'b0,
+    input logic        cmd_vld_ref_wr_valid = 1'b0,
+    input ref_tbl_wr_t cmd_vld_ref_wr = '0,
+
     output logic                       vld_cmd_slot_free_valid,
     output logic          [SLOT_W-1:0] vld_cmd_slot_free,
     output logic                       vld_cmd_result_valid,
@@ -204,7 +208,11 @@ module hv_vld
   // slices, concealment and the picture position
   logic parse_go;
   logic [QP_W-1:0] slice_qp;
+  slice_type_e slice_type;
+  logic [1:0][4:0] num_ref_minus1;
+  logic [MB_ADDR_W-1:0] mbs_left;
   logic up_held;
+  logic data_end;
   logic last_mb;
   logic mb_begin;
   logic mb_complete;
@@ -230,6 +238,7 @@ module hv_vld
       .cmd_vld_slice_valid    (cmd_vld_slice_valid),
       .vld_cmd_slice_ready    (vld_cmd_slice_ready),
       .cmd_vld_slice          (cmd_vld_slice),
+      .inter_enable           (cfg_vld_inter_enable),
       .vld_cmd_slot_free_valid(vld_cmd_slot_free_valid),
       .vld_cmd_slot_free      (vld_cmd_slot_free),
       .vld_cmd_result_valid   (vld_cmd_result_valid),
@@ -237,7 +246,7 @@ module hv_vld
       .vld_bsf_start_valid    (vld_bsf_start_valid),
       .bsf_vld_start_ready    (bsf_vld_start_ready),
       .vld_bsf_start          (vld_bsf_start),
-      .view_trailing          (bsf_vld_view.trailing),
+      .view_trailing          (data_end),
       .push_valid             (push_valid),
       .push_ready             (push_ready),
       .vld_nbr_syn_wr_valid   (vld_nbr_syn_wr_valid),
@@ -248,6 +257,9 @@ module hv_vld
       .conceal_up_ready       (conceal_up_ready),
       .parse_go               (parse_go),
       .slice_qp               (slice_qp),
+      .slice_type             (slice_type),
+      .num_ref_minus1         (num_ref_minus1),
+      .mbs_left               (mbs_left),
       .up_held                (up_held),
       .last_mb                (last_mb),
       .mb_complete            (mb_complete),
@@ -278,6 +290,7 @@ module hv_vld
   logic [3:0] cbp_luma;
   logic [1:0] cbp_chroma;
   logic [QP_W-1:0] qp;
+  mb_inter_syn_t inter_syn;
 
   hv_vld_mb u_mb (
       .clk                  (clk),
@@ -293,6 +306,12 @@ module hv_vld
       .mb_up_ready          (mb_up_ready),
       .parse_go             (parse_go),
       .slice_qp             (slice_qp),
+      .slice_type           (slice_type),
+      .num_ref_minus1       (num_ref_minus1),
+      .mbs_left             (mbs_left),
+      .cur_slot             (rec_slot),
+      .ref_wr_valid         (cmd_vld_ref_wr_valid),
+      .ref_wr               (cmd_vld_ref_wr),
       .up_held              (up_held),
       .last_mb              (last_mb),
       .finish_done          (finish_done),
@@ -302,6 +321,7 @@ module hv_vld
       .mb_begin             (mb_begin),
       .mb_complete          (mb_complete),
       .mb_error             (parse_abort),
+      .data_end             (data_end),
       .job_valid            (job_valid),
       .job                  (job),
       .job_slot             (job_slot),
@@ -332,7 +352,8 @@ module hv_vld
       .chroma_mode          (chroma_mode),
       .cbp_luma             (cbp_luma),
       .cbp_chroma           (cbp_chroma),
-      .qp                   (qp)
+      .qp                   (qp),
+      .inter_syn            (inter_syn)
   );
 
   // upper-row bundles are taken by a macroblock start or by concealment
@@ -367,6 +388,7 @@ module hv_vld
       .chroma_dc_coded(chroma_dc_coded),
       .bank           (bank),
       .coef_sent      (coef_sent),
+      .inter_syn      (inter_syn),
       .push_entry     (push_entry),
       .nbr_entry      (vld_nbr_syn_wr)
   );

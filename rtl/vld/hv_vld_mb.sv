@@ -18,6 +18,12 @@ module hv_vld_mb
 
     input  logic            parse_go,
     input  logic [QP_W-1:0] slice_qp,
+    input  slice_type_e     slice_type,
+    input  logic [1:0][4:0] num_ref_minus1,
+    input  logic [MB_ADDR_W-1:0] mbs_left,
+    input  logic [SLOT_W-1:0] cur_slot,
+    input  logic              ref_wr_valid,
+    input  ref_tbl_wr_t       ref_wr,
     input  logic            up_held,
     input  logic            last_mb,
     input  logic            finish_done,
@@ -27,6 +33,7 @@ module hv_vld_mb
     output logic            mb_begin,
     output logic            mb_complete,
     output logic            mb_error,
+    output logic            data_end,
 
     output logic           job_valid,
     output res_job_t       job,
@@ -61,7 +68,8 @@ module hv_vld_mb
     output logic     [     1:0] chroma_mode,
     output logic     [     3:0] cbp_luma,
     output logic     [     1:0] cbp_chroma,
-    output logic     [QP_W-1:0] qp
+    output logic     [QP_W-1:0] qp,
+    output mb_inter_syn_t       inter_syn
 );
 
   typedef enum logic [3:0] {
@@ -76,7 +84,9 @@ module hv_vld_mb
     ST_RESIDUAL,
     ST_PCM_ALIGN,
     ST_PCM,
-    ST_MB_END
+    ST_MB_END,
+    ST_SKIP_RUN,
+    ST_INTER
   } state_e;
 
   localparam logic [3:0] MODE_DC = 4'd2;
@@ -92,6 +102,9 @@ module hv_vld_mb
   assign view_valid = bsf_vld_view_valid;
   assign mono = (cmd_pic_cfg.chroma == CHROMA_MONO);
 
+  logic step;
+  assign step = view_valid && !view.overrun;
+
   // macroblock state
   logic [2:0] pred_count;
   logic [5:0] pcm_count;
@@ -100,6 +113,8 @@ module hv_vld_mb
   logic [1:0] bank_busy;
   logic [LIMIT_W-1:0] mb_cycles;
   logic begin_decode;
+  logic [MB_ADDR_W-1:0] skip_left;
+  logic run_pending;
 
   // syntax elements at the head of the window
   logic [4:0] ue_code;
@@ -107,10 +122,29 @@ module hv_vld_mb
   assign ue_code = view.ue_value[4:0];
   assign ue_ok   = view.ue_valid && (view.ue_value[31:5] == '0);
 
+  // mb_type of P and B slices carries the intra types at offsets 5 and 23
+  logic inter_slice;
+  logic b_slice;
+  logic [5:0] type_value;
+  logic [5:0] type_offset;
+  logic [5:0] intra_value;
+  logic type_inter;
+  logic type_ok;
+  logic [4:0] type_code;
+
+  assign inter_slice = (slice_type != SLICE_I);
+  assign b_slice = (slice_type == SLICE_B);
+  assign type_value = view.ue_value[5:0];
+  assign type_offset = (slice_type == SLICE_B) ? 6'd23 : (slice_type == SLICE_P) ? 6'd5 : 6'd0;
+  assign type_inter = inter_slice && (type_value < type_offset);
+  assign intra_value = type_value - type_offset;
+  assign type_ok = view.ue_valid && (view.ue_value[31:6] == '0) && (type_inter || intra_value <= 6'd25);
+  assign type_code = type_inter ? type_value[4:0] : intra_value[4:0];
+
   // I_16x16 types (ITU-T H.264, table 7-11)
   logic [4:0] i16_type;
   logic [2:0] i16_group;
-  assign i16_type  = ue_code - 5'd1;
+  assign i16_type  = type_code - 5'd1;
   assign i16_group = i16_type[4:2];
 
   // four prediction mode elements, each a flag or a flag and three bits, matched against the
@@ -169,6 +203,45 @@ module hv_vld_mb
   logic [NUM_COEF_BLKS-1:0] blocks_after;
   logic [4:0] first_slot;
   logic [4:0] next_slot;
+
+  // P and B syntax of the macroblock
+  logic inter_kind;
+  logic inter_consume_valid;
+  logic [5:0] inter_consume_bits;
+  logic inter_finished;
+  logic inter_error;
+  logic inter_type_error;
+  logic no_8x8_transform;
+  logic inter_type_load;
+
+  assign inter_kind = (kind == MB_P) || (kind == MB_B);
+  assign inter_type_load = (state == ST_MB_TYPE) && step && type_inter;
+
+  hv_vld_inter u_inter (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .abort               (cmd_eng_clear || cmd_pic_start || mb_error),
+      .tbl_clear           (cmd_eng_clear),
+      .ref_wr_valid        (ref_wr_valid),
+      .ref_wr              (ref_wr),
+      .slot                (cur_slot),
+      .b_slice             (b_slice),
+      .num_ref_minus1      (num_ref_minus1),
+      .direct_8x8_inference(cmd_pic_cfg.direct_8x8_inference),
+      .type_load           (inter_type_load),
+      .type_code           (type_code),
+      .mb_clear            (begin_decode),
+      .active              (state == ST_INTER),
+      .step                (step),
+      .view                (view),
+      .consume_valid       (inter_consume_valid),
+      .consume_bits        (inter_consume_bits),
+      .finished            (inter_finished),
+      .inter_error         (inter_error),
+      .no_8x8_transform    (no_8x8_transform),
+      .type_error          (inter_type_error),
+      .syn                 (inter_syn)
+  );
 
   always_comb begin
     blocks_coded = '0;
@@ -233,6 +306,7 @@ module hv_vld_mb
   hv_vld_cbp u_cbp (
       .mono           (mono),
       .pair_allowed   ((state == ST_CHROMA) && (kind != MB_I16X16)),
+      .inter          (inter_kind),
       .view           (view),
       .cbp_take       (cbp_take),
       .pair_len       (pair_len),
@@ -243,22 +317,23 @@ module hv_vld_mb
 
   // consumption by the header states
   logic parse_state;
-  logic step;
   logic [5:0] header_bits;
   logic header_consume;
 
   assign parse_state = (state inside {ST_MB_TYPE, ST_TRANSFORM, ST_PRED, ST_CHROMA, ST_CBP, ST_QP,
-                                      ST_RESIDUAL, ST_PCM_ALIGN, ST_PCM});
-  assign step = view_valid && !view.overrun;
-
+                                      ST_RESIDUAL, ST_PCM_ALIGN, ST_PCM, ST_SKIP_RUN, ST_INTER});
   always_comb begin
     header_consume = 1'b0;
     header_bits = '0;
     if (step) begin
       unique case (state)
-        ST_MB_TYPE, ST_CHROMA, ST_CBP, ST_QP: begin
+        ST_MB_TYPE, ST_CHROMA, ST_CBP, ST_QP, ST_SKIP_RUN: begin
           header_consume = view.ue_valid;
           header_bits = cbp_take ? pair_len : view.ue_len;
+        end
+        ST_INTER: begin
+          header_consume = inter_consume_valid;
+          header_bits = inter_consume_bits;
         end
         ST_TRANSFORM: begin
           header_consume = 1'b1;
@@ -308,11 +383,15 @@ module hv_vld_mb
     end else if (step) begin
       unique case (state)
         ST_MB_TYPE: begin
-          syntax_error = !ue_ok || (ue_code > 5'd25);
-          if (ue_code != 5'd0 && ue_code != 5'd25) begin
+          syntax_error = !type_ok || (type_inter && inter_type_error);
+          if (!type_inter && type_code != 5'd0 && type_code != 5'd25) begin
             syntax_error = syntax_error || planar_missing(i16_type[1:0], 2'd0, 2'd1);
           end
         end
+        ST_SKIP_RUN:
+        syntax_error = !view.ue_valid || (view.ue_value[31:MB_ADDR_W] != '0)
+            || (view.ue_value[MB_ADDR_W-1:0] > mbs_left);
+        ST_INTER: syntax_error = inter_error;
         ST_PRED: syntax_error = mode_bad;
         ST_CHROMA:
         syntax_error = !ue_ok || (ue_code > 5'd3) || planar_missing(ue_code[1:0], 2'd2, 2'd1) ||
@@ -329,6 +408,9 @@ module hv_vld_mb
       syntax_error = 1'b1;
     end
   end
+
+  // a skip run that reaches the end of the slice data still owes its macroblocks
+  assign data_end = view.trailing && (skip_left == '0);
 
   // errors discard the rest of the slice
   assign mb_error = syntax_error || (state == ST_MB_END && view_valid && view.overrun);
@@ -390,6 +472,8 @@ module hv_vld_mb
       blocks_left <= '0;
       job_slot <= '0;
       mb_cycles <= '0;
+      skip_left <= '0;
+      run_pending <= 1'b0;
     end else if (cmd_eng_clear || cmd_pic_start || mb_error) begin
       state <= ST_IDLE;
     end else begin
@@ -400,6 +484,8 @@ module hv_vld_mb
         ST_IDLE: begin
           if (parse_go) begin
             qp <= slice_qp;
+            skip_left <= '0;
+            run_pending <= 1'b1;
             state <= ST_MB_START;
           end
         end
@@ -413,21 +499,52 @@ module hv_vld_mb
             cbp_luma <= '0;
             cbp_chroma <= '0;
             pred_count <= '0;
-            state <= ST_MB_TYPE;
+            if (!inter_slice) begin
+              state <= ST_MB_TYPE;
+            end else if (skip_left != '0) begin
+              kind <= b_slice ? MB_B_SKIP : MB_P_SKIP;
+              skip_left <= skip_left - 1'b1;
+              state <= ST_MB_END;
+            end else if (run_pending) begin
+              state <= ST_SKIP_RUN;
+            end else begin
+              run_pending <= 1'b1;
+              state <= ST_MB_TYPE;
+            end
+          end
+        end
+        ST_SKIP_RUN: begin
+          if (step) begin
+            if (view.ue_value[MB_ADDR_W-1:0] == '0) begin
+              state <= ST_MB_TYPE;
+            end else begin
+              kind <= b_slice ? MB_B_SKIP : MB_P_SKIP;
+              skip_left <= view.ue_value[MB_ADDR_W-1:0] - 1'b1;
+              run_pending <= 1'b0;
+              state <= ST_MB_END;
+            end
+          end
+        end
+        ST_INTER: begin
+          if (inter_finished) begin
+            state <= ST_CBP;
           end
         end
         ST_MB_TYPE: begin
           if (step) begin
-            if (ue_code == 5'd0) begin
+            if (type_inter) begin
+              kind  <= b_slice ? MB_B : MB_P;
+              state <= ST_INTER;
+            end else if (type_code == 5'd0) begin
               state <= cmd_pic_cfg.transform_8x8_mode ? ST_TRANSFORM : ST_PRED;
-            end else if (ue_code == 5'd25) begin
+            end else if (type_code == 5'd25) begin
               kind  <= MB_IPCM;
               state <= ST_PCM_ALIGN;
             end else begin
               kind <= MB_I16X16;
               i16_mode <= i16_type[1:0];
               cbp_chroma <= (i16_group >= 3'd3) ? 2'(i16_group - 3'd3) : 2'(i16_group);
-              cbp_luma <= (ue_code >= 5'd13) ? 4'hf : 4'h0;
+              cbp_luma <= (type_code >= 5'd13) ? 4'hf : 4'h0;
               state <= mono ? ST_QP : ST_CHROMA;
             end
           end
@@ -435,8 +552,12 @@ module hv_vld_mb
         ST_TRANSFORM: begin
           if (step) begin
             transform_8x8 <= view.window[63];
-            kind <= view.window[63] ? MB_I8X8 : MB_I4X4;
-            state <= ST_PRED;
+            if (inter_kind) begin
+              state <= ST_QP;
+            end else begin
+              kind  <= view.window[63] ? MB_I8X8 : MB_I4X4;
+              state <= ST_PRED;
+            end
           end
         end
         ST_PRED: begin
@@ -465,7 +586,11 @@ module hv_vld_mb
           if (step) begin
             cbp_luma <= cbp_code[3:0];
             cbp_chroma <= cbp_code[5:4];
-            state <= (cbp_code == '0) ? ST_MB_END : ST_QP;
+            if (inter_kind && (cbp_code[3:0] != '0) && cmd_pic_cfg.transform_8x8_mode && !no_8x8_transform) begin
+              state <= ST_TRANSFORM;
+            end else begin
+              state <= (cbp_code == '0) ? ST_MB_END : ST_QP;
+            end
           end
         end
         ST_QP: begin
@@ -506,7 +631,7 @@ module hv_vld_mb
         end
         ST_MB_END: begin
           if (finish_done) begin
-            state <= (last_mb || view.trailing) ? ST_IDLE : ST_MB_START;
+            state <= (last_mb || data_end) ? ST_IDLE : ST_MB_START;
           end
         end
         default: begin

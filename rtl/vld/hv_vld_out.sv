@@ -163,6 +163,7 @@ module hv_vld_out
     vld_itq_mb.info = cur.info;
     vld_itq_mb.info.last_in_slice = cur.info.last_in_pic || (head.info.slot != cur.info.slot);
     vld_itq_mb.coef_sent = cur.coef_sent;
+    vld_itq_mb.inter = cur.inter;
   end
 
   assign pic_done = mb_take && cur.info.last_in_pic;

@@ -44,6 +44,7 @@ package hv_vld_pkg;
     logic                     has_bank;
     logic                     bank;
     logic [NUM_COEF_BLKS-1:0] coef_sent;
+    mb_inter_syn_t            inter;
   } out_entry_t;
 
 endpackage

@@ -27,6 +27,8 @@ module hv_vld_rec
     input logic                                               bank,
     input logic          [            1:0][NUM_COEF_BLKS-1:0] coef_sent,
 
+    input mb_inter_syn_t inter_syn,
+
     output out_entry_t push_entry,
     output nbr_syn_t   nbr_entry
 );
@@ -36,6 +38,15 @@ module hv_vld_rec
   logic [15:0] luma_nz;
   mb_info_t info;
   nbr_syn_t nbr_rec;
+  mb_inter_syn_t inter;
+
+  // skipped macroblocks are described as 8x8 partitions
+  always_comb begin
+    inter = inter_syn;
+    if (kind == MB_P_SKIP || kind == MB_B_SKIP) begin
+      inter.partition = 2'd3;
+    end
+  end
 
   always_comb begin
     for (int blk = 0; blk < 16; blk++) begin
@@ -111,7 +122,8 @@ module hv_vld_rec
           info: info,
           has_bank: !concealing,
           bank: bank,
-          coef_sent: concealing ? '0 : coef_sent[bank]
+          coef_sent: concealing ? '0 : coef_sent[bank],
+          inter: concealing ? '0 : inter
       };
 
 endmodule

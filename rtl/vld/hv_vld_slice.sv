@@ -10,6 +10,7 @@ module hv_vld_slice
     input  logic       cmd_vld_slice_valid,
     output logic       vld_cmd_slice_ready,
     input  slice_cmd_t cmd_vld_slice,
+    input  logic       inter_enable,
 
     output logic                       vld_cmd_slot_free_valid,
     output logic          [SLOT_W-1:0] vld_cmd_slot_free,
@@ -32,6 +33,9 @@ module hv_vld_slice
 
     output logic            parse_go,
     output logic [QP_W-1:0] slice_qp,
+    output slice_type_e     slice_type,
+    output logic [1:0][4:0] num_ref_minus1,
+    output logic [MB_ADDR_W-1:0] mbs_left,
     output logic            up_held,
     output logic            last_mb,
     input  logic            mb_complete,
@@ -102,8 +106,12 @@ module hv_vld_slice
   logic first_valid;
   logic slice_damaged;
   assign first_valid = (slice.cfg.first_mb >= cur_mb) && (slice.cfg.first_mb < cmd_pic_cfg.pic_mbs);
-  assign slice_damaged = slice.cfg.entry_error || (slice.cfg.slice_type != SLICE_I) || !first_valid;
+  assign slice_damaged = slice.cfg.entry_error || ((slice.cfg.slice_type != SLICE_I) && !inter_enable)
+      || !first_valid;
   assign slice_qp = slice.cfg.slice_qp;
+  assign slice_type = slice.cfg.slice_type;
+  assign num_ref_minus1 = {slice.cfg.num_ref_l1_minus1, slice.cfg.num_ref_l0_minus1};
+  assign mbs_left = cmd_pic_cfg.pic_mbs - cur_mb;
 
   // handshakes of a finished macroblock, each taken once
   logic push_done;

@@ -83,8 +83,73 @@ module tb_vld;
   );
   import "DPI-C" function int tb_records_done();
   import "DPI-C" function int tb_summary();
+  import "DPI-C" function int tb_inter_load(input string path);
+  import "DPI-C" function void tb_inter_picture(
+    input  int index,
+    output int width,
+    output int height,
+    output int mono,
+    output int t8,
+    output int inference,
+    output int count
+  );
+  import "DPI-C" function void tb_inter_done();
+  import "DPI-C" function void tb_inter_entry(
+    input int k,
+    output int slice_num,
+    output int last,
+    output int entry_error,
+    output int first_mb,
+    output longint data_addr,
+    output int data_bit,
+    output longint end_addr,
+    output int slice_type,
+    output int qp,
+    output int deblock_idc,
+    output int alpha,
+    output int beta,
+    output int refs_l0,
+    output int refs_l1
+  );
+  import "DPI-C" function int tb_inter_ref_valid(
+    input int k,
+    input int list,
+    input int idx
+  );
+  import "DPI-C" function void tb_inter_got_block(
+    input int blk,
+    input bit [255:0] coef
+  );
+  import "DPI-C" function int tb_inter_check(
+    input int mb_x,
+    input int mb_y,
+    input int slice_num,
+    input int kind,
+    input int t8,
+    input int cbp,
+    input int qp,
+    input int luma_nz,
+    input int luma_dc_nz,
+    input int chroma_dc_nz,
+    input int cb_ac_nz,
+    input int cr_ac_nz,
+    input int coef_sent,
+    input int partition,
+    input bit [15:0] sub_type,
+    input bit [19:0] ref_l0,
+    input bit [19:0] ref_l1,
+    input bit [511:0] mvd_l0,
+    input bit [511:0] mvd_l1
+  );
+  import "DPI-C" function void tb_inter_result(
+    output int mbs,
+    output int concealed,
+    output int error
+  );
+  import "DPI-C" function int tb_inter_records();
+  import "DPI-C" function int tb_inter_summary(input int want_errors);
 
-  localparam int unsigned MAX_MBS = 64;
+  localparam int unsigned MAX_MBS = 128;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -126,6 +191,9 @@ module tb_vld;
   logic nbr_vld_syn_up_valid = 1'b0;
   logic vld_nbr_syn_up_ready;
   nbr_syn_up_t nbr_vld_syn_up = '0;
+  logic inter_mode = 1'b0;
+  logic cmd_vld_ref_wr_valid = 1'b0;
+  ref_tbl_wr_t cmd_vld_ref_wr = '0;
 
   hv_bsf u_bsf (
       .clk                  (clk),
@@ -158,6 +226,9 @@ module tb_vld;
       .cmd_vld_slice_valid    (cmd_vld_slice_valid),
       .vld_cmd_slice_ready    (vld_cmd_slice_ready),
       .cmd_vld_slice          (cmd_vld_slice),
+      .cfg_vld_inter_enable   (inter_mode),
+      .cmd_vld_ref_wr_valid   (cmd_vld_ref_wr_valid),
+      .cmd_vld_ref_wr         (cmd_vld_ref_wr),
       .vld_cmd_slot_free_valid(vld_cmd_slot_free_valid),
       .vld_cmd_slot_free      (vld_cmd_slot_free),
       .vld_cmd_result_valid   (vld_cmd_result_valid),
@@ -243,7 +314,7 @@ module tb_vld;
 
   always @(posedge clk) begin
     if (vld_nbr_syn_wr_valid && nbr_vld_syn_wr_ready) begin
-      if (tb_check_nbr(
+      if (!inter_mode && tb_check_nbr(
               nbr_written,
               int'(vld_nbr_syn_wr.kind),
               int'(vld_nbr_syn_wr.slice_num),
@@ -301,12 +372,37 @@ module tb_vld;
 
   always @(posedge clk) begin
     if (vld_itq_coef_valid && itq_vld_coef_ready) begin
-      tb_got_block(int'(vld_itq_coef.blk), vld_itq_coef.coef);
+      if (inter_mode) tb_inter_got_block(int'(vld_itq_coef.blk), vld_itq_coef.coef);
+      else tb_got_block(int'(vld_itq_coef.blk), vld_itq_coef.coef);
     end
     if (vld_itq_mb_valid && itq_vld_mb_ready) begin
       mb_info_t i;
       i = vld_itq_mb.info;
-      if (tb_check_record(
+      if (inter_mode) begin
+        if (tb_inter_check(
+                int'(i.mb_x),
+                int'(i.mb_y),
+                int'(i.slice_num),
+                int'(i.kind),
+                int'(i.transform_8x8),
+                int'(i.cbp),
+                int'(i.qp_y),
+                int'(i.luma_nz),
+                int'(i.luma_dc_nz),
+                int'(i.chroma_dc_nz),
+                int'(i.cb_ac_nz),
+                int'(i.cr_ac_nz),
+                int'(vld_itq_mb.coef_sent),
+                int'(vld_itq_mb.inter.partition),
+                vld_itq_mb.inter.sub_type,
+                vld_itq_mb.inter.ref_idx_l0,
+                vld_itq_mb.inter.ref_idx_l1,
+                vld_itq_mb.inter.mvd_l0,
+                vld_itq_mb.inter.mvd_l1
+            ) != 0) begin
+          errors++;
+        end
+      end else if (tb_check_record(
               int'(i.mb_x),
               int'(i.mb_y),
               int'(i.slot),
@@ -333,7 +429,7 @@ module tb_vld;
           ) != 0) begin
         errors++;
       end
-      if (vld_itq_mb.inter != '0) begin
+      if (!inter_mode && vld_itq_mb.inter != '0) begin
         $display("ERROR %0d: inter syntax in an intra record", cycle);
         errors++;
       end
@@ -355,17 +451,22 @@ module tb_vld;
     end
   end
 
-  // one picture
-  task automatic run_picture(input int kind, output longint cycles, output longint longest);
+  // one picture, from the intra generator or, for a picture index of 0 or more, from the loaded stream
+  task automatic run_picture(input int kind, output longint cycles, output longint longest,
+                             input int stream_picture = -1);
     int mono;
     int t8;
+    int inference;
     int count;
     int mbs;
     int concealed;
     int error;
     longint start;
     logic result_seen;
-    tb_new_picture(kind, width, height, mono, t8, count);
+    inter_mode = (stream_picture >= 0);
+    inference = 0;
+    if (inter_mode) tb_inter_picture(stream_picture, width, height, mono, t8, inference, count);
+    else tb_new_picture(kind, width, height, mono, t8, count);
     nbr_written = 0;
     nbr_served = 0;
     records = 0;
@@ -375,6 +476,7 @@ module tb_vld;
     cmd_pic_cfg.structure = PIC_FRAME;
     cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
     cmd_pic_cfg.transform_8x8_mode = t8[0];
+    cmd_pic_cfg.direct_8x8_inference = inference[0];
     cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
     cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
     cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
@@ -398,15 +500,39 @@ module tb_vld;
           int deblock_idc;
           int alpha;
           int beta;
+          int refs_l0;
+          int refs_l1;
           int slot;
-          tb_entry(k, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr,
-                   slice_type, qp, deblock_idc, alpha, beta);
+          refs_l0 = 0;
+          refs_l1 = 0;
+          if (inter_mode) begin
+            tb_inter_entry(k, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr,
+                           slice_type, qp, deblock_idc, alpha, beta, refs_l0, refs_l1);
+          end else begin
+            tb_entry(k, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr,
+                     slice_type, qp, deblock_idc, alpha, beta);
+          end
           while (slot_busy == '1) @(negedge clk);
           repeat (tb_rand(4)) @(negedge clk);
           slot = 0;
           while (slot_busy[slot]) slot++;
           slot_busy[slot] = 1'b1;
-          tb_slot_assigned(k, slot);
+          if (!inter_mode) tb_slot_assigned(k, slot);
+
+          // reference lists of the slot, flag words only
+          if (inter_mode) begin
+            for (int list = 0; list < 2; list++) begin
+              for (int idx = 0; idx < 32; idx++) begin
+                cmd_vld_ref_wr_valid = 1'b1;
+                cmd_vld_ref_wr.slot = SLOT_W'(slot);
+                cmd_vld_ref_wr.addr = 9'(64 * list + 2 * idx);
+                cmd_vld_ref_wr.data = '0;
+                cmd_vld_ref_wr.data[7] = tb_inter_ref_valid(k, list, idx) != 0;
+                @(negedge clk);
+              end
+            end
+            cmd_vld_ref_wr_valid = 1'b0;
+          end
           cmd_vld_slice.slot = SLOT_W'(slot);
           cmd_vld_slice.cfg = '0;
           cmd_vld_slice.cfg.slice_num = SLICE_NUM_W'(slice_num);
@@ -421,6 +547,8 @@ module tb_vld;
           cmd_vld_slice.cfg.deblock_idc = 2'(deblock_idc);
           cmd_vld_slice.cfg.alpha_offset_div2 = 4'(alpha);
           cmd_vld_slice.cfg.beta_offset_div2 = 4'(beta);
+          cmd_vld_slice.cfg.num_ref_l0_minus1 = 5'(refs_l0);
+          cmd_vld_slice.cfg.num_ref_l1_minus1 = 5'(refs_l1);
           // ready only changes at a clock edge, so a high ready here is taken at the next one
           cmd_vld_slice_valid = 1'b1;
           while (!vld_cmd_slice_ready) @(negedge clk);
@@ -442,7 +570,8 @@ module tb_vld;
     join
     cycles  = last_finish_cycle - first_finish_cycle;
     longest = longest_gap;
-    tb_expected_result(mbs, concealed, error);
+    if (inter_mode) tb_inter_result(mbs, concealed, error);
+    else tb_expected_result(mbs, concealed, error);
     if (result_seen && (int'(vld_cmd_result.mbs) != mbs || int'(vld_cmd_result.concealed) != concealed
         || int'(vld_cmd_result.parse_error) != error)) begin
       $display("ERROR: result %0d %0d %0d expected %0d %0d %0d", vld_cmd_result.mbs,
@@ -450,9 +579,10 @@ module tb_vld;
       errors++;
     end
     repeat (20) @(negedge clk);
-    if (tb_records_done() != mbs || nbr_written != mbs || nbr_served != mbs) begin
+    if ((inter_mode ? tb_inter_records() : tb_records_done()) != mbs || nbr_written != mbs
+        || nbr_served != mbs) begin
       $display("ERROR: %0d records, %0d upper records, %0d bundles for %0d macroblocks",
-               tb_records_done(), nbr_written, nbr_served, mbs);
+               inter_mode ? tb_inter_records() : tb_records_done(), nbr_written, nbr_served, mbs);
       errors++;
     end
     if (slot_busy != '0) begin
@@ -463,6 +593,8 @@ module tb_vld;
       $display("ERROR: parse stage not idle after the picture");
       errors++;
     end
+    if (inter_mode) tb_inter_done();
+    inter_mode = 1'b0;
   endtask
 
   initial begin
@@ -501,6 +633,31 @@ module tb_vld;
       $display("%s: %0d cycles per intra 4x4 macroblock, %0d at most",
                (kind == 2) ? "all coefficients" : "every block coded",
                total / (4 * (width * height - 1)), worst);
+    end
+
+    // P and B streams decoded by the reference model
+    begin
+      string path;
+      int stream;
+      int want_errors;
+      if (!$value$plusargs("inter_errors=%d", want_errors)) want_errors = 0;
+      ready_pct = 70;
+      lat_max = 40;
+      for (stream = 0; errors == 0; stream++) begin
+        int pictures;
+        if (!$value$plusargs($sformatf("inter%0d=%%s", stream), path)) break;
+        pictures = tb_inter_load(path);
+        if (pictures <= 0) begin
+          $display("ERROR: no pictures in %s", path);
+          errors++;
+        end
+        for (int p = 0; p < pictures && errors == 0; p++) run_picture(0, cycles, longest, p);
+      end
+      if (stream == 0) begin
+        $display("ERROR: no P or B stream given");
+        errors++;
+      end
+      if (tb_inter_summary(want_errors) == 0) errors++;
     end
 
     if (tb_summary() == 0) errors++;

@@ -759,7 +759,11 @@ void tb_seed(int seed) {
 
 int tb_rand(int n) { return (int)rnd((uint32_t)n); }
 
+int tb_inter_mem(long long addr, int* byte);
+
 int tb_mem(long long addr) {
+  int byte;
+  if (tb_inter_mem(addr, &byte)) return byte;
   uint64_t a = (uint64_t)addr;
   if (a < kMemBase || a >= kMemBase + kMemSize) return (int)(a * 2654435761u >> 24) & 0xff;
   return mem[a - kMemBase];

@@ -1,0 +1,302 @@
+// P and B pictures for the parse stage: streams are run through the reference
+// driver and model, whose slice entries, reference lists and macroblock
+// records are what the testbench drives and expects.
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "hv_bitreader.h"
+#include "hv_driver.h"
+#include "hv_model.h"
+#include "hv_syntax.h"
+#include "svdpi.h"
+
+namespace {
+
+constexpr uint64_t kStreamBase = 0x10000;
+
+// B macroblock types 1 to 21, lists of partitions 0 and 1 (ITU-T H.264, table 7-14)
+const int kBLists[22][2] = {{0, 0}, {1, 0}, {2, 0}, {3, 0}, {1, 1}, {1, 1}, {2, 2}, {2, 2},
+                            {1, 2}, {1, 2}, {2, 1}, {2, 1}, {1, 3}, {1, 3}, {2, 3}, {2, 3},
+                            {3, 1}, {3, 1}, {3, 2}, {3, 2}, {3, 3}, {3, 3}};
+const int kBSubLists[13] = {0, 1, 2, 3, 1, 1, 2, 2, 3, 3, 1, 2, 3};
+
+struct InterPicture {
+  hv::PictureJob job;
+  std::vector<hv::MbRecord> mbs;
+  hv::PictureResult result;
+};
+
+struct Got {
+  int blk;
+  int coef[16];
+};
+
+std::vector<uint8_t> stream;
+std::vector<InterPicture> pictures;
+size_t current = 0;
+bool active = false;
+std::vector<std::vector<Got>> got;
+int next_record = 0;
+int errors = 0;
+int records_checked = 0, blocks_checked = 0;
+int seen[9] = {};
+int seen_sub8x8 = 0, seen_ref_error = 0, seen_bi = 0;
+
+bool read_file(const char* path, std::vector<uint8_t>& out) {
+  FILE* f = fopen(path, "rb");
+  if (!f) return false;
+  uint8_t buf[65536];
+  size_t n;
+  while ((n = fread(buf, 1, sizeof buf, f)) > 0) out.insert(out.end(), buf, buf + n);
+  fclose(f);
+  return true;
+}
+
+const InterPicture& pic() { return pictures[current]; }
+
+}  // namespace
+
+extern "C" {
+
+int tb_inter_mem(long long addr, int* byte) {
+  if (!active) return 0;
+  uint64_t a = (uint64_t)addr;
+  *byte = (a >= kStreamBase && a < kStreamBase + stream.size()) ? stream[a - kStreamBase] : 0;
+  return 1;
+}
+
+// decodes a whole stream with the reference driver and model, returns the picture count
+int tb_inter_load(const char* path) {
+  stream.clear();
+  pictures.clear();
+  current = 0;
+  if (!read_file(path, stream)) {
+    printf("ERROR: cannot read %s\n", path);
+    return -1;
+  }
+  hv::SpanMem mem(stream.data(), stream.size(), kStreamBase);
+  std::vector<hv::NalUnit> nals = hv::split_annexb(stream.data(), stream.size(), kStreamBase);
+  hv::H264Driver drv;
+  hv::H264Model model;
+  model.options.inter_slices = true;
+  auto process = [&]() {
+    while (!drv.events.empty()) {
+      hv::DriverEvent ev = drv.events.front();
+      drv.events.pop_front();
+      if (ev.kind != hv::DriverEvent::DECODE) continue;
+      InterPicture p;
+      p.job = ev.job;
+      p.result = model.decode_picture(ev.job, mem);
+      p.mbs = model.records();
+      pictures.push_back(p);
+    }
+  };
+  for (const hv::NalUnit& n : nals) {
+    drv.push_nal(mem, n);
+    process();
+  }
+  drv.flush();
+  process();
+  return (int)pictures.size();
+}
+
+void tb_inter_picture(int index, int* width, int* height, int* mono, int* t8, int* inference, int* count) {
+  current = (size_t)index;
+  active = true;
+  got.clear();
+  next_record = 0;
+  const hv::PictureJob& j = pic().job;
+  *width = j.width_mbs;
+  *height = j.height_mbs;
+  *mono = j.chroma == 0;
+  *t8 = j.transform_8x8_mode;
+  *inference = j.direct_8x8_inference;
+  *count = (int)j.slices.size();
+  if (j.cabac || j.structure != hv::PIC_FRAME) {
+    printf("ERROR: picture %d is not a CAVLC frame\n", index);
+    errors++;
+  }
+}
+
+void tb_inter_done() { active = false; }
+
+void tb_inter_entry(int k, int* slice_num, int* last, int* entry_error, int* first_mb, long long* data_addr,
+                    int* data_bit, long long* end_addr, int* slice_type, int* qp, int* deblock_idc, int* alpha,
+                    int* beta, int* refs_l0, int* refs_l1) {
+  const hv::JobSlice& s = pic().job.slices[k];
+  *slice_num = s.slice_num;
+  *last = s.last;
+  *entry_error = s.entry_error;
+  *first_mb = s.first_mb;
+  *data_addr = (long long)s.data_addr;
+  *data_bit = s.data_bit;
+  *end_addr = (long long)s.end_addr;
+  *slice_type = s.slice_type;
+  *qp = s.slice_qp;
+  *deblock_idc = s.deblock_idc;
+  *alpha = s.alpha_offset_div2;
+  *beta = s.beta_offset_div2;
+  *refs_l0 = s.num_ref_l0_minus1;
+  *refs_l1 = s.num_ref_l1_minus1;
+}
+
+int tb_inter_ref_valid(int k, int list, int idx) { return pic().job.slices[k].ref_list[list][idx].valid; }
+
+void tb_inter_got_block(int blk, const svBitVecVal* coef) {
+  Got b;
+  b.blk = blk;
+  for (int i = 0; i < 16; ++i) b.coef[i] = (int16_t)((coef[i / 2] >> (16 * (i % 2))) & 0xffff);
+  if ((int)got.size() <= next_record) got.resize(next_record + 1);
+  got[next_record].push_back(b);
+}
+
+// one record in decoding order with its inter syntax, returns 0 when it matches
+int tb_inter_check(int mb_x, int mb_y, int slice_num, int kind, int t8, int cbp, int qp, int luma_nz,
+                   int luma_dc_nz, int chroma_dc_nz, int cb_ac_nz, int cr_ac_nz, int coef_sent, int partition,
+                   const svBitVecVal* sub_type, const svBitVecVal* ref_l0, const svBitVecVal* ref_l1,
+                   const svBitVecVal* mvd_l0, const svBitVecVal* mvd_l1) {
+  const InterPicture& p = pic();
+  int idx = next_record++;
+  records_checked++;
+  int bad = 0;
+  auto expect = [&](const char* what, int got_value, int want) {
+    if (got_value != want) {
+      if (bad < 8)
+        printf("picture %zu record %d %s: got %d expected %d\n", current, idx, what, got_value, want);
+      bad++;
+    }
+  };
+  if (idx >= (int)p.mbs.size()) {
+    printf("record %d beyond the picture\n", idx);
+    errors++;
+    return 1;
+  }
+  const hv::MbRecord& e = p.mbs[idx];
+  int want_kind = e.kind;
+  expect("mb_x", mb_x, e.mb_x);
+  expect("mb_y", mb_y, e.mb_y);
+  expect("kind", kind, want_kind);
+  if (want_kind >= 0 && want_kind <= 8) seen[want_kind]++;
+  if (want_kind == hv::MB_CONCEAL) {
+    expect("coef_sent", coef_sent, 0);
+    errors += bad;
+    return bad;
+  }
+  expect("slice_num", slice_num, e.slice_num);
+  expect("qp", qp, e.qp_y);
+
+  // nz flags of I_PCM and the luma flags of Intra16x16 follow the record rules of the top-level checker
+  bool coded = want_kind != hv::MB_IPCM;
+  if (coded) {
+    expect("cbp", cbp, e.cbp);
+    expect("transform_8x8", t8, e.transform_8x8);
+    if (want_kind != hv::MB_I16X16) expect("luma_nz", luma_nz, e.luma_nz);
+    expect("luma_dc_nz", luma_dc_nz, e.luma_dc_nz);
+    expect("chroma_dc_nz", chroma_dc_nz, e.chroma_dc_nz);
+    expect("cb_ac_nz", cb_ac_nz, e.cb_ac_nz);
+    expect("cr_ac_nz", cr_ac_nz, e.cr_ac_nz);
+  }
+
+  // inter syntax, ref_idx only where a list is read or inferred and mvd on every 4x4 block
+  bool inter = want_kind == hv::MB_P || want_kind == hv::MB_B;
+  bool skip = want_kind == hv::MB_P_SKIP || want_kind == hv::MB_B_SKIP;
+  if (skip) expect("partition", partition, 3);
+  if (inter) {
+    bool b = want_kind == hv::MB_B;
+    expect("partition", partition, e.partition);
+    int lists[4] = {0, 0, 0, 0};  // per 8x8 block, 0 for direct
+    if (e.partition == 3 && !(b && e.mb_type == 0)) {
+      for (int q = 0; q < 4; ++q) {
+        int t = e.sub_mb_type[q];
+        expect("sub_type", (int)((sub_type[0] >> (4 * q)) & 15), t);
+        lists[q] = b ? kBSubLists[t] : 1;
+        if (t >= (b ? 4 : 1)) seen_sub8x8++;
+      }
+    } else if (e.partition == 3) {
+      for (int q = 0; q < 4; ++q) expect("sub_type", (int)((sub_type[0] >> (4 * q)) & 15), 0);
+    } else {
+      int l0 = b ? kBLists[e.mb_type][0] : 1;
+      int l1 = b ? kBLists[e.mb_type][1] : (e.partition ? 1 : 0);
+      if (b) {
+        expect("sub_type[0]", (int)(sub_type[0] & 15), l0);
+        expect("sub_type[1]", (int)((sub_type[0] >> 4) & 15), e.partition ? l1 : 0);
+      } else {
+        expect("sub_type", (int)(sub_type[0] & 0xffff), 0);
+      }
+      for (int q = 0; q < 4; ++q) {
+        int part = e.partition == 0 ? 0 : e.partition == 1 ? q / 2 : q % 2;
+        lists[q] = part ? l1 : l0;
+      }
+      if (l0 == 3 || l1 == 3) seen_bi++;
+    }
+    for (int q = 0; q < 4; ++q) {
+      for (int l = 0; l < 2; ++l) {
+        if (!(lists[q] & (1 << l))) continue;
+        const svBitVecVal* r = l ? ref_l1 : ref_l0;
+        expect(l ? "ref_idx_l1" : "ref_idx_l0", (int)((r[0] >> (5 * q)) & 31), e.ref_idx[l][q]);
+      }
+    }
+    for (int l = 0; l < 2; ++l) {
+      const svBitVecVal* m = l ? mvd_l1 : mvd_l0;
+      for (int blk = 0; blk < 16; ++blk) {
+        for (int c = 0; c < 2; ++c) {
+          int bit = 32 * blk + 16 * c;
+          int v = (int16_t)((m[bit / 32] >> (bit % 32)) & 0xffff);
+          bool used = (lists[blk / 4] >> l) & 1;
+          expect(l ? "mvd_l1" : "mvd_l0", v, used ? e.mvd[l][blk][c] : 0);
+        }
+      }
+    }
+  }
+
+  // which blocks travel is free, a block left out must be zero
+  std::vector<Got> have = idx < (int)got.size() ? got[idx] : std::vector<Got>();
+  int have_mask = 0;
+  for (const Got& g : have) have_mask |= 1 << g.blk;
+  expect("blocks sent vs coef_sent", have_mask, coef_sent);
+  for (int blk = 0; blk < hv::NUM_COEF_BLKS; ++blk) {
+    bool want_in = (e.coef_sent >> blk) & 1;
+    const Got* g = nullptr;
+    for (const Got& h : have)
+      if (h.blk == blk) g = &h;
+    if (g || want_in) blocks_checked++;
+    for (int i = 0; i < 16; ++i) {
+      int want = want_in ? e.coef[blk][i] : 0;
+      int value = g ? g->coef[i] : 0;
+      if (value != want) {
+        if (bad < 8)
+          printf("picture %zu record %d block %d coef %d: got %d expected %d\n", current, idx, blk, i, value, want);
+        bad++;
+      }
+    }
+  }
+  errors += bad;
+  return bad;
+}
+
+void tb_inter_result(int* mbs, int* concealed, int* error) {
+  *mbs = pic().result.mbs;
+  *concealed = pic().result.concealed;
+  *error = pic().result.parse_error;
+  for (const std::string& s : pic().result.errors) {
+    if (s.find("ref") != std::string::npos) seen_ref_error++;
+  }
+}
+
+int tb_inter_records() { return next_record; }
+
+int tb_inter_summary(int want_errors) {
+  printf("inter: %d records, %d blocks checked, P %d, B %d, P_Skip %d, B_Skip %d, intra %d, concealed %d, "
+         "sub-8x8 partitions %d, bi-predicted partitions %d, reference errors %d\n",
+         records_checked, blocks_checked, seen[hv::MB_P], seen[hv::MB_B], seen[hv::MB_P_SKIP], seen[hv::MB_B_SKIP],
+         seen[0] + seen[1] + seen[2] + seen[3], seen[hv::MB_CONCEAL], seen_sub8x8, seen_bi, seen_ref_error);
+  bool ok = errors == 0 && seen[hv::MB_P] > 0 && seen[hv::MB_B] > 0 && seen[hv::MB_P_SKIP] > 0 &&
+            seen[hv::MB_B_SKIP] > 0 && seen_sub8x8 > 0 && seen_bi > 0 && blocks_checked > 100 &&
+            (!want_errors || seen_ref_error > 0);
+  if (!ok && errors == 0) printf("coverage of the inter cases is incomplete\n");
+  return ok;
+}
+}
