@@ -94,6 +94,7 @@ module tb_vld;
     output int count
   );
   import "DPI-C" function void tb_inter_done();
+  import "DPI-C" function int tb_inter_worst();
   import "DPI-C" function void tb_inter_entry(
     input int k,
     output int slice_num,
@@ -656,6 +657,25 @@ module tb_vld;
       if (stream == 0) begin
         $display("ERROR: no P or B stream given");
         errors++;
+      end
+
+      // B_8x8 with four B_Bi_4x4 sub-macroblocks and every block coded, fast memory and no backpressure
+      ready_pct = 100;
+      lat_max = 4;
+      if (errors == 0) begin
+        longint total;
+        longint worst;
+        int index;
+        total = 0;
+        worst = 0;
+        for (int p = 0; p < 4 && errors == 0; p++) begin
+          index = tb_inter_worst();
+          run_picture(0, cycles, longest, index);
+          total += cycles;
+          if (longest > worst) worst = longest;
+        end
+        $display("every block coded: %0d cycles per inter B_8x8 4x4 bi-predicted macroblock, %0d at most",
+                 total / (4 * (width * height - 1)), worst);
       end
       if (tb_inter_summary(want_errors) == 0) errors++;
     end

@@ -13,6 +13,9 @@
 #include "hv_syntax.h"
 #include "svdpi.h"
 
+void worst_b_slice(int width, int height, uint64_t* data_addr, int* data_bit, uint64_t* end_addr, int* qp);
+const hv::MemReader& generator_mem();
+
 namespace {
 
 constexpr uint64_t kStreamBase = 0x10000;
@@ -38,6 +41,7 @@ std::vector<uint8_t> stream;
 std::vector<InterPicture> pictures;
 size_t current = 0;
 bool active = false;
+bool from_stream = true;
 std::vector<std::vector<Got>> got;
 int next_record = 0;
 int errors = 0;
@@ -62,7 +66,7 @@ const InterPicture& pic() { return pictures[current]; }
 extern "C" {
 
 int tb_inter_mem(long long addr, int* byte) {
-  if (!active) return 0;
+  if (!active || !from_stream) return 0;
   uint64_t a = (uint64_t)addr;
   *byte = (a >= kStreamBase && a < kStreamBase + stream.size()) ? stream[a - kStreamBase] : 0;
   return 1;
@@ -103,9 +107,46 @@ int tb_inter_load(const char* path) {
   return (int)pictures.size();
 }
 
+// a picture of worst-case B_8x8 macroblocks decoded by the model, returns its picture index
+int tb_inter_worst() {
+  hv::PictureJob job;
+  job.structure = hv::PIC_FRAME;
+  job.chroma = 1;
+  job.width_mbs = 4;
+  job.height_mbs = 2;
+  job.pic_mbs = 8;
+  job.direct_8x8_inference = true;
+  job.target_dpb = 2;
+  hv::JobSlice s;
+  s.last = true;
+  s.slice_type = hv::SLICE_B;
+  s.num_ref_l0_minus1 = 1;
+  s.num_ref_l1_minus1 = 1;
+  for (int l = 0; l < 2; ++l)
+    for (int i = 0; i < 2; ++i) {
+      s.ref_list[l][i].valid = true;
+      s.ref_list[l][i].dpb = i;
+      s.ref_list[l][i].poc = l ? 4 + 2 * i : -2 - 2 * i;
+    }
+  worst_b_slice(job.width_mbs, job.height_mbs, &s.data_addr, &s.data_bit, &s.end_addr, &s.slice_qp);
+  job.slices.push_back(s);
+  hv::H264Model model;
+  model.options.inter_slices = true;
+  for (int i = 0; i < 2; ++i) model.dpb(i).alloc(64, 32, 32, 16);
+  InterPicture p;
+  p.job = job;
+  p.result = model.decode_picture(job, generator_mem());
+  p.mbs = model.records();
+  for (const std::string& e : p.result.errors) printf("worst-case picture: %s\n", e.c_str());
+  pictures.push_back(p);
+  return (int)pictures.size() - 1;
+}
+
 void tb_inter_picture(int index, int* width, int* height, int* mono, int* t8, int* inference, int* count) {
   current = (size_t)index;
   active = true;
+  from_stream = !pic().job.slices.empty() && pic().job.slices[0].data_addr >= kStreamBase &&
+                pic().job.slices[0].data_addr < kStreamBase + stream.size();
   got.clear();
   next_record = 0;
   const hv::PictureJob& j = pic().job;

@@ -19,7 +19,7 @@ namespace {
 constexpr uint64_t kMemBase = 0x3c00000000ull;
 constexpr uint32_t kMemSize = 1u << 22;
 
-enum Kind { kI4x4 = 0, kI8x8 = 1, kI16x16 = 2, kIpcm = 3, kConceal = 8 };
+enum Kind { kI4x4 = 0, kI8x8 = 1, kI16x16 = 2, kIpcm = 3, kB = 5, kConceal = 8 };
 
 std::mt19937_64 rng;
 uint32_t rnd(uint32_t n) { return n ? (uint32_t)(rng() % n) : 0; }
@@ -527,8 +527,15 @@ void encode_mb(BitWriter& bw, const Ctx& ctx, int addr, int& qp, int kind_pick) 
     return true;
   };
 
-  // prediction and coded block pattern
-  if (e.kind == kI16x16) {
+  // prediction and coded block pattern, B_8x8 with four B_Bi_4x4 and two references per list
+  if (e.kind == kB) {
+    bw.ue(22);
+    for (int q = 0; q < 4; ++q) bw.ue(12);
+    for (int k = 0; k < 8; ++k) bw.u(1, rnd(2));
+    for (int k = 0; k < 64; ++k) bw.se(rrange(-300, 300));
+    cbp_luma = 15;
+    cbp_chroma = pic.mono ? 0 : 2;
+  } else if (e.kind == kI16x16) {
     seen_i16++;
     do e.i16 = (int)rnd(4);
     while (!planar_ok(e.i16, 0, 1));
@@ -575,13 +582,18 @@ void encode_mb(BitWriter& bw, const Ctx& ctx, int addr, int& qp, int kind_pick) 
       cbp_chroma = pic.mono ? 0 : 2;
     }
   }
-  if (!pic.mono) {
+  if (!pic.mono && e.kind != kB) {
     do e.chroma_mode = (int)rnd(4);
     while (!planar_ok(e.chroma_mode, 2, 1));
     bw.ue((uint32_t)e.chroma_mode);
   }
   e.cbp = cbp_luma | (cbp_chroma << 4);
-  if (e.kind != kI16x16) {
+  if (e.kind == kB) {
+    int code = -1;
+    for (int i = 0; i < (pic.mono ? 16 : 48); ++i)
+      if ((pic.mono ? hv::kCbpInterMono[i] : hv::kCbpInter420[i]) == e.cbp) code = i;
+    bw.ue((uint32_t)code);
+  } else if (e.kind != kI16x16) {
     int code = -1;
     for (int i = 0; i < (pic.mono ? 16 : 48); ++i)
       if ((pic.mono ? kCbpIntraMono[i] : kCbpIntra420[i]) == e.cbp) code = i;
@@ -748,6 +760,45 @@ int64_t store_slice(BitWriter& all, int header, Entry& en, bool truncate) {
 }
 
 }  // namespace
+
+// one B slice of worst-case B_8x8 macroblocks with every block coded, each behind an empty skip run
+void worst_b_slice(int width, int height, uint64_t* data_addr, int* data_bit, uint64_t* end_addr, int* qp_out) {
+  pic = Picture();
+  pic.width = width;
+  pic.height = height;
+  int n = width * height;
+  pic.mbs.assign(n, ExpMb());
+  force_full = false;
+  force_coded = true;
+  BitWriter bw;
+  int header = put_header(bw);
+  Ctx ctx;
+  ctx.slice_first = 0;
+  int qp = 26;
+  *qp_out = qp;
+  for (int a = 0; a < n; ++a) {
+    bw.ue(0);
+    encode_mb(bw, ctx, a, qp, kB);
+  }
+  Entry en;
+  store_slice(bw, header, en, false);
+  force_coded = false;
+  *data_addr = en.data_addr;
+  *data_bit = en.data_bit;
+  *end_addr = en.end_addr;
+}
+
+// the generator's memory for the reference model
+struct GeneratorMem : hv::MemReader {
+  uint8_t read8(uint64_t addr) const override {
+    return (addr >= kMemBase && addr < kMemBase + kMemSize) ? mem[addr - kMemBase] : 0;
+  }
+};
+
+const hv::MemReader& generator_mem() {
+  static GeneratorMem m;
+  return m;
+}
 
 extern "C" {
 
