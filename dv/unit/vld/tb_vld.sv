@@ -281,7 +281,12 @@ module tb_vld;
 
   always @(posedge clk) begin
     mif_bsf_rd_rsp_valid <= 1'b0;
-    if (pend_addr.size() != 0 && pend_due[0] <= cycle) begin
+    if (!rst_n) begin
+      pend_addr.delete();
+      pend_len.delete();
+      pend_due.delete();
+      beat_in_burst = 0;
+    end else if (pend_addr.size() != 0 && pend_due[0] <= cycle) begin
       mem_rdata_t rsp;
       longint a;
       a = pend_addr[0] + longint'(16 * beat_in_burst);
@@ -336,7 +341,9 @@ module tb_vld;
       last_finish_cycle = cycle;
       nbr_written++;
     end
-    if (nbr_vld_syn_up_valid && vld_nbr_syn_up_ready) begin
+    if (!rst_n) begin
+      nbr_vld_syn_up_valid <= 1'b0;
+    end else if (nbr_vld_syn_up_valid && vld_nbr_syn_up_ready) begin
       nbr_vld_syn_up_valid <= 1'b0;
       nbr_served++;
     end else if (!nbr_vld_syn_up_valid) begin
@@ -598,6 +605,87 @@ module tb_vld;
     inter_mode = 1'b0;
   endtask
 
+  // reset while the first slice of a stream picture is parsed, then the picture again from the start
+  task automatic reset_in_picture(input int stream_picture);
+    int mono;
+    int t8;
+    int inference;
+    int count;
+    int slice_num;
+    int last;
+    int entry_error;
+    int first_mb;
+    longint data_addr;
+    int data_bit;
+    longint end_addr;
+    int slice_type;
+    int qp;
+    int deblock_idc;
+    int alpha;
+    int beta;
+    int refs_l0;
+    int refs_l1;
+    longint cycles;
+    longint longest;
+    inter_mode = 1'b1;
+    tb_inter_picture(stream_picture, width, height, mono, t8, inference, count);
+    nbr_written = 0;
+    nbr_served = 0;
+    @(negedge clk);
+    cmd_pic_cfg = '0;
+    cmd_pic_cfg.standard = STD_H264;
+    cmd_pic_cfg.structure = PIC_FRAME;
+    cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
+    cmd_pic_cfg.transform_8x8_mode = t8[0];
+    cmd_pic_cfg.direct_8x8_inference = inference[0];
+    cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
+    cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
+    cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
+    cmd_pic_start = 1'b1;
+    @(negedge clk);
+    cmd_pic_start = 1'b0;
+    tb_inter_entry(0, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr, slice_type,
+                   qp, deblock_idc, alpha, beta, refs_l0, refs_l1);
+    for (int list = 0; list < 2; list++) begin
+      for (int idx = 0; idx < 32; idx++) begin
+        cmd_vld_ref_wr_valid = 1'b1;
+        cmd_vld_ref_wr.slot = '0;
+        cmd_vld_ref_wr.addr = 9'(64 * list + 2 * idx);
+        cmd_vld_ref_wr.data = '0;
+        cmd_vld_ref_wr.data[7] = tb_inter_ref_valid(0, list, idx) != 0;
+        @(negedge clk);
+      end
+    end
+    cmd_vld_ref_wr_valid = 1'b0;
+    slot_busy[0] = 1'b1;
+    cmd_vld_slice = '0;
+    cmd_vld_slice.cfg.slice_num = SLICE_NUM_W'(slice_num);
+    cmd_vld_slice.cfg.last = last[0];
+    cmd_vld_slice.cfg.first_mb = MB_ADDR_W'(first_mb);
+    cmd_vld_slice.cfg.data_addr = ADDR_W'(data_addr);
+    cmd_vld_slice.cfg.data_bit = 3'(data_bit);
+    cmd_vld_slice.cfg.end_addr = ADDR_W'(end_addr);
+    cmd_vld_slice.cfg.slice_type = slice_type_e'(slice_type);
+    cmd_vld_slice.cfg.slice_qp = QP_W'(qp);
+    cmd_vld_slice.cfg.num_ref_l0_minus1 = 5'(refs_l0);
+    cmd_vld_slice.cfg.num_ref_l1_minus1 = 5'(refs_l1);
+    cmd_vld_slice_valid = 1'b1;
+    while (!vld_cmd_slice_ready) @(negedge clk);
+    @(negedge clk);
+    cmd_vld_slice_valid = 1'b0;
+    repeat (20 + tb_rand(300)) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    slot_busy = '0;
+    repeat (2) @(negedge clk);
+    if (!vld_cmd_idle) begin
+      $display("ERROR: parse stage not idle after reset");
+      errors++;
+    end
+    run_picture(0, cycles, longest, stream_picture);
+  endtask
+
   initial begin
     int seed;
     longint cycles;
@@ -653,6 +741,7 @@ module tb_vld;
           errors++;
         end
         for (int p = 0; p < pictures && errors == 0; p++) run_picture(0, cycles, longest, p);
+        if (pictures > 1 && errors == 0) reset_in_picture(1 + tb_rand(pictures - 1));
       end
       if (stream == 0) begin
         $display("ERROR: no P or B stream given");
