@@ -40,7 +40,9 @@ module hv_vld_chk
     input logic                                res_level_done,
     input logic [          2:0]                res_suffix_len,
     input logic [         17:0]                res_level_magnitude,
-    input logic [          2:0]                res_next_suffix_len
+    input logic [          2:0]                res_next_suffix_len,
+    input logic                                skip_pending,
+    input logic                                inter_slice
 );
 
   // producers hold their payload until taken
@@ -78,6 +80,22 @@ module hv_vld_chk
   a_qp_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       vld_itq_mb_valid |-> vld_itq_mb.info.qp_y < QP_W'(52));
+
+  // inter syntax only in P and B records, skipped macroblocks carry no residual
+  logic record_inter;
+  logic record_skip;
+  assign record_inter = vld_itq_mb.info.kind inside {MB_P, MB_B, MB_P_SKIP, MB_B_SKIP};
+  assign record_skip  = vld_itq_mb.info.kind inside {MB_P_SKIP, MB_B_SKIP};
+
+  a_inter_syntax_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vld_itq_mb_valid && !record_inter |-> vld_itq_mb.inter == '0);
+  a_skip_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vld_itq_mb_valid && record_skip |-> vld_itq_mb.coef_sent == '0 && vld_itq_mb.info.cbp == '0
+          && vld_itq_mb.inter.partition == 2'd3);
+  a_skip_run_inter :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_pending |-> inter_slice);
 
   // consumption only from a valid view, 1 to 32 bits
   a_consume_view :
@@ -165,6 +183,8 @@ bind hv_vld hv_vld_chk u_hv_vld_chk (
         && u_res.value_zeros != 5'd16 || u_res.state == u_res.RES_ESCAPE)),
     .res_suffix_len(u_res.suffix_len),
     .res_level_magnitude(u_res.u_level.level_magnitude),
-    .res_next_suffix_len(u_res.next_suffix_len)
+    .res_next_suffix_len(u_res.next_suffix_len),
+    .skip_pending(u_mb.skip_left != '0),
+    .inter_slice(u_mb.inter_slice)
 );
 /* verilator lint_on SYNCASYNCNET */

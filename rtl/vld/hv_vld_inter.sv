@@ -9,16 +9,16 @@ module hv_vld_inter
     input logic        ref_wr_valid,
     input ref_tbl_wr_t ref_wr,
 
-    input logic              [SLOT_W-1:0] slot,
-    input logic                           b_slice,
-    input logic              [1:0][4:0]   num_ref_minus1,
-    input logic                           direct_8x8_inference,
-    input logic                           type_load,
-    input logic              [4:0]        type_code,
-    input logic                           mb_clear,
-    input logic                           active,
-    input logic                           step,
-    input bsf_view_t                      view,
+    input logic      [SLOT_W-1:0]      slot,
+    input logic                        b_slice,
+    input logic      [       1:0][4:0] num_ref_minus1,
+    input logic                        direct_8x8_inference,
+    input logic                        type_load,
+    input logic      [       4:0]      type_code,
+    input logic                        mb_clear,
+    input logic                        active,
+    input logic                        step,
+    input bsf_view_t                   view,
 
     output logic                consume_valid,
     output logic          [5:0] consume_bits,
@@ -141,9 +141,9 @@ module hv_vld_inter
       && (view.ue_value[4:0] <= num_ref_minus1[list]));
 
   logic bit_element;
-  assign bit_element = !sub_phase && ref_turn && ref_one_bit;
+  assign bit_element   = !sub_phase && ref_turn && ref_one_bit;
   assign consume_valid = active && step && !finished && (view.ue_valid || bit_element);
-  assign consume_bits = bit_element ? 6'd1 : view.ue_len;
+  assign consume_bits  = bit_element ? 6'd1 : view.ue_len;
 
   // sub_mb_type fields of the element at the head
   logic [3:0] sub_code;
@@ -152,7 +152,7 @@ module hv_vld_inter
   logic sub_direct;
 
   always_comb begin
-    sub_code = view.ue_value[3:0];
+    sub_code   = view.ue_value[3:0];
     sub_direct = b_slice && (sub_code == 4'd0);
     if (b_slice) begin
       sub_shape = B_SUB_TYPES[sub_code][3:2];
@@ -211,8 +211,8 @@ module hv_vld_inter
       end else if (ref_turn) begin
         inter_error = !ref_in_range || !ref_valid[slot][list][ref_value];
       end else begin
-        inter_error = !view.ue_valid || ($signed(view.se_value) < -32'sd32768)
-            || ($signed(view.se_value) > 32'sd32767);
+        inter_error = !view.ue_valid || ($signed(view.se_value) < -32'sd32768) ||
+            ($signed(view.se_value) > 32'sd32767);
       end
     end
   end
@@ -254,9 +254,9 @@ module hv_vld_inter
       syn <= '0;
     end else if (abort) begin
       sub_phase <= 1'b0;
-      ref_mask <= '0;
-      mvd_mask <= '0;
-      mvd_comp <= 1'b0;
+      ref_mask  <= '0;
+      mvd_mask  <= '0;
+      mvd_comp  <= 1'b0;
     end else if (mb_clear) begin
       sub_phase <= 1'b0;
       direct_16x16 <= 1'b0;
@@ -287,11 +287,11 @@ module hv_vld_inter
           logic [1:0] first_quad;
           logic [3:0] first_blk;
           first_quad = (part == 0) ? 2'd0 : (type_partition == 2'd1) ? 2'd2 : 2'd1;
-          first_blk = {first_quad, 2'b00};
+          first_blk  = {first_quad, 2'b00};
           for (int lst = 0; lst < 2; lst++) begin
             if (type_lists[part][lst] && (part == 0 || type_partition != 2'd0)) begin
               ref_mask[lst][first_quad] <= (num_ref_minus1[lst] != '0);
-              mvd_mask[lst][first_blk] <= 1'b1;
+              mvd_mask[lst][first_blk]  <= 1'b1;
             end
           end
         end
@@ -330,7 +330,7 @@ module hv_vld_inter
       end else if (ref_turn) begin
         ref_mask[list][ref_quad] <= 1'b0;
         for (int quad = 0; quad < 4; quad++) begin
-          if (quad_cover(syn.partition, ref_quad)[quad]) begin
+          if (quad_cover(syn.partition, ref_quad) [quad]) begin
             if (list) syn.ref_idx_l1[quad] <= ref_value;
             else syn.ref_idx_l0[quad] <= ref_value;
           end
@@ -341,7 +341,7 @@ module hv_vld_inter
           mvd_mask[list][mvd_blk] <= 1'b0;
         end
         for (int blk = 0; blk < 16; blk++) begin
-          if (blk_cover(syn.partition, shapes[mvd_blk[3:2]], mvd_blk)[blk]) begin
+          if (blk_cover(syn.partition, shapes[mvd_blk[3:2]], mvd_blk) [blk]) begin
             if (list) syn.mvd_l1[blk][mvd_comp] <= view.se_value[15:0];
             else syn.mvd_l0[blk][mvd_comp] <= view.se_value[15:0];
           end

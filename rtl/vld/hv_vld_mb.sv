@@ -16,24 +16,24 @@ module hv_vld_mb
     input  logic nbr_vld_syn_up_valid,
     output logic mb_up_ready,
 
-    input  logic            parse_go,
-    input  logic [QP_W-1:0] slice_qp,
-    input  slice_type_e     slice_type,
-    input  logic [1:0][4:0] num_ref_minus1,
-    input  logic [MB_ADDR_W-1:0] mbs_left,
-    input  logic [SLOT_W-1:0] cur_slot,
-    input  logic              ref_wr_valid,
-    input  ref_tbl_wr_t       ref_wr,
-    input  logic            up_held,
-    input  logic            last_mb,
-    input  logic            finish_done,
-    input  logic            concealing,
-    input  logic            push_valid,
-    input  logic            push_ready,
-    output logic            mb_begin,
-    output logic            mb_complete,
-    output logic            mb_error,
-    output logic            data_end,
+    input  logic                             parse_go,
+    input  logic        [     QP_W-1:0]      slice_qp,
+    input  slice_type_e                      slice_type,
+    input  logic        [          1:0][4:0] num_ref_minus1,
+    input  logic        [MB_ADDR_W-1:0]      mbs_left,
+    input  logic        [   SLOT_W-1:0]      cur_slot,
+    input  logic                             ref_wr_valid,
+    input  ref_tbl_wr_t                      ref_wr,
+    input  logic                             up_held,
+    input  logic                             last_mb,
+    input  logic                             finish_done,
+    input  logic                             concealing,
+    input  logic                             push_valid,
+    input  logic                             push_ready,
+    output logic                             mb_begin,
+    output logic                             mb_complete,
+    output logic                             mb_error,
+    output logic                             data_end,
 
     output logic           job_valid,
     output res_job_t       job,
@@ -62,14 +62,14 @@ module hv_vld_mb
     input  logic        coef_idle,
     input  logic [ 1:0] bank_release,
 
-    output mb_kind_e            kind,
-    output logic                transform_8x8,
-    output logic     [     1:0] i16_mode,
-    output logic     [     1:0] chroma_mode,
-    output logic     [     3:0] cbp_luma,
-    output logic     [     1:0] cbp_chroma,
-    output logic     [QP_W-1:0] qp,
-    output mb_inter_syn_t       inter_syn
+    output mb_kind_e                 kind,
+    output logic                     transform_8x8,
+    output logic          [     1:0] i16_mode,
+    output logic          [     1:0] chroma_mode,
+    output logic          [     3:0] cbp_luma,
+    output logic          [     1:0] cbp_chroma,
+    output logic          [QP_W-1:0] qp,
+    output mb_inter_syn_t            inter_syn
 );
 
   typedef enum logic [3:0] {
@@ -584,7 +584,7 @@ module hv_vld_mb
         end
         ST_CBP: begin
           if (step) begin
-            cbp_luma <= cbp_code[3:0];
+            cbp_luma   <= cbp_code[3:0];
             cbp_chroma <= cbp_code[5:4];
             if (inter_kind && (cbp_code[3:0] != '0) && cmd_pic_cfg.transform_8x8_mode && !no_8x8_transform) begin
               state <= ST_TRANSFORM;
