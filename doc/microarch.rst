@@ -329,6 +329,65 @@ margin, and an 8-wide one yields 8. Counting its five margin rows, an 8x8
 partition with both phases fractional averages 4.9 luma samples per cycle
 (64 samples in 13 rows).
 
+Inter syntax in the parse stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+hv_vld parses the CAVLC macroblock layer of P and B slices in frame
+pictures and fills ``mb_inter_syn_t`` as described under vector
+prediction. Every syntax element takes one cycle, and each mvd component
+counts as one element. The elements are read from the precomputed
+Exp-Golomb fields of the bitstream view, so no decision on an inter
+element lies on the loop from the view to the consumed bit count.
+A B_8x8 macroblock with four B_Bi_4x4 sub-macroblocks and two active
+references per list spends 81 cycles before its residual.
+
+A non-zero mb_skip_run emits that many records of kind MB_P_SKIP or
+MB_B_SKIP at one per macroblock. A skipped record has a CBP of zero, no
+coefficient blocks, the running QPY and ``partition`` 3. The slice ends
+after a skipped run only when the run is complete and no slice data is
+left.
+
+The mvd of a partition is written to every 4x4 block that it covers.
+``ref_idx`` is coded as te(v) against the active count of its list, as a
+single inverted bit when the count is two, and is absent when the count
+is one. For the inter macroblocks of a P or B slice the coded block
+pattern uses the inter column of the me(v) mapping, and
+transform_size_8x8_flag is read when the luma pattern is non-zero,
+``transform_8x8_mode`` is set and no sub-macroblock is smaller than 8x8.
+A direct block counts as smaller than 8x8 unless ``direct_8x8_inference``
+is set, which also applies to B_Direct_16x16. The residual is parsed as
+for intra macroblocks, and nC of a skipped neighbour is 0.
+
+hv_vld snoops the flag word of every list entry on the reference-table
+write bus (``cmd_vld_ref_wr``, words 0 to 127) and keeps one valid bit
+per slot, list and index. The table of a slot must therefore be written
+before its slice entry reaches hv_vld. The following are syntax errors of
+the macroblock and are handled as intra syntax errors are:
+
+* mb_type above 30 in a P slice or above 48 in a B slice, and sub_mb_type
+  above 3 or 12.
+* mb_skip_run beyond the last macroblock of the picture.
+* A ref_idx at or above the active count of its list.
+* A reference index, coded or inferred as 0, whose entry is not valid.
+* An mvd component outside [-32768, 32767].
+
+=========================== ====== ===============================================
+Port                        Dir.   Content
+=========================== ====== ===============================================
+``cfg_vld_inter_enable``    in     parse P and B slices, otherwise they are
+                                   concealed as before (defaults to 0)
+``cmd_vld_ref_wr_valid``    in     reference-table write strobe (defaults to 0)
+``cmd_vld_ref_wr``          in     ``ref_tbl_wr_t`` word of a slot's table
+=========================== ====== ===============================================
+
+With ``cfg_vld_inter_enable`` low, a P or B slice entry is concealed and
+the picture is reported as before. MBAFF and field pictures are not
+parsed, so the field flag of the records stays 0. With
+``constrained_intra_pred`` set, an inter neighbour counts as missing when
+Intra4x4PredMode or Intra8x8PredMode is predicted, but the check of a
+coded intra mode against its reference samples still treats it as
+present.
+
 Vector prediction
 ~~~~~~~~~~~~~~~~~
 

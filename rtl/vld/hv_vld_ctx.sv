@@ -10,6 +10,7 @@ module hv_vld_ctx
     input logic     above_ok,
     input logic     left_ok,
     input logic     corner_ok,
+    input logic     constrained_intra,
 
     // total coefficients of the block just read
     input logic       tc_write,
@@ -68,6 +69,18 @@ module hv_vld_ctx
     return {y[1], x[1], y[0], x[0]};
   endfunction
 
+  // with constrained_intra_pred an inter neighbour predicts as if it were missing
+  logic above_mode_avail;
+  logic left_mode_avail;
+  logic above_inter;
+  logic left_inter;
+  assign above_mode_avail = above_avail && !(constrained_intra && above_inter);
+  assign left_mode_avail  = left_avail && !(constrained_intra && left_inter);
+
+  function automatic logic inter_kind(input mb_kind_e kind);
+    return kind inside {MB_P, MB_B, MB_P_SKIP, MB_B_SKIP};
+  endfunction
+
   function automatic logic intra_nxn(input mb_kind_e kind);
     return (kind == MB_I4X4) || (kind == MB_I8X8);
   endfunction
@@ -78,7 +91,7 @@ module hv_vld_ctx
     if (x != 2'd0) begin
       return {1'b1, modes[blk_of(x-1'b1, y)]};
     end
-    return {left_avail, left_intra ? left_modes[y] : MODE_DC};
+    return {left_mode_avail, left_intra ? left_modes[y] : MODE_DC};
   endfunction
 
   function automatic logic [4:0] above_mode(input logic [1:0] x, input logic [1:0] y,
@@ -86,7 +99,7 @@ module hv_vld_ctx
     if (y != 2'd0) begin
       return {1'b1, modes[blk_of(x, y-1'b1)]};
     end
-    return {above_avail, above_intra ? above_modes[x] : MODE_DC};
+    return {above_mode_avail, above_intra ? above_modes[x] : MODE_DC};
   endfunction
 
   // Intra4x4PredMode and Intra8x8PredMode derivation (ITU-T H.264, 8.3.1.1 and 8.3.2.1)
@@ -288,6 +301,7 @@ module hv_vld_ctx
     if (!rst_n) begin
       above_avail <= 1'b0;
       above_intra <= 1'b0;
+      above_inter <= 1'b0;
       above_modes <= '0;
       above_luma_tc <= '0;
       above_cb_tc <= '0;
@@ -297,6 +311,7 @@ module hv_vld_ctx
     end else if (mb_begin) begin
       above_avail <= above_ok;
       above_intra <= intra_nxn(above.kind);
+      above_inter <= inter_kind(above.kind);
       above_modes <= above.intra_modes;
       above_luma_tc <= above.luma_total;
       above_cb_tc <= above.cb_total;
@@ -313,12 +328,14 @@ module hv_vld_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       left_intra   <= 1'b0;
+      left_inter   <= 1'b0;
       left_modes   <= '0;
       left_luma_tc <= '0;
       left_cb_tc   <= '0;
       left_cr_tc   <= '0;
     end else if (mb_finish) begin
       left_intra <= intra_nxn(mb_kind);
+      left_inter <= inter_kind(mb_kind);
       for (int row = 0; row < 4; row++) begin
         left_modes[row]   <= cur_modes[blk_of(2'd3, 2'(row))];
         left_luma_tc[row] <= (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_luma_tc[blk_of(2'd3, 2'(row))];

@@ -140,7 +140,10 @@ module tb_vld;
     input bit [19:0] ref_l0,
     input bit [19:0] ref_l1,
     input bit [511:0] mvd_l0,
-    input bit [511:0] mvd_l1
+    input bit [511:0] mvd_l1,
+    input int i16,
+    input bit [63:0] modes,
+    input int chroma_mode
   );
   import "DPI-C" function void tb_inter_result(
     output int mbs,
@@ -406,7 +409,10 @@ module tb_vld;
                 vld_itq_mb.inter.ref_idx_l0,
                 vld_itq_mb.inter.ref_idx_l1,
                 vld_itq_mb.inter.mvd_l0,
-                vld_itq_mb.inter.mvd_l1
+                vld_itq_mb.inter.mvd_l1,
+                int'(i.i16_mode),
+                i.intra_modes,
+                int'(i.chroma_mode)
             ) != 0) begin
           errors++;
         end

@@ -198,7 +198,8 @@ void tb_inter_got_block(int blk, const svBitVecVal* coef) {
 int tb_inter_check(int mb_x, int mb_y, int slice_num, int kind, int t8, int cbp, int qp, int luma_nz,
                    int luma_dc_nz, int chroma_dc_nz, int cb_ac_nz, int cr_ac_nz, int coef_sent, int partition,
                    const svBitVecVal* sub_type, const svBitVecVal* ref_l0, const svBitVecVal* ref_l1,
-                   const svBitVecVal* mvd_l0, const svBitVecVal* mvd_l1) {
+                   const svBitVecVal* mvd_l0, const svBitVecVal* mvd_l1, int i16, const svBitVecVal* modes,
+                   int chroma_mode) {
   const InterPicture& p = pic();
   int idx = next_record++;
   records_checked++;
@@ -240,6 +241,11 @@ int tb_inter_check(int mb_x, int mb_y, int slice_num, int kind, int t8, int cbp,
     expect("cb_ac_nz", cb_ac_nz, e.cb_ac_nz);
     expect("cr_ac_nz", cr_ac_nz, e.cr_ac_nz);
   }
+  bool intra_coded = want_kind == hv::MB_I4X4 || want_kind == hv::MB_I8X8 || want_kind == hv::MB_I16X16;
+  if (intra_coded && p.job.chroma) expect("chroma_mode", chroma_mode, e.chroma_mode);
+  if (want_kind == hv::MB_I16X16) expect("i16_mode", i16, e.i16_mode);
+  if (want_kind == hv::MB_I4X4 || want_kind == hv::MB_I8X8)
+    for (int b = 0; b < 16; ++b) expect("intra mode", (int)((modes[b / 8] >> (4 * (b % 8))) & 15), e.intra_modes[b]);
 
   // inter syntax, ref_idx only where a list is read or inferred and mvd on every 4x4 block
   bool inter = want_kind == hv::MB_P || want_kind == hv::MB_B;
