@@ -10,7 +10,7 @@ module hv_vld_ctx
     input logic     above_ok,
     input logic     left_ok,
     input logic     corner_ok,
-    input logic     constrained_intra,
+    input logic     constrained,
 
     // total coefficients of the block just read
     input logic       tc_write,
@@ -69,13 +69,13 @@ module hv_vld_ctx
     return {y[1], x[1], y[0], x[0]};
   endfunction
 
-  // with constrained_intra_pred an inter neighbour predicts as if it were missing
+  // with constrained_pred an inter neighbour predicts as if it were missing
   logic above_mode_avail;
   logic left_mode_avail;
   logic above_inter;
   logic left_inter;
-  assign above_mode_avail = above_avail && !(constrained_intra && above_inter);
-  assign left_mode_avail  = left_avail && !(constrained_intra && left_inter);
+  assign above_mode_avail = above_avail && !(constrained && above_inter);
+  assign left_mode_avail  = left_avail && !(constrained && left_inter);
 
   function automatic logic inter_kind(input mb_kind_e kind);
     return kind inside {MB_P, MB_B, MB_P_SKIP, MB_B_SKIP};
