@@ -1,6 +1,3 @@
-// P and B pictures for the parse stage: streams are run through the reference
-// driver and model, whose slice entries, reference lists and macroblock
-// records are what the testbench drives and expects.
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -20,7 +17,7 @@ namespace {
 
 constexpr uint64_t kStreamBase = 0x10000;
 
-// B macroblock types 1 to 21, lists of partitions 0 and 1 (ITU-T H.264, table 7-14)
+// lists of partitions 0 and 1 of B macroblock types 0 to 21 (ITU-T H.264, table 7-14)
 const int kBLists[22][2] = {{0, 0}, {1, 0}, {2, 0}, {3, 0}, {1, 1}, {1, 1}, {2, 2}, {2, 2},
                             {1, 2}, {1, 2}, {2, 1}, {2, 1}, {1, 3}, {1, 3}, {2, 3}, {2, 3},
                             {3, 1}, {3, 1}, {3, 2}, {3, 2}, {3, 3}, {3, 3}};
