@@ -130,13 +130,14 @@ module hv_vld_inter
   assign finished = !sub_phase && (ref_mask == '0) && (mvd_mask == '0);
   assign no_8x8_transform = small_sub || (direct_16x16 && !direct_8x8_inference);
 
-  // te(v) with a range of one is a single inverted bit
+  // te(v) with a range of one is a single inverted bit, taken from the zero count to keep a load
+  // off the window bits that feed the consumed length
   logic ref_one_bit;
   logic [4:0] ref_value;
   logic ref_in_range;
 
   assign ref_one_bit = (num_ref_minus1[list] == 5'd1);
-  assign ref_value = ref_one_bit ? {4'd0, !view.window[63]} : view.ue_value[4:0];
+  assign ref_value = ref_one_bit ? {4'd0, view.zeros[0] != '0} : view.ue_value[4:0];
   assign ref_in_range = ref_one_bit || (view.ue_valid && (view.ue_value[31:5] == '0)
       && (view.ue_value[4:0] <= num_ref_minus1[list]));
 
@@ -352,7 +353,7 @@ module hv_vld_inter
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_view;
-  assign unused_view = ^{view.window[62:0], view.zeros, view.bit_pos, view.bits_left,
+  assign unused_view = ^{view.window, view.zeros[VIEW_ZERO_OFFSETS-1:1], view.bit_pos, view.bits_left,
                          view.bits_left_exact, view.trailing, view.overrun, view.se_value[31:16]};
   /* verilator lint_on UNUSEDSIGNAL */
 
