@@ -371,6 +371,10 @@ the macroblock and are handled as intra syntax errors are:
 * A reference index, coded or inferred as 0, whose entry is not valid.
 * An mvd component outside [-32768, 32767].
 
+Because the view rejects Exp-Golomb codes with 16 or more leading zeros,
+a CAVLC mvd lies within [-32767, 32767] and the last check cannot fire
+there. It is kept for a CABAC engine that shares the record.
+
 =========================== ====== ===============================================
 Port                        Dir.   Content
 =========================== ====== ===============================================
