@@ -337,8 +337,9 @@ pictures and fills ``mb_inter_syn_t`` as described under vector
 prediction. Every syntax element takes one cycle, and each mvd component
 counts as one element. The elements are read from the precomputed
 Exp-Golomb fields of the bitstream view, and the length consumed for an
-element is selected by registers only. A B_8x8 macroblock with four B_Bi_4x4 sub-macroblocks and two active
-references per list spends 81 cycles before its residual.
+element is selected by registers only. A B_8x8 macroblock with four
+B_Bi_4x4 sub-macroblocks and two active references per list spends 81
+cycles before its residual.
 
 A non-zero mb_skip_run emits that many records of kind MB_P_SKIP or
 MB_B_SKIP at one per macroblock. A skipped record has a CBP of zero, no
