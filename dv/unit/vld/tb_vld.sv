@@ -83,8 +83,77 @@ module tb_vld;
   );
   import "DPI-C" function int tb_records_done();
   import "DPI-C" function int tb_summary();
+  import "DPI-C" function int tb_inter_load(input string path);
+  import "DPI-C" function void tb_inter_picture(
+    input  int index,
+    output int width,
+    output int height,
+    output int mono,
+    output int t8,
+    output int inference,
+    output int count
+  );
+  import "DPI-C" function void tb_inter_done();
+  import "DPI-C" function int tb_inter_worst();
+  import "DPI-C" function void tb_inter_entry(
+    input int k,
+    output int slice_num,
+    output int last,
+    output int entry_error,
+    output int first_mb,
+    output longint data_addr,
+    output int data_bit,
+    output longint end_addr,
+    output int slice_type,
+    output int qp,
+    output int deblock_idc,
+    output int alpha,
+    output int beta,
+    output int refs_l0,
+    output int refs_l1
+  );
+  import "DPI-C" function int tb_inter_ref_valid(
+    input int k,
+    input int list,
+    input int idx
+  );
+  import "DPI-C" function void tb_inter_got_block(
+    input int blk,
+    input bit [255:0] coef
+  );
+  import "DPI-C" function int tb_inter_check(
+    input int mb_x,
+    input int mb_y,
+    input int slice_num,
+    input int kind,
+    input int t8,
+    input int cbp,
+    input int qp,
+    input int luma_nz,
+    input int luma_dc_nz,
+    input int chroma_dc_nz,
+    input int cb_ac_nz,
+    input int cr_ac_nz,
+    input int coef_sent,
+    input int partition,
+    input bit [15:0] sub_type,
+    input bit [19:0] ref_l0,
+    input bit [19:0] ref_l1,
+    input bit [511:0] mvd_l0,
+    input bit [511:0] mvd_l1,
+    input int i16,
+    input bit [63:0] modes,
+    input int chroma_mode
+  );
+  import "DPI-C" function void tb_inter_result(
+    output int mbs,
+    output int concealed,
+    output int error
+  );
+  import "DPI-C" function int tb_inter_records();
+  import "DPI-C" function int tb_inter_summary(input int want_errors);
 
-  localparam int unsigned MAX_MBS = 64;
+  localparam int unsigned MAX_MBS = 128;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -126,6 +195,9 @@ module tb_vld;
   logic nbr_vld_syn_up_valid = 1'b0;
   logic vld_nbr_syn_up_ready;
   nbr_syn_up_t nbr_vld_syn_up = '0;
+  logic inter_mode = 1'b0;
+  logic cmd_vld_ref_wr_valid = 1'b0;
+  ref_tbl_wr_t cmd_vld_ref_wr = '0;
 
   logic bsf_vld_found_valid;
   hv_bsf_pkg::bsf_found_t bsf_vld_found;
@@ -165,6 +237,9 @@ module tb_vld;
       .cmd_vld_slice_valid    (cmd_vld_slice_valid),
       .vld_cmd_slice_ready    (vld_cmd_slice_ready),
       .cmd_vld_slice          (cmd_vld_slice),
+      .cfg_vld_inter_enable   (inter_mode),
+      .cmd_vld_ref_wr_valid   (cmd_vld_ref_wr_valid),
+      .cmd_vld_ref_wr         (cmd_vld_ref_wr),
       .vld_cmd_slot_free_valid(vld_cmd_slot_free_valid),
       .vld_cmd_slot_free      (vld_cmd_slot_free),
       .vld_cmd_result_valid   (vld_cmd_result_valid),
@@ -216,7 +291,12 @@ module tb_vld;
 
   always @(posedge clk) begin
     mif_bsf_rd_rsp_valid <= 1'b0;
-    if (pend_addr.size() != 0 && pend_due[0] <= cycle) begin
+    if (!rst_n) begin
+      pend_addr.delete();
+      pend_len.delete();
+      pend_due.delete();
+      beat_in_burst = 0;
+    end else if (pend_addr.size() != 0 && pend_due[0] <= cycle) begin
       mem_rdata_t rsp;
       longint a;
       a = pend_addr[0] + longint'(16 * beat_in_burst);
@@ -250,7 +330,7 @@ module tb_vld;
 
   always @(posedge clk) begin
     if (vld_nbr_syn_wr_valid && nbr_vld_syn_wr_ready) begin
-      if (tb_check_nbr(
+      if (!inter_mode && tb_check_nbr(
               nbr_written,
               int'(vld_nbr_syn_wr.kind),
               int'(vld_nbr_syn_wr.slice_num),
@@ -271,7 +351,9 @@ module tb_vld;
       last_finish_cycle = cycle;
       nbr_written++;
     end
-    if (nbr_vld_syn_up_valid && vld_nbr_syn_up_ready) begin
+    if (!rst_n) begin
+      nbr_vld_syn_up_valid <= 1'b0;
+    end else if (nbr_vld_syn_up_valid && vld_nbr_syn_up_ready) begin
       nbr_vld_syn_up_valid <= 1'b0;
       nbr_served++;
     end else if (!nbr_vld_syn_up_valid) begin
@@ -308,12 +390,40 @@ module tb_vld;
 
   always @(posedge clk) begin
     if (vld_itq_coef_valid && itq_vld_coef_ready) begin
-      tb_got_block(int'(vld_itq_coef.blk), vld_itq_coef.coef);
+      if (inter_mode) tb_inter_got_block(int'(vld_itq_coef.blk), vld_itq_coef.coef);
+      else tb_got_block(int'(vld_itq_coef.blk), vld_itq_coef.coef);
     end
     if (vld_itq_mb_valid && itq_vld_mb_ready) begin
       mb_info_t i;
       i = vld_itq_mb.info;
-      if (tb_check_record(
+      if (inter_mode) begin
+        if (tb_inter_check(
+                int'(i.mb_x),
+                int'(i.mb_y),
+                int'(i.slice_num),
+                int'(i.kind),
+                int'(i.transform_8x8),
+                int'(i.cbp),
+                int'(i.qp_y),
+                int'(i.luma_nz),
+                int'(i.luma_dc_nz),
+                int'(i.chroma_dc_nz),
+                int'(i.cb_ac_nz),
+                int'(i.cr_ac_nz),
+                int'(vld_itq_mb.coef_sent),
+                int'(vld_itq_mb.inter.partition),
+                vld_itq_mb.inter.sub_type,
+                vld_itq_mb.inter.ref_idx_l0,
+                vld_itq_mb.inter.ref_idx_l1,
+                vld_itq_mb.inter.mvd_l0,
+                vld_itq_mb.inter.mvd_l1,
+                int'(i.i16_mode),
+                i.intra_modes,
+                int'(i.chroma_mode)
+            ) != 0) begin
+          errors++;
+        end
+      end else if (tb_check_record(
               int'(i.mb_x),
               int'(i.mb_y),
               int'(i.slot),
@@ -340,7 +450,7 @@ module tb_vld;
           ) != 0) begin
         errors++;
       end
-      if (vld_itq_mb.inter != '0) begin
+      if (!inter_mode && vld_itq_mb.inter != '0) begin
         $display("ERROR %0d: inter syntax in an intra record", cycle);
         errors++;
       end
@@ -362,17 +472,22 @@ module tb_vld;
     end
   end
 
-  // one picture
-  task automatic run_picture(input int kind, output longint cycles, output longint longest);
+  // one picture, from the intra generator or, for a picture index of 0 or more, from the loaded stream
+  task automatic run_picture(input int kind, output longint cycles, output longint longest,
+                             input int stream_picture = -1);
     int mono;
     int t8;
+    int inference;
     int count;
     int mbs;
     int concealed;
     int error;
     longint start;
     logic result_seen;
-    tb_new_picture(kind, width, height, mono, t8, count);
+    inter_mode = (stream_picture >= 0);
+    inference = 0;
+    if (inter_mode) tb_inter_picture(stream_picture, width, height, mono, t8, inference, count);
+    else tb_new_picture(kind, width, height, mono, t8, count);
     nbr_written = 0;
     nbr_served = 0;
     records = 0;
@@ -382,6 +497,7 @@ module tb_vld;
     cmd_pic_cfg.structure = PIC_FRAME;
     cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
     cmd_pic_cfg.transform_8x8_mode = t8[0];
+    cmd_pic_cfg.direct_8x8_inference = inference[0];
     cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
     cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
     cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
@@ -405,15 +521,39 @@ module tb_vld;
           int deblock_idc;
           int alpha;
           int beta;
+          int refs_l0;
+          int refs_l1;
           int slot;
-          tb_entry(k, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr,
-                   slice_type, qp, deblock_idc, alpha, beta);
+          refs_l0 = 0;
+          refs_l1 = 0;
+          if (inter_mode) begin
+            tb_inter_entry(k, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr,
+                           slice_type, qp, deblock_idc, alpha, beta, refs_l0, refs_l1);
+          end else begin
+            tb_entry(k, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr,
+                     slice_type, qp, deblock_idc, alpha, beta);
+          end
           while (slot_busy == '1) @(negedge clk);
           repeat (tb_rand(4)) @(negedge clk);
           slot = 0;
           while (slot_busy[slot]) slot++;
           slot_busy[slot] = 1'b1;
-          tb_slot_assigned(k, slot);
+          if (!inter_mode) tb_slot_assigned(k, slot);
+
+          // reference lists of the slot, flag words only
+          if (inter_mode) begin
+            for (int list = 0; list < 2; list++) begin
+              for (int idx = 0; idx < 32; idx++) begin
+                cmd_vld_ref_wr_valid = 1'b1;
+                cmd_vld_ref_wr.slot = SLOT_W'(slot);
+                cmd_vld_ref_wr.addr = 9'(64 * list + 2 * idx);
+                cmd_vld_ref_wr.data = '0;
+                cmd_vld_ref_wr.data[7] = tb_inter_ref_valid(k, list, idx) != 0;
+                @(negedge clk);
+              end
+            end
+            cmd_vld_ref_wr_valid = 1'b0;
+          end
           cmd_vld_slice.slot = SLOT_W'(slot);
           cmd_vld_slice.cfg = '0;
           cmd_vld_slice.cfg.slice_num = SLICE_NUM_W'(slice_num);
@@ -428,6 +568,8 @@ module tb_vld;
           cmd_vld_slice.cfg.deblock_idc = 2'(deblock_idc);
           cmd_vld_slice.cfg.alpha_offset_div2 = 4'(alpha);
           cmd_vld_slice.cfg.beta_offset_div2 = 4'(beta);
+          cmd_vld_slice.cfg.num_ref_l0_minus1 = 5'(refs_l0);
+          cmd_vld_slice.cfg.num_ref_l1_minus1 = 5'(refs_l1);
           // ready only changes at a clock edge, so a high ready here is taken at the next one
           cmd_vld_slice_valid = 1'b1;
           while (!vld_cmd_slice_ready) @(negedge clk);
@@ -449,7 +591,8 @@ module tb_vld;
     join
     cycles  = last_finish_cycle - first_finish_cycle;
     longest = longest_gap;
-    tb_expected_result(mbs, concealed, error);
+    if (inter_mode) tb_inter_result(mbs, concealed, error);
+    else tb_expected_result(mbs, concealed, error);
     if (result_seen && (int'(vld_cmd_result.mbs) != mbs || int'(vld_cmd_result.concealed) != concealed
         || int'(vld_cmd_result.parse_error) != error)) begin
       $display("ERROR: result %0d %0d %0d expected %0d %0d %0d", vld_cmd_result.mbs,
@@ -457,9 +600,10 @@ module tb_vld;
       errors++;
     end
     repeat (20) @(negedge clk);
-    if (tb_records_done() != mbs || nbr_written != mbs || nbr_served != mbs) begin
+    if ((inter_mode ? tb_inter_records() : tb_records_done()) != mbs || nbr_written != mbs
+        || nbr_served != mbs) begin
       $display("ERROR: %0d records, %0d upper records, %0d bundles for %0d macroblocks",
-               tb_records_done(), nbr_written, nbr_served, mbs);
+               inter_mode ? tb_inter_records() : tb_records_done(), nbr_written, nbr_served, mbs);
       errors++;
     end
     if (slot_busy != '0) begin
@@ -470,6 +614,89 @@ module tb_vld;
       $display("ERROR: parse stage not idle after the picture");
       errors++;
     end
+    if (inter_mode) tb_inter_done();
+    inter_mode = 1'b0;
+  endtask
+
+  // reset while the first slice of a stream picture is parsed, then the picture again from the start
+  task automatic reset_in_picture(input int stream_picture);
+    int mono;
+    int t8;
+    int inference;
+    int count;
+    int slice_num;
+    int last;
+    int entry_error;
+    int first_mb;
+    longint data_addr;
+    int data_bit;
+    longint end_addr;
+    int slice_type;
+    int qp;
+    int deblock_idc;
+    int alpha;
+    int beta;
+    int refs_l0;
+    int refs_l1;
+    longint cycles;
+    longint longest;
+    inter_mode = 1'b1;
+    tb_inter_picture(stream_picture, width, height, mono, t8, inference, count);
+    nbr_written = 0;
+    nbr_served = 0;
+    @(negedge clk);
+    cmd_pic_cfg = '0;
+    cmd_pic_cfg.standard = STD_H264;
+    cmd_pic_cfg.structure = PIC_FRAME;
+    cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
+    cmd_pic_cfg.transform_8x8_mode = t8[0];
+    cmd_pic_cfg.direct_8x8_inference = inference[0];
+    cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
+    cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
+    cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
+    cmd_pic_start = 1'b1;
+    @(negedge clk);
+    cmd_pic_start = 1'b0;
+    tb_inter_entry(0, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr, slice_type,
+                   qp, deblock_idc, alpha, beta, refs_l0, refs_l1);
+    for (int list = 0; list < 2; list++) begin
+      for (int idx = 0; idx < 32; idx++) begin
+        cmd_vld_ref_wr_valid = 1'b1;
+        cmd_vld_ref_wr.slot = '0;
+        cmd_vld_ref_wr.addr = 9'(64 * list + 2 * idx);
+        cmd_vld_ref_wr.data = '0;
+        cmd_vld_ref_wr.data[7] = tb_inter_ref_valid(0, list, idx) != 0;
+        @(negedge clk);
+      end
+    end
+    cmd_vld_ref_wr_valid = 1'b0;
+    slot_busy[0] = 1'b1;
+    cmd_vld_slice = '0;
+    cmd_vld_slice.cfg.slice_num = SLICE_NUM_W'(slice_num);
+    cmd_vld_slice.cfg.last = last[0];
+    cmd_vld_slice.cfg.first_mb = MB_ADDR_W'(first_mb);
+    cmd_vld_slice.cfg.data_addr = ADDR_W'(data_addr);
+    cmd_vld_slice.cfg.data_bit = 3'(data_bit);
+    cmd_vld_slice.cfg.end_addr = ADDR_W'(end_addr);
+    cmd_vld_slice.cfg.slice_type = slice_type_e'(slice_type);
+    cmd_vld_slice.cfg.slice_qp = QP_W'(qp);
+    cmd_vld_slice.cfg.num_ref_l0_minus1 = 5'(refs_l0);
+    cmd_vld_slice.cfg.num_ref_l1_minus1 = 5'(refs_l1);
+    cmd_vld_slice_valid = 1'b1;
+    while (!vld_cmd_slice_ready) @(negedge clk);
+    @(negedge clk);
+    cmd_vld_slice_valid = 1'b0;
+    repeat (20 + tb_rand(300)) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    slot_busy = '0;
+    repeat (2) @(negedge clk);
+    if (!vld_cmd_idle) begin
+      $display("ERROR: parse stage not idle after reset");
+      errors++;
+    end
+    run_picture(0, cycles, longest, stream_picture);
   endtask
 
   initial begin
@@ -508,6 +735,51 @@ module tb_vld;
       $display("%s: %0d cycles per intra 4x4 macroblock, %0d at most",
                (kind == 2) ? "all coefficients" : "every block coded",
                total / (4 * (width * height - 1)), worst);
+    end
+
+    // P and B streams decoded by the reference model
+    begin
+      string path;
+      int stream;
+      int want_errors;
+      if (!$value$plusargs("inter_errors=%d", want_errors)) want_errors = 0;
+      ready_pct = 70;
+      lat_max = 40;
+      for (stream = 0; errors == 0; stream++) begin
+        int pictures;
+        if (!$value$plusargs($sformatf("inter%0d=%%s", stream), path)) break;
+        pictures = tb_inter_load(path);
+        if (pictures <= 0) begin
+          $display("ERROR: no pictures in %s", path);
+          errors++;
+        end
+        for (int p = 0; p < pictures && errors == 0; p++) run_picture(0, cycles, longest, p);
+        if (pictures > 1 && errors == 0) reset_in_picture(1 + tb_rand(pictures - 1));
+      end
+      if (stream == 0) begin
+        $display("ERROR: no P or B stream given");
+        errors++;
+      end
+
+      // B_8x8 with four B_Bi_4x4 sub-macroblocks and every block coded, fast memory and no backpressure
+      ready_pct = 100;
+      lat_max = 4;
+      if (errors == 0) begin
+        longint total;
+        longint worst;
+        int index;
+        total = 0;
+        worst = 0;
+        for (int p = 0; p < 4 && errors == 0; p++) begin
+          index = tb_inter_worst();
+          run_picture(0, cycles, longest, index);
+          total += cycles;
+          if (longest > worst) worst = longest;
+        end
+        $display("every block coded: %0d cycles per inter B_8x8 4x4 bi-predicted macroblock, %0d at most",
+                 total / (4 * (width * height - 1)), worst);
+      end
+      if (tb_inter_summary(want_errors) == 0) errors++;
     end
 
     if (tb_summary() == 0) errors++;
