@@ -3,6 +3,7 @@
 # run:  apply each enabled row to a copy and expect its test to fail
 # one:   run a single row
 # equiv: prove a row equivalent with eqy on the module that holds it
+# seq:   prove a row equivalent from reset with its sby project dv/mutants/ID
 # cc:    compiler wrapper of the mutant builds (OBJCACHE)
 set -euo pipefail
 
@@ -215,11 +216,28 @@ equiv() {
   (cd "$dir" && TMPDIR=/tmp eqy -f equiv.eqy >equiv.log 2>&1) && echo "$id: equivalent ($top, eqy)" || { echo "$id: not proved, see $dir/equiv.log"; return 1; }
 }
 
+seq_proof() {
+  # the row's own sby project compares the design and the faulty copy from reset
+  local id=$1 fields
+  mapfile -t fields < <(awk -F'\t' -v id="$id" '$1 == id { for (i = 1; i <= 8; i++) print $i }' "$table")
+  local file=${fields[3]} line=${fields[4]} old=${fields[5]} new=${fields[6]}
+  local dir=$work/$id
+  [[ -f dv/mutants/$id/$id.sby ]] || { echo "$id: no sby project in dv/mutants/$id" >&2; return 1; }
+  rm -rf "$dir"
+  mkdir -p "$dir/gold" "$dir/gate"
+  cp -r rtl "$dir/gold"/
+  cp -r rtl "$dir/gate"/
+  apply_row "$dir/gate" "$file" "$line" "$old" "$new"
+  cp dv/mutants/"$id"/* "$dir"/
+  (cd "$dir" && TMPDIR=/tmp sby -f "$id.sby" >seq.log 2>&1) && echo "$id: equivalent from reset (sby)" || { echo "$id: not proved, see $dir/seq.log"; return 1; }
+}
+
 case ${1:-} in
   draw) draw "${2:-30}" "${3:-2026}" ;;
   run) run ;;
   one) run_one "$2" ;;
   equiv) equiv "$2" "$3" ;;
+  seq) seq_proof "$2" ;;
   cc) shift; compile_cached "$@" ;;
-  *) echo "usage: $0 draw [count] [seed] | run | one ID | equiv ID MODULE" >&2; exit 2 ;;
+  *) echo "usage: $0 draw [count] [seed] | run | one ID | equiv ID MODULE | seq ID" >&2; exit 2 ;;
 esac

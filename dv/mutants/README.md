@@ -23,3 +23,12 @@ A surviving row gets a new test, or is proved equivalent to the design
 the line) and listed in `equivalent.tsv`. At most two rows may be waived,
 each with its reason in `waived.tsv`. The run reports both lists and does
 not run their rows.
+
+A fault in state that is always written again before it is read, such as a
+reset value that every launch overwrites, differs in a register, so eqy's
+structural partitions cannot prove it. Such a row has its own SymbiYosys
+project in `dv/mutants/ID/`, run by `scripts/mutants.sh seq ID`. The
+project builds a miter of the module and its faulty copy, holds reset in
+the first cycle and leaves every input free after it, and proves with
+`abc pdr` that no output ever differs. Registers without a reset start
+from the same arbitrary value in both copies.
