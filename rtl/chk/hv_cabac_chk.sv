@@ -26,6 +26,7 @@ module hv_cabac_chk
     input logic      [ USED_W-1:0] bits_used,
     input logic                    ctx_wr_valid,
     input logic                    ctx_init_busy,
+    input logic                    slice_idle,
     input logic                    job_valid,
     input logic                    res_busy
 );
@@ -64,6 +65,11 @@ module hv_cabac_chk
   a_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_init_busy |-> !ctx_wr_valid);
 
+  // the contexts are initialised only for a slice that was taken
+  a_init_for_slice :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      ctx_init_busy |-> !slice_idle);
+
   // a residual job starts only on an idle decoder and in a cycle the engine moves
   a_job_start :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !res_busy && engine_step);
@@ -91,6 +97,7 @@ bind hv_cabac hv_cabac_chk u_hv_cabac_chk (
     .bits_used              (bits_used),
     .ctx_wr_valid           (ctx_wr_valid),
     .ctx_init_busy          (init_busy),
+    .slice_idle             (state == ST_IDLE),
     .job_valid              (job_valid),
     .res_busy               (res_busy)
 );
