@@ -16,17 +16,20 @@ registers and one interrupt signals completions.
   hv_bsf -> hv_vld -> hv_itq -> hv_ipred (+ reconstruction) -> hv_dbf (+ writer)
      (parse stage)                  \            |             /
                                      `------- hv_nbr (upper-row context in memory)
+
+  built and unit-tested, not yet placed in hv_top:
+  hv_cabac (parse stage)   hv_mvp -> hv_mcf (reference cache) -> hv_interp -> hv_ipred
 ```
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
 memory formats, errors), `microarch.rst` (records and handshakes between
-units) and `design_review.rst` (the review findings and the tests that
-cover them). The register map is also in `include/hv_regs.h`, which the
-testbench's driver includes.
+units, memories) and `design_review.rst` (the review findings and the
+tests that cover them). The register map is also in `include/hv_regs.h`,
+which the testbench's driver includes.
 
 ## Builds
 
-| Build | AXI data | Standards decoded today | File list |
+| Build | AXI data | Standards decoded at the top level | File list |
 |---|---|---|---|
 | full | 128 bits | H.264 CAVLC intra | `rtl/hv_full.f` |
 | avc | 64 bits | H.264 CAVLC intra | `rtl/hv_avc.f` |
@@ -46,55 +49,110 @@ testbench's driver includes.
 - Descriptor validation, the write fence, AXI error handling and
   concealment of damaged, truncated and backward slices with the concealed
   count reported.
+- hv_bsf finds MPEG-2 slice start codes, MPEG-4 start codes and resync
+  markers and JPEG markers (unit level, no parser uses the search yet).
+- hv_nbr serves the motion class, writes the motion store and prefetches
+  co-located motion (unit level, tied off at the top).
+
+Units built and tested on their own, but not yet wired into `hv_top`:
+
+- hv_cabac: the arithmetic decoder at one bin per cycle, the 460 contexts
+  in flops with their initialisation, and the syntax machine for I
+  slices, compared bin by bin and block by block with the reference
+  model on libx264 CABAC clips.
+- hv_mvp: H.264 vector prediction for every partition shape, P_Skip,
+  spatial and temporal direct, explicit and implicit weights, fetch and
+  prediction commands, for frame pictures.
+- hv_mcf: the 16 KB 4-way reference cache with per-row valid bits,
+  merged fills, 32 outstanding fills, pinning and clamping.
+- hv_interp: quarter-sample luma, eighth-sample chroma and weighted
+  prediction.
+- The inter path of hv_ipred (built in, disabled at the top by its
+  `INTER_EN` parameter).
+
+The reference model (`dv/model`) decodes CAVLC and CABAC I, P and B
+frame pictures bit-exact to ffmpeg on every clip of its lists, including
+the usage clip of the requirements.
 
 ## Measured results
 
 | Quantity | Result | Target | Make target |
 |---|---|---|---|
-| Stream switch, last write response to next slice-data read | 73 to 79 cycles | at most 2,000 | `test_top` |
-| Cycles per macroblock, 1280x720 intra, AXI latency 1 to 20 | 88.6 to 99.0 | (B-picture target not measurable yet) | `test_top` |
-| Cycles per macroblock, 4096x48 and 48x4096 intra | 79.8 to 97.1 | | `test_top` |
-| Mean read burst, 1280x720 intra | 8.2 to 8.9 beats | at least 4 | `test_top` |
+| Stream switch, last write response to next slice-data read | 75 to 78 cycles | at most 2,000 | `test_top` |
+| Cycles per macroblock, 1280x720 intra, AXI latency 1 to 20 | 83.2 | (B-picture target not measurable yet) | `test_top` |
+| Cycles per macroblock, 4096x48 and 48x4096 intra | 79.1 to 95.6 | | `test_top` |
+| Mean read burst, 1280x720 intra | 8.9 beats | at least 4 | `test_top` |
 | hv_itq, every block coded (I4x4, I8x8, I16x16) | 77, 108, 85 cycles | at most 300 | `unit_itq` |
-| hv_ipred, worst-case intra 4x4 macroblock | 91 cycles | at most 300 | `unit_ipred` |
+| hv_ipred, worst intra 4x4 / bi-predicted 16x16 macroblock | 91 / 31 cycles | at most 300 | `unit_ipred` |
 | hv_dbf, steady state | 78 cycles | at most 300 | `unit_dbf` |
-| hv_vld, intra 4x4 with all 384 coefficients | 370 cycles | at most 300 | `unit_vld` |
-| Top-level cases | 80 pass, 4 known failures | | `test_top` |
-| Mutants (deliberate test bugs) | 27 of 30 killed, 1 proved equivalent, 2 waived | every one killed or proved | `mutants` |
-| Whole CI run on 8 cores | 13 minutes | ten minutes | `ci` |
+| hv_vld, intra 4x4 with all 384 coefficients | 267 to 269 cycles, 283 at most | at most 300 | `unit_vld` |
+| hv_vld, intra 4x4 with every block coded | 194 to 203 cycles, 296 at most | at most 300 | `unit_vld` |
+| hv_vld, B_8x8 of bi-predicted 4x4 blocks, every block coded | 278 to 289 cycles, 368 at most | at most 300 | `unit_vld` |
+| hv_cabac, bins per cycle inside coefficient blocks | 1.000 | 1 | `unit_cabac` |
+| hv_cabac, slice start (context initialisation) | 60 cycles | about 64 | `unit_cabac` |
+| hv_mvp, bi-predicted 16x16 / 4 x 8x8 / 16 x 4x4 / B_Skip temporal | 9 / 30 / 114 / 178 cycles | at most 300 | `unit_mvp_perf` |
+| hv_interp, bi-predicted 16x16 / 4 x 8x8 / 16 x 4x4 | 60 / 144 / 384 cycles | at most 300 for 16x16 | `unit_interp` |
+| hv_mcf, bytes per output luma sample on synthetic 720p streams | 1.85 to 4.91 | at most 3.0 on B clips | `perf_mcf` |
+| hv_mcf, mean read burst on the same streams | 5.1 to 7.5 beats | at least 4 | `perf_mcf` |
+| Top-level cases | 81 pass, 3 known failures | | `test_top` |
+| Mutants (deliberate test bugs) | see `dv/mutants` and the CI log | every one killed or proved | `mutants` |
+
+Timing before placement at the slow corner, 2,353 ps period with 200 ps
+setup uncertainty, is in `syn/README.md` with its make targets. Every
+unit meets it except hv_vld, and the full build met it (+154.8 ps) on the
+RTL before the latest window and bsf changes.
 
 ## Known issues
 
-- Not built yet: CABAC (hv_cabac), inter prediction (hv_mvp, hv_mcf,
-  hv_interp) with B pictures, direct and weighted prediction, field and
-  MBAFF pictures, MPEG-2, MPEG-4 and JPEG. Their descriptors complete with
+- Not built at the top level: CABAC, inter prediction (hv_mvp, hv_mcf
+  and hv_interp are not placed in `hv_top`, hv_cmd does not load
+  reference tables into slots, the descriptor has no co-located DPB
+  field), B pictures, direct and weighted prediction, field and MBAFF
+  pictures, MPEG-2, MPEG-4 and JPEG. Their descriptors complete with
   UNSUPPORTED, and P or B slices are concealed with UNSUPPORTED. The avc
   build therefore lacks JPEG as well.
-- hv_bsf has no start-code or marker search and no MPEG-4 cursors yet,
-  which MPEG-2, MPEG-4 and JPEG need.
-- Copy concealment from the descriptor's concealment reference is not
-  built. Concealed macroblocks are always DC predicted, so the test
-  `unsupported_p_slices` fails.
-- `damaged_corrupt_c` hangs: a picture of one-macroblock slices with
-  corrupted data never completes (30 of 36 records reach the loop filter).
-- hv_vld takes 370 cycles for an intra 4x4 macroblock with every
-  coefficient non-zero, above the stage budget of 300.
+- Not built in the units: CABAC P and B syntax elements and MBAFF in
+  hv_cabac, field and MBAFF prediction in hv_mvp, MPEG half-sample paths
+  in hv_interp, the MPEG-4 data-partitioning cursors in hv_bsf.
+- Copy concealment from the descriptor's concealment reference is built
+  in hv_ipred but not reachable, so concealed macroblocks are DC
+  predicted and the test `unsupported_p_slices` fails.
 - `err_read_arid3` and `err_read_arid4` cannot inject an error, because
-  nothing reads co-located motion or reference pixels yet.
+  nothing at the top reads co-located motion or reference pixels yet.
 - The targets for B-picture clips (400 cycles per macroblock, 3.0
   reference bytes per output pixel, mean burst of 4 beats) cannot be
-  measured until inter prediction exists.
-- Timing at 425 MHz has not been measured. The RAM wrappers are
-  behavioural and not yet mapped to ASAP7 macros, and there is no
-  `synth` or `pnr` target yet.
-- `make ci` takes 13 minutes on 8 cores, longer than the ten minutes
-  aimed at. The mutant and top-level simulator builds dominate.
+  measured until inter prediction runs at the top. On synthetic streams
+  hv_mcf reads 4.0 to 4.9 bytes per output luma sample where blocks
+  change vector and reference at random, within 3% of the bound for no
+  reuse between macroblock rows.
+- hv_vld misses 425 MHz at unit level by 525 ps on the bitstream window
+  loop (`bsf_vld_view` to `vld_bsf_consume_bits`, `synth_unit UNIT=vld`,
+  with the port budgets of both sides in one path). Two restructuring
+  attempts brought it to 421 ps, and the P and B syntax added 103 ps.
+  Unit netlists joined under the top wiring gave 506 ps on the same loop
+  (timed by hand, no make target), while the flat full build met it on
+  earlier RTL.
+- hv_vld takes up to 368 cycles for a B_8x8 macroblock of bi-predicted
+  4x4 blocks with every block coded, above the stage budget of 300.
+- Five files are past the split point of about 600 lines:
+  hv_cabac_mb.sv (757), hv_mvp_derive.sv (732), hv_dbf_filt.sv (671),
+  hv_vld_mb.sv (649) and hv_nbr.sv (639).
+- hv_vld parses CAVLC P and B slices at unit level only. The top keeps
+  `cfg_vld_inter_enable` low, so P and B slice entries are still
+  concealed.
+- hv_interp reaches 4.9 luma samples per cycle on 8x8 partitions with
+  both phases fractional, below the eight asked for, because one 24-sample
+  reference row arrives per cycle.
+- hv_mcf does not check `dpb_valid`, so a command naming an unassigned
+  buffer would read near address 0 (the parse stage rejects such a
+  reference index first).
+- `make synth` has run the full build only, on earlier RTL. The avc build
+  has not been synthesised.
 - A slice whose data starts at address 0 or 1 is untested: hv_bsf fetches
   from two bytes before the data address to learn the emulation-prevention
   state, and below address 0 that lead-in is not defined.
-- The syntax class of the upper-row context has no room for both
-  macroblocks of an MBAFF pair, and motion records carry no field parity
-  yet.
+- `make ci` time on 8 and on 2 cores is given below; it was measured on a
+  shared, loaded machine.
 
 ## Testing
 
@@ -113,3 +171,8 @@ The top-level simulator is `obj_full/hv_sim` (and `obj_avc/hv_sim`):
 make sim_full clips
 obj_full/hv_sim --stream 0:build/clips/hd720_slice40.264 --check 0:build/clips/hd720_slice40.yuv --seed 1 --axi-lat 60:300
 ```
+
+`make unit_cabac_clips` runs hv_cabac on libx264 CABAC intra clips
+against the model, and `make perf_mcf` measures the cache. Neither is in
+`make ci`. Synthesis and timing (`make synth`, `make synth_unit
+UNIT=<unit>`) are described in `syn/README.md`.

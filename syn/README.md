@@ -145,7 +145,24 @@ worst one over all classes.
 | hv_bsf | 9,401 | 2 | 1,612 | -143.9 | 507.4 | -143.9 | 253.5 | none | 1 | `vld_bsf_start[2]` to `u_fetch.active` |
 | hv_vld | 129,491 | 0 | 17,302 | -701.1 | 533.8 | -125.2 | 44.0 | -701.1 | 1477 | `bsf_vld_view[66]` to `vld_bsf_consume_bits[2]` |
 
-`make synth_unit` fails for hv_bsf and hv_vld. Both failures lie on the
+The rows above for hv_bsf, hv_vld, hv_ipred and hv_nbr were measured on
+the RTL before the bitstream window rework, the marker search and the
+inter links. The later runs of the same target are below. Cell counts
+are standard cells.
+
+| Unit | Standard cells | Macros | Worst slack | Failing endpoints | Worst path |
+|---|---|---|---|---|---|
+| hv_bsf | 17,460 | 2 | 338.8 | 0 | |
+| hv_vld | | 0 | -524.7 | | `bsf_vld_view` to `vld_bsf_consume_bits` |
+| hv_ipred | 74,500 | 3 | 413.9 | 0 | `interp_ipred_pred_valid` to `ipred_interp_pred_ready` |
+| hv_nbr | 194,918 | 6 | 285.5 | 0 | `u_unf.b_done` to `nbr_ipred_unf_wr_ready` |
+| hv_cabac | 59,488 | 0 | 50.6 | 0 | an input to a register (register to register 501.8) |
+| hv_mvp | 101,481 | 5 | 313.7 | 0 | port to port (register to register 676.7) |
+| hv_mcf | 120,789 | 16 | 392.9 | 0 | an input to a register (register to register 616.5) |
+| hv_interp | 144,106 | 0 | 949.2 | 0 | in the vertical filter |
+
+`make synth_unit` fails for hv_vld, and failed for hv_bsf before the
+marker search registered its start. Both failures lie on the
 bitstream window loop, from the view of hv_bsf through the decoders of
 hv_vld to `vld_bsf_consume_bits` and back into the window and fetch
 state of hv_bsf. At unit level the loop also carries both 706 ps port
