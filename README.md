@@ -95,7 +95,7 @@ the usage clip of the requirements.
 | hv_mcf, bytes per output luma sample on synthetic 720p streams | 1.85 to 4.91 | at most 3.0 on B clips | `perf_mcf` |
 | hv_mcf, mean read burst on the same streams | 5.1 to 7.5 beats | at least 4 | `perf_mcf` |
 | Top-level cases | 81 pass, 3 known failures | | `test_top` |
-| Mutants (deliberate test bugs) | see `dv/mutants` and the CI log | every one killed or proved | `mutants` |
+| Mutants (deliberate test bugs), units in the run | 30 of 30 run killed, 2 proved equivalent, 2 waived, 4 not yet run | every one killed or proved | `mutants` |
 
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
 setup uncertainty, is in `syn/README.md` with its make targets. Every
@@ -151,8 +151,13 @@ RTL before the latest window and bsf changes.
 - A slice whose data starts at address 0 or 1 is untested: hv_bsf fetches
   from two bytes before the data address to learn the emulation-prevention
   state, and below address 0 that lead-in is not defined.
-- `make ci` time on 8 and on 2 cores is given below; it was measured on a
-  shared, loaded machine.
+- The mutants of hv_interp and hv_cabac are drawn (m33, m36, m37, m40)
+  but not yet run by `make mutants`. m33 and m36 are killed. m37 and m40
+  push a write one past the end of an array, which simulation ignores,
+  and their eqy proofs did not finish in time (`dv/mutants/README.md`).
+- `make ci` (through `.ci/run` on a clean clone) took 9 min 52 s on 8
+  cores. Its 65 minutes of CPU time mean about 35 minutes on 2 cores,
+  which is estimated from the CPU time and not measured.
 
 ## Testing
 
