@@ -256,6 +256,7 @@ module hv_mcf_data
     for (int j = 0; j < ROW_BYTES; j++) begin
       out_row.pix[j] = read_zero[j] ? '0 : window[read_index[j]];
     end
+    out_row.pix_below = '0;
     out_row.last  = read_last;
     out_row.error = read_error;
   end

@@ -493,8 +493,12 @@ package hv_pkg;
     logic                          last_in_mb;
   } fetch_cmd_t;
 
+  // rectangles of at most REF_PAIR_SAMPLES samples a row move two rows per transfer
+  localparam int unsigned REF_PAIR_SAMPLES = 13;
+
   typedef struct packed {
     logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0] pix;
+    logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0] pix_below;
     logic                                  last;
     logic                                  error;
   } ref_row_t;
