@@ -22,7 +22,7 @@ module hv_interp_chk
     input logic                       out_in_ready,
     input logic      [           1:0] bank_ready,
     input logic      [     PAIRS-1:0] wr_en,
-    input logic      [BUF_ADDR_W-1:0] wr_addr
+    input logic      [     PAIRS-1:0][BUF_ADDR_W-1:0] wr_addr
 );
 
   default clocking @(posedge clk);
@@ -82,8 +82,10 @@ module hv_interp_chk
   // output buffer
   a_out_room :
   assert property (read_valid |-> out_in_ready);
-  a_write_idle_bank :
-  assert property (wr_en != '0 |-> !bank_ready[wr_addr>=BUF_ADDR_W'(MB_ROWS)]);
+  for (genvar lane = 0; lane < PAIRS; lane++) begin : g_lane
+    a_write_idle_bank :
+    assert property (wr_en[lane] |-> !bank_ready[wr_addr[lane]>=BUF_ADDR_W'(MB_ROWS)]);
+  end
 
 endmodule
 

@@ -45,6 +45,7 @@ module hv_interp
   // commands and rows
   logic                                      seq_filt_valid_s0;
   logic     [REF_ROW_SAMPLES-1:0][PIX_W-1:0] seq_filt_pix_s0;
+  logic     [REF_ROW_SAMPLES-1:0][PIX_W-1:0] seq_filt_below_s0;
   row_tag_t                                  seq_filt_tag_s0;
   logic                                      seq_idle;
   logic                                      buf_seq_free_valid;
@@ -61,10 +62,12 @@ module hv_interp
       .mcf_interp_row_valid(mcf_interp_row_valid),
       .interp_mcf_row_ready(interp_mcf_row_ready),
       .mcf_interp_row_pix(mcf_interp_row.pix),
+      .mcf_interp_row_pix_below(mcf_interp_row.pix_below),
       .buf_seq_free_valid(buf_seq_free_valid),
       .buf_seq_free_bank(buf_seq_free_bank),
       .seq_filt_valid_s0(seq_filt_valid_s0),
       .seq_filt_pix_s0(seq_filt_pix_s0),
+      .seq_filt_below_s0(seq_filt_below_s0),
       .seq_filt_tag_s0(seq_filt_tag_s0),
       .seq_idle(seq_idle)
   );
@@ -82,6 +85,7 @@ module hv_interp
       .clear(clear),
       .seq_filt_valid_s0(seq_filt_valid_s0),
       .seq_filt_pix_s0(seq_filt_pix_s0),
+      .seq_filt_below_s0(seq_filt_below_s0),
       .seq_filt_tag_s0(seq_filt_tag_s0),
       .hfilt_valid_s2(hfilt_valid_s2),
       .hfilt_tag_s2(hfilt_tag_s2),

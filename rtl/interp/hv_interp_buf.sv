@@ -24,16 +24,42 @@ module hv_interp_buf
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [PIX_W-1:0] MONO_CHROMA = 8'd128;
 
-  // pair lanes are skewed by two per row, so a row of the partition and the four rows of a
-  // 4x4 block each fall in eight different RAMs and move in one cycle.
-  logic [     PAIRS-1:0]             wr_en_s10;
-  logic [BUF_ADDR_W-1:0]             wr_addr_s10;
-  logic [     PAIRS-1:0][PAIR_W-1:0] wr_data_s10;
-  logic                              done_s10;
-  logic                              done_bank_s10;
-  logic [     PAIRS-1:0][PAIR_W-1:0] pairs_s9;
+  // Each row is rotated across the pair RAMs by a skew of its row number. Luma rows 2m and
+  // 2m + 1 sit four RAMs apart and chroma rows two apart, so the two rows of a paired write and
+  // the four rows of a 4x4 block each fall in different RAMs.
+  function automatic logic [2:0] row_skew(input logic chroma, input logic [1:0] row);
+    return chroma ? {row, 1'b0} : {row[0], row[1], 1'b0};
+  endfunction
+
+  logic [     PAIRS-1:0]                 wr_en_s10;
+  logic [     PAIRS-1:0][BUF_ADDR_W-1:0] wr_addr_s10;
+  logic [     PAIRS-1:0][    PAIR_W-1:0] wr_data_s10;
+  logic                                  done_s10;
+  logic                                  done_bank_s10;
+  logic [     PAIRS-1:0][    PAIR_W-1:0] pairs_s9;
+  logic [  MB_ROW_W-1:0]                 below_row_s9;
+  logic [           2:0]                 upper_rotate_s9;
+  logic [           2:0]                 lower_rotate_s9;
+  logic [     PAIRS-1:0]                 upper_en_s9;
+  logic [     PAIRS-1:0]                 lower_en_s9;
+  logic [BUF_ADDR_W-1:0]                 bank_base_s9;
 
   assign pairs_s9 = wgt_pix_s9;
+  assign below_row_s9 = wgt_tag_s9.mb_row + 1'b1;
+  assign upper_rotate_s9 = wgt_tag_s9.pair_shift +
+      row_skew(wgt_tag_s9.chroma, wgt_tag_s9.mb_row[1:0]);
+  assign lower_rotate_s9 = wgt_tag_s9.pair_shift +
+      row_skew(wgt_tag_s9.chroma, below_row_s9[1:0]);
+  assign bank_base_s9 = wgt_tag_s9.bank ? BUF_ADDR_W'(MB_ROWS) : '0;
+
+  // the second row of a paired transfer starts at pair 4 for luma and pair 2 for chroma
+  always_comb begin
+    for (int lane = 0; lane < PAIRS; lane++) begin
+      upper_en_s9[lane] = wgt_tag_s9.pair_mask[3'(lane-int'(upper_rotate_s9))];
+      lower_en_s9[lane] = wgt_tag_s9.paired &&
+          wgt_tag_s9.pair_mask[3'(lane-int'(lower_rotate_s9))];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -43,20 +69,22 @@ module hv_interp_buf
       wr_en_s10 <= '0;
       done_s10  <= 1'b0;
     end else begin
-      for (int lane = 0; lane < PAIRS; lane++) begin
-        wr_en_s10[lane] <= wgt_valid_s9 && wgt_tag_s9.pair_mask[3'(lane-int'(wgt_tag_s9.rotate))];
-      end
-      done_s10 <= wgt_valid_s9 && wgt_tag_s9.mb_done;
+      wr_en_s10 <= wgt_valid_s9 ? (upper_en_s9 | lower_en_s9) : '0;
+      done_s10  <= wgt_valid_s9 && wgt_tag_s9.mb_done;
     end
   end
 
   always_ff @(posedge clk) begin
     if (wgt_valid_s9) begin
-      wr_addr_s10 <= wgt_tag_s9.bank ? BUF_ADDR_W'(MB_ROWS) + BUF_ADDR_W'(wgt_tag_s9.mb_row) :
-          BUF_ADDR_W'(wgt_tag_s9.mb_row);
       done_bank_s10 <= wgt_tag_s9.bank;
       for (int lane = 0; lane < PAIRS; lane++) begin
-        wr_data_s10[lane] <= pairs_s9[3'(lane-int'(wgt_tag_s9.rotate))];
+        if (upper_en_s9[lane]) begin
+          wr_addr_s10[lane] <= bank_base_s9 + BUF_ADDR_W'(wgt_tag_s9.mb_row);
+          wr_data_s10[lane] <= pairs_s9[3'(lane-int'(upper_rotate_s9))];
+        end else begin
+          wr_addr_s10[lane] <= bank_base_s9 + BUF_ADDR_W'(below_row_s9);
+          wr_data_s10[lane] <= pairs_s9[3'(lane-int'(lower_rotate_s9)+(wgt_tag_s9.chroma ? 2 : 4))];
+        end
       end
     end
   end
@@ -75,6 +103,7 @@ module hv_interp_buf
   /* verilator lint_on UNUSEDSIGNAL */
   logic [            1:0]                 read_col;
   logic [   MB_ROW_W-1:0]                 read_row;
+  logic                                   read_chroma;
   logic [      PAIRS-1:0][BUF_ADDR_W-1:0] rd_addr;
   logic [      PAIRS-1:0][    PAIR_W-1:0] rd_data;
 
@@ -126,14 +155,17 @@ module hv_interp_buf
   // block position, luma in luma4x4BlkIdx order, then Cb and Cr in raster order
   always_comb begin
     read_col = {drain_blk[2], drain_blk[0]};
-    if (drain_blk < BLK_IDX_W'(16)) begin
+    read_chroma = drain_blk >= BLK_IDX_W'(16);
+    if (!read_chroma) begin
       read_row = MB_ROW_W'({drain_blk[3], drain_blk[1], 2'b00});
     end else begin
       read_row = MB_ROW_W'(CHROMA_ROW_BASE) + MB_ROW_W'({drain_blk[1], 2'b00});
     end
     for (int lane = 0; lane < PAIRS; lane++) begin
+      logic [1:0] skew;
       logic [1:0] block_row;
-      block_row = 2'(lane / 2) - read_col;
+      skew = 2'(lane / 2) - read_col;
+      block_row = read_chroma ? skew : {skew[0], skew[1]};
       rd_addr[lane] = (drain_bank ? BUF_ADDR_W'(MB_ROWS) : '0) + BUF_ADDR_W'(read_row) +
           BUF_ADDR_W'(block_row);
     end
@@ -146,7 +178,7 @@ module hv_interp_buf
     ) u_ram (
         .clk(clk),
         .wr_en(wr_en_s10[lane]),
-        .wr_addr(wr_addr_s10),
+        .wr_addr(wr_addr_s10[lane]),
         .wr_data(wr_data_s10[lane]),
         .rd_en(read_issue),
         .rd_addr(rd_addr[lane]),
@@ -157,13 +189,15 @@ module hv_interp_buf
   // block assembly
   pix_blk_t read_pix;
   logic [1:0] out_col;
+  logic out_chroma;
 
   always_comb begin
     out_col = {read_blk[2], read_blk[0]};
+    out_chroma = read_blk >= BLK_IDX_W'(16);
     read_pix.blk = read_blk;
     for (int row = 0; row < 4; row++) begin
       logic [2:0] lane;
-      lane = {2'(out_col + 2'(row)), 1'b0};
+      lane = {out_col, 1'b0} + row_skew(out_chroma, 2'(row));
       read_pix.pix[4*row+0] = rd_data[lane][PIX_W-1:0];
       read_pix.pix[4*row+1] = rd_data[lane][PAIR_W-1:PIX_W];
       read_pix.pix[4*row+2] = rd_data[lane+1][PIX_W-1:0];

@@ -7,6 +7,7 @@ module hv_interp_hfilt
     input  logic                                       clear,
     input  logic                                       seq_filt_valid_s0,
     input  logic     [REF_ROW_SAMPLES-1:0][ PIX_W-1:0] seq_filt_pix_s0,
+    input  logic     [REF_ROW_SAMPLES-1:0][ PIX_W-1:0] seq_filt_below_s0,
     input  row_tag_t                                   seq_filt_tag_s0,
     output logic                                       hfilt_valid_s2,
     output row_tag_t                                   hfilt_tag_s2,
@@ -14,6 +15,31 @@ module hv_interp_hfilt
     output logic     [          LANES-1:0][HALF_W-1:0] hfilt_half_s2,
     output logic                                       hfilt_busy
 );
+
+  // samples under each lane, the upper lanes take the second row of a paired transfer
+  logic [LANES-1:0][TAPS-1:0][PIX_W-1:0] taps_s0;
+  logic [FULL_COLS-1:0][PIX_W-1:0] cols_s0;
+
+  always_comb begin
+    for (int x = 0; x < LANES; x++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        if (seq_filt_tag_s0.paired && x >= HALF_LANES) begin
+          taps_s0[x][t] = seq_filt_below_s0[x-HALF_LANES+t];
+        end else begin
+          taps_s0[x][t] = seq_filt_pix_s0[x+t];
+        end
+      end
+    end
+    for (int col = 0; col < FULL_COLS; col++) begin
+      if (col < HALF_COLS) begin
+        cols_s0[col] = seq_filt_pix_s0[col+2];
+      end else if (seq_filt_tag_s0.paired) begin
+        cols_s0[col] = seq_filt_below_s0[col-HALF_COLS+2];
+      end else begin
+        cols_s0[col] = seq_filt_pix_s0[col+1];
+      end
+    end
+  end
 
   // pair sums, or the two horizontal bilinear products of a chroma row
   logic                                 valid_s1;
@@ -43,18 +69,16 @@ module hv_interp_hfilt
   always_ff @(posedge clk) begin
     if (seq_filt_valid_s0) begin
       tag_s1 <= seq_filt_tag_s0;
-      for (int col = 0; col < FULL_COLS; col++) begin
-        full_s1[col] <= seq_filt_pix_s0[col+2];
-      end
+      full_s1 <= cols_s0;
       for (int x = 0; x < LANES; x++) begin
         if (seq_filt_tag_s0.chroma) begin
-          outer_s1[x] <= HSUM_W'(near_x) * HSUM_W'(seq_filt_pix_s0[x]);
-          mid_s1[x]   <= HSUM_W'(seq_filt_tag_s0.phase_x) * HSUM_W'(seq_filt_pix_s0[x+2]);
+          outer_s1[x] <= HSUM_W'(near_x) * HSUM_W'(taps_s0[x][0]);
+          mid_s1[x]   <= HSUM_W'(seq_filt_tag_s0.phase_x) * HSUM_W'(taps_s0[x][2]);
         end else begin
-          outer_s1[x] <= HSUM_W'(seq_filt_pix_s0[x]) + HSUM_W'(seq_filt_pix_s0[x+5]);
-          mid_s1[x]   <= HSUM_W'(seq_filt_pix_s0[x+1]) + HSUM_W'(seq_filt_pix_s0[x+4]);
+          outer_s1[x] <= HSUM_W'(taps_s0[x][0]) + HSUM_W'(taps_s0[x][5]);
+          mid_s1[x]   <= HSUM_W'(taps_s0[x][1]) + HSUM_W'(taps_s0[x][4]);
         end
-        inner_s1[x] <= (PIX_W + 1)'(seq_filt_pix_s0[x+2]) + (PIX_W + 1)'(seq_filt_pix_s0[x+3]);
+        inner_s1[x] <= (PIX_W + 1)'(taps_s0[x][2]) + (PIX_W + 1)'(taps_s0[x][3]);
       end
     end
   end

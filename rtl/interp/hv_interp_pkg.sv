@@ -4,8 +4,11 @@ package hv_interp_pkg;
 
   // row datapath
   localparam int unsigned LANES = 16;
-  localparam int unsigned FULL_COLS = LANES + 1;
+  localparam int unsigned HALF_LANES = LANES / 2;
+  localparam int unsigned HALF_COLS = HALF_LANES + 1;
+  localparam int unsigned FULL_COLS = 2 * HALF_COLS;
   localparam int unsigned PAIRS = LANES / 2;
+  localparam int unsigned TAPS = 6;
   localparam int unsigned HSUM_W = 11;
   localparam int unsigned HALF_W = 15;
   localparam int unsigned VSUM_W = HALF_W + 1;
@@ -44,13 +47,14 @@ package hv_interp_pkg;
     logic                chroma;
     logic [2:0]          phase_x;
     logic [2:0]          phase_y;
+    logic                paired;
     logic                out_row;
     logic [3:0]          row;
     pass_e               pass;
     wgt_t [1:0]          wgt;
     logic                bank;
     logic [MB_ROW_W-1:0] mb_row;
-    logic [2:0]          rotate;
+    logic [2:0]          pair_shift;
     logic [PAIRS-1:0]    pair_mask;
     logic                mb_done;
   } row_tag_t;

@@ -12,10 +12,12 @@ module hv_interp_seq
     input  logic                                       mcf_interp_row_valid,
     output logic                                       interp_mcf_row_ready,
     input  logic      [REF_ROW_SAMPLES-1:0][PIX_W-1:0] mcf_interp_row_pix,
+    input  logic      [REF_ROW_SAMPLES-1:0][PIX_W-1:0] mcf_interp_row_pix_below,
     input  logic                                       buf_seq_free_valid,
     input  logic                                       buf_seq_free_bank,
     output logic                                       seq_filt_valid_s0,
     output logic      [REF_ROW_SAMPLES-1:0][PIX_W-1:0] seq_filt_pix_s0,
+    output logic      [REF_ROW_SAMPLES-1:0][PIX_W-1:0] seq_filt_below_s0,
     output row_tag_t                                   seq_filt_tag_s0,
     output logic                                       seq_idle
 );
@@ -85,6 +87,7 @@ module hv_interp_seq
   logic            act_bi;
   logic            act_use_l1;
   logic            act_last_in_mb;
+  logic            act_paired;
   logic [1:0][4:0] act_luma_rows;
   logic [1:0][4:0] act_chroma_rows;
   wgt_t            act_wgt_luma;
@@ -100,6 +103,21 @@ module hv_interp_seq
   logic            act_finish;
 
   assign next_load = next_valid && (!act_valid || act_finish);
+
+  // rows of each list, and transfers when they come two at a time
+  logic            next_paired;
+  logic [1:0][4:0] next_luma_rows;
+  logic [1:0][4:0] next_chroma_rows;
+
+  assign next_paired = next_cmd.width <= 5'd8;
+
+  always_comb begin
+    for (int list = 0; list < 2; list++) begin
+      next_luma_rows[list] = next_cmd.height + ((next_cmd.frac_y[list] != '0) ? 5'd5 : 5'd0);
+      next_chroma_rows[list] = (next_cmd.height >> 1) +
+          ((next_cmd.chroma_frac_y[list] != '0) ? 5'd1 : 5'd0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,10 +143,12 @@ module hv_interp_seq
       act_bi <= next_cmd.use_l0 && next_cmd.use_l1;
       act_use_l1 <= next_cmd.use_l1;
       act_last_in_mb <= next_cmd.last_in_mb;
+      act_paired <= next_paired;
       for (int list = 0; list < 2; list++) begin
-        act_luma_rows[list] <= next_cmd.height + ((next_cmd.frac_y[list] != '0) ? 5'd5 : 5'd0);
-        act_chroma_rows[list] <= (next_cmd.height >> 1) +
-            ((next_cmd.chroma_frac_y[list] != '0) ? 5'd1 : 5'd0);
+        act_luma_rows[list] <= next_paired ? (next_luma_rows[list] + 1'b1) >> 1 :
+            next_luma_rows[list];
+        act_chroma_rows[list] <= next_paired ? (next_chroma_rows[list] + 1'b1) >> 1 :
+            next_chroma_rows[list];
       end
       act_wgt_luma <= make_wgt(
           next_cmd.luma, next_cmd.luma_log_wd, next_cmd.weighted, next_cmd.use_l0, next_cmd.use_l1
@@ -229,16 +249,19 @@ module hv_interp_seq
   logic [3:0] out_index;
   logic [4:0] mb_row;
   logic [2:0] pair_shift;
-  logic [3:0] chroma_mask;
+  logic [1:0] chroma_mask;
   row_tag_t tag;
 
+  // paired transfers put out rows 2m and 2m + 1 side by side, so a luma margin costs three
   always_comb begin
     if (act_chroma) begin
       skip_rows = (list_chroma_frac_y != '0) ? 5'd1 : 5'd0;
+    end else if (list_frac_y == '0) begin
+      skip_rows = 5'd0;
     end else begin
-      skip_rows = (list_frac_y != '0) ? 5'd5 : 5'd0;
+      skip_rows = act_paired ? 5'd3 : 5'd5;
     end
-    out_index = 4'(row_count - skip_rows);
+    out_index = act_paired ? {3'(row_count - skip_rows), 1'b0} : 4'(row_count - skip_rows);
     if (act_chroma) begin
       mb_row = 5'(CHROMA_ROW_BASE) + {2'b00, act_blk_y, 1'b0} + 5'(out_index);
       pair_shift = {1'b0, act_blk_x};
@@ -246,13 +269,10 @@ module hv_interp_seq
       mb_row = {act_blk_y, 2'b00} + 5'(out_index);
       pair_shift = {act_blk_x, 1'b0};
     end
-    case (act_width)
-      5'd16: chroma_mask = 4'b1111;
-      5'd8: chroma_mask = 4'b0011;
-      default: chroma_mask = 4'b0001;
-    endcase
+    chroma_mask = (act_width == 5'd8) ? 2'b11 : 2'b01;
 
     tag.chroma = act_chroma;
+    tag.paired = act_paired;
     tag.phase_x = act_chroma ? list_chroma_frac_x : {1'b0, list_frac_x};
     tag.phase_y = act_chroma ? list_chroma_frac_y : {1'b0, list_frac_y};
     tag.out_row = row_count >= skip_rows;
@@ -266,16 +286,18 @@ module hv_interp_seq
     tag.wgt[1] = act_chroma ? act_wgt_cr : act_wgt_luma;
     tag.bank   = in_bank;
     tag.mb_row = mb_row;
-    tag.rotate = pair_shift + {mb_row[1:0], 1'b0};
-    if (act_chroma) begin
-      tag.pair_mask = {chroma_mask, chroma_mask};
+    tag.pair_shift = pair_shift;
+    if (!act_paired) begin
+      tag.pair_mask = '1;
+    end else if (act_chroma) begin
+      tag.pair_mask = {2'b00, chroma_mask, 2'b00, chroma_mask};
     end else begin
       tag.pair_mask = PAIRS'((1 << act_width[4:1]) - 1);
     end
     tag.mb_done = row_final && last_pass && act_last_in_mb;
   end
 
-  // accepted row, luma rows without a horizontal margin moved two samples right
+  // accepted rows, luma rows without a horizontal margin moved two samples right
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_filt_valid_s0 <= 1'b0;
@@ -290,9 +312,11 @@ module hv_interp_seq
     if (row_accept) begin
       seq_filt_tag_s0 <= tag;
       if (!act_chroma && list_frac_x == '0) begin
-        seq_filt_pix_s0 <= {mcf_interp_row_pix[REF_ROW_SAMPLES-3:0], 16'h0000};
+        seq_filt_pix_s0   <= {mcf_interp_row_pix[REF_ROW_SAMPLES-3:0], 16'h0000};
+        seq_filt_below_s0 <= {mcf_interp_row_pix_below[REF_ROW_SAMPLES-3:0], 16'h0000};
       end else begin
-        seq_filt_pix_s0 <= mcf_interp_row_pix;
+        seq_filt_pix_s0   <= mcf_interp_row_pix;
+        seq_filt_below_s0 <= mcf_interp_row_pix_below;
       end
     end
   end

@@ -35,6 +35,11 @@ module hv_interp_vfilt
     return clip_pix(CENTER_W'(rounded));
   endfunction
 
+  // full column under a lane, each half of the lanes has its own right neighbour
+  function automatic int lane_col(input int x);
+    return x + x / HALF_LANES;
+  endfunction
+
   function automatic logic [VSUM_W-1:0] sext_half(input logic signed [HALF_W-1:0] value);
     return VSUM_W'(value);
   endfunction
@@ -44,7 +49,7 @@ module hv_interp_vfilt
     return PIX_W'(((PIX_W + 1)'(first) + (PIX_W + 1)'(second) + 1'b1) >> 1);
   endfunction
 
-  // five previous rows, the newest at index 0
+  // five previous transfers, the newest at index 0
   logic [WINDOW_ROWS-1:0][FULL_COLS-1:0][ PIX_W-1:0] win_full;
   logic [WINDOW_ROWS-1:0][    LANES-1:0][HALF_W-1:0] win_half;
 
@@ -55,7 +60,48 @@ module hv_interp_vfilt
     end
   end
 
-  // vertical pair sums over rows y to y + 5, or the vertical bilinear products
+  // rows y to y + 5 of each output row
+  // A paired transfer holds rows 2k and 2k + 1 in its two halves. The lower half predicts row
+  // 2k - 6 from transfers k - 3 to k - 1, and the upper half row 2k - 5, which reaches into k.
+  logic [TAPS-1:0][FULL_COLS-1:0][ PIX_W-1:0] tap_full;
+  logic [TAPS-1:0][    LANES-1:0][HALF_W-1:0] tap_half;
+
+  always_comb begin
+    for (int t = 0; t < TAPS; t++) begin
+      for (int col = 0; col < FULL_COLS; col++) begin
+        int half;
+        int seq;
+        int src;
+        half = col / HALF_COLS;
+        seq = t + half;
+        src = col + HALF_COLS * ((seq % 2) - half);
+        if (!hfilt_tag_s2.paired) begin
+          tap_full[t][col] = (t == TAPS - 1) ? hfilt_full_s2[col] : win_full[TAPS-2-t][col];
+        end else if (seq / 2 == 3) begin
+          tap_full[t][col] = hfilt_full_s2[src];
+        end else begin
+          tap_full[t][col] = win_full[2-seq/2][src];
+        end
+      end
+      for (int x = 0; x < LANES; x++) begin
+        int half;
+        int seq;
+        int src;
+        half = x / HALF_LANES;
+        seq = t + half;
+        src = x + HALF_LANES * ((seq % 2) - half);
+        if (!hfilt_tag_s2.paired) begin
+          tap_half[t][x] = (t == TAPS - 1) ? hfilt_half_s2[x] : win_half[TAPS-2-t][x];
+        end else if (seq / 2 == 3) begin
+          tap_half[t][x] = hfilt_half_s2[src];
+        end else begin
+          tap_half[t][x] = win_half[2-seq/2][src];
+        end
+      end
+    end
+  end
+
+  // vertical pair sums, or the vertical bilinear products of rows y + 4 and y + 5
   logic                                 valid_s3;
   logic                                 valid_s4;
   logic                                 valid_s5;
@@ -100,24 +146,24 @@ module hv_interp_vfilt
     if (hfilt_valid_s2 && hfilt_tag_s2.out_row) begin
       tag_s3 <= hfilt_tag_s2;
       for (int col = 0; col < FULL_COLS; col++) begin
-        outer_full_s3[col] <= (PIX_W + 1)'(win_full[4][col]) + (PIX_W + 1)'(hfilt_full_s2[col]);
-        mid_full_s3[col] <= (PIX_W + 1)'(win_full[3][col]) + (PIX_W + 1)'(win_full[0][col]);
-        inner_full_s3[col] <= (PIX_W + 1)'(win_full[2][col]) + (PIX_W + 1)'(win_full[1][col]);
-        full_s3[col] <= vertical ? win_full[2][col] : hfilt_full_s2[col];
+        outer_full_s3[col] <= (PIX_W + 1)'(tap_full[0][col]) + (PIX_W + 1)'(tap_full[5][col]);
+        mid_full_s3[col] <= (PIX_W + 1)'(tap_full[1][col]) + (PIX_W + 1)'(tap_full[4][col]);
+        inner_full_s3[col] <= (PIX_W + 1)'(tap_full[2][col]) + (PIX_W + 1)'(tap_full[3][col]);
+        full_s3[col] <= vertical ? tap_full[2][col] : hfilt_full_s2[col];
       end
       for (int x = 0; x < LANES; x++) begin
         if (hfilt_tag_s2.chroma) begin
           outer_half_s3[x] <= VSUM_W'(near_y) *
-              VSUM_W'(vertical ? win_half[0][x] : hfilt_half_s2[x]);
-          mid_half_s3[x] <= VSUM_W'(hfilt_tag_s2.phase_y) * VSUM_W'(hfilt_half_s2[x]);
+              VSUM_W'(vertical ? tap_half[4][x] : hfilt_half_s2[x]);
+          mid_half_s3[x] <= VSUM_W'(hfilt_tag_s2.phase_y) * VSUM_W'(tap_half[5][x]);
         end else begin
-          outer_half_s3[x] <= sext_half(win_half[4][x]) + sext_half(hfilt_half_s2[x]);
-          mid_half_s3[x]   <= sext_half(win_half[3][x]) + sext_half(win_half[0][x]);
+          outer_half_s3[x] <= sext_half(tap_half[0][x]) + sext_half(tap_half[5][x]);
+          mid_half_s3[x]   <= sext_half(tap_half[1][x]) + sext_half(tap_half[4][x]);
         end
-        inner_half_s3[x] <= sext_half(win_half[2][x]) + sext_half(win_half[1][x]);
-        full_below_s3[x] <= win_full[1][x];
-        half_b_s3[x] <= round_half(vertical ? win_half[2][x] : hfilt_half_s2[x]);
-        half_s_s3[x] <= round_half(win_half[1][x]);
+        inner_half_s3[x] <= sext_half(tap_half[2][x]) + sext_half(tap_half[3][x]);
+        full_below_s3[x] <= tap_full[3][lane_col(x)];
+        half_b_s3[x] <= round_half(vertical ? tap_half[2][x] : hfilt_half_s2[x]);
+        half_s_s3[x] <= round_half(tap_half[3][x]);
       end
     end
   end
@@ -197,7 +243,8 @@ module hv_interp_vfilt
     end
   end
 
-  // quarter positions by averaging, chroma split into Cb then Cr
+  // quarter positions by averaging, chroma split into Cb then Cr, the rows of a paired
+  // transfer side by side within each
   row_tag_t                        tag_s6;
   logic     [LANES-1:0][PIX_W-1:0] pred_s6;
 
@@ -218,16 +265,18 @@ module hv_interp_vfilt
       logic [PIX_W-1:0] pick_h;
       logic [PIX_W-1:0] pick_m;
       logic [PIX_W-1:0] pick_j;
-      pick_g = full_s5[x];
-      pick_right = full_s5[x+1];
+      pick_g = full_s5[lane_col(x)];
+      pick_right = full_s5[lane_col(x)+1];
       pick_below = full_below_s5[x];
       pick_b = half_b_s5[x];
       pick_s = half_s_s5[x];
-      pick_h = half_v_s5[x];
-      pick_m = half_v_s5[x+1];
+      pick_h = half_v_s5[lane_col(x)];
+      pick_m = half_v_s5[lane_col(x)+1];
       pick_j = half_j_s5[x];
-      if (tag_s5.chroma) begin
-        select_s5[x] = half_j_s5[(2*x)%LANES+x/PAIRS];
+      if (tag_s5.chroma && tag_s5.paired) begin
+        select_s5[x] = half_j_s5[HALF_LANES*((x/4)%2)+2*(x%4)+x/HALF_LANES];
+      end else if (tag_s5.chroma) begin
+        select_s5[x] = half_j_s5[(2*x)%LANES+x/HALF_LANES];
       end else begin
         case ({
           tag_s5.phase_x[1:0], tag_s5.phase_y[1:0]

@@ -31,6 +31,7 @@ module hv_interp_tb
     input  logic                                                row_valid,
     output logic                                                row_ready,
     input  logic [REF_ROW_SAMPLES*PIX_W-1:0]                    row_pix,
+    input  logic [REF_ROW_SAMPLES*PIX_W-1:0]                    row_pix_below,
     input  logic                                                row_last,
     input  logic                                                row_error,
     output logic                                                pix_valid,
@@ -74,6 +75,7 @@ module hv_interp_tb
     cmd.cr.offset_l1 = cmd_offset_l1[2];
     cmd.last_in_mb = cmd_last_in_mb;
     row.pix = row_pix;
+    row.pix_below = row_pix_below;
     row.last = row_last;
     row.error = row_error;
     pix_blk = pix.blk;

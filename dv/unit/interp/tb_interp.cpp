@@ -18,6 +18,8 @@
 namespace {
 
 constexpr int kRowSamples = 24;
+// rows this wide or narrower come two to a transfer
+constexpr int kPairSamples = 13;
 constexpr int kBlocks = 24;
 
 std::mt19937_64 rng;
@@ -59,6 +61,7 @@ struct Cmd {
 
 struct Row {
   uint8_t pix[kRowSamples] = {};
+  uint8_t below[kRowSamples] = {};
   bool last = false;
 };
 
@@ -164,11 +167,18 @@ std::vector<uint8_t> make_rect(int width, int height) {
   return rect;
 }
 
+// an unused second row carries noise, which hv_interp must ignore
 void push_rows(std::deque<Row>& rows, const std::vector<uint8_t>& rect, int width, int height) {
-  for (int y = 0; y < height; y++) {
+  int step = width <= kPairSamples ? 2 : 1;
+  for (int y = 0; y < height; y += step) {
     Row row;
     std::memcpy(row.pix, &rect[size_t(y) * width], size_t(width));
-    row.last = y == height - 1;
+    if (step == 2 && y + 1 < height) {
+      std::memcpy(row.below, &rect[size_t(y + 1) * width], size_t(width));
+    } else {
+      for (auto& v : row.below) v = uint8_t(rand_int(0, 255));
+    }
+    row.last = y + step >= height;
     rows.push_back(row);
   }
 }
@@ -473,6 +483,9 @@ class Bench {
         uint32_t v = 0;
         for (int k = 0; k < 4; k++) v |= uint32_t(r.pix[word * 4 + k]) << (8 * k);
         top_->row_pix[word] = v;
+        v = 0;
+        for (int k = 0; k < 4; k++) v |= uint32_t(r.below[word * 4 + k]) << (8 * k);
+        top_->row_pix_below[word] = v;
       }
       top_->row_last = r.last;
       top_->row_error = chance(0.05);
@@ -646,6 +659,15 @@ int main(int argc, char** argv) {
   MbSpec bi4 = bi16;
   bi4.shape = 4;
   run_perf(bench, "bi 16 x 4x4", bi4, 8);
+  MbSpec single16 = bi16;
+  single16.lists = 0;
+  run_perf(bench, "single 16x16", single16, 8);
+  MbSpec single8 = bi8;
+  single8.lists = 0;
+  run_perf(bench, "single 4 x 8x8", single8, 8);
+  MbSpec single4 = bi4;
+  single4.lists = 0;
+  run_perf(bench, "single 16 x 4x4", single4, 8);
 
   run_random(bench, pictures);
 
