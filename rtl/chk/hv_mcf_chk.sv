@@ -33,8 +33,13 @@ module hv_mcf_chk
     input logic                                          issue_valid,
     input logic                                          issue_last,
     input logic       [  CMD_SEQ_W-2:0]                  issue_slot,
-    input logic       [  NUM_BANKS-1:0]                  ram_rd_en,
-    input logic       [  NUM_BANKS-1:0][BANK_ADDR_W-1:0] ram_rd_addr,
+    input logic       [   NUM_RAMS-1:0]                  ram_rd_en,
+    input logic       [   NUM_RAMS-1:0][BANK_ADDR_W-1:0] ram_rd_addr,
+    input logic       [  NUM_BANKS-1:0]                  bank_used,
+    input logic                                          issue_upper,
+    input logic                                          issue_lower,
+    input logic       [  NUM_BANKS-1:0][BANK_ADDR_W-1:0] upper_addr,
+    input logic       [  NUM_BANKS-1:0][BANK_ADDR_W-1:0] lower_addr,
     input logic                                          ram_wr_en,
     input logic       [     BANK_W-1:0]                  ram_wr_bank,
     input logic       [BANK_ADDR_W-1:0]                  ram_wr_addr
@@ -178,19 +183,31 @@ module hv_mcf_chk
     end
   end
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+  for (genvar r = 0; r < NUM_RAMS; r++) begin : g_ram
+    localparam int unsigned BANK = r % NUM_BANKS;
     logic [LINE_W-1:0] read_line;
 
     assign read_line = {
-      ram_rd_addr[b][BANK_ADDR_W-1-:SET_ROW_W], BANK_W'(b), ram_rd_addr[b][2+:WAY_W]
+      ram_rd_addr[r][BANK_ADDR_W-1-:SET_ROW_W], BANK_W'(BANK), ram_rd_addr[r][2+:WAY_W]
     };
 
     a_read_pinned :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
-        ram_rd_en[b] |-> pending[issue_slot][read_line]);
+        ram_rd_en[r] |-> pending[issue_slot][read_line]);
     a_read_filled :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
-        ram_rd_en[b] |-> filled[b][ram_rd_addr[b]]);
+        ram_rd_en[r] |-> filled[BANK][ram_rd_addr[r]]);
+    a_read_half :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+        ram_rd_en[r] |-> ram_rd_addr[r][0] == 1'(r / NUM_BANKS));
+  end
+
+  // two rows read in one cycle never need two words of one RAM
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_pair_one_word :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+        bank_used[b] && issue_upper && issue_lower && upper_addr[b][0] == lower_addr[b][0] |->
+        upper_addr[b] == lower_addr[b]);
   end
 
   // how often the rare cases occurred, printed at the end of a run
@@ -254,6 +271,11 @@ bind hv_mcf hv_mcf_chk u_hv_mcf_chk (
     .issue_slot        (u_data.issue_slot),
     .ram_rd_en         (ram_rd_en),
     .ram_rd_addr       (ram_rd_addr),
+    .bank_used         (u_data.bank_used),
+    .issue_upper       (u_data.issue_upper),
+    .issue_lower       (u_data.issue_lower),
+    .upper_addr        (u_data.upper_addr),
+    .lower_addr        (u_data.lower_addr),
     .ram_wr_en         (ram_wr_en),
     .ram_wr_bank       (ram_wr_bank),
     .ram_wr_addr       (ram_wr_addr)

@@ -165,10 +165,10 @@ module hv_mcf
   assign ram_wr_en = ram_wr_valid && !ram_wr_drop;
 
   // row reads
-  logic [NUM_BANKS-1:0]                  ram_rd_en;
-  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] ram_rd_addr;
-  logic [NUM_BANKS-1:0][     DATA_W-1:0] ram_rd_data;
-  logic                                  data_busy;
+  logic [NUM_RAMS-1:0]                  ram_rd_en;
+  logic [NUM_RAMS-1:0][BANK_ADDR_W-1:0] ram_rd_addr;
+  logic [NUM_RAMS-1:0][     DATA_W-1:0] ram_rd_data;
+  logic                                 data_busy;
 
   hv_mcf_data u_data (
       .clk                 (clk),
@@ -196,19 +196,22 @@ module hv_mcf
       .busy                (data_busy)
   );
 
-  // data banks, one per line column modulo four
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+  // data banks, one per line column modulo four, each split into even and odd stored rows
+  for (genvar r = 0; r < NUM_RAMS; r++) begin : g_ram
+    localparam int unsigned BANK = r % NUM_BANKS;
+    localparam int unsigned HALF = r / NUM_BANKS;
+
     hv_ram_1r1w #(
         .WIDTH(DATA_W),
-        .DEPTH(BANK_DEPTH)
+        .DEPTH(RAM_DEPTH)
     ) u_ram (
         .clk    (clk),
-        .wr_en  (ram_wr_en && (ram_wr_bank == BANK_W'(b))),
-        .wr_addr(ram_wr_addr),
+        .wr_en  (ram_wr_en && ram_wr_bank == BANK_W'(BANK) && ram_wr_addr[0] == 1'(HALF)),
+        .wr_addr(ram_wr_addr[BANK_ADDR_W-1:1]),
         .wr_data(ram_wr_data),
-        .rd_en  (ram_rd_en[b]),
-        .rd_addr(ram_rd_addr[b]),
-        .rd_data(ram_rd_data[b])
+        .rd_en  (ram_rd_en[r]),
+        .rd_addr(ram_rd_addr[r][BANK_ADDR_W-1:1]),
+        .rd_data(ram_rd_data[r])
     );
   end
 

@@ -20,9 +20,9 @@ module hv_mcf_data
     input  logic     [     BANK_W-1:0]                  err_wr_bank,
     input  logic     [BANK_ADDR_W-1:0]                  err_wr_addr,
     input  logic                                        err_wr_data,
-    output logic     [  NUM_BANKS-1:0]                  ram_rd_en,
-    output logic     [  NUM_BANKS-1:0][BANK_ADDR_W-1:0] ram_rd_addr,
-    input  logic     [  NUM_BANKS-1:0][     DATA_W-1:0] ram_rd_data,
+    output logic     [   NUM_RAMS-1:0]                  ram_rd_en,
+    output logic     [   NUM_RAMS-1:0][BANK_ADDR_W-1:0] ram_rd_addr,
+    input  logic     [   NUM_RAMS-1:0][     DATA_W-1:0] ram_rd_data,
     output logic                                        mcf_interp_row_valid,
     input  logic                                        interp_mcf_row_ready,
     output ref_row_t                                    mcf_interp_row,
@@ -56,12 +56,20 @@ module hv_mcf_data
   end
 
   // row issue
+  // Narrow rectangles send rows y and y + 1 together. They sit in the two RAMs of a bank
+  // unless the map is split, where both fall in one RAM and are read in two cycles.
   logic        [SLOT_INDEX_W-1:0]                head;
   logic                                          head_ready;
   logic                                          issue;
   logic        [             4:0]                row_count;
+  logic                                          head_paired;
+  logic                                          head_two;
+  logic                                          head_split;
+  logic                                          split_second;
+  logic        [             4:0]                row_step;
   logic                                          row_last;
-  logic signed [   REF_COORD_W:0]                row_y;
+  logic signed [   REF_COORD_W:0]                upper_y;
+  logic signed [   REF_COORD_W:0]                lower_y;
   logic        [ OUT_COUNT_W-1:0]                out_count;
   logic                                          out_push;
   // credits keep the queue from filling, so its ready is not needed
@@ -72,22 +80,48 @@ module hv_mcf_data
 
   logic                                          issue_valid;
   logic        [SLOT_INDEX_W-1:0]                issue_slot;
-  logic        [   PIX_DIM_W-1:0]                issue_y;
+  logic        [   PIX_DIM_W-1:0]                issue_upper_y;
+  logic        [   PIX_DIM_W-1:0]                issue_lower_y;
+  logic                                          issue_upper;
+  logic                                          issue_lower;
+  logic                                          issue_push;
   logic                                          issue_last;
 
   logic                                          read_valid;
+  logic                                          read_upper;
+  logic                                          read_lower;
+  logic                                          read_push;
   logic                                          read_last;
-  logic                                          read_error;
+  logic                                          read_upper_error;
+  logic                                          read_lower_error;
+  logic                                          read_upper_half;
+  logic                                          read_lower_half;
   logic        [      BANK_W-1:0]                read_c0_bank;
   logic        [   ROW_BYTES-1:0][WIN_IDX_W-1:0] read_index;
   logic        [   ROW_BYTES-1:0]                read_zero;
+
+  function automatic logic [PIX_DIM_W-1:0] clamp_y(input logic signed [REF_COORD_W:0] y,
+                                                   input logic [PIX_DIM_W-1:0] y_max);
+    if (y < 0) begin
+      return '0;
+    end else if (y > $signed((REF_COORD_W + 1)'(y_max))) begin
+      return y_max;
+    end
+    return PIX_DIM_W'(y);
+  endfunction
 
   assign head = SLOT_INDEX_W'(rd_ptr);
   assign head_ready = (rd_ptr != wr_ptr) && looked_up[head] &&
       !(fill_done - tickets[head] >= FILL_PTR_W'(1 << (FILL_PTR_W - 1)));
   assign issue = head_ready && (32'(out_count) + 32'(issue_valid) + 32'(read_valid) < OUT_DEPTH);
-  assign row_last = (row_count + 1'b1 >= cmds[head].height);
-  assign row_y = (REF_COORD_W + 1)'(cmds[head].y) + (REF_COORD_W + 1)'(row_count);
+  assign head_paired = cmds[head].chroma ? ({cmds[head].width, 1'b0} <= 6'(REF_PAIR_SAMPLES)) :
+      (cmds[head].width <= 5'(REF_PAIR_SAMPLES));
+  assign head_two = head_paired && (row_count + 1'b1 < cmds[head].height);
+  assign head_split = head_two && (cmds[head].map == MAP_SPLIT);
+  assign row_step = head_two ? 5'd2 : 5'd1;
+  assign row_last = (row_count + row_step >= cmds[head].height) && !(head_split && !split_second);
+  assign upper_y = (REF_COORD_W + 1)'(cmds[head].y) + (REF_COORD_W + 1)'(row_count);
+  assign lower_y = upper_y + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,6 +130,7 @@ module hv_mcf_data
       done_seq <= '0;
       looked_up <= '0;
       row_count <= '0;
+      split_second <= 1'b0;
       issue_valid <= 1'b0;
     end else begin
       done_seq <= rd_ptr;
@@ -103,13 +138,17 @@ module hv_mcf_data
         rd_ptr <= wr_ptr;
         looked_up <= '0;
         row_count <= '0;
+        split_second <= 1'b0;
         issue_valid <= 1'b0;
       end else begin
         issue_valid <= issue;
         if (slot_alloc) wr_ptr <= wr_ptr + 1'b1;
         if (step_take && step.last_in_cmd) looked_up[SLOT_INDEX_W'(step.seq)] <= 1'b1;
-        if (issue) begin
-          row_count <= row_last ? '0 : row_count + 1'b1;
+        if (issue && head_split && !split_second) begin
+          split_second <= 1'b1;
+        end else if (issue) begin
+          split_second <= 1'b0;
+          row_count <= row_last ? '0 : row_count + row_step;
           if (row_last) begin
             rd_ptr <= rd_ptr + 1'b1;
             looked_up[head] <= 1'b0;
@@ -123,78 +162,111 @@ module hv_mcf_data
     if (issue) begin
       issue_slot <= head;
       issue_last <= row_last;
-      issue_y <= (row_y < 0) ? '0 : (row_y > $signed(
-          (REF_COORD_W + 1)'(cmds[head].y_max)
-      )) ? cmds[head].y_max : PIX_DIM_W'(row_y);
+      issue_upper <= !split_second;
+      issue_lower <= head_two && !(head_split && !split_second);
+      issue_push <= !(head_split && !split_second);
+      issue_upper_y <= clamp_y(upper_y, cmds[head].y_max);
+      issue_lower_y <= clamp_y(lower_y, cmds[head].y_max);
     end
   end
 
-  // storage row of the clamped row, and the line of each column
+  // storage row of each clamped row, and its line in each column
+  typedef struct packed {
+    logic [MB_Y_W-1:0]    m;
+    logic [3:0]           slot_row;
+    logic [1:0]           k;
+    logic [1:0]           m_off;
+    logic [SET_ROW_W-1:0] set_row;
+  } row_place_t;
+
+  // only the placement fields of the command are read
   /* verilator lint_off UNUSEDSIGNAL */
-  row_cmd_t                 issue_cmd;
+  function automatic row_place_t place_row(input row_cmd_t cmd, input logic [PIX_DIM_W-1:0] y);
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [   MB_Y_W-1:0] issue_m;
-  logic     [          3:0] issue_slot_row;
-  logic     [          1:0] issue_k;
-  logic     [          1:0] issue_m_off;
-  logic     [SET_ROW_W-1:0] issue_set_row;
-
-  assign issue_cmd = cmds[issue_slot];
-
-  always_comb begin
-    if (issue_cmd.chroma) begin
-      case (issue_cmd.map)
+    row_place_t place;
+    if (cmd.chroma) begin
+      case (cmd.map)
         MAP_FIELD: begin
-          issue_m = MB_Y_W'(issue_y >> 2);
-          issue_slot_row = {1'b0, issue_cmd.bottom, issue_y[1:0]};
+          place.m = MB_Y_W'(y >> 2);
+          place.slot_row = {1'b0, cmd.bottom, y[1:0]};
         end
         MAP_SPLIT: begin
-          issue_m = MB_Y_W'(issue_y >> 3);
-          issue_slot_row = {1'b0, issue_y[0], issue_y[2:1]};
+          place.m = MB_Y_W'(y >> 3);
+          place.slot_row = {1'b0, y[0], y[2:1]};
         end
         default: begin
-          issue_m = MB_Y_W'(issue_y >> 3);
-          issue_slot_row = {1'b0, issue_y[2:0]};
+          place.m = MB_Y_W'(y >> 3);
+          place.slot_row = {1'b0, y[2:0]};
         end
       endcase
     end else begin
-      case (issue_cmd.map)
+      case (cmd.map)
         MAP_FIELD: begin
-          issue_m = MB_Y_W'(issue_y >> 3);
-          issue_slot_row = {issue_cmd.bottom, issue_y[2:0]};
+          place.m = MB_Y_W'(y >> 3);
+          place.slot_row = {cmd.bottom, y[2:0]};
         end
         MAP_SPLIT: begin
-          issue_m = MB_Y_W'(issue_y >> 4);
-          issue_slot_row = {issue_y[0], issue_y[3:1]};
+          place.m = MB_Y_W'(y >> 4);
+          place.slot_row = {y[0], y[3:1]};
         end
         default: begin
-          issue_m = MB_Y_W'(issue_y >> 4);
-          issue_slot_row = issue_y[3:0];
+          place.m = MB_Y_W'(y >> 4);
+          place.slot_row = y[3:0];
         end
       endcase
     end
-    issue_k = issue_slot_row[3:2];
-    issue_m_off = 2'(issue_m - issue_cmd.m0);
-    issue_set_row = (issue_cmd.chroma ? {issue_m[2:0], issue_k[0]} : {issue_m[1:0], issue_k}) ^
-        issue_cmd.hash;
-  end
+    place.k = place.slot_row[3:2];
+    place.m_off = 2'(place.m - cmd.m0);
+    place.set_row = (cmd.chroma ? {place.m[2:0], place.k[0]} : {place.m[1:0], place.k}) ^ cmd.hash;
+    return place;
+  endfunction
 
-  // one read per bank, each bank holds one column of the window
-  logic [NUM_BANKS-1:0] bank_error;
+  /* verilator lint_off UNUSEDSIGNAL */
+  row_cmd_t   issue_cmd;
+  row_place_t upper_place;
+  row_place_t lower_place;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign issue_cmd   = cmds[issue_slot];
+  assign upper_place = place_row(issue_cmd, issue_upper_y);
+  assign lower_place = place_row(issue_cmd, issue_lower_y);
+
+  // Each bank holds one column of the window in two RAMs, split by the low bit of the row.
+  // Two rows that meet in one RAM were clamped to the same stored row and share its read.
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] upper_addr;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] lower_addr;
+  logic [NUM_BANKS-1:0]                  bank_used;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic [1:0] col;
       col = 2'(b) - issue_cmd.c0_bank;
-      ram_rd_en[b] = issue_valid && (col <= issue_cmd.ncol_m1);
-      ram_rd_addr[b] = {
-        issue_set_row, ways[issue_slot][col][issue_m_off][issue_k], issue_slot_row[1:0]
+      bank_used[b] = issue_valid && (col <= issue_cmd.ncol_m1);
+      upper_addr[b] = {
+        upper_place.set_row,
+        ways[issue_slot][col][upper_place.m_off][upper_place.k],
+        upper_place.slot_row[1:0]
       };
+      lower_addr[b] = {
+        lower_place.set_row,
+        ways[issue_slot][col][lower_place.m_off][lower_place.k],
+        lower_place.slot_row[1:0]
+      };
+    end
+    for (int r = 0; r < NUM_RAMS; r++) begin
+      logic upper_hit;
+      logic lower_hit;
+      upper_hit = issue_upper && upper_addr[r%NUM_BANKS][0] == 1'(r / NUM_BANKS);
+      lower_hit = issue_lower && lower_addr[r%NUM_BANKS][0] == 1'(r / NUM_BANKS);
+      ram_rd_en[r] = bank_used[r%NUM_BANKS] && (upper_hit || lower_hit);
+      ram_rd_addr[r] = upper_hit ? upper_addr[r%NUM_BANKS] : lower_addr[r%NUM_BANKS];
     end
   end
 
   // row errors, one flag per stored row
   logic [BANK_DEPTH-1:0] errors[NUM_BANKS];
+  logic [ NUM_BANKS-1:0] upper_error;
+  logic [ NUM_BANKS-1:0] lower_error;
 
   always_ff @(posedge clk) begin
     if (err_wr_en) begin
@@ -204,7 +276,8 @@ module hv_mcf_data
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_error[b] = ram_rd_en[b] && errors[b][ram_rd_addr[b]];
+      upper_error[b] = bank_used[b] && issue_upper && errors[b][upper_addr[b]];
+      lower_error[b] = bank_used[b] && issue_lower && errors[b][lower_addr[b]];
     end
   end
 
@@ -238,30 +311,55 @@ module hv_mcf_data
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
+      read_upper <= issue_upper;
+      read_lower <= issue_lower;
+      read_push <= issue_push;
       read_last <= issue_last;
-      read_error <= |bank_error;
+      read_upper_error <= |upper_error;
+      read_lower_error <= |lower_error;
+      read_upper_half <= upper_place.slot_row[0];
+      read_lower_half <= lower_place.slot_row[0];
       read_c0_bank <= issue_cmd.c0_bank;
       read_index <= issue_index;
       read_zero <= issue_zero;
     end
   end
 
-  // gather the row from the banks read
-  logic [WINDOW_BYTES-1:0][PIX_W-1:0] window;
+  // gather the rows from the RAMs read
+  logic [WINDOW_BYTES-1:0][PIX_W-1:0] upper_window;
+  logic [WINDOW_BYTES-1:0][PIX_W-1:0] lower_window;
+  logic [   ROW_BYTES-1:0][PIX_W-1:0] upper_pix;
+  logic [   ROW_BYTES-1:0][PIX_W-1:0] lower_pix;
+  logic [   ROW_BYTES-1:0][PIX_W-1:0] held_pix;
+  logic                               held_error;
 
   always_comb begin
     for (int c = 0; c < MAX_COLS; c++) begin
-      window[c*BEAT_BYTES+:BEAT_BYTES] = ram_rd_data[BANK_W'(read_c0_bank+BANK_W'(c))];
+      logic [BANK_W-1:0] bank;
+      bank = BANK_W'(read_c0_bank + BANK_W'(c));
+      upper_window[c*BEAT_BYTES+:BEAT_BYTES] = ram_rd_data[{read_upper_half, bank}];
+      lower_window[c*BEAT_BYTES+:BEAT_BYTES] = ram_rd_data[{read_lower_half, bank}];
     end
     for (int j = 0; j < ROW_BYTES; j++) begin
-      out_row.pix[j] = read_zero[j] ? '0 : window[read_index[j]];
+      upper_pix[j] = read_zero[j] ? '0 : upper_window[read_index[j]];
+      lower_pix[j] = read_zero[j] ? '0 : lower_window[read_index[j]];
     end
-    out_row.pix_below = '0;
-    out_row.last  = read_last;
-    out_row.error = read_error;
+    out_row.pix = read_upper ? upper_pix : held_pix;
+    out_row.pix_below = read_lower ? lower_pix : '0;
+    out_row.last = read_last;
+    out_row.error = (read_upper ? read_upper_error : held_error) ||
+        (read_lower && read_lower_error);
   end
 
-  assign out_push = read_valid && !flush;
+  // upper row of a split pair, waiting for its lower row
+  always_ff @(posedge clk) begin
+    if (read_valid && !read_push) begin
+      held_pix   <= upper_pix;
+      held_error <= read_upper_error;
+    end
+  end
+
+  assign out_push = read_valid && read_push && !flush;
 
   hv_fifo #(
       .WIDTH($bits(ref_row_t)),

@@ -14,6 +14,8 @@ package hv_mcf_pkg;
   localparam int unsigned ROWS_PER_LINE = 4;
   localparam int unsigned BANK_DEPTH = (1 << SET_ROW_W) * NUM_WAYS * ROWS_PER_LINE;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned NUM_RAMS = 2 * NUM_BANKS;
+  localparam int unsigned RAM_DEPTH = BANK_DEPTH / 2;
   localparam int unsigned LINE_ROW_W = 10;
   localparam int unsigned TAG_W = DPB_IDX_W + 1 + (LINE_ROW_W - SET_ROW_W) + (MB_X_W - BANK_W);
 

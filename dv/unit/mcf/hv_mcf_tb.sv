@@ -24,6 +24,7 @@ module hv_mcf_tb
     output logic                                  row_valid,
     input  logic                                  row_ready,
     output logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0] row_pix,
+    output logic [REF_ROW_SAMPLES-1:0][PIX_W-1:0] row_pix_below,
     output logic                                  row_last,
     output logic                                  row_error,
     output logic                                  req_valid,
@@ -74,6 +75,7 @@ module hv_mcf_tb
   end
 
   assign row_pix   = row.pix;
+  assign row_pix_below = row.pix_below;
   assign row_last  = row.last;
   assign row_error = row.error;
   assign req_addr  = req.addr;

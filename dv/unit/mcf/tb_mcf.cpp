@@ -34,6 +34,8 @@ int clamp(int v, int lo, int hi) { return v < lo ? lo : (v > hi ? hi : v); }
 
 constexpr int kMaxDpb = 17;
 constexpr int kRowSamples = 24;
+// rows this wide or narrower come two to a transfer
+constexpr int kPairSamples = 13;
 constexpr int kMaxFills = 32;
 
 uint64_t mix(uint64_t v) {
@@ -196,6 +198,7 @@ class Bench {
   bool eng_clear_now = false;
   bool in_reset = false;
   uint64_t rows_out = 0;
+  uint64_t transfers_out = 0;
   uint64_t rows_checked_error = 0;
   uint64_t last_row_cycle = 0;
   bool fetch_valid_q = false;
@@ -284,44 +287,63 @@ class Bench {
     cycle++;
   }
 
+  // one transfer, the row at the front of the queue and, for a narrow command, the row below it
   void check_row() {
     auto* t = top.get();
     CHECK(!expected.empty(), "row without a command");
-    const Row& e = expected.front();
-    const Cmd& c = e.cmd;
-    char what[160];
-    std::snprintf(what, sizeof what, "picture %dx%d interlaced %d: dpb %d chroma %d field %d bottom %d x %d y %d w %d h %d row %d",
-                  pic.width_mbs, pic.height_mbs, pic.interlaced, c.dpb, c.chroma, c.field, c.bottom, c.x, c.y, c.width,
-                  c.height, e.index);
-    const uint8_t* got = reinterpret_cast<const uint8_t*>(&t->row_pix[0]);
-    if (std::memcmp(got, e.pix, kRowSamples) != 0) {
-      std::deque<Row> rows;
-      Cmd probe = c;
-      probe.y -= 40;
-      probe.height = 24;
-      for (int k = 0; k < 4; k++) {
-        rows.clear();
-        expect_rows(probe, rows);
-        for (size_t i = 0; i < rows.size(); i++) {
-          if (std::memcmp(rows[i].pix, got, c.chroma ? 2 * c.width : c.width) == 0)
-            std::fprintf(stderr, "got matches row y %d\n", probe.y + static_cast<int>(i));
+    const Cmd& c = expected.front().cmd;
+    bool paired = (c.chroma ? 2 * c.width : c.width) <= kPairSamples;
+    int count = (paired && !expected.front().last) ? 2 : 1;
+    const uint8_t* planes[2] = {reinterpret_cast<const uint8_t*>(&t->row_pix[0]),
+                                reinterpret_cast<const uint8_t*>(&t->row_pix_below[0])};
+    bool last = false;
+    bool error = false;
+    for (int part = 0; part < count; part++) {
+      const Row& e = expected.front();
+      char what[180];
+      std::snprintf(what, sizeof what,
+                    "picture %dx%d interlaced %d: dpb %d chroma %d field %d bottom %d x %d y %d w %d h %d row %d",
+                    pic.width_mbs, pic.height_mbs, pic.interlaced, c.dpb, c.chroma, c.field, c.bottom, c.x, c.y,
+                    c.width, c.height, e.index);
+      const uint8_t* got = planes[part];
+      if (std::memcmp(got, e.pix, kRowSamples) != 0) {
+        std::deque<Row> rows;
+        Cmd probe = c;
+        probe.y -= 40;
+        probe.height = 24;
+        for (int k = 0; k < 4; k++) {
+          rows.clear();
+          expect_rows(probe, rows);
+          for (size_t i = 0; i < rows.size(); i++) {
+            if (std::memcmp(rows[i].pix, got, c.chroma ? 2 * c.width : c.width) == 0)
+              std::fprintf(stderr, "got matches row y %d\n", probe.y + static_cast<int>(i));
+          }
+          probe.y += 24;
         }
-        probe.y += 24;
+        for (int j = 0; j < kRowSamples; j++) std::fprintf(stderr, "%02x/%02x ", got[j], e.pix[j]);
+        std::fprintf(stderr, "\n");
       }
-      for (int j = 0; j < kRowSamples; j++) std::fprintf(stderr, "%02x/%02x ", got[j], e.pix[j]);
-      std::fprintf(stderr, "\n");
+      for (int j = 0; j < kRowSamples; j++) {
+        CHECK(got[j] == e.pix[j], "row %llu sample %d is %02x, expected %02x (%s)", (unsigned long long)rows_out, j,
+              got[j], e.pix[j], what);
+      }
+      last = e.last;
+      error = error || e.error;
+      rows_checked_error += e.error;
+      expected.pop_front();
+      rows_out++;
     }
-    for (int j = 0; j < kRowSamples; j++) {
-      CHECK(got[j] == e.pix[j], "row %llu sample %d is %02x, expected %02x (%s)", (unsigned long long)rows_out, j,
-            got[j], e.pix[j], what);
+    if (count == 1) {
+      for (int j = 0; j < kRowSamples; j++) {
+        CHECK(planes[1][j] == 0, "transfer %llu carries a second row sample %d of %02x with none due",
+              (unsigned long long)transfers_out, j, planes[1][j]);
+      }
     }
-    CHECK(t->row_last == e.last, "row %llu last %d, expected %d (%s)", (unsigned long long)rows_out, t->row_last,
-          e.last, what);
-    CHECK(t->row_error == e.error, "row %llu error %d, expected %d (%s)", (unsigned long long)rows_out, t->row_error,
-          e.error, what);
-    rows_checked_error += e.error;
-    expected.pop_front();
-    rows_out++;
+    CHECK(t->row_last == last, "transfer %llu last %d, expected %d", (unsigned long long)transfers_out, t->row_last,
+          last);
+    CHECK(t->row_error == error, "transfer %llu error %d, expected %d", (unsigned long long)transfers_out,
+          t->row_error, error);
+    transfers_out++;
     last_row_cycle = cycle;
   }
 
@@ -508,8 +530,8 @@ void run_reset(Bench& bench) {
   bench.drain();
 }
 
-// rows per cycle while every line hits
-void run_hit_rate(Bench& bench) {
+// transfers and rows per cycle while every line hits, 16x16 and 8x8 partitions with their margins
+void run_hit_rate(Bench& bench, int width, int height, double min_transfers_per_cycle, double min_rows_per_cycle) {
   new_picture(bench, 80, 45, false, 2, 0);
   bench.row_ready_pct = 100;
   bench.fetch_valid_pct = 100;
@@ -519,27 +541,30 @@ void run_hit_rate(Bench& bench) {
   c.dpb = 1;
   c.x = 37;
   c.y = 21;
-  c.width = 16;
-  c.height = 16;
+  c.width = width;
+  c.height = height;
   bench.to_send.push_back(c);
   bench.drain();
   const int blocks = 64;
-  for (int i = 0; i < blocks; i++) {
-    c.width = (i % 2) ? 8 : 16;
-    c.height = (i % 2) ? 8 : 16;
-    bench.to_send.push_back(c);
-  }
-  uint64_t first = 0;
+  for (int i = 0; i < blocks; i++) bench.to_send.push_back(c);
   uint64_t rows_before = bench.rows_out;
+  uint64_t transfers_before = bench.transfers_out;
   uint64_t start = cycle;
   while (bench.rows_out == rows_before) bench.tick();
-  first = bench.last_row_cycle;
+  uint64_t first = bench.last_row_cycle;
+  uint64_t first_rows = bench.rows_out - rows_before;
   bench.drain();
   uint64_t rows = bench.rows_out - rows_before;
-  double rate = double(rows - 1) / double(bench.last_row_cycle - first);
-  std::printf("hit rows per cycle %.3f (%llu rows, first row %llu cycles after the first command)\n", rate,
-              (unsigned long long)rows, (unsigned long long)(first - start));
-  CHECK(rate >= 0.99, "hits give %.3f rows per cycle", rate);
+  uint64_t transfers = bench.transfers_out - transfers_before;
+  double cycles = double(bench.last_row_cycle - first);
+  double transfer_rate = double(transfers - 1) / cycles;
+  double row_rate = double(rows - first_rows) / cycles;
+  std::printf("hit %dx%d: %.3f transfers and %.3f rows per cycle (%llu rows, first row %llu cycles after the first "
+              "command)\n",
+              width, height, transfer_rate, row_rate, (unsigned long long)rows, (unsigned long long)(first - start));
+  CHECK(transfer_rate >= min_transfers_per_cycle, "hits give %.3f transfers per cycle, %.2f needed", transfer_rate,
+        min_transfers_per_cycle);
+  CHECK(row_rate >= min_rows_per_cycle, "hits give %.3f rows per cycle, %.2f needed", row_rate, min_rows_per_cycle);
 }
 
 // 720p stream of 16x16 and 8x8 blocks with small vectors, one or two lists.
@@ -655,7 +680,9 @@ int main(int argc, char** argv) {
     run_reset(bench);
     run_random(bench, 4);
     run_engine_clear(bench);
-    run_hit_rate(bench);
+    // an 8x8 partition predicts eight luma samples per cycle when its 13 rows arrive in 8 cycles
+    run_hit_rate(bench, 21, 21, 0.99, 0.99);
+    run_hit_rate(bench, 13, 13, 0.0, 13.0 / 8.0);
     run_random(bench, 4);
     CHECK(bench.top->bytes_read == bench.mem.bytes, "byte counter %u, memory saw %llu", bench.top->bytes_read,
           (unsigned long long)bench.mem.bytes);
