@@ -4,25 +4,25 @@ module hv_interp_chk
   import hv_pkg::*;
   import hv_interp_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       cmd_eng_clear,
-    input logic                       interp_cmd_idle,
-    input logic                       mvp_interp_cmd_valid,
-    input logic                       interp_mvp_cmd_ready,
-    input pred_cmd_t                  mvp_interp_cmd,
-    input logic                       mcf_interp_row_valid,
-    input logic                       interp_mcf_row_ready,
-    input ref_row_t                   mcf_interp_row,
-    input logic                       interp_ipred_pix_valid,
-    input logic                       ipred_interp_pix_ready,
-    input pix_blk_t                   interp_ipred_pix,
-    input logic                       row_final,
-    input logic                       read_valid,
-    input logic                       out_in_ready,
-    input logic      [           1:0] bank_ready,
-    input logic      [     PAIRS-1:0] wr_en,
-    input logic      [     PAIRS-1:0][BUF_ADDR_W-1:0] wr_addr
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  cmd_eng_clear,
+    input logic                                  interp_cmd_idle,
+    input logic                                  mvp_interp_cmd_valid,
+    input logic                                  interp_mvp_cmd_ready,
+    input pred_cmd_t                             mvp_interp_cmd,
+    input logic                                  mcf_interp_row_valid,
+    input logic                                  interp_mcf_row_ready,
+    input ref_row_t                              mcf_interp_row,
+    input logic                                  interp_ipred_pix_valid,
+    input logic                                  ipred_interp_pix_ready,
+    input pix_blk_t                              interp_ipred_pix,
+    input logic                                  row_final,
+    input logic                                  read_valid,
+    input logic                                  out_in_ready,
+    input logic      [      1:0]                 bank_ready,
+    input logic      [PAIRS-1:0]                 wr_en,
+    input logic      [PAIRS-1:0][BUF_ADDR_W-1:0] wr_addr
 );
 
   default clocking @(posedge clk);

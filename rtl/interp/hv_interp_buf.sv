@@ -43,21 +43,22 @@ module hv_interp_buf
   logic [     PAIRS-1:0]                 upper_en_s9;
   logic [     PAIRS-1:0]                 lower_en_s9;
   logic [BUF_ADDR_W-1:0]                 bank_base_s9;
+  logic [           2:0]                 lower_first_s9;
 
   assign pairs_s9 = wgt_pix_s9;
   assign below_row_s9 = wgt_tag_s9.mb_row + 1'b1;
-  assign upper_rotate_s9 = wgt_tag_s9.pair_shift +
-      row_skew(wgt_tag_s9.chroma, wgt_tag_s9.mb_row[1:0]);
-  assign lower_rotate_s9 = wgt_tag_s9.pair_shift +
-      row_skew(wgt_tag_s9.chroma, below_row_s9[1:0]);
+  assign upper_rotate_s9 = wgt_tag_s9.pair_shift + row_skew(
+      wgt_tag_s9.chroma, wgt_tag_s9.mb_row[1:0]
+  );
+  assign lower_rotate_s9 = wgt_tag_s9.pair_shift + row_skew(wgt_tag_s9.chroma, below_row_s9[1:0]);
   assign bank_base_s9 = wgt_tag_s9.bank ? BUF_ADDR_W'(MB_ROWS) : '0;
+  assign lower_first_s9 = wgt_tag_s9.chroma ? 3'd2 : 3'd4;
 
-  // the second row of a paired transfer starts at pair 4 for luma and pair 2 for chroma
+  // the second row of a paired transfer starts at pair 4 for luma and pair 2 for Cb and Cr
   always_comb begin
     for (int lane = 0; lane < PAIRS; lane++) begin
       upper_en_s9[lane] = wgt_tag_s9.pair_mask[3'(lane-int'(upper_rotate_s9))];
-      lower_en_s9[lane] = wgt_tag_s9.paired &&
-          wgt_tag_s9.pair_mask[3'(lane-int'(lower_rotate_s9))];
+      lower_en_s9[lane] = wgt_tag_s9.paired && wgt_tag_s9.pair_mask[3'(lane-int'(lower_rotate_s9))];
     end
   end
 
@@ -83,7 +84,7 @@ module hv_interp_buf
           wr_data_s10[lane] <= pairs_s9[3'(lane-int'(upper_rotate_s9))];
         end else begin
           wr_addr_s10[lane] <= bank_base_s9 + BUF_ADDR_W'(below_row_s9);
-          wr_data_s10[lane] <= pairs_s9[3'(lane-int'(lower_rotate_s9)+(wgt_tag_s9.chroma ? 2 : 4))];
+          wr_data_s10[lane] <= pairs_s9[3'(lane-int'(lower_rotate_s9)+int'(lower_first_s9))];
         end
       end
     end

@@ -68,7 +68,7 @@ module hv_interp_hfilt
 
   always_ff @(posedge clk) begin
     if (seq_filt_valid_s0) begin
-      tag_s1 <= seq_filt_tag_s0;
+      tag_s1  <= seq_filt_tag_s0;
       full_s1 <= cols_s0;
       for (int x = 0; x < LANES; x++) begin
         if (seq_filt_tag_s0.chroma) begin

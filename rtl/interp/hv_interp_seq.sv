@@ -284,7 +284,7 @@ module hv_interp_seq
     end
     tag.wgt[0] = act_chroma ? act_wgt_cb : act_wgt_luma;
     tag.wgt[1] = act_chroma ? act_wgt_cr : act_wgt_luma;
-    tag.bank   = in_bank;
+    tag.bank = in_bank;
     tag.mb_row = mb_row;
     tag.pair_shift = pair_shift;
     if (!act_paired) begin

@@ -73,8 +73,8 @@ module hv_interp_vfilt
         int seq;
         int src;
         half = col / HALF_COLS;
-        seq = t + half;
-        src = col + HALF_COLS * ((seq % 2) - half);
+        seq  = t + half;
+        src  = col + HALF_COLS * ((seq % 2) - half);
         if (!hfilt_tag_s2.paired) begin
           tap_full[t][col] = (t == TAPS - 1) ? hfilt_full_s2[col] : win_full[TAPS-2-t][col];
         end else if (seq / 2 == 3) begin
@@ -88,8 +88,8 @@ module hv_interp_vfilt
         int seq;
         int src;
         half = x / HALF_LANES;
-        seq = t + half;
-        src = x + HALF_LANES * ((seq % 2) - half);
+        seq  = t + half;
+        src  = x + HALF_LANES * ((seq % 2) - half);
         if (!hfilt_tag_s2.paired) begin
           tap_half[t][x] = (t == TAPS - 1) ? hfilt_half_s2[x] : win_half[TAPS-2-t][x];
         end else if (seq / 2 == 3) begin

@@ -182,7 +182,6 @@ module hv_mcf_data
   // only the placement fields of the command are read
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic row_place_t place_row(input row_cmd_t cmd, input logic [PIX_DIM_W-1:0] y);
-  /* verilator lint_on UNUSEDSIGNAL */
     row_place_t place;
     if (cmd.chroma) begin
       case (cmd.map)
@@ -220,6 +219,7 @@ module hv_mcf_data
     place.set_row = (cmd.chroma ? {place.m[2:0], place.k[0]} : {place.m[1:0], place.k}) ^ cmd.hash;
     return place;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
   row_cmd_t   issue_cmd;
@@ -265,8 +265,8 @@ module hv_mcf_data
 
   // row errors, one flag per stored row
   logic [BANK_DEPTH-1:0] errors[NUM_BANKS];
-  logic [ NUM_BANKS-1:0] upper_error;
-  logic [ NUM_BANKS-1:0] lower_error;
+  logic [NUM_BANKS-1:0] upper_error;
+  logic [NUM_BANKS-1:0] lower_error;
 
   always_ff @(posedge clk) begin
     if (err_wr_en) begin

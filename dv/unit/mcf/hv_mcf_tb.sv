@@ -74,15 +74,15 @@ module hv_mcf_tb
     fetch.height = fetch_height;
   end
 
-  assign row_pix   = row.pix;
+  assign row_pix = row.pix;
   assign row_pix_below = row.pix_below;
-  assign row_last  = row.last;
+  assign row_last = row.last;
   assign row_error = row.error;
-  assign req_addr  = req.addr;
-  assign req_len   = req.len;
-  assign rsp.data  = rsp_data;
+  assign req_addr = req.addr;
+  assign req_len = req.len;
+  assign rsp.data = rsp_data;
   assign rsp.error = rsp_error;
-  assign rsp.last  = rsp_last;
+  assign rsp.last = rsp_last;
 
   hv_mcf u_mcf (
       .clk                 (clk),
