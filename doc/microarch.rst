@@ -433,8 +433,15 @@ frame pictures.
 
 A row holds the rectangle's samples from sample 0, left-aligned, and
 zeros after the width. Chroma rows hold Cb and Cr interleaved (Cb of
-pair i in sample 2i, Cr in sample 2i+1). ``error`` is set on a row that
-contains data from a read that returned an AXI error.
+pair i in sample 2i, Cr in sample 2i+1). A rectangle whose rows hold at
+most 13 samples (``REF_PAIR_SAMPLES``, so luma width 13 or less and
+chroma width 6 pairs or less) sends two rows per transfer, the upper
+one in ``pix`` and the next one in ``pix_below``. The last row of an odd
+height then travels alone, with ``pix_below`` zero. Wider rectangles
+send one row per transfer with ``pix_below`` zero. ``last`` marks the
+transfer that holds the rectangle's last row, and ``error`` is set on a
+transfer when either row contains data from a read that returned an AXI
+error.
 
 ``pred_cmd_t`` gives the partition's position in 4x4 units, its size in
 luma samples, the lists used, a set of phases per list and the weights.
@@ -477,16 +484,17 @@ The commands of a macroblock must cover all 16 of its 4x4 luma blocks,
 because a block that no command writes is sent with stale samples.
 hv_interp counts the rows of every fetch from its command and the phases
 of the fetch's list (h rows, or h + 5 with a vertical luma phase, and
-h/2 or h/2 + 1 with a vertical chroma phase), so ``last`` must be set on
-exactly that row. ``error`` is not read by hv_interp, which predicts
+h/2 or h/2 + 1 with a vertical chroma phase), and halves the count,
+rounding up, for partitions 8 or less wide. ``last`` must be set on
+exactly that transfer. ``error`` is not read by hv_interp, which predicts
 from the samples as delivered. In monochrome pictures (``CHROMA_MONO``
 in ``pic_cfg_t``, sampled at ``cmd_pic_start``) hv_mvp issues no chroma
 fetches, and hv_interp sends blocks 16 to 23 with every sample at 128.
 
-hv_interp takes one reference row per cycle. A row passes the horizontal
-six-tap filter, a window of the five rows before it with the vertical
-six-tap filter, the selection of the quarter-sample position and the
-weighting stage, and is written into the macroblock buffer eleven
+hv_interp takes one transfer per cycle. A row passes the horizontal
+six-tap filter, a window of the five transfers before it with the
+vertical six-tap filter, the selection of the quarter-sample position and
+the weighting stage, and is written into the macroblock buffer eleven
 register stages after it was accepted. The phases of the row's list
 travel with the row in its tag, and no stage after the sequencer reads
 the command. Each filter is built as pair sums of symmetric taps
@@ -499,32 +507,54 @@ weighting stage. Default prediction is handled as explicit weighting
 with unit weights, so one datapath of multiply, round, shift, offset and
 clip serves every mode.
 
+The datapath has 16 lanes. A 16-wide partition fills them with one row.
+For a partition 8 or less wide, the lower eight lanes filter the upper
+row of a transfer and the upper eight lanes the row below it. Each
+paired transfer then yields output rows 2m and 2m + 1 side by side, and
+each half picks its six vertical taps from the current transfer and the
+three before it. The vertical luma margin therefore costs three
+transfers instead of five, and the chroma margin one. Paired chroma
+results are arranged as Cb of both rows in lanes 0 to 7 and Cr in lanes
+8 to 15, so the weights of a lane follow its component in both modes.
+
 The macroblock buffer holds two macroblocks in eight RAMs of 48 rows of
-two samples. Consecutive rows are rotated by two RAMs, so a row of a
-partition and all four rows of a 4x4 block each touch eight different
-RAMs, and a block is read in one cycle. Rows of the next macroblock are
-accepted while the previous one drains. Rows of a third macroblock wait
-until the first has been sent. hv_interp holds one command beyond the one
-in progress, and ``interp_cmd_idle`` is high when it holds no command,
-no row in flight and no undelivered block. ``cmd_eng_clear`` drops every
-command, row and block.
+two samples. Each row is rotated across the RAMs by a skew of its row
+number within the 4x4 block row: 0, 4, 2 and 6 RAMs for luma rows and
+0, 2, 4 and 6 for chroma rows. The two rows of a paired write and all
+four rows of a 4x4 block therefore touch different RAMs, and a block is
+read in one cycle. Rows of the next macroblock are accepted while the
+previous one drains. Rows of a third macroblock wait until the first has
+been sent. hv_interp holds one command beyond the one in progress, and
+``interp_cmd_idle`` is high when it holds no command, no row in flight
+and no undelivered block. ``cmd_eng_clear`` drops every command, row and
+block.
 
 The figures below are measured by ``make unit_interp`` with no stalls on
 any port and every phase fractional, so every fetch carries its full
-margin.
+margin. Single-list macroblocks use list 0.
 
-====================== ============== ==================== ===================
-Macroblock             Rows fetched   First macroblock     Each further one
-====================== ============== ==================== ===================
-bi-predicted 16x16     60             109 cycles           60 cycles
-bi-predicted 4 x 8x8   144            193 cycles           144 cycles
-bi-predicted 16 x 4x4  384            433 cycles           384 cycles
-====================== ============== ==================== ===================
+====================== ================ ============== =====================
+Macroblock             Transfers        First          Each further one
+====================== ================ ============== =====================
+bi-predicted 16x16     60               109 cycles     60 cycles
+bi-predicted 4 x 8x8   80               129 cycles     80 cycles
+bi-predicted 16 x 4x4  224              273 cycles     224 cycles
+single-list 16x16      30               79 cycles      38.1 cycles
+single-list 4 x 8x8    40               89 cycles      43.0 cycles
+single-list 16 x 4x4   112              161 cycles     112 cycles
+====================== ================ ============== =====================
 
-A 16-wide partition yields 16 luma samples for every row after the
-margin, and an 8-wide one yields 8. Counting its five margin rows, an 8x8
-partition with both phases fractional averages 4.9 luma samples per cycle
-(64 samples in 13 rows).
+Every command follows the previous one without an idle cycle. A
+single-list 16x16 or 4 x 8x8 macroblock has fewer transfers than the 24
+cycles of a bank drain plus the pipeline latency, so it waits for the
+bank of the macroblock before the previous one to be freed.
+
+An 8x8 partition with both phases fractional takes 7 transfers for its
+13 luma rows and averages 9.1 predicted luma samples per cycle over its
+luma pass. A 16-wide partition takes 21 transfers and averages 12.2.
+hv_mcf delivers the 13 rows of such an 8x8 rectangle in 7 or 8 cycles
+(see the reference cache), so the pair of units sustains at least 8
+predicted luma samples per cycle for partitions 8 or more wide.
 
 Inter syntax in the parse stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -749,20 +779,22 @@ low two bits of the line column and the low four bits of the line row,
 the latter XORed with the low three bits of the DPB index and the plane
 bit. A command reads at most three line columns and spans less than 16
 line rows, so its lines always fall into different sets. The data sits
-in four banks of ``hv_ram_1r1w`` (256 words of 128 bits), one per line
-column modulo four, so every row of a command is read from up to three
-banks in one cycle. Tags, per-row valid bits, the last user of each line
-and the row error flags are held in flops.
+in four banks, one per line column modulo four, so every row of a
+command is read from up to three banks in one cycle. Each bank is two
+``hv_ram_1r1w`` of 128 words of 128 bits, one for the even and one for
+the odd stored rows of its lines, so two consecutive stored rows are
+read in the same cycle. Tags, per-row valid bits, the last user of each
+line and the row error flags are held in flops.
 
 ============================== =================================================
 Parameter                      Value
 ============================== =================================================
 line                           16 luma samples or 8 chroma pairs by 4 rows
 sets, ways                     64, 4
-data banks                     4 of 256 x 128 bits
+data banks                     4 of 2 x 128 x 128 bits
 fetch command queue            16 commands, then 16 looked-up commands
 outstanding fills              32 bursts of 1 to 16 beats
-output queue                   8 rows
+output queue                   8 transfers
 ============================== =================================================
 
 A command passes three stages. The first clamps the rectangle to the
@@ -787,8 +819,25 @@ and because the oldest queued command never waits for a later one, the
 wait ends once the row side has served the commands ahead. A command
 records the fill queue position after its own bursts, and the row side
 starts it only when every burst up to that position has been written.
-It then sends one row per cycle, so a block 8 or more samples wide
-delivers at least eight samples per cycle.
+It then sends one transfer per cycle. A rectangle of at most 13
+samples a row sends rows y and y + 1 in one transfer. In a frame or
+field access their stored rows differ in the low bit, or are the same
+row after clamping, so both come from the two RAMs of each bank at once.
+In a frame access to a stream with field-separated macroblocks the two
+rows share a RAM, and each transfer of such a rectangle takes two cycles.
+
+Because the tag stage walks one line per cycle, a command with more
+lines than transfers is limited by the walk. A 13x13 luma rectangle
+covers four line rows, so it takes 7 cycles in one line column and 8
+cycles across two. The figures below are measured by ``make unit_mcf``
+with every line a hit, the same command repeated.
+
+================= ======================= ==================
+Rectangle         Transfers per cycle     Rows per cycle
+================= ======================= ==================
+21x21 luma        1.00                    1.00
+13x13 luma        0.88                    1.63
+================= ======================= ==================
 
 Each row is clamped to the picture before the line address is formed,
 and each sample is clamped in the same way, so a vector far outside the

@@ -252,7 +252,7 @@ module hv_interp_seq
   logic [1:0] chroma_mask;
   row_tag_t tag;
 
-  // paired transfers put out rows 2m and 2m + 1 side by side, so a luma margin costs three
+  // a paired luma margin of five rows takes three transfers
   always_comb begin
     if (act_chroma) begin
       skip_rows = (list_chroma_frac_y != '0) ? 5'd1 : 5'd0;

@@ -101,7 +101,7 @@ module hv_interp_vfilt
     end
   end
 
-  // vertical pair sums, or the vertical bilinear products of rows y + 4 and y + 5
+  // vertical pair sums, or the bilinear products of taps 4 and 5
   logic                                 valid_s3;
   logic                                 valid_s4;
   logic                                 valid_s5;
