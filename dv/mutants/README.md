@@ -35,10 +35,11 @@ the first cycle and leaves every input free after it, and proves with
 `abc pdr` that no output ever differs. Registers without a reset start
 from the same arbitrary value in both copies.
 
-The rows of hv_interp (m33, m37) and hv_cabac (m36, m40) are drawn but
-their units are not yet in `enabled_units.txt`. m33 and m36 are killed
-(`scripts/mutants.sh one`). m37 and m40 move a loop bound or an index
-check one past the end of an array, so the extra write falls outside the
-array, which simulation ignores and no test can see. Their eqy runs had
-not finished when the units landed (m37 had proved 666 of 4,280
-partitions in ten minutes, m40 was still partitioning hv_cabac_ctx).
+The rows of hv_cabac (m36, m40) are drawn but the unit is not yet in
+`enabled_units.txt`. m36 is killed (`scripts/mutants.sh one`). m37 of
+hv_interp and m40 move a loop bound or an index check one past the end of
+an array, so the extra write falls outside the array, which simulation
+ignores and no test can see. Their eqy runs had not finished when the
+units landed (m37 had proved 666 of 4,280 partitions in ten minutes, m40
+was still partitioning hv_cabac_ctx). m37 was then proved from reset with
+its own SymbiYosys project, and hv_interp joined the run.
