@@ -830,8 +830,9 @@ Because the tag stage walks one line per cycle, a command with more
 lines than transfers is limited by the walk. A 13x13 luma rectangle
 covers four line rows, so it takes 7 cycles in one line column and 8
 cycles across two. A 9x9 luma rectangle covers three line rows and takes
-5 or 6 cycles, and a chroma rectangle of 3 pairs by 3 rows takes 2 to 4. The figures below are measured by ``make unit_mcf``
-with every line a hit, the same command repeated.
+5 or 6 cycles, and a chroma rectangle of 3 pairs by 3 rows takes 2 to 4.
+The figures below are measured by ``make unit_mcf`` with every line a
+hit and the same command repeated.
 
 ================= ======================= ==================
 Rectangle         Transfers per cycle     Rows per cycle
