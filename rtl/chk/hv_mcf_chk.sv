@@ -38,6 +38,7 @@ module hv_mcf_chk
     input logic       [  NUM_BANKS-1:0]                  bank_used,
     input logic                                          issue_upper,
     input logic                                          issue_lower,
+    input logic                                          issue_push,
     input logic       [  NUM_BANKS-1:0][BANK_ADDR_W-1:0] upper_addr,
     input logic       [  NUM_BANKS-1:0][BANK_ADDR_W-1:0] lower_addr,
     input logic                                          ram_wr_en,
@@ -214,13 +215,19 @@ module hv_mcf_chk
   int unsigned set_full_waits;
   int unsigned valid_victims;
   int unsigned stale_writes;
+  int unsigned split_reads;
+  int unsigned paired_reads;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       set_full_waits <= 0;
       valid_victims  <= 0;
       stale_writes   <= 0;
+      split_reads    <= 0;
+      paired_reads   <= 0;
     end else begin
+      if (issue_valid && !issue_push) split_reads <= split_reads + 1;
+      if (issue_valid && issue_upper && issue_lower) paired_reads <= paired_reads + 1;
       if (probe_valid && probe_used && !probe_hit && !probe_victim_found)
         set_full_waits <= set_full_waits + 1;
       if (probe_fire && probe_used && !probe_hit && probe_way_valid[probe_way])
@@ -235,6 +242,12 @@ module hv_mcf_chk
         set_full_waits,
         valid_victims,
         stale_writes
+    );
+  final
+    $display(
+        "hv_mcf_chk: %0d transfers with both rows read together, %0d read over two cycles",
+        paired_reads,
+        split_reads
     );
 
 endmodule
@@ -274,6 +287,7 @@ bind hv_mcf hv_mcf_chk u_hv_mcf_chk (
     .bank_used         (u_data.bank_used),
     .issue_upper       (u_data.issue_upper),
     .issue_lower       (u_data.issue_lower),
+    .issue_push        (u_data.issue_push),
     .upper_addr        (u_data.upper_addr),
     .lower_addr        (u_data.lower_addr),
     .ram_wr_en         (ram_wr_en),
