@@ -545,9 +545,9 @@ single-list 16 x 4x4   112              161 cycles     112 cycles
 ====================== ================ ============== =====================
 
 Every command follows the previous one without an idle cycle. A
-single-list 16x16 or 4 x 8x8 macroblock has fewer transfers than the 24
-cycles of a bank drain plus the pipeline latency, so it waits for the
-bank of the macroblock before the previous one to be freed.
+single-list 16x16 or 4 x 8x8 macroblock still waits a few cycles for its
+bank, which is freed only when the macroblock two before it has been
+sent.
 
 An 8x8 partition with both phases fractional takes 7 transfers for its
 13 luma rows and averages 9.1 predicted luma samples per cycle over its
