@@ -834,12 +834,13 @@ cycles across two. A 9x9 luma rectangle covers three line rows and takes
 The figures below are measured by ``make unit_mcf`` with every line a
 hit and the same command repeated.
 
-================= ======================= ==================
-Rectangle         Transfers per cycle     Rows per cycle
-================= ======================= ==================
-21x21 luma        1.00                    1.00
-13x13 luma        0.88                    1.63
-================= ======================= ==================
+============ ============= ==================== ===============
+Rectangle    Line columns  Transfers per cycle  Rows per cycle
+============ ============= ==================== ===============
+21x21 luma   2             1.00                 1.00
+13x13 luma   2             0.88                 1.63
+9x9 luma     1             1.00                 1.80
+============ ============= ==================== ===============
 
 Each row is clamped to the picture before the line address is formed,
 and each sample is clamped in the same way, so a vector far outside the

@@ -530,7 +530,7 @@ void run_reset(Bench& bench) {
   bench.drain();
 }
 
-// transfers and rows per cycle while every line hits, 16x16 and 8x8 partitions with their margins
+// transfers and rows per cycle while every line hits, partitions of 16, 8 and 4 with their margins
 void run_hit_rate(Bench& bench, int width, int height, double min_transfers_per_cycle, double min_rows_per_cycle) {
   new_picture(bench, 80, 45, false, 2, 0);
   bench.row_ready_pct = 100;
@@ -683,6 +683,7 @@ int main(int argc, char** argv) {
     // an 8x8 partition predicts eight luma samples per cycle when its 13 rows arrive in 8 cycles
     run_hit_rate(bench, 21, 21, 0.99, 0.99);
     run_hit_rate(bench, 13, 13, 0.0, 13.0 / 8.0);
+    run_hit_rate(bench, 9, 9, 0.0, 9.0 / 6.0);
     run_random(bench, 4);
     CHECK(bench.top->bytes_read == bench.mem.bytes, "byte counter %u, memory saw %llu", bench.top->bytes_read,
           (unsigned long long)bench.mem.bytes);
