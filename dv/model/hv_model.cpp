@@ -191,6 +191,7 @@ std::string format_mb(const MbRecord& m) {
     for (int i = 0; i < 4; ++i) n += snprintf(b + n, sizeof b - n, "%d%s", m.total_cac[c][i], c * 4 + i < 7 ? "," : "");
   snprintf(b + n, sizeof b - n, " nz %04x/%d/%x/%x/%x", m.luma_nz, m.luma_dc_nz, m.chroma_dc_nz, m.cb_ac_nz, m.cr_ac_nz);
   std::string line = b;
+  if (m.field) line += " field";
   if (m.kind >= MB_P && m.kind <= MB_B_SKIP) line += format_motion(m);
   return line;
 }
@@ -210,6 +211,11 @@ H264Model::H264Model() {}
 // macroblock address of a neighbouring location or -1, clause 6.4.12.1
 int H264Model::mb_neighbour(const MbRecord& cur, int xN, int yN, int maxW, int maxH, int& xW, int& yW,
                             bool for_conceal) const {
+  if (mbaff_) {
+    int addr = mbaff_locate(cur, xN, yN, maxW, maxH, xW, yW);
+    if (addr < 0 || addr == cur.addr || addr == (cur.addr ^ 1)) return addr;
+    return mbaff_pair_available(addr & ~1, cur, for_conceal) ? addr : -1;
+  }
   int mx = cur.mb_x, my = cur.mb_y;
   int addr = -1;
   if (xN < 0 && yN < 0) {
@@ -249,6 +255,7 @@ bool H264Model::mb_available_for_intra(int addr, const MbRecord& cur) const {
 PictureResult H264Model::decode_picture(const PictureJob& job, const MemReader& mem) {
   PictureResult res;
   job_ = &job;
+  mbaff_ = job.mbaff();
   W_ = job.width_mbs;
   int pic_mbs = job.pic_mbs;
   H_ = W_ ? pic_mbs / W_ : 0;
@@ -257,9 +264,10 @@ PictureResult H264Model::decode_picture(const PictureJob& job, const MemReader& 
   mbs_.assign(pic_mbs, MbRecord());
   for (int a = 0; a < pic_mbs; ++a) {
     mbs_[a].addr = a;
-    mbs_[a].mb_x = a % W_;
-    mbs_[a].mb_y = a / W_;
+    mbs_[a].mb_x = mbaff_ ? (a / 2) % W_ : a % W_;
+    mbs_[a].mb_y = mbaff_ ? 2 * ((a / 2) / W_) + a % 2 : a / W_;
   }
+  for (bool& v : field_view_valid_) v = false;
 
   // LevelScale, clause 8.5.9
   for (int l = 0; l < 6; ++l)
@@ -342,8 +350,8 @@ bool H264Model::decode_slice(const JobSlice& s, int first, int limit, const MemR
     next = addr;
     return false;
   };
-  if (job_->cabac && !job_->mbaff()) return decode_slice_cabac(br, s, first, limit, next, res);
-  if (job_->mbaff()) return fail("MBAFF not supported yet");
+  if (job_->cabac && job_->mbaff()) return fail("MBAFF with CABAC is not modelled");
+  if (job_->cabac) return decode_slice_cabac(br, s, first, limit, next, res);
   if (s.slice_type != SLICE_I) {
     if (!options.inter_slices) return fail("P/B slices not supported yet");
     if (job_->field()) return fail("P/B field pictures not supported yet");
@@ -365,6 +373,7 @@ bool H264Model::decode_slice(const JobSlice& s, int first, int limit, const MemR
     mb.deblock_idc = s.deblock_idc;
     mb.alpha_offset_div2 = s.alpha_offset_div2;
     mb.beta_offset_div2 = s.beta_offset_div2;
+    if (mbaff_) mb.field = addr % 2 == 0 ? br.u1() != 0 : mbs_[addr - 1].field;
     std::string err;
     bool ok = decode_mb_cavlc(br, s, mb, qp_pred, err);
     if (ok && br.overrun()) {
@@ -617,7 +626,9 @@ bool H264Model::parse_intra_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
             modeN[n] = m.intra_modes[blk_index(xN, yN)];
           else {
             int b8 = 2 * (yN / 8) + xN / 8;
-            modeN[n] = m.intra_modes[b8 * 4 + (n == 0 ? 1 : 2)];
+            // block 2 of a frame macroblock beside a field pair takes block 3 of the left 8x8 block
+            bool mixed = mbaff_ && n == 0 && i == 2 && !mb.field && m.field;
+            modeN[n] = m.intra_modes[b8 * 4 + (n == 0 ? (mixed ? 3 : 1) : 2)];
           }
         } else if (m.kind == MB_I8X8) {
           int b8 = 2 * (yN / 8) + xN / 8;
@@ -806,13 +817,12 @@ bool H264Model::parse_residual_cavlc(BitReader& br, MbRecord& mb, bool i16, int 
 }
 
 void H264Model::reconstruct_pcm(MbRecord& mb) {
-  int x0 = mb.mb_x * 16, y0 = mb.mb_y * 16;
   for (int b = 0; b < 16; ++b)
     for (int k = 0; k < 16; ++k) {
       int v = mb.coef[b][k];
       mb.res[b][k] = (int16_t)sat_res(v);
       mb.pix[b][k] = (uint8_t)v;
-      Y(x0 + kBlkX[b] + k % 4, y0 + kBlkY[b] + k / 4) = (uint8_t)v;
+      Ymb(mb, kBlkX[b] + k % 4, kBlkY[b] + k / 4) = (uint8_t)v;
     }
   mb.res_sent = 0xffff;
   if (job_->chroma != 0) {
@@ -822,7 +832,7 @@ void H264Model::reconstruct_pcm(MbRecord& mb) {
           int v = mb.coef[BLK_CB_AC + 4 * c + b][k];
           mb.res[BLK_CB + 4 * c + b][k] = (int16_t)sat_res(v);
           mb.pix[BLK_CB + 4 * c + b][k] = (uint8_t)v;
-          C(c, mb.mb_x * 8 + (b % 2) * 4 + k % 4, mb.mb_y * 8 + (b / 2) * 4 + k / 4) = (uint8_t)v;
+          Cmb(mb, c, (b % 2) * 4 + k % 4, (b / 2) * 4 + k / 4) = (uint8_t)v;
         }
     mb.res_sent |= 0xffu << BLK_CB;
   } else {
@@ -833,7 +843,6 @@ void H264Model::reconstruct_pcm(MbRecord& mb) {
 
 void H264Model::reconstruct_intra(MbRecord& mb) {
   const PictureJob& job = *job_;
-  int x0 = mb.mb_x * 16, y0 = mb.mb_y * 16;
   int xW, yW;
   bool bypass = job.transform_bypass && mb.qp_y == 0;  // QP'Y is QPY at 8 bits
   auto avail = [&](int xN, int yN, int cur_blk, int blk_size) {
@@ -863,13 +872,13 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
       int topa[17], lefta[9];
       for (int k = 0; k < 17; ++k) topa[k] = 128;
       for (int k = 0; k < 9; ++k) lefta[k] = 128;
-      if (has_tl) topa[0] = lefta[0] = Y(x0 + bx - 1, y0 + by - 1);
+      if (has_tl) topa[0] = lefta[0] = luma_at(mb, bx - 1, by - 1);
       if (has_top) {
-        for (int k = 0; k < N; ++k) topa[1 + k] = Y(x0 + bx + k, y0 + by - 1);
-        for (int k = N; k < 2 * N; ++k) topa[1 + k] = has_tr ? Y(x0 + bx + k, y0 + by - 1) : topa[N];
+        for (int k = 0; k < N; ++k) topa[1 + k] = luma_at(mb, bx + k, by - 1);
+        for (int k = N; k < 2 * N; ++k) topa[1 + k] = has_tr ? luma_at(mb, bx + k, by - 1) : topa[N];
       }
       if (has_left)
-        for (int k = 0; k < N; ++k) lefta[1 + k] = Y(x0 + bx - 1, y0 + by + k);
+        for (int k = 0; k < N; ++k) lefta[1 + k] = luma_at(mb, bx - 1, by + k);
       int pred[64];
       if (N == 8) {
         // reference sample filtering, clause 8.3.2.2.1
@@ -934,7 +943,7 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
         for (int k = 0; k < 16; ++k) {
           int xx = k % 4, yy = k / 4;
           int v = clip1(pred[k] + r[k]);
-          Y(x0 + bx + xx, y0 + by + yy) = (uint8_t)v;
+          Ymb(mb, bx + xx, by + yy) = (uint8_t)v;
           mb.res[i][k] = (int16_t)sat_res(r[k]);
           mb.pix[i][k] = (uint8_t)v;
         }
@@ -972,7 +981,7 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
         for (int k = 0; k < 64; ++k) {
           int xx = k % 8, yy = k / 8;
           int v = clip1(pred[k] + r[k]);
-          Y(x0 + bx + xx, y0 + by + yy) = (uint8_t)v;
+          Ymb(mb, bx + xx, by + yy) = (uint8_t)v;
           int q = 2 * (yy / 4) + xx / 4;
           int kk = (yy % 4) * 4 + xx % 4;
           mb.res[i * 4 + q][kk] = (int16_t)sat_res(r[k]);
@@ -986,10 +995,10 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
     bool has_top = avail(0, -1, 0, 16), has_left = avail(-1, 0, 0, 16), has_tl = avail(-1, -1, 0, 16);
     int top[16], left[16], tl = 128;
     for (int k = 0; k < 16; ++k) {
-      top[k] = has_top ? Y(x0 + k, y0 - 1) : 128;
-      left[k] = has_left ? Y(x0 - 1, y0 + k) : 128;
+      top[k] = has_top ? luma_at(mb, k, -1) : 128;
+      left[k] = has_left ? luma_at(mb, -1, k) : 128;
     }
-    if (has_tl) tl = Y(x0 - 1, y0 - 1);
+    if (has_tl) tl = luma_at(mb, -1, -1);
     int pred[256];
     int m = mb.i16_mode;
     if (m == 0) {
@@ -1094,7 +1103,7 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
     for (int y = 0; y < 16; ++y)
       for (int x = 0; x < 16; ++x) {
         int v = clip1(pred[y * 16 + x] + rr[y * 16 + x]);
-        Y(x0 + x, y0 + y) = (uint8_t)v;
+        Ymb(mb, x, y) = (uint8_t)v;
         int b = blk_index(x, y), k = (y % 4) * 4 + x % 4;
         mb.res[b][k] = (int16_t)sat_res(rr[y * 16 + x]);
         mb.pix[b][k] = (uint8_t)v;
@@ -1107,7 +1116,6 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
       for (int k = 0; k < 16; ++k) mb.pix[b][k] = 128;
     return;
   }
-  int cx0 = mb.mb_x * 8, cy0 = mb.mb_y * 8;
   auto cavail = [&](int xN, int yN) {
     int a = mb_neighbour(mb, xN, yN, 8, 8, xW, yW);
     return a >= 0 && a != mb.addr && mb_available_for_intra(a, mb);
@@ -1116,10 +1124,10 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
   for (int c = 0; c < 2; ++c) {
     int top[8], left[8], tl = 128;
     for (int k = 0; k < 8; ++k) {
-      top[k] = has_top ? C(c, cx0 + k, cy0 - 1) : 128;
-      left[k] = has_left ? C(c, cx0 - 1, cy0 + k) : 128;
+      top[k] = has_top ? chroma_at(mb, c, k, -1) : 128;
+      left[k] = has_left ? chroma_at(mb, c, -1, k) : 128;
     }
-    if (has_tl) tl = C(c, cx0 - 1, cy0 - 1);
+    if (has_tl) tl = chroma_at(mb, c, -1, -1);
     int pred[64];
     int m = mb.chroma_mode;
     if (m == 0) {
@@ -1229,7 +1237,7 @@ void H264Model::reconstruct_intra(MbRecord& mb) {
     for (int y = 0; y < 8; ++y)
       for (int x = 0; x < 8; ++x) {
         int v = clip1(pred[y * 8 + x] + rr[y * 8 + x]);
-        C(c, cx0 + x, cy0 + y) = (uint8_t)v;
+        Cmb(mb, c, x, y) = (uint8_t)v;
         int b = 2 * (y / 4) + x / 4, k = (y % 4) * 4 + x % 4;
         mb.res[BLK_CB + 4 * c + b][k] = (int16_t)sat_res(rr[y * 8 + x]);
         mb.pix[BLK_CB + 4 * c + b][k] = (uint8_t)v;
@@ -1335,8 +1343,60 @@ void H264Model::conceal_mb(MbRecord& mb, int slice_num, const JobSlice* s) {
   mb.decoded = true;
 }
 
-// loop filter without MBAFF, clause 8.7
+void filter_edge_samples(uint8_t* q0p, int step, int bS, int qPav, int fa, int fb, bool chroma) {
+  int indexA = clip3(0, 51, qPav + fa), indexB = clip3(0, 51, qPav + fb);
+  int alpha = kAlpha[indexA], beta = kBeta[indexB];
+  int p0 = q0p[-step], p1 = q0p[-2 * step], q0 = q0p[0], q1 = q0p[step];
+  if (!(std::abs(p0 - q0) < alpha && std::abs(p1 - p0) < beta && std::abs(q1 - q0) < beta)) return;
+  if (bS < 4) {
+    int tc0 = kTc0[indexA][bS - 1];
+    if (!chroma) {
+      int p2 = q0p[-3 * step], q2 = q0p[2 * step];
+      int ap = std::abs(p2 - p0), aq = std::abs(q2 - q0);
+      int tc = tc0 + (ap < beta ? 1 : 0) + (aq < beta ? 1 : 0);
+      int delta = clip3(-tc, tc, (((q0 - p0) * 4) + (p1 - q1) + 4) >> 3);
+      q0p[-step] = (uint8_t)clip1(p0 + delta);
+      q0p[0] = (uint8_t)clip1(q0 - delta);
+      if (ap < beta) q0p[-2 * step] = (uint8_t)(p1 + clip3(-tc0, tc0, (p2 + ((p0 + q0 + 1) >> 1) - (p1 << 1)) >> 1));
+      if (aq < beta) q0p[step] = (uint8_t)(q1 + clip3(-tc0, tc0, (q2 + ((p0 + q0 + 1) >> 1) - (q1 << 1)) >> 1));
+    } else {
+      int tc = tc0 + 1;
+      int delta = clip3(-tc, tc, (((q0 - p0) * 4) + (p1 - q1) + 4) >> 3);
+      q0p[-step] = (uint8_t)clip1(p0 + delta);
+      q0p[0] = (uint8_t)clip1(q0 - delta);
+    }
+  } else {
+    if (!chroma) {
+      int p2 = q0p[-3 * step], q2 = q0p[2 * step], p3 = q0p[-4 * step], q3 = q0p[3 * step];
+      int ap = std::abs(p2 - p0), aq = std::abs(q2 - q0);
+      bool strong = std::abs(p0 - q0) < ((alpha >> 2) + 2);
+      if (ap < beta && strong) {
+        q0p[-step] = (uint8_t)((p2 + 2 * p1 + 2 * p0 + 2 * q0 + q1 + 4) >> 3);
+        q0p[-2 * step] = (uint8_t)((p2 + p1 + p0 + q0 + 2) >> 2);
+        q0p[-3 * step] = (uint8_t)((2 * p3 + 3 * p2 + p1 + p0 + q0 + 4) >> 3);
+      } else {
+        q0p[-step] = (uint8_t)((2 * p1 + p0 + q1 + 2) >> 2);
+      }
+      if (aq < beta && strong) {
+        q0p[0] = (uint8_t)((p1 + 2 * p0 + 2 * q0 + 2 * q1 + q2 + 4) >> 3);
+        q0p[step] = (uint8_t)((p0 + q0 + q1 + q2 + 2) >> 2);
+        q0p[2 * step] = (uint8_t)((2 * q3 + 3 * q2 + q1 + q0 + p0 + 4) >> 3);
+      } else {
+        q0p[0] = (uint8_t)((2 * q1 + q0 + p1 + 2) >> 2);
+      }
+    } else {
+      q0p[-step] = (uint8_t)((2 * p1 + p0 + q1 + 2) >> 2);
+      q0p[0] = (uint8_t)((2 * q1 + q0 + p1 + 2) >> 2);
+    }
+  }
+}
+
+// loop filter, clause 8.7
 void H264Model::deblock_picture() {
+  if (mbaff_) {
+    deblock_mbaff();
+    return;
+  }
   const PictureJob& job = *job_;
   int n = (int)mbs_.size();
   int Wp = pic_.width;
@@ -1345,53 +1405,6 @@ void H264Model::deblock_picture() {
   auto qpc = [&](const MbRecord& m, int c) {
     int off = c ? job.cr_qp_offset : job.cb_qp_offset;
     return (int)kChromaQp[clip3(0, 51, qpy(m) + off)];
-  };
-  auto filter = [&](uint8_t* q0p, int step, int bS, int qPav, int fa, int fb, bool chroma) {
-    int indexA = clip3(0, 51, qPav + fa), indexB = clip3(0, 51, qPav + fb);
-    int alpha = kAlpha[indexA], beta = kBeta[indexB];
-    int p0 = q0p[-step], p1 = q0p[-2 * step], q0 = q0p[0], q1 = q0p[step];
-    if (!(std::abs(p0 - q0) < alpha && std::abs(p1 - p0) < beta && std::abs(q1 - q0) < beta)) return;
-    if (bS < 4) {
-      int tc0 = kTc0[indexA][bS - 1];
-      if (!chroma) {
-        int p2 = q0p[-3 * step], q2 = q0p[2 * step];
-        int ap = std::abs(p2 - p0), aq = std::abs(q2 - q0);
-        int tc = tc0 + (ap < beta ? 1 : 0) + (aq < beta ? 1 : 0);
-        int delta = clip3(-tc, tc, (((q0 - p0) * 4) + (p1 - q1) + 4) >> 3);
-        q0p[-step] = (uint8_t)clip1(p0 + delta);
-        q0p[0] = (uint8_t)clip1(q0 - delta);
-        if (ap < beta) q0p[-2 * step] = (uint8_t)(p1 + clip3(-tc0, tc0, (p2 + ((p0 + q0 + 1) >> 1) - (p1 << 1)) >> 1));
-        if (aq < beta) q0p[step] = (uint8_t)(q1 + clip3(-tc0, tc0, (q2 + ((p0 + q0 + 1) >> 1) - (q1 << 1)) >> 1));
-      } else {
-        int tc = tc0 + 1;
-        int delta = clip3(-tc, tc, (((q0 - p0) * 4) + (p1 - q1) + 4) >> 3);
-        q0p[-step] = (uint8_t)clip1(p0 + delta);
-        q0p[0] = (uint8_t)clip1(q0 - delta);
-      }
-    } else {
-      if (!chroma) {
-        int p2 = q0p[-3 * step], q2 = q0p[2 * step], p3 = q0p[-4 * step], q3 = q0p[3 * step];
-        int ap = std::abs(p2 - p0), aq = std::abs(q2 - q0);
-        bool strong = std::abs(p0 - q0) < ((alpha >> 2) + 2);
-        if (ap < beta && strong) {
-          q0p[-step] = (uint8_t)((p2 + 2 * p1 + 2 * p0 + 2 * q0 + q1 + 4) >> 3);
-          q0p[-2 * step] = (uint8_t)((p2 + p1 + p0 + q0 + 2) >> 2);
-          q0p[-3 * step] = (uint8_t)((2 * p3 + 3 * p2 + p1 + p0 + q0 + 4) >> 3);
-        } else {
-          q0p[-step] = (uint8_t)((2 * p1 + p0 + q1 + 2) >> 2);
-        }
-        if (aq < beta && strong) {
-          q0p[0] = (uint8_t)((p1 + 2 * p0 + 2 * q0 + 2 * q1 + q2 + 4) >> 3);
-          q0p[step] = (uint8_t)((p0 + q0 + q1 + q2 + 2) >> 2);
-          q0p[2 * step] = (uint8_t)((2 * q3 + 3 * q2 + q1 + q0 + p0 + 4) >> 3);
-        } else {
-          q0p[0] = (uint8_t)((2 * q1 + q0 + p1 + 2) >> 2);
-        }
-      } else {
-        q0p[-step] = (uint8_t)((2 * p1 + p0 + q1 + 2) >> 2);
-        q0p[0] = (uint8_t)((2 * q1 + q0 + p1 + 2) >> 2);
-      }
-    }
   };
   // bS, clause 8.7.2.1
   auto bs_of = [&](const MbRecord& p, const MbRecord& q, bool mb_edge, bool vertical) {
@@ -1426,7 +1439,7 @@ void H264Model::deblock_picture() {
         for (int k = 0; k < 16; ++k) {
           if (!bS[k / 4]) continue;
           int x = mx * 16 + (vertical ? e * 4 : k), y = my * 16 + (vertical ? k : e * 4);
-          filter(&pic_.y[y * Wp + x], vertical ? 1 : Wp, bS[k / 4], qPav, fa, fb, false);
+          filter_edge_samples(&pic_.y[y * Wp + x], vertical ? 1 : Wp, bS[k / 4], qPav, fa, fb, false);
         }
       }
       // chroma edges 0 and 4
@@ -1442,7 +1455,7 @@ void H264Model::deblock_picture() {
             for (int k = 0; k < 8; ++k) {
               if (!bS[k / 2]) continue;
               int x = mx * 8 + (vertical ? e * 4 : k), y = my * 8 + (vertical ? k : e * 4);
-              filter(&pl[y * CWp + x], vertical ? 1 : CWp, bS[k / 2], qPav, fa, fb, true);
+              filter_edge_samples(&pl[y * CWp + x], vertical ? 1 : CWp, bS[k / 2], qPav, fa, fb, true);
             }
           }
         }

@@ -70,7 +70,8 @@ struct MbRecord {
   int ref_idx[2][4] = {};      // per 8x8 block as used (inferred and direct ones included), -1 when the list is unused
   int mvd[2][16][2] = {};      // per luma4x4BlkIdx, x then y
 
-  // derived motion per luma4x4BlkIdx, ref_pic is a DPB index or -1
+  // derived motion per luma4x4BlkIdx, ref_pic is a DPB index or -1, with
+  // the parity in bits 6:5 (1 top, 2 bottom) for a field macroblock of an MBAFF frame
   int mv[2][16][2] = {};
   int ref_pic[2][16] = {{-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1},
                         {-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1}};
@@ -125,6 +126,8 @@ struct MbMotion {
 void motion_store_bytes(const MbMotion& m, uint8_t* out);
 
 void idct4x4(const int* d, int* r);
+// one line of samples across an edge, clause 8.7.2.3 and 8.7.2.4
+void filter_edge_samples(uint8_t* q0p, int step, int bS, int qPav, int fa, int fb, bool chroma);
 void idct8x8(const int* d, int* r);
 
 // one line of syntax fields, with the inter fields of format_motion
@@ -181,16 +184,40 @@ class H264Model {
   void inter_edge_bs(const MbRecord& p, const MbRecord& q, int edge, bool vertical, int* bs) const;
   void store_motion();
 
-  // clause 6.4.12 without MBAFF
+  // clause 6.4.12
   int mb_neighbour(const MbRecord& cur, int xN, int yN, int maxW, int maxH, int& xW, int& yW, bool for_conceal = false) const;
   bool mb_available_for_intra(int addr, const MbRecord& cur) const;
+
+  // MBAFF frames, hv_model_mbaff.cpp
+  int mbaff_locate(const MbRecord& cur, int xN, int yN, int maxW, int maxH, int& xW, int& yW) const;
+  bool mbaff_pair_available(int top, const MbRecord& cur, bool for_conceal) const;
+  bool mbaff_inferred_field(const MbRecord& cur) const;
+  void deblock_mbaff();
+  const Frame& reference_field(int dpb, int bottom);
+
+  // picture rows of a macroblock's row y, which interleave for a field macroblock of an MBAFF frame
+  int luma_row(const MbRecord& mb, int y) const {
+    return mbaff_ && mb.field ? (mb.mb_y & ~1) * 16 + (mb.mb_y & 1) + 2 * y : mb.mb_y * 16 + y;
+  }
+  int chroma_row(const MbRecord& mb, int y) const {
+    return mbaff_ && mb.field ? (mb.mb_y & ~1) * 8 + (mb.mb_y & 1) + 2 * y : mb.mb_y * 8 + y;
+  }
 
   // picture being decoded
   uint8_t& Y(int x, int y) { return unf_.y[y * unf_.width + x]; }
   uint8_t& C(int c, int x, int y) { return (c ? unf_.cr : unf_.cb)[y * unf_.cwidth + x]; }
+  uint8_t& Ymb(const MbRecord& mb, int x, int y) { return Y(mb.mb_x * 16 + x, luma_row(mb, y)); }
+  uint8_t& Cmb(const MbRecord& mb, int c, int x, int y) { return C(c, mb.mb_x * 8 + x, chroma_row(mb, y)); }
+  // sample at (xN, yN) relative to a macroblock, found through clause 6.4.12
+  int luma_at(const MbRecord& mb, int xN, int yN);
+  int chroma_at(const MbRecord& mb, int c, int xN, int yN);
 
   const PictureJob* job_ = nullptr;
+  bool mbaff_ = false;
   int W_ = 0, H_ = 0;  // macroblocks
+  // field views of DPB frames for MBAFF field macroblocks, by 2 * buffer + parity
+  Frame field_view_[34];
+  bool field_view_valid_[34] = {};
   std::vector<MbRecord> mbs_;
   Frame unf_, pic_;
   Frame dpb_[17];

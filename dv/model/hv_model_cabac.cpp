@@ -516,8 +516,10 @@ bool CabacSliceDecoder::derive_intra_modes(MbRecord& mb, const int* prev_flag, c
       if (m.kind == MB_I4X4) {
         if (!mb.transform_8x8)
           mode_n[n] = m.intra_modes[blk_index(xn, yn)];
-        else
-          mode_n[n] = m.intra_modes[(2 * (yn / 8) + xn / 8) * 4 + (n == 0 ? 1 : 2)];
+        else {
+          bool mixed = model_.mbaff_ && n == 0 && i == 2 && !mb.field && m.field;
+          mode_n[n] = m.intra_modes[(2 * (yn / 8) + xn / 8) * 4 + (n == 0 ? (mixed ? 3 : 1) : 2)];
+        }
       } else if (m.kind == MB_I8X8) {
         mode_n[n] = m.intra_modes[(2 * (yn / 8) + xn / 8) * 4];
       } else {
