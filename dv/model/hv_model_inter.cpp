@@ -109,9 +109,20 @@ bool H264Model::decode_inter_slice(BitReader& br, const JobSlice& s, int first, 
       err = "mb_skip_run past the end of the picture";
       return false;
     }
+    bool more = addr + (int)run < limit && (run == 0 || br.more_rbsp_data());
+    bool prev_skipped = run > 0;
     for (uint32_t k = 0; k < run; ++k) {
       MbRecord& mb = mbs_[addr];
       start(mb);
+      if (mbaff_) {
+        // a skipped top macroblock takes the flag that its bottom macroblock codes next
+        if (addr % 2 == 1)
+          mb.field = mbs_[addr - 1].field;
+        else if (k + 1 == run && more)
+          mb.field = br.peek(1) != 0;
+        else
+          mb.field = mbaff_inferred_field(mb);
+      }
       mb.kind = skip_kind;
       mb.partition = skip_kind == MB_B_SKIP ? 3 : 0;
       mb.qp_y = qp_pred;
@@ -128,11 +139,11 @@ bool H264Model::decode_inter_slice(BitReader& br, const JobSlice& s, int first, 
       err = "read past the end of the NAL unit";
       return false;
     }
-    if (addr >= limit) break;
-    if (run > 0 && !br.more_rbsp_data()) break;
+    if (!more) break;
 
     MbRecord& mb = mbs_[addr];
     start(mb);
+    if (mbaff_) mb.field = addr % 2 == 0 || prev_skipped ? br.u1() != 0 : mbs_[addr - 1].field;
     uint32_t mb_type = br.ue(lz);
     bool ok = !br.error();
     if (!ok) err = "mb_type: bad Exp-Golomb code";
@@ -175,7 +186,9 @@ bool H264Model::parse_inter_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
   const PictureJob& job = *job_;
   int lz = options.max_ue_leading_zeros;
   const bool b_slice = s.slice_type == SLICE_B;
-  const int num_ref[2] = {s.num_ref_l0_minus1 + 1, b_slice ? s.num_ref_l1_minus1 + 1 : 0};
+  // a field macroblock of an MBAFF frame indexes the fields of the list
+  const int fields = mbaff_ && mb.field ? 2 : 1;
+  const int num_ref[2] = {fields * (s.num_ref_l0_minus1 + 1), b_slice ? fields * (s.num_ref_l1_minus1 + 1) : 0};
   mb.kind = b_slice ? MB_B : MB_P;
   for (int l = 0; l < 2; ++l)
     for (int i = 0; i < 4; ++i) mb.ref_idx[l][i] = -1;
@@ -195,7 +208,7 @@ bool H264Model::parse_inter_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
     return true;
   };
   auto check_ref = [&](int l, int v) {
-    if (s.ref_list[l][v].valid) return true;
+    if (s.ref_list[l][v / fields].valid) return true;
     err = "ref_idx names an invalid reference";
     return false;
   };
@@ -354,6 +367,16 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
     if (n.ref_idx >= 0) {
       n.mv[0] = m.mv[l][b][0];
       n.mv[1] = m.mv[l][b][1];
+      // frame and field neighbours in MBAFF frames, clause 8.4.1.3.1
+      if (mbaff_ && m.field != mb.field) {
+        if (mb.field) {
+          n.mv[1] /= 2;
+          n.ref_idx *= 2;
+        } else {
+          n.mv[1] *= 2;
+          n.ref_idx >>= 1;
+        }
+      }
     }
     return n;
   };
@@ -391,10 +414,16 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
     for (int c = 0; c < 2; ++c) mvp[c] = median(n[0].mv[c], n[1].mv[c], n[2].mv[c]);
   };
 
+  const bool field_mb = mbaff_ && mb.field;
   auto set_block = [&](int b, int l, int ref_idx, int mvx, int mvy) {
     mb.mv[l][b][0] = ref_idx >= 0 ? mvx : 0;
     mb.mv[l][b][1] = ref_idx >= 0 ? mvy : 0;
-    mb.ref_pic[l][b] = ref_idx >= 0 ? s.ref_list[l][ref_idx].dpb : -1;
+    if (ref_idx < 0)
+      mb.ref_pic[l][b] = -1;
+    else if (field_mb)
+      mb.ref_pic[l][b] = s.ref_list[l][ref_idx >> 1].dpb | (((ref_idx & 1) ^ (mb.mb_y & 1) ? 2 : 1) << 5);
+    else
+      mb.ref_pic[l][b] = s.ref_list[l][ref_idx].dpb;
   };
   auto finish_part = [&](const Part& p) {
     for (int y = p.y; y < p.y + p.h; y += 4)
@@ -577,7 +606,16 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
 
 void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
   const PictureJob& job = *job_;
-  const int x0 = mb.mb_x * 16, y0 = mb.mb_y * 16;
+  // a field macroblock of an MBAFF frame predicts from fields, in field coordinates
+  const bool field_mb = mbaff_ && mb.field;
+  const int parity = mb.mb_y & 1;
+  const int x0 = mb.mb_x * 16, y0 = field_mb ? (mb.mb_y & ~1) * 8 : mb.mb_y * 16;
+  const int cur_poc = !field_mb ? job.poc : parity ? job.poc_bottom : job.poc_top;
+  auto ref_parity = [&](int ref_idx) { return (ref_idx & 1) ^ parity; };
+  auto ref_poc = [&](const RefEntry& e, int ref_idx) {
+    if (!field_mb) return e.poc;
+    return ref_parity(ref_idx) ? e.poc_bottom : e.poc_top;
+  };
   uint8_t pred_y[256], pred_c[2][64];
 
   // weights of a block, clause 8.4.2.3
@@ -589,21 +627,21 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
       for (int l = 0; l < 2; ++l) {
         int r = l ? ref1 : ref0;
         if (r < 0) continue;
-        const WeightEntry& e = s.weights[l][r];
+        const WeightEntry& e = s.weights[l][field_mb ? r >> 1 : r];
         int w = plane == 0 ? e.luma_weight : e.chroma_weight[plane - 1];
         int o = plane == 0 ? e.luma_offset : e.chroma_offset[plane - 1];
         (l ? wt.w1 : wt.w0) = w;
         (l ? wt.o1 : wt.o0) = o;
       }
     } else if (s.slice_type == SLICE_B && job.weighted_bipred_idc == 2 && ref0 >= 0 && ref1 >= 0) {
-      const RefEntry& pic0 = s.ref_list[0][ref0];
-      const RefEntry& pic1 = s.ref_list[1][ref1];
+      const RefEntry& pic0 = s.ref_list[0][field_mb ? ref0 >> 1 : ref0];
+      const RefEntry& pic1 = s.ref_list[1][field_mb ? ref1 >> 1 : ref1];
       wt.weighted = true;
       wt.log_wd = 5;
       wt.w0 = wt.w1 = 32;
-      int td = clip3(-128, 127, pic1.poc - pic0.poc);
+      int td = clip3(-128, 127, ref_poc(pic1, ref1) - ref_poc(pic0, ref0));
       if (td != 0 && !pic0.long_term && !pic1.long_term) {
-        int tb = clip3(-128, 127, job.poc - pic0.poc);
+        int tb = clip3(-128, 127, cur_poc - ref_poc(pic0, ref0));
         int tx = (16384 + std::abs(td / 2)) / td;
         int dsf = clip3(-1024, 1023, (tb * tx + 32) >> 6);
         if ((dsf >> 2) >= -64 && (dsf >> 2) <= 128) {
@@ -622,9 +660,13 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
     uint8_t luma[2][256], cb[2][64], cr[2][64];
     for (int l = 0; l < 2; ++l) {
       if (ref[l] < 0) continue;
-      const Frame& f = dpb_[s.ref_list[l][ref[l]].dpb];
-      bool present = f.width == job.width_mbs * 16 && f.height == job.height_mbs * 16;
+      const Frame& frame = dpb_[s.ref_list[l][field_mb ? ref[l] >> 1 : ref[l]].dpb];
+      bool present = frame.width == job.width_mbs * 16 && frame.height == job.height_mbs * 16;
+      const Frame& f = field_mb && present ? reference_field(s.ref_list[l][ref[l] >> 1].dpb, ref_parity(ref[l])) : frame;
       int mvx = mb.mv[l][b][0], mvy = mb.mv[l][b][1];
+      // chroma offset between fields of opposite parity, clause 8.4.1.4
+      int cmvy = mvy;
+      if (field_mb && ref_parity(ref[l]) != parity) cmvy += parity ? 2 : -2;
 
       int fx = mvx & 3, fy = mvy & 3;
       int rx = x0 + bx + (mvx >> 2) - (fx ? 2 : 0), ry = y0 + by + (mvy >> 2) - (fy ? 2 : 0);
@@ -636,8 +678,8 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
       pred_luma_rect(rect, rw, w, h, fx, fy, luma[l]);
 
       int cw = w / 2, ch = h / 2;
-      int cfx = mvx & 7, cfy = mvy & 7;
-      int cx = (x0 + bx) / 2 + (mvx >> 3), cy = (y0 + by) / 2 + (mvy >> 3);
+      int cfx = mvx & 7, cfy = cmvy & 7;
+      int cx = (x0 + bx) / 2 + (mvx >> 3), cy = (y0 + by) / 2 + (cmvy >> 3);
       int pairs = cw + (cfx ? 1 : 0), rows = ch + (cfy ? 1 : 0);
       uint8_t crect[2 * 9 * 9];
       for (int y = 0; y < rows; ++y)
@@ -732,14 +774,13 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
   for (int y = 0; y < 16; ++y)
     for (int x = 0; x < 16; ++x) {
       int v = clip1(pred_y[y * 16 + x] + rr[y * 16 + x]);
-      Y(x0 + x, y0 + y) = (uint8_t)v;
+      Ymb(mb, x, y) = (uint8_t)v;
       int b = blk_index(x, y), k = (y % 4) * 4 + x % 4;
       mb.res[b][k] = (int16_t)sat_res(rr[y * 16 + x]);
       mb.pix[b][k] = (uint8_t)v;
     }
 
   // chroma residual
-  int cx0 = mb.mb_x * 8, cy0 = mb.mb_y * 8;
   for (int c = 0; c < 2; ++c) {
     int crr[64] = {};
     if (job.chroma != 0) {
@@ -773,7 +814,7 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
     for (int y = 0; y < 8; ++y)
       for (int x = 0; x < 8; ++x) {
         int v = job.chroma == 0 ? 128 : clip1(pred_c[c][y * 8 + x] + crr[y * 8 + x]);
-        C(c, cx0 + x, cy0 + y) = (uint8_t)v;
+        Cmb(mb, c, x, y) = (uint8_t)v;
         int b = 2 * (y / 4) + x / 4, k = (y % 4) * 4 + x % 4;
         mb.res[BLK_CB + 4 * c + b][k] = (int16_t)sat_res(crr[y * 8 + x]);
         mb.pix[BLK_CB + 4 * c + b][k] = (uint8_t)v;
