@@ -448,15 +448,36 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
   const std::vector<MbMotion>* col_store = nullptr;
   if (s.slice_type == SLICE_B && col_ref.valid && motion_[col_ref.dpb].size() == mbs_.size())
     col_store = &motion_[col_ref.dpb];
+  // col_field is set when the co-located macroblock is a field macroblock of an MBAFF frame
+  bool col_field = false;
   auto colocated = [&](int b, int* mv_col, int& ref_idx_col, uint8_t& ref_col) {
     int cb = job.direct_8x8_inference ? 5 * quadrant(kBlkX[b], kBlkY[b]) : b;
     int cq = quadrant(kBlkX[cb], kBlkY[cb]);
     mv_col[0] = mv_col[1] = 0;
     ref_idx_col = -1;
     ref_col = 0;
+    col_field = false;
     if (!col_store) return;
-    const MbMotion& m = (*col_store)[mb.addr];
+    int pos = mb.mb_y * W_ + mb.mb_x;
+    if (mbaff_) {
+      // frame and field pairs meet, clause 8.4.1.2.1 (direct_8x8_inference_flag is 1 in MBAFF streams)
+      int top_pos = (mb.mb_y & ~1) * W_ + mb.mb_x;
+      bool col_pair_field = (*col_store)[top_pos].field;
+      int x8 = cq % 2, y8 = cq / 2;
+      if (!mb.field && col_pair_field) {
+        int parity = std::abs(col_ref.poc_top - job.poc) >= std::abs(col_ref.poc_bottom - job.poc) ? 1 : 0;
+        pos = top_pos + parity * W_;
+        cq = (mb.mb_y & 1) * 2 + x8;
+        cb = blk_index(12 * x8, 4 * ((mb.mb_y & 1) * 2 + y8));
+      } else if (mb.field && !col_pair_field) {
+        pos = top_pos + y8 * W_;
+        cq = 2 * y8 + x8;
+        cb = blk_index(12 * x8, 8 * y8);
+      }
+    }
+    const MbMotion& m = (*col_store)[pos];
     if (m.intra) return;
+    col_field = m.field;
     int l = m.ref_idx[0][cq] < 0 ? 1 : 0;
     mv_col[0] = m.mv[l][cb][0];
     mv_col[1] = m.mv[l][cb][1];
@@ -504,13 +525,22 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
     } else {
       // temporal direct, clause 8.4.1.2.3
       const int n0 = s.num_ref_l0_minus1 + 1;
+      const int parity = mb.mb_y & 1;
       for (int k = 0; k < 4; ++k) {
         int b = blk_index(x0 + (k % 2) * 4, y0 + (k / 2) * 4);
         int mv_col[2], ref_idx_col;
         uint8_t ref_col;
         colocated(b, mv_col, ref_idx_col, ref_col);
         int ref0 = 0;
-        if (ref_idx_col >= 0) {
+        if (ref_idx_col >= 0 && field_mb) {
+          // the lowest field index of the same field, or of the same-parity field of a frame
+          int want = col_field ? (ref_col >> 5) & 1 : parity;
+          for (int i = 0; i < 2 * n0; ++i)
+            if (s.ref_list[0][i >> 1].valid && s.ref_list[0][i >> 1].dpb == (ref_col & 31) && ((i & 1) ^ parity) == want) {
+              ref0 = i;
+              break;
+            }
+        } else if (ref_idx_col >= 0) {
           // the co-located map holds the lowest list 0 index of each DPB buffer
           for (int i = 0; i < n0; ++i)
             if (s.ref_list[0][i].valid && s.ref_list[0][i].dpb == (ref_col & 31)) {
@@ -518,16 +548,23 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
               break;
             }
         }
+        if (mbaff_ && col_field != mb.field && ref_idx_col >= 0) mv_col[1] = mb.field ? mv_col[1] / 2 : mv_col[1] * 2;
         mb.ref_idx[0][q] = ref0;
         mb.ref_idx[1][q] = 0;
-        const RefEntry& pic0 = s.ref_list[0][ref0];
-        int td = clip3(-128, 127, col_ref.poc - pic0.poc);
+        const RefEntry& pic0 = s.ref_list[0][field_mb ? ref0 >> 1 : ref0];
+        int poc0 = pic0.poc, poc1 = col_ref.poc, poc = job.poc;
+        if (field_mb) {
+          poc0 = ((ref0 & 1) ^ parity) ? pic0.poc_bottom : pic0.poc_top;
+          poc1 = parity ? col_ref.poc_bottom : col_ref.poc_top;
+          poc = parity ? job.poc_bottom : job.poc_top;
+        }
+        int td = clip3(-128, 127, poc1 - poc0);
         int mv0[2], mv1[2];
         if (pic0.long_term || td == 0) {
           mv0[0] = mv_col[0], mv0[1] = mv_col[1];
           mv1[0] = mv1[1] = 0;
         } else {
-          int tb = clip3(-128, 127, job.poc - pic0.poc);
+          int tb = clip3(-128, 127, poc - poc0);
           int tx = (16384 + std::abs(td / 2)) / td;
           int dsf = clip3(-1024, 1023, (tb * tx + 32) >> 6);
           for (int c = 0; c < 2; ++c) {
@@ -864,14 +901,15 @@ void H264Model::inter_edge_bs(const MbRecord& p, const MbRecord& q, int edge, bo
 void H264Model::store_motion() {
   const PictureJob& job = *job_;
   std::vector<MbMotion>& store = motion_[job.target_dpb];
-  if (!job.reference || job.field() || job.mbaff()) {
+  if (!job.reference || job.field()) {
     store.clear();
     return;
   }
+  // by position, so that the two macroblocks of an MBAFF pair are a column apart by one row
   store.assign(mbs_.size(), MbMotion());
   for (size_t a = 0; a < mbs_.size(); ++a) {
     const MbRecord& mb = mbs_[a];
-    MbMotion& m = store[a];
+    MbMotion& m = store[mb.mb_y * W_ + mb.mb_x];
     m.field = mb.field;
     m.intra = mb.intra();
     if (m.intra) continue;
@@ -887,8 +925,10 @@ void H264Model::store_motion() {
         int r = mb.ref_idx[l][q];
         m.ref_idx[l][q] = (int8_t)r;
         if (r < 0 || !s) continue;
-        const RefEntry& e = s->ref_list[l][r];
-        m.ref[l][q] = (uint8_t)((e.dpb & 31) | ((e.parity == 2) << 5) | (e.long_term << 6) | 0x80);
+        bool field_mb = mbaff_ && mb.field;
+        const RefEntry& e = s->ref_list[l][field_mb ? r >> 1 : r];
+        bool bottom = field_mb ? ((r & 1) ^ (mb.mb_y & 1)) != 0 : e.parity == 2;
+        m.ref[l][q] = (uint8_t)((e.dpb & 31) | (bottom << 5) | (e.long_term << 6) | 0x80);
       }
     }
   }
