@@ -350,7 +350,6 @@ bool H264Model::decode_slice(const JobSlice& s, int first, int limit, const MemR
     next = addr;
     return false;
   };
-  if (job_->cabac && job_->mbaff()) return fail("MBAFF with CABAC is not modelled");
   if (job_->cabac) return decode_slice_cabac(br, s, first, limit, next, res);
   if (s.slice_type != SLICE_I) {
     if (!options.inter_slices) return fail("P/B slices not supported yet");

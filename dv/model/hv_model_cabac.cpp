@@ -21,6 +21,7 @@ enum {
   CTX_MB_TYPE_B = 27,
   CTX_MB_TYPE_B_INTRA = 32,
   CTX_SUB_TYPE_B = 36,
+  CTX_FIELD_DECODING = 70,
   CTX_MVD_X = 40,
   CTX_MVD_Y = 47,
   CTX_REF_IDX = 54,
@@ -137,6 +138,10 @@ class CabacSliceDecoder {
 
   // syntax elements
   bool skip_flag(const MbRecord& mb);
+  bool field_decoding_flag(const MbRecord& mb);
+  void start_mb(MbRecord& mb, int first);
+  void set_skip(MbRecord& mb, int qp_pred);
+  bool field_mb(const MbRecord& mb) const { return job_.field() || (model_.mbaff_ && mb.field); }
   int intra_mb_type(int ctx_offset, bool intra_slice, int ctx_inc);
   int mb_type_i(const MbRecord& mb);
   int mb_type_p();
@@ -184,6 +189,15 @@ bool CabacSliceDecoder::skip_flag(const MbRecord& mb) {
   const MbRecord* b = above(mb);
   int inc = (a && !is_skip(*a)) + (b && !is_skip(*b));
   return decision((slice_.slice_type == SLICE_P ? CTX_SKIP_P : CTX_SKIP_B) + inc) != 0;
+}
+
+// mb_field_decoding_flag, from the left and upper pairs
+bool CabacSliceDecoder::field_decoding_flag(const MbRecord& mb) {
+  const int pair = mb.addr / 2, w = model_.W_;
+  int inc = 0;
+  if (pair % w > 0 && model_.mbaff_pair_available(2 * (pair - 1), mb, false)) inc += model_.mbs_[2 * (pair - 1)].field;
+  if (pair / w > 0 && model_.mbaff_pair_available(2 * (pair - w), mb, false)) inc += model_.mbs_[2 * (pair - w)].field;
+  return decision(CTX_FIELD_DECODING + inc) != 0;
 }
 
 // I macroblock types 0 to 25, clause 9.3.2.5. The suffix of P and B slices
@@ -323,7 +337,9 @@ bool CabacSliceDecoder::ref_idx(const MbRecord& mb, int list, int x, int y, int&
     int xW, yW;
     const MbRecord* m = n == 0 ? neighbour(mb, 4 * x - 1, 4 * y, xW, yW) : neighbour(mb, 4 * x, 4 * y - 1, xW, yW);
     int b8 = 2 * (yW / 8) + xW / 8;
-    cond[n] = m && (m->kind == MB_P || m->kind == MB_B) && !is_direct(*m, b8) && m->ref_idx[list][b8] > 0;
+    // a field neighbour of a frame macroblock counts its fields
+    int zero_max = model_.mbaff_ && m && !mb.field && m->field ? 1 : 0;
+    cond[n] = m && (m->kind == MB_P || m->kind == MB_B) && !is_direct(*m, b8) && m->ref_idx[list][b8] > zero_max;
   }
   int k = 0;
   if (decision(CTX_REF_IDX + cond[0] + 2 * cond[1])) {
@@ -355,7 +371,10 @@ bool CabacSliceDecoder::mvd(const MbRecord& mb, int list, int comp, int x, int y
   for (int n = 0; n < 2; ++n) {
     int xW, yW;
     const MbRecord* m = n == 0 ? neighbour(mb, 4 * x - 1, 4 * y, xW, yW) : neighbour(mb, 4 * x, 4 * y - 1, xW, yW);
-    if (m && (m->kind == MB_P || m->kind == MB_B)) sum += std::abs(m->mvd[list][blk_index(xW, yW)][comp]);
+    if (!m || (m->kind != MB_P && m->kind != MB_B)) continue;
+    int v = std::abs(m->mvd[list][blk_index(xW, yW)][comp]);
+    if (comp == 1 && model_.mbaff_ && m->field != mb.field) v = mb.field ? v >> 1 : v * 2;
+    sum += v;
   }
   int base = comp ? CTX_MVD_Y : CTX_MVD_X;
   int inc = sum < 3 ? 0 : sum > 32 ? 2 : 1;
@@ -427,7 +446,7 @@ bool CabacSliceDecoder::residual_block(MbRecord& mb, int cat, int comp, int blk,
   if (cat != CAT_LUMA_8X8 && !coded_block_flag(mb, cat, comp, blk)) return true;
 
   // significance map
-  bool field = job_.field();
+  bool field = field_mb(mb);
   int sig_base, last_base, abs_base;
   if (cat == CAT_LUMA_8X8) {
     sig_base = field ? CTX_SIG_8X8_FIELD : CTX_SIG_8X8_FRAME;
@@ -642,7 +661,8 @@ bool CabacSliceDecoder::intra_macroblock(MbRecord& mb, int mb_type, int& qp_pred
 // mb_pred and sub_mb_pred of P and B macroblocks
 bool CabacSliceDecoder::inter_prediction(MbRecord& mb, std::string& err) {
   bool b_slice = slice_.slice_type == SLICE_B;
-  int num_ref[2] = {slice_.num_ref_l0_minus1 + 1, b_slice ? slice_.num_ref_l1_minus1 + 1 : 0};
+  const int fields = model_.mbaff_ && mb.field ? 2 : 1;
+  int num_ref[2] = {fields * (slice_.num_ref_l0_minus1 + 1), b_slice ? fields * (slice_.num_ref_l1_minus1 + 1) : 0};
   for (int l = 0; l < 2; ++l)
     for (int k = 0; k < 4; ++k) mb.ref_idx[l][k] = -1;
 
@@ -673,7 +693,7 @@ bool CabacSliceDecoder::inter_prediction(MbRecord& mb, std::string& err) {
           err = "ref_idx out of range";
           return false;
         }
-        if (!slice_.ref_list[l][v].valid) {
+        if (!slice_.ref_list[l][v / fields].valid) {
           err = "ref_idx names an invalid reference";
           return false;
         }
@@ -713,7 +733,7 @@ bool CabacSliceDecoder::inter_prediction(MbRecord& mb, std::string& err) {
           err = "ref_idx out of range";
           return false;
         }
-        if (!slice_.ref_list[l][v].valid) {
+        if (!slice_.ref_list[l][v / fields].valid) {
           err = "ref_idx names an invalid reference";
           return false;
         }
@@ -762,7 +782,7 @@ bool CabacSliceDecoder::residual(MbRecord& mb, int& qp_pred, bool i16, int cbp_l
     mb.qp_c[c] = kChromaQp[clip3(0, 51, mb.qp_y + off)];
   }
 
-  bool field_scan = job_.field();
+  bool field_scan = field_mb(mb);
   const uint8_t* scan4 = field_scan ? kField4x4 : kZigzag4x4;
   const uint8_t* scan8 = field_scan ? kField8x8 : kZigzag8x8;
   int lv[64];
@@ -897,35 +917,40 @@ bool CabacSliceDecoder::run(int first, int limit, int& next, PictureResult& res)
   if (slice_.slice_type != SLICE_I && !inter_modelled) res.unsupported = true;
 
   int qp_pred = slice_.slice_qp;
+  const bool mbaff = model_.mbaff_;
+  bool bottom_skip = false;  // skip flag of a bottom macroblock, read with its skipped top macroblock
   for (;;) {
     addr_ = addr;
     uint64_t first_bin = dec_.bins();
     MbRecord& mb = model_.mbs_[addr];
     int a = mb.addr, x = mb.mb_x, y = mb.mb_y;
-    mb = MbRecord();
-    mb.addr = a;
-    mb.mb_x = x;
-    mb.mb_y = y;
-    mb.slice_num = slice_.slice_num;
-    mb.first_in_slice = addr == first;
-    mb.deblock_idc = slice_.deblock_idc;
-    mb.alpha_offset_div2 = slice_.alpha_offset_div2;
-    mb.beta_offset_div2 = slice_.beta_offset_div2;
+    const bool top = addr % 2 == 0;
+    const bool top_skipped = mbaff && !top && is_skip(model_.mbs_[addr - 1]);
+    start_mb(mb, first);
 
+    // The skip flags use the inferred mb_field_decoding_flag until the pair codes one.
+    if (mbaff) mb.field = top ? model_.mbaff_inferred_field(mb) : model_.mbs_[addr - 1].field;
     std::string err;
     bool ok = true;
-    if (slice_.slice_type != SLICE_I && skip_flag(mb)) {
-      mb.kind = slice_.slice_type == SLICE_P ? MB_P_SKIP : MB_B_SKIP;
-      mb.partition = slice_.slice_type == SLICE_P ? 0 : 3;
-      for (int l = 0; l < 2; ++l)
-        for (int k = 0; k < 4; ++k) mb.ref_idx[l][k] = slice_.slice_type == SLICE_P && l == 0 ? 0 : -1;
-      for (int b = 0; b < 16; ++b) mb.intra_modes[b] = 2;
-      mb.qp_y = qp_pred;
-      for (int c = 0; c < 2; ++c) {
-        int off = c ? job_.cr_qp_offset : job_.cb_qp_offset;
-        mb.qp_c[c] = kChromaQp[clip3(0, 51, mb.qp_y + off)];
+    bool skipped = false;
+    if (slice_.slice_type != SLICE_I) skipped = top_skipped ? bottom_skip : skip_flag(mb);
+    if (skipped) {
+      set_skip(mb, qp_pred);
+      if (mbaff && top) {
+        // a skipped top macroblock takes the flag that the bottom one codes
+        MbRecord& bottom = model_.mbs_[addr + 1];
+        int bx = bottom.mb_x, by = bottom.mb_y;
+        start_mb(bottom, first);
+        bottom.mb_x = bx;
+        bottom.mb_y = by;
+        bottom.field = mb.field;
+        addr_ = addr + 1;
+        bottom_skip = skip_flag(bottom);
+        if (!bottom_skip) mb.field = field_decoding_flag(bottom);
+        addr_ = addr;
       }
     } else {
+      if (mbaff && top) mb.field = field_decoding_flag(mb);
       ok = macroblock(mb, qp_pred, err);
     }
     if (ok && br_.overrun()) {
@@ -956,10 +981,12 @@ bool CabacSliceDecoder::run(int first, int limit, int& next, PictureResult& res)
     }
     mb.decoded = true;
 
-    // end_of_slice_flag, whose last bit read is the rbsp_stop_one_bit
+    // end_of_slice_flag, whose last bit read is the rbsp_stop_one_bit, follows
+    // the bottom macroblock of each pair in MBAFF frames
+    ++addr;
+    if (mbaff && top) continue;
     int end = terminate();
     if (br_.overrun()) return fail("read past the end of the NAL unit");
-    ++addr;
     if (end) {
       // The rest of the byte is not checked, because libx264 sets its last
       // bit in every other picture. Only zero bytes and cabac_zero_words
@@ -973,6 +1000,32 @@ bool CabacSliceDecoder::run(int first, int limit, int& next, PictureResult& res)
   }
   next = addr;
   return true;
+}
+
+void CabacSliceDecoder::start_mb(MbRecord& mb, int first) {
+  int a = mb.addr, x = mb.mb_x, y = mb.mb_y;
+  mb = MbRecord();
+  mb.addr = a;
+  mb.mb_x = x;
+  mb.mb_y = y;
+  mb.slice_num = slice_.slice_num;
+  mb.first_in_slice = mb.addr == first;
+  mb.deblock_idc = slice_.deblock_idc;
+  mb.alpha_offset_div2 = slice_.alpha_offset_div2;
+  mb.beta_offset_div2 = slice_.beta_offset_div2;
+}
+
+void CabacSliceDecoder::set_skip(MbRecord& mb, int qp_pred) {
+  mb.kind = slice_.slice_type == SLICE_P ? MB_P_SKIP : MB_B_SKIP;
+  mb.partition = slice_.slice_type == SLICE_P ? 0 : 3;
+  for (int l = 0; l < 2; ++l)
+    for (int k = 0; k < 4; ++k) mb.ref_idx[l][k] = slice_.slice_type == SLICE_P && l == 0 ? 0 : -1;
+  for (int b = 0; b < 16; ++b) mb.intra_modes[b] = 2;
+  mb.qp_y = qp_pred;
+  for (int c = 0; c < 2; ++c) {
+    int off = c ? job_.cr_qp_offset : job_.cb_qp_offset;
+    mb.qp_c[c] = kChromaQp[clip3(0, 51, mb.qp_y + off)];
+  }
 }
 
 bool H264Model::decode_slice_cabac(BitReader& br, const JobSlice& s, int first, int limit, int& next,
