@@ -353,7 +353,6 @@ bool H264Model::decode_slice(const JobSlice& s, int first, int limit, const MemR
   if (job_->cabac) return decode_slice_cabac(br, s, first, limit, next, res);
   if (s.slice_type != SLICE_I) {
     if (!options.inter_slices) return fail("P/B slices not supported yet");
-    if (job_->field()) return fail("P/B field pictures not supported yet");
     std::string err;
     if (!decode_inter_slice(br, s, first, limit, addr, err)) return fail(err);
     next = addr;

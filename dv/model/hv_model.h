@@ -222,6 +222,9 @@ class H264Model {
   Frame unf_, pic_;
   Frame dpb_[17];
   std::vector<MbMotion> motion_[17];
+  // motion written by field pictures, and the parities (bit 0 top, bit 1 bottom) written so far
+  bool motion_fields_[17] = {};
+  int motion_parities_[17] = {};
   // LevelScale by list, qP % 6 and raster position
   int ls4_[6][6][16];
   int ls8_[2][6][64];

@@ -913,7 +913,7 @@ bool CabacSliceDecoder::run(int first, int limit, int& next, PictureResult& res)
   }
   cabac_init_contexts(ctx_, slice_.slice_type, slice_.cabac_init_idc, slice_.slice_qp);
   dec_.start();
-  bool inter_modelled = model_.options.inter_slices && !job_.field();
+  bool inter_modelled = model_.options.inter_slices;
   if (slice_.slice_type != SLICE_I && !inter_modelled) res.unsupported = true;
 
   int qp_pred = slice_.slice_qp;

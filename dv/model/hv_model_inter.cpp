@@ -422,6 +422,8 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
       mb.ref_pic[l][b] = -1;
     else if (field_mb)
       mb.ref_pic[l][b] = s.ref_list[l][ref_idx >> 1].dpb | (((ref_idx & 1) ^ (mb.mb_y & 1) ? 2 : 1) << 5);
+    else if (job.field())
+      mb.ref_pic[l][b] = s.ref_list[l][ref_idx].dpb | (s.ref_list[l][ref_idx].parity << 5);
     else
       mb.ref_pic[l][b] = s.ref_list[l][ref_idx].dpb;
   };
@@ -446,7 +448,7 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
   // co-located motion of 4x4 block b, clause 8.4.1.2.1
   const RefEntry& col_ref = s.ref_list[1][0];
   const std::vector<MbMotion>* col_store = nullptr;
-  if (s.slice_type == SLICE_B && col_ref.valid && motion_[col_ref.dpb].size() == mbs_.size())
+  if (s.slice_type == SLICE_B && col_ref.valid && motion_[col_ref.dpb].size() == (size_t)W_ * job.height_mbs)
     col_store = &motion_[col_ref.dpb];
   // col_field is set when the co-located macroblock is a field macroblock of an MBAFF frame
   bool col_field = false;
@@ -458,18 +460,31 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
     ref_col = 0;
     col_field = false;
     if (!col_store) return;
+    // The store holds a field macroblock in the frame row of its pair that
+    // matches its parity. Frame and field macroblocks meet as in clause
+    // 8.4.1.2.1, where direct_8x8_inference_flag is 1 in every interlaced stream.
+    int x8 = cq % 2, y8 = cq / 2;
     int pos = mb.mb_y * W_ + mb.mb_x;
-    if (mbaff_) {
-      // frame and field pairs meet, clause 8.4.1.2.1 (direct_8x8_inference_flag is 1 in MBAFF streams)
+    if (job.field()) {
+      int top_pos = 2 * mb.mb_y * W_ + mb.mb_x;
+      if (motion_fields_[col_ref.dpb]) {
+        pos = top_pos + (col_ref.parity == 2) * W_;
+      } else if ((*col_store)[top_pos].field) {
+        pos = top_pos + job.bottom() * W_;
+      } else {
+        pos = top_pos + y8 * W_;
+        cq = 2 * y8 + x8;
+        cb = blk_index(12 * x8, 8 * y8);
+      }
+    } else {
       int top_pos = (mb.mb_y & ~1) * W_ + mb.mb_x;
       bool col_pair_field = (*col_store)[top_pos].field;
-      int x8 = cq % 2, y8 = cq / 2;
-      if (!mb.field && col_pair_field) {
+      if (!field_mb && col_pair_field) {
         int parity = std::abs(col_ref.poc_top - job.poc) >= std::abs(col_ref.poc_bottom - job.poc) ? 1 : 0;
         pos = top_pos + parity * W_;
         cq = (mb.mb_y & 1) * 2 + x8;
         cb = blk_index(12 * x8, 4 * ((mb.mb_y & 1) * 2 + y8));
-      } else if (mb.field && !col_pair_field) {
+      } else if (field_mb && !col_pair_field) {
         pos = top_pos + y8 * W_;
         cq = 2 * y8 + x8;
         cb = blk_index(12 * x8, 8 * y8);
@@ -532,7 +547,15 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
         uint8_t ref_col;
         colocated(b, mv_col, ref_idx_col, ref_col);
         int ref0 = 0;
-        if (ref_idx_col >= 0 && field_mb) {
+        if (ref_idx_col >= 0 && job.field()) {
+          // the same field, or the field of a frame with the parity of this picture
+          int want = col_field ? (ref_col >> 5) & 1 : job.bottom();
+          for (int i = 0; i < n0; ++i)
+            if (s.ref_list[0][i].valid && s.ref_list[0][i].dpb == (ref_col & 31) && (s.ref_list[0][i].parity == 2) == want) {
+              ref0 = i;
+              break;
+            }
+        } else if (ref_idx_col >= 0 && field_mb) {
           // the lowest field index of the same field, or of the same-parity field of a frame
           int want = col_field ? (ref_col >> 5) & 1 : parity;
           for (int i = 0; i < 2 * n0; ++i)
@@ -548,7 +571,8 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
               break;
             }
         }
-        if (mbaff_ && col_field != mb.field && ref_idx_col >= 0) mv_col[1] = mb.field ? mv_col[1] / 2 : mv_col[1] * 2;
+        bool cur_field = field_mb || job.field();
+        if (col_field != cur_field && ref_idx_col >= 0) mv_col[1] = cur_field ? mv_col[1] / 2 : mv_col[1] * 2;
         mb.ref_idx[0][q] = ref0;
         mb.ref_idx[1][q] = 0;
         const RefEntry& pic0 = s.ref_list[0][field_mb ? ref0 >> 1 : ref0];
@@ -699,11 +723,15 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
       if (ref[l] < 0) continue;
       const Frame& frame = dpb_[s.ref_list[l][field_mb ? ref[l] >> 1 : ref[l]].dpb];
       bool present = frame.width == job.width_mbs * 16 && frame.height == job.height_mbs * 16;
-      const Frame& f = field_mb && present ? reference_field(s.ref_list[l][ref[l] >> 1].dpb, ref_parity(ref[l])) : frame;
+      const RefEntry& e = s.ref_list[l][field_mb ? ref[l] >> 1 : ref[l]];
+      int field_parity = field_mb ? ref_parity(ref[l]) : e.parity == 2;
+      bool field_ref = field_mb || job.field();
+      const Frame& f = field_ref && present ? reference_field(e.dpb, field_parity) : frame;
       int mvx = mb.mv[l][b][0], mvy = mb.mv[l][b][1];
       // chroma offset between fields of opposite parity, clause 8.4.1.4
+      int cur_parity = field_mb ? parity : job.bottom();
       int cmvy = mvy;
-      if (field_mb && ref_parity(ref[l]) != parity) cmvy += parity ? 2 : -2;
+      if (field_ref && field_parity != cur_parity) cmvy += cur_parity ? 2 : -2;
 
       int fx = mvx & 3, fy = mvy & 3;
       int rx = x0 + bx + (mvx >> 2) - (fx ? 2 : 0), ry = y0 + by + (mvy >> 2) - (fy ? 2 : 0);
@@ -870,7 +898,11 @@ void H264Model::inter_edge_bs(const MbRecord& p, const MbRecord& q, int edge, bo
       bs[k] = 2;
       continue;
     }
-    auto far = [](const int* a, const int* b) { return std::abs(a[0] - b[0]) >= 4 || std::abs(a[1] - b[1]) >= 4; };
+    // vertical vectors of a field picture are in field samples
+    const int mvy_limit = job_->field() ? 2 : 4;
+    auto far = [&](const int* a, const int* b) {
+      return std::abs(a[0] - b[0]) >= 4 || std::abs(a[1] - b[1]) >= mvy_limit;
+    };
     int p0 = p.ref_pic[0][bp], p1 = p.ref_pic[1][bp], q0 = q.ref_pic[0][bq], q1 = q.ref_pic[1][bq];
     int np = (p0 >= 0) + (p1 >= 0), nq = (q0 >= 0) + (q1 >= 0);
     int v = 0;
@@ -896,21 +928,33 @@ void H264Model::inter_edge_bs(const MbRecord& p, const MbRecord& q, int edge, bo
   }
 }
 
-// Reference frame pictures keep their motion for the direct modes of later
-// pictures. Field pictures clear it, because their layout is not modelled.
+// Reference pictures keep their motion for the direct modes of later
+// pictures, by position in the frame. A field picture's macroblock takes the
+// frame row of its pair that matches its parity, as in an MBAFF field pair,
+// and the two fields of a frame fill the store together.
 void H264Model::store_motion() {
   const PictureJob& job = *job_;
-  std::vector<MbMotion>& store = motion_[job.target_dpb];
-  if (!job.reference || job.field()) {
+  const int dpb = job.target_dpb;
+  std::vector<MbMotion>& store = motion_[dpb];
+  if (!job.reference) {
     store.clear();
     return;
   }
-  // by position, so that the two macroblocks of an MBAFF pair are a column apart by one row
-  store.assign(mbs_.size(), MbMotion());
+  const size_t frame_mbs = (size_t)W_ * job.height_mbs;
+  const int parity_bit = job.field() ? (job.bottom() ? 2 : 1) : 0;
+  bool keep = job.field() && motion_fields_[dpb] && store.size() == frame_mbs && motion_parities_[dpb] == (3 ^ parity_bit);
+  if (!keep) {
+    store.assign(frame_mbs, MbMotion());
+    motion_parities_[dpb] = 0;
+  }
+  motion_fields_[dpb] = job.field();
+  motion_parities_[dpb] |= parity_bit;
   for (size_t a = 0; a < mbs_.size(); ++a) {
     const MbRecord& mb = mbs_[a];
-    MbMotion& m = store[mb.mb_y * W_ + mb.mb_x];
-    m.field = mb.field;
+    int row = job.field() ? 2 * mb.mb_y + job.bottom() : mb.mb_y;
+    MbMotion& m = store[row * W_ + mb.mb_x];
+    m = MbMotion();
+    m.field = mb.field || job.field();
     m.intra = mb.intra();
     if (m.intra) continue;
     const JobSlice* s = nullptr;

@@ -20,6 +20,8 @@ if [ ! -r "$list" ]; then
 fi
 "$here/build.sh" >/dev/null || exit 1
 cd "$root" || exit 1
+writer=$out/hv_fieldgen
+${CXX:-g++} -std=c++17 -O2 -Idv/model dv/tb/hv_fieldgen.cpp dv/model/hv_tables.cpp dv/model/hv_cabac.cpp -o "$writer" || exit 1
 
 # output frame, macroblock pair and row parity of the first differing byte
 first_difference() {
@@ -61,18 +63,24 @@ while IFS= read -r line; do
   fi
   f=$clips/$name
 
-  if ! eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args \"$f.264\""; then
+  # lines of the field-picture writer start with an option
+  case "$args" in
+    --*) encode="\"$writer\" --out \"$f.264\" $args" ;;
+    *) encode="ffmpeg -nostdin -hide_banner -loglevel error -y $args \"$f.264\"" ;;
+  esac
+  if ! eval "$encode"; then
     echo "FAIL $name (encode)"
     fail=$((fail + 1))
     failed="$failed $name"
     continue
   fi
 
-  ffmpeg -nostdin -hide_banner -loglevel error -y -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv"
+  # ffmpeg must decode the stream without a complaint
+  ffmpeg -nostdin -hide_banner -loglevel warning -y -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv" 2>"$f.ffmpeg.log"
   "$out/hv_model" -v "$f.264" "$f.yuv" >"$f.log" 2>&1
   size=$(wc -c <"$f.264")
   errors=$(sed -n 's/.* \([0-9]*\) pictures with errors/\1/p' "$f.log")
-  if [ -s "$f.ref.yuv" ] && cmp -s "$f.yuv" "$f.ref.yuv" && [ "${errors:-1}" -eq 0 ]; then
+  if [ -s "$f.ref.yuv" ] && [ ! -s "$f.ffmpeg.log" ] && cmp -s "$f.yuv" "$f.ref.yuv" && [ "${errors:-1}" -eq 0 ]; then
     echo "PASS $name ($size bytes)"
     pass=$((pass + 1))
   else

@@ -1,0 +1,522 @@
+// The bit writer and the CAVLC code tables are those of the stream writer,
+// which is compiled into this program with its own main renamed.
+#define main hv_streamgen_main
+#include "hv_streamgen.cpp"
+#undef main
+
+namespace {
+
+struct FieldOptions {
+  uint64_t seed = 1;
+  std::string out;
+  int width = 176;
+  int height = 128;
+  int frames = 6;
+  int refs = 2;
+  std::string weights = "none";
+  std::string direct = "random";
+  bool bottom_first = false;
+  int skip_pct = 20;
+  int intra_pct = 10;
+  int far_pct = 5;
+  int deblock = -1;
+};
+
+[[noreturn]] void field_usage(const char* why) {
+  fprintf(stderr,
+          "error: %s\n"
+          "usage: hv_fieldgen --out FILE [--seed N] [--size WxH] [--frames N] [--refs N]\n"
+          "                   [--weights none|explicit|implicit] [--direct spatial|temporal|random]\n"
+          "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--deblock 0|1|2]\n",
+          why);
+  exit(2);
+}
+
+struct FieldMb {
+  bool coded = false;
+  uint8_t total_luma[16] = {};
+  uint8_t total_chroma[2][4] = {};
+};
+
+const int kBlkX[16] = {0, 4, 0, 4, 8, 12, 8, 12, 0, 4, 0, 4, 8, 12, 8, 12};
+const int kBlkY[16] = {0, 0, 4, 4, 0, 0, 4, 4, 8, 8, 12, 12, 8, 8, 12, 12};
+int blk_at(int x, int y) { return 8 * (y / 8) + 4 * (x / 8) + 2 * ((y % 8) / 4) + ((x % 8) / 4); }
+
+// CAVLC field pictures with random P and B macroblock syntax
+class FieldWriter {
+ public:
+  explicit FieldWriter(const FieldOptions& o) : opt_(o), rng_(o.seed), w_(o.width / 16), h_(o.height / 16) {}
+  std::vector<uint8_t> run();
+
+ private:
+  int rnd(int lo, int hi) { return lo + static_cast<int>(rng_() % static_cast<uint64_t>(hi - lo + 1)); }
+  bool chance(int pct) { return rnd(0, 99) < pct; }
+
+  void nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp);
+  std::vector<uint8_t> sps();
+  std::vector<uint8_t> pps();
+  std::vector<uint8_t> field(int type, bool idr, int frame_num, int bottom, int poc);
+  void pred_weight_table(BitWriter& bw, int type);
+  void write_mb(BitWriter& bw, int cur, int type, int& qp);
+  void write_ref_idx(BitWriter& bw, int list);
+  void write_mvd(BitWriter& bw);
+  void write_residual(BitWriter& bw, int cur, int cbp, int& qp);
+  void residual_block(BitWriter& bw, const std::vector<int>& levels, int nc);
+  std::vector<int> random_levels(int count);
+  int nc_of(int cur, int xN, int yN, bool chroma, int comp) const;
+  int nc_luma(int cur, int blk) const;
+  int nc_chroma(int cur, int comp, int blk) const;
+
+  FieldOptions opt_;
+  std::mt19937_64 rng_;
+  VlcTables vlc_;
+  int w_, h_;
+  std::vector<FieldMb> mbs_;
+  int num_ref_[2] = {0, 0};
+  int pic_init_qp_ = 28;
+  int chroma_qp_offset_ = 0;
+};
+
+void FieldWriter::nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp) {
+  static const uint8_t start[4] = {0, 0, 0, 1};
+  out.insert(out.end(), start, start + 4);
+  out.push_back(static_cast<uint8_t>((ref_idc << 5) | type));
+  int zeros = 0;
+  for (uint8_t b : rbsp) {
+    if (zeros >= 2 && b <= 3) {
+      out.push_back(3);
+      zeros = 0;
+    }
+    out.push_back(b);
+    zeros = b == 0 ? zeros + 1 : 0;
+  }
+}
+
+std::vector<uint8_t> FieldWriter::sps() {
+  BitWriter bw;
+  bw.u(8, 77);
+  bw.u(8, 0);
+  bw.u(8, 40);
+  bw.ue(0);
+  bw.ue(0);  // log2_max_frame_num_minus4
+  bw.ue(0);  // pic_order_cnt_type
+  bw.ue(4);  // log2_max_pic_order_cnt_lsb_minus4
+  bw.ue(static_cast<uint32_t>(opt_.refs));
+  bw.u(1, 0);
+  bw.ue(static_cast<uint32_t>(w_ - 1));
+  bw.ue(static_cast<uint32_t>(h_ / 2 - 1));
+  bw.u(1, 0);  // frame_mbs_only_flag
+  bw.u(1, 0);  // mb_adaptive_frame_field_flag
+  bw.u(1, 1);  // direct_8x8_inference_flag
+  bw.u(1, 0);
+  bw.u(1, 0);
+  bw.trailing();
+  return bw.bytes();
+}
+
+std::vector<uint8_t> FieldWriter::pps() {
+  BitWriter bw;
+  bw.ue(0);
+  bw.ue(0);
+  bw.u(1, 0);  // entropy_coding_mode_flag
+  bw.u(1, 0);
+  bw.ue(0);
+  bw.ue(0);
+  bw.ue(0);
+  bw.u(1, opt_.weights == "explicit");
+  bw.u(2, opt_.weights == "explicit" ? 1 : opt_.weights == "implicit" ? 2 : 0);
+  bw.se(pic_init_qp_ - 26);
+  bw.se(0);
+  bw.se(chroma_qp_offset_);
+  bw.u(1, 1);  // deblocking_filter_control_present_flag
+  bw.u(1, 0);
+  bw.u(1, 0);
+  bw.trailing();
+  return bw.bytes();
+}
+
+// Bi-predicted weights must sum to at most 127 or 128, so B slices keep
+// every weight within [-64, 64].
+void FieldWriter::pred_weight_table(BitWriter& bw, int type) {
+  bool b = type == PIC_B;
+  int luma_denom = rnd(0, b ? 6 : 7), chroma_denom = rnd(0, b ? 6 : 7);
+  auto weight = [&](int denom) {
+    int lo = -(1 << denom), hi = 2 << denom;
+    if (b) lo = std::max(lo, -64), hi = std::min(hi, 64);
+    return std::min(127, rnd(lo, hi));
+  };
+  bw.ue(static_cast<uint32_t>(luma_denom));
+  bw.ue(static_cast<uint32_t>(chroma_denom));
+  for (int l = 0; l < (b ? 2 : 1); ++l)
+    for (int i = 0; i < num_ref_[l]; ++i) {
+      bool luma = chance(70);
+      bw.u(1, luma);
+      if (luma) {
+        bw.se(weight(luma_denom));
+        bw.se(rnd(-40, 40));
+      }
+      bool chroma = chance(60);
+      bw.u(1, chroma);
+      if (chroma)
+        for (int c = 0; c < 2; ++c) {
+          bw.se(weight(chroma_denom));
+          bw.se(rnd(-40, 40));
+        }
+    }
+}
+
+// total coefficients of the block holding (xN, yN), -1 when it is not available
+int FieldWriter::nc_of(int cur, int xN, int yN, bool chroma, int comp) const {
+  int size = chroma ? 8 : 16;
+  int mx = cur % w_, my = cur / w_;
+  int addr = cur;
+  if (xN < 0) {
+    if (mx == 0) return -1;
+    addr = cur - 1;
+    xN += size;
+  }
+  if (yN < 0) {
+    if (my == 0) return -1;
+    addr = cur - w_;
+    yN += size;
+  }
+  if (addr != cur && !mbs_[addr].coded) return -1;
+  const FieldMb& m = mbs_[addr];
+  return chroma ? m.total_chroma[comp][2 * (yN / 4) + xN / 4] : m.total_luma[blk_at(xN, yN)];
+}
+
+int FieldWriter::nc_luma(int cur, int blk) const {
+  int a = nc_of(cur, kBlkX[blk] - 1, kBlkY[blk], false, 0), b = nc_of(cur, kBlkX[blk], kBlkY[blk] - 1, false, 0);
+  if (a >= 0 && b >= 0) return (a + b + 1) >> 1;
+  return a >= 0 ? a : b >= 0 ? b : 0;
+}
+
+int FieldWriter::nc_chroma(int cur, int comp, int blk) const {
+  int x = (blk % 2) * 4, y = (blk / 2) * 4;
+  int a = nc_of(cur, x - 1, y, true, comp), b = nc_of(cur, x, y - 1, true, comp);
+  if (a >= 0 && b >= 0) return (a + b + 1) >> 1;
+  return a >= 0 ? a : b >= 0 ? b : 0;
+}
+
+// Few and small levels keep every transform value inside 16 bits, as a
+// conforming stream must, because ffmpeg wraps where the model saturates.
+std::vector<int> FieldWriter::random_levels(int count) {
+  std::vector<int> lv(count, 0);
+  int n = rnd(0, std::min(count, 4));
+  for (int k = 0; k < n; ++k) {
+    int v = chance(70) ? 1 : rnd(2, 3);
+    lv[rnd(0, count - 1)] = chance(50) ? v : -v;
+  }
+  return lv;
+}
+
+// residual_block_cavlc, clause 7.3.5.3.2, levels in scan order
+void FieldWriter::residual_block(BitWriter& bw, const std::vector<int>& levels, int nc) {
+  const int max_coeff = static_cast<int>(levels.size());
+  int last = -1;
+  for (int i = 0; i < max_coeff; ++i)
+    if (levels[i]) last = i;
+  std::vector<int> level, run;
+  int zeros = 0;
+  for (int i = last; i >= 0; --i) {
+    if (levels[i]) {
+      if (!level.empty()) run.push_back(zeros);
+      level.push_back(levels[i]);
+      zeros = 0;
+    } else {
+      ++zeros;
+    }
+  }
+  if (!level.empty()) run.push_back(zeros);
+  int tc = static_cast<int>(level.size());
+  int t1 = 0;
+  while (t1 < tc && t1 < 3 && std::abs(level[t1]) == 1) ++t1;
+  Code token = vlc_.coeff_token(nc, t1, tc);
+  bw.u(token.len, token.bits);
+  if (tc == 0) return;
+  for (int i = 0; i < t1; ++i) bw.u(1, level[i] < 0);
+
+  int suffix_length = tc > 10 && t1 < 3 ? 1 : 0;
+  for (int i = t1; i < tc; ++i) {
+    int v = level[i];
+    int code = v > 0 ? 2 * v - 2 : -2 * v - 1;
+    if (i == t1 && t1 < 3) code -= 2;
+    int prefix, suffix = 0, suffix_size = suffix_length;
+    if (suffix_length == 0) {
+      if (code < 14) {
+        prefix = code;
+      } else if (code < 30) {
+        prefix = 14;
+        suffix = code - 14;
+        suffix_size = 4;
+      } else {
+        prefix = 15;
+        suffix = code - 30;
+        suffix_size = 12;
+      }
+    } else if (code < (15 << suffix_length)) {
+      prefix = code >> suffix_length;
+      suffix = code & ((1 << suffix_length) - 1);
+    } else {
+      prefix = 15;
+      suffix = code - (15 << suffix_length);
+      suffix_size = 12;
+    }
+    bw.u(prefix, 0);
+    bw.u(1, 1);
+    if (suffix_size) bw.u(suffix_size, static_cast<uint32_t>(suffix));
+    if (suffix_length == 0) suffix_length = 1;
+    if (std::abs(v) > (3 << (suffix_length - 1)) && suffix_length < 6) ++suffix_length;
+  }
+
+  int total_zeros = last + 1 - tc;
+  if (tc < max_coeff) {
+    Code tz = vlc_.total_zeros(max_coeff == 4, tc, total_zeros);
+    bw.u(tz.len, tz.bits);
+  }
+  int zeros_left = total_zeros;
+  for (int i = 0; i < tc - 1 && zeros_left > 0; ++i) {
+    Code rb = vlc_.run_before(zeros_left, run[i]);
+    bw.u(rb.len, rb.bits);
+    zeros_left -= run[i];
+  }
+}
+
+void FieldWriter::write_ref_idx(BitWriter& bw, int list) {
+  int n = num_ref_[list];
+  if (n < 2) return;
+  int v = rnd(0, n - 1);
+  if (n == 2)
+    bw.u(1, v ? 0 : 1);
+  else
+    bw.ue(static_cast<uint32_t>(v));
+}
+
+void FieldWriter::write_mvd(BitWriter& bw) {
+  for (int c = 0; c < 2; ++c) bw.se(chance(opt_.far_pct) ? rnd(-300, 300) : rnd(-12, 12));
+}
+
+void FieldWriter::write_residual(BitWriter& bw, int cur, int cbp, int& qp) {
+  FieldMb& mb = mbs_[cur];
+  int code = -1;
+  for (int k = 0; k < 48; ++k)
+    if (hv::kCbpInter420[k] == cbp) code = k;
+  bw.ue(static_cast<uint32_t>(code));
+  if (cbp) {
+    int delta = chance(30) ? rnd(-3, 3) : 0;
+    if (qp + delta < 16 || qp + delta > 34) delta = 0;
+    bw.se(delta);
+    qp += delta;
+  }
+  for (int blk = 0; blk < 16; ++blk) {
+    mb.total_luma[blk] = 0;
+    if (!((cbp >> (blk / 4)) & 1)) continue;
+    std::vector<int> lv = random_levels(16);
+    residual_block(bw, lv, nc_luma(cur, blk));
+    for (int v : lv) mb.total_luma[blk] += v != 0;
+  }
+  int cbp_chroma = cbp / 16;
+  if (cbp_chroma)
+    for (int c = 0; c < 2; ++c) residual_block(bw, random_levels(4), -1);
+  for (int c = 0; c < 2; ++c)
+    for (int blk = 0; blk < 4; ++blk) {
+      mb.total_chroma[c][blk] = 0;
+      if (cbp_chroma < 2) continue;
+      std::vector<int> lv = random_levels(15);
+      residual_block(bw, lv, nc_chroma(cur, c, blk));
+      for (int v : lv) mb.total_chroma[c][blk] += v != 0;
+    }
+}
+
+// one coded macroblock of a P or B slice, or of an I slice
+void FieldWriter::write_mb(BitWriter& bw, int cur, int type, int& qp) {
+  static const int kBPred[23][2] = {{0, 0}, {1, 0}, {2, 0}, {3, 0}, {1, 1}, {1, 1}, {2, 2}, {2, 2},
+                                    {1, 2}, {1, 2}, {2, 1}, {2, 1}, {1, 3}, {1, 3}, {2, 3}, {2, 3},
+                                    {3, 1}, {3, 1}, {3, 2}, {3, 2}, {3, 3}, {3, 3}, {0, 0}};
+  static const int kBSubPred[13] = {0, 1, 2, 3, 1, 1, 2, 2, 3, 3, 1, 2, 3};
+  static const int kBSubParts[13] = {0, 1, 1, 1, 2, 2, 2, 2, 2, 2, 4, 4, 4};
+  static const int kPSubParts[4] = {1, 2, 2, 4};
+  FieldMb& mb = mbs_[cur];
+  mb.coded = true;
+  bool b = type == PIC_B;
+
+  // Intra16x16 DC prediction with a luma DC block only, valid beside any neighbour
+  if (type == PIC_I || chance(opt_.intra_pct)) {
+    int offset = type == PIC_I ? 0 : b ? 23 : 5;
+    bw.ue(static_cast<uint32_t>(offset + 3));
+    bw.ue(0);
+    bw.se(0);
+    residual_block(bw, random_levels(16), nc_luma(cur, 0));
+    for (auto& t : mb.total_luma) t = 0;
+    for (auto& c : mb.total_chroma)
+      for (auto& t : c) t = 0;
+    return;
+  }
+
+  int mb_type = b ? rnd(0, 22) : rnd(0, num_ref_[0] > 1 ? 4 : 3);
+  bw.ue(static_cast<uint32_t>(mb_type));
+  if ((!b && mb_type >= 3) || (b && mb_type == 22)) {
+    int sub[4];
+    for (int i = 0; i < 4; ++i) {
+      sub[i] = b ? rnd(0, 12) : rnd(0, 3);
+      bw.ue(static_cast<uint32_t>(sub[i]));
+    }
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < 4; ++i) {
+        int pred = b ? kBSubPred[sub[i]] : 1;
+        if ((pred & (1 << l)) && !(!b && mb_type == 4)) write_ref_idx(bw, l);
+      }
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < 4; ++i) {
+        int pred = b ? kBSubPred[sub[i]] : 1;
+        int parts = b ? kBSubParts[sub[i]] : kPSubParts[sub[i]];
+        if (pred & (1 << l))
+          for (int j = 0; j < parts; ++j) write_mvd(bw);
+      }
+  } else if (!(b && mb_type == 0)) {
+    int parts = b ? (mb_type <= 3 ? 1 : 2) : (mb_type == 0 ? 1 : 2);
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < parts; ++i)
+        if ((b ? kBPred[mb_type][i] : 1) & (1 << l)) write_ref_idx(bw, l);
+    for (int l = 0; l < 2; ++l)
+      for (int i = 0; i < parts; ++i)
+        if ((b ? kBPred[mb_type][i] : 1) & (1 << l)) write_mvd(bw);
+  }
+  int cbp = chance(40) ? 0 : rnd(0, 15) | (rnd(0, 2) << 4);
+  write_residual(bw, cur, cbp, qp);
+}
+
+std::vector<uint8_t> FieldWriter::field(int type, bool idr, int frame_num, int bottom, int poc) {
+  BitWriter bw;
+  bool b = type == PIC_B;
+  int qp = pic_init_qp_ + rnd(-4, 4);
+  bw.ue(0);
+  bw.ue(static_cast<uint32_t>(type));
+  bw.ue(0);
+  bw.u(4, static_cast<uint32_t>(frame_num & 15));
+  bw.u(1, 1);
+  bw.u(1, bottom);
+  if (idr) bw.ue(0);
+  bw.u(8, static_cast<uint32_t>(poc & 255));
+  if (b) {
+    bool spatial = opt_.direct == "spatial" || (opt_.direct == "random" && chance(50));
+    bw.u(1, spatial);
+  }
+  if (type != PIC_I) {
+    bw.u(1, 1);
+    bw.ue(static_cast<uint32_t>(num_ref_[0] - 1));
+    if (b) bw.ue(static_cast<uint32_t>(num_ref_[1] - 1));
+    bw.u(1, 0);
+    if (b) bw.u(1, 0);
+  }
+  if ((opt_.weights == "explicit" && type != PIC_I)) pred_weight_table(bw, type);
+  if (idr) {
+    bw.u(1, 0);
+    bw.u(1, 0);
+  } else {
+    bw.u(1, 0);
+  }
+  bw.se(qp - pic_init_qp_);
+  int idc = opt_.deblock >= 0 ? opt_.deblock : rnd(0, 2);
+  bw.ue(static_cast<uint32_t>(idc));
+  if (idc != 1) {
+    bw.se(rnd(-3, 3));
+    bw.se(rnd(-3, 3));
+  }
+
+  int count = w_ * h_ / 2;
+  mbs_.assign(count, FieldMb());
+  if (type == PIC_I) {
+    for (int k = 0; k < count; ++k) write_mb(bw, k, type, qp);
+  } else {
+    int run = 0;
+    for (int k = 0; k < count; ++k) {
+      if (chance(opt_.skip_pct)) {
+        mbs_[k].coded = true;
+        ++run;
+        continue;
+      }
+      bw.ue(static_cast<uint32_t>(run));
+      run = 0;
+      write_mb(bw, k, type, qp);
+    }
+    if (run) bw.ue(static_cast<uint32_t>(run));
+  }
+  bw.trailing();
+  return bw.bytes();
+}
+
+// Frames are coded in the order I0 P2 B1 P4 B3 and so on, every picture a
+// reference, each as two field pictures in the order of the field parity
+// option. The second field of the first frame is a P field that refers to
+// the first.
+std::vector<uint8_t> FieldWriter::run() {
+  std::vector<uint8_t> out;
+  pic_init_qp_ = rnd(22, 30);
+  chroma_qp_offset_ = rnd(-4, 4);
+  nal(out, 3, 7, sps());
+  nal(out, 3, 8, pps());
+  for (int k = 0; k < opt_.frames; ++k) {
+    int display = k == 0 ? 0 : k % 2 ? k + 1 : k - 1;
+    int type = k == 0 ? PIC_I : k % 2 ? PIC_P : PIC_B;
+    for (int f = 0; f < 2; ++f) {
+      int bottom = opt_.bottom_first ? 1 - f : f;
+      int field_type = k == 0 && f == 1 ? PIC_P : type;
+      bool idr = k == 0 && f == 0;
+
+      // reference fields in the DPB, after the sliding window of the first field
+      int frames_before = f == 0 ? std::min(k, opt_.refs) : (k >= opt_.refs ? opt_.refs - 1 : k);
+      int fields = 2 * frames_before + f;
+      for (int l = 0; l < 2; ++l) num_ref_[l] = 0;
+      if (field_type != PIC_I) num_ref_[0] = rnd(1, std::min(fields, 8));
+      if (field_type == PIC_B) num_ref_[1] = rnd(1, std::min(fields, 8));
+
+      std::vector<uint8_t> rbsp = field(field_type, idr, k, bottom, 4 * display + 2 * f);
+      nal(out, 1, idr ? 5 : 1, rbsp);
+    }
+  }
+  return out;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  FieldOptions o;
+  for (int i = 1; i < argc; ++i) {
+    std::string a = argv[i];
+    auto value = [&]() {
+      if (i + 1 >= argc) field_usage("missing value");
+      return std::string(argv[++i]);
+    };
+    if (a == "--out") o.out = value();
+    else if (a == "--seed") o.seed = strtoull(value().c_str(), nullptr, 0);
+    else if (a == "--size") {
+      std::string v = value();
+      if (sscanf(v.c_str(), "%dx%d", &o.width, &o.height) != 2) field_usage("--size wants WxH");
+    } else if (a == "--frames") o.frames = atoi(value().c_str());
+    else if (a == "--refs") o.refs = atoi(value().c_str());
+    else if (a == "--weights") o.weights = value();
+    else if (a == "--direct") o.direct = value();
+    else if (a == "--bottom-first") o.bottom_first = true;
+    else if (a == "--skip-pct") o.skip_pct = atoi(value().c_str());
+    else if (a == "--intra-pct") o.intra_pct = atoi(value().c_str());
+    else if (a == "--far-pct") o.far_pct = atoi(value().c_str());
+    else if (a == "--deblock") o.deblock = atoi(value().c_str());
+    else field_usage(("unknown option " + a).c_str());
+  }
+  if (o.out.empty()) field_usage("no --out given");
+  if (o.width < 48 || o.width % 16 || o.height < 64 || o.height % 32) field_usage("--size wants whole macroblock pairs");
+  if (o.refs < 1 || o.refs > 15) field_usage("--refs must be 1 to 15");
+  if (o.frames < 1 || o.frames > 60) field_usage("--frames must be 1 to 60");
+  if (o.weights != "none" && o.weights != "explicit" && o.weights != "implicit") field_usage("bad --weights");
+  if (o.direct != "spatial" && o.direct != "temporal" && o.direct != "random") field_usage("bad --direct");
+  FieldWriter g(o);
+  std::vector<uint8_t> bytes = g.run();
+  FILE* f = fopen(o.out.c_str(), "wb");
+  if (!f || fwrite(bytes.data(), 1, bytes.size(), f) != bytes.size()) {
+    fprintf(stderr, "cannot write %s\n", o.out.c_str());
+    return 1;
+  }
+  fclose(f);
+  return 0;
+}
