@@ -20,6 +20,7 @@ struct FieldOptions {
   int intra_pct = 10;
   int far_pct = 5;
   int deblock = -1;
+  bool reorder = false;
 };
 
 [[noreturn]] void field_usage(const char* why) {
@@ -27,7 +28,8 @@ struct FieldOptions {
           "error: %s\n"
           "usage: hv_fieldgen --out FILE [--seed N] [--size WxH] [--frames N] [--refs N]\n"
           "                   [--weights none|explicit|implicit] [--direct spatial|temporal|random]\n"
-          "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--deblock 0|1|2]\n",
+          "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--deblock 0|1|2]\n"
+          "                   [--reorder]\n",
           why);
   exit(2);
 }
@@ -407,7 +409,16 @@ std::vector<uint8_t> FieldWriter::field(int type, bool idr, int frame_num, int b
     bw.ue(static_cast<uint32_t>(num_ref_[0] - 1));
     if (b) bw.ue(static_cast<uint32_t>(num_ref_[1] - 1));
     bw.u(1, 0);
-    if (b) bw.u(1, 0);
+    if (b && opt_.reorder) {
+      // the field of the previous frame with the other parity moves to the
+      // front of list 1, so co-located fields of either parity occur
+      bw.u(1, 1);
+      bw.ue(0);
+      bw.ue(2);
+      bw.ue(3);
+    } else if (b) {
+      bw.u(1, 0);
+    }
   }
   if ((opt_.weights == "explicit" && type != PIC_I)) pred_weight_table(bw, type);
   if (idr) {
@@ -502,6 +513,7 @@ int main(int argc, char** argv) {
     else if (a == "--intra-pct") o.intra_pct = atoi(value().c_str());
     else if (a == "--far-pct") o.far_pct = atoi(value().c_str());
     else if (a == "--deblock") o.deblock = atoi(value().c_str());
+    else if (a == "--reorder") o.reorder = true;
     else field_usage(("unknown option " + a).c_str());
   }
   if (o.out.empty()) field_usage("no --out given");
