@@ -246,6 +246,9 @@ Word   Name            Fields
 26     D_STD2          standard-specific word 2
 27     D_REFS          [4:0] forward reference DPB index, [12:8] backward reference DPB
                        index (MPEG-2 and MPEG-4)
+28     D_FIELD_POC     BottomFieldOrderCnt minus TopFieldOrderCnt of an H.264 frame or MBAFF
+                       frame in a stream opened with S_CFG.INTERLACED (two's complement),
+                       zero otherwise
 ====== =============== =========================================================================
 
 The standard-specific words are:
@@ -312,7 +315,13 @@ reserved. Without a table every entry is 16.
 The H.264 reference table of a P or B slice is 2048 bytes. Bytes 0 to 255
 hold RefPicList0 and bytes 256 to 511 RefPicList1, 32 entries of 8 bytes
 each: byte 0 [4:0] DPB index, [5] bottom field, [6] long-term, [7] valid,
-then the PicOrderCnt of the reference as a 32-bit word at byte 4. Bytes
+then the PicOrderCnt of the reference as a 32-bit word at byte 4. In a
+stream opened with S_CFG.INTERLACED, bytes 1 to 3 of a frame reference
+hold its BottomFieldOrderCnt minus TopFieldOrderCnt (24-bit two's
+complement), which the field macroblocks of MBAFF frames need for temporal
+direct and implicit weights. The field order counts are the PicOrderCnt
+and the PicOrderCnt plus this difference, in the order its sign gives,
+and the same holds for D_POC and D_FIELD_POC. Bytes
 512 to 1023 and 1024 to 1535 hold the explicit weights of list 0 and list
 1, 32 entries of 16 bytes: luma weight and offset, Cb weight and offset,
 Cr weight and offset as 16-bit two's complement values in that order.
@@ -357,7 +366,8 @@ S_CFG.INTERLACED the rows of each macroblock are stored field-separated:
 luma row slot k holds frame row 2k for k below 8 and row 2(k-8)+1 from 8,
 chroma row slot k holds row 2k for k below 4 and row 2(k-4)+1 from 4. A
 field picture's macroblock row covers the matching field rows of two
-frame macroblock rows.
+frame macroblock rows, and the picture writes the row slots of its own
+parity only (luma slots 0 to 7 and chroma slots 0 to 3 for a top field).
 
 The motion store holds per macroblock the list 0 vectors of the 16 4x4
 blocks in luma4x4BlkIdx order (bytes 0 to 63, horizontal then vertical
@@ -368,6 +378,15 @@ intra and [1] field macroblock, and the list 0 and list 1 reference
 indices of each 8x8 block (bytes 140 to 143 and 144 to 147, 255 where the
 list is unused), which spatial direct needs for colZeroFlag. A concealed
 macroblock is stored as intra. Only H.264 reference pictures write it.
+
+In interlaced streams the entry is placed by the macroblock's position in
+the frame. The two macroblocks of an MBAFF pair in pair row y take
+macroblock rows 2y and 2y+1, and macroblock (x, y) of a field picture
+takes row 2y for a top field and 2y+1 for a bottom field, where the top
+and bottom field macroblock of an MBAFF field pair sit. The two fields of
+a frame therefore fill one motion store. A field macroblock (byte 136 [1]
+set) holds its vertical vectors in field samples, its reference bytes
+name fields and its reference indices count fields.
 
 The row scratch is the hardware's own working storage for the upper-row
 context and is written by H.264 and MPEG-4 pictures. Its contents are not
@@ -381,7 +400,10 @@ crop window (relative to its top-left corner) is at
 ``D_OUT_LUMA + Y*pitch + X``, and the chroma pair of chroma sample (X, Y)
 at ``D_OUT_CHROMA + Y*pitch + 2X`` (Cb, then Cr). The chroma plane has
 ``ceil(CROP_HEIGHT/2)`` rows of ``2*ceil(CROP_WIDTH/2)`` bytes. No byte
-outside the window's rows and columns is written. A monochrome picture writes 128 as
+outside the window's rows and columns is written. A field picture writes
+only the rows of its parity, luma row Y when CROP_Y + Y is even for a top
+field and odd for a bottom field, and chroma row Y likewise by
+CROP_Y/2 + Y, so the two fields of a frame complete one NV12 image. A monochrome picture writes 128 as
 its chroma. JPEG pictures are written in raster form only, semi-planar at
 their own sampling: the chroma rows hold interleaved Cb and Cr, with
 CROP_HEIGHT/2 rows for 4:2:0 and CROP_HEIGHT rows otherwise, and 2X

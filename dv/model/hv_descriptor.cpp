@@ -93,6 +93,7 @@ std::vector<uint8_t> descriptor_bytes(const PictureJob& j) {
   put32(d, 84, (uint32_t)j.out_chroma);
   put32(d, 88, (uint32_t)(j.out_chroma >> 32) & 0xff);
   put32(d, 92, j.out_pitch & 0xffff);
+  if (j.interlaced && !j.field()) put32(d, 112, (uint32_t)(j.poc_bottom - j.poc_top));
   return d;
 }
 
@@ -121,7 +122,7 @@ std::vector<uint8_t> scaling_table_bytes(const PictureJob& j) {
   return t;
 }
 
-std::vector<uint8_t> ref_table_bytes(const PictureJob&, const JobSlice& s) {
+std::vector<uint8_t> ref_table_bytes(const PictureJob& j, const JobSlice& s) {
   std::vector<uint8_t> t(REF_TABLE_BYTES, 0);
   for (int l = 0; l < 2; ++l)
     for (int i = 0; i < 32; ++i) {
@@ -130,6 +131,12 @@ std::vector<uint8_t> ref_table_bytes(const PictureJob&, const JobSlice& s) {
       size_t off = 256 * l + 8 * i;
       t[off] = (uint8_t)((e.dpb & 31) | ((e.parity == 2) << 5) | (e.long_term << 6) | (1 << 7));
       put32(t, off + 4, (uint32_t)e.poc);
+      if (j.interlaced && e.parity == 0) {
+        uint32_t delta = (uint32_t)(e.poc_bottom - e.poc_top);
+        t[off + 1] = (uint8_t)delta;
+        t[off + 2] = (uint8_t)(delta >> 8);
+        t[off + 3] = (uint8_t)(delta >> 16);
+      }
     }
   if (s.explicit_weights) {
     for (int l = 0; l < 2; ++l)
@@ -202,7 +209,8 @@ uint64_t serialise_job(PictureJob& job, MemImage& mem, uint64_t desc_addr, uint6
   return align16(a);
 }
 
-int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob& j, std::string& err, bool cabac) {
+int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob& j, std::string& err, bool cabac,
+             bool interlaced) {
   // descriptor
   j = PictureJob();
   uint32_t w[64];
@@ -241,7 +249,13 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
   j.out_chroma = w[21] | ((uint64_t)(w[22] & 0xff) << 32);
   j.out_pitch = w[23] & 0xffff;
   j.pic_mbs = j.width_mbs * j.height_mbs / (j.field() ? 2 : 1);
-  j.interlaced = j.structure != 0;
+  j.interlaced = sc.interlaced;
+  j.poc_top = j.poc_bottom = j.poc;
+  if (sc.interlaced && !j.field()) {
+    // PicOrderCnt of a frame is the smaller of its field order counts
+    int delta = (int32_t)w[28];
+    (delta >= 0 ? j.poc_bottom : j.poc_top) = j.poc + (delta >= 0 ? delta : -delta);
+  }
 
   // validation
   auto bad = [&](const char* why) {
@@ -309,6 +323,11 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
           r.long_term = (b >> 6) & 1;
           r.parity = j.field() ? (((b >> 5) & 1) ? 2 : 1) : 0;
           r.poc = (int32_t)rd32(m, ra + 4);
+          r.poc_top = r.poc_bottom = r.poc;
+          if (sc.interlaced && r.parity == 0) {
+            int delta = sext(m.read8(ra + 1) | (m.read8(ra + 2) << 8) | (m.read8(ra + 3) << 16), 24);
+            (delta >= 0 ? r.poc_bottom : r.poc_top) = r.poc + (delta >= 0 ? delta : -delta);
+          }
         }
       s.explicit_weights = (j.weighted_pred && s.slice_type == SLICE_P) ||
                            (j.weighted_bipred_idc == 1 && s.slice_type == SLICE_B);
@@ -342,7 +361,7 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
     err = "CABAC";
     return STATUS_UNSUPPORTED;
   }
-  if (j.structure != 0) {
+  if (j.structure != 0 && !interlaced) {
     err = "field or MBAFF structure";
     return STATUS_UNSUPPORTED;
   }
@@ -360,9 +379,12 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
 uint64_t dpb_buffer_bytes(int w, int h) { return 640ull * w * h + 512ull * w; }
 
 void write_tiled(const Frame& f, int width_mbs, int height_mbs, int stream_w, int stream_h, bool interlaced,
-                 MemImage& mem, uint64_t base) {
+                 MemImage& mem, uint64_t base, int parity) {
   uint64_t N = (uint64_t)stream_w * stream_h;
   uint8_t buf[256];
+  // a field picture writes the row slots of its parity only
+  int luma_first = parity == 2 ? 8 : 0, luma_end = parity == 1 ? 8 : 16;
+  int chroma_first = luma_first / 2, chroma_end = luma_end / 2;
   for (int my = 0; my < height_mbs; ++my)
     for (int mx = 0; mx < width_mbs; ++mx) {
       uint64_t m = (uint64_t)my * width_mbs + mx;
@@ -370,7 +392,7 @@ void write_tiled(const Frame& f, int width_mbs, int height_mbs, int stream_w, in
         int row = interlaced ? (k < 8 ? 2 * k : 2 * (k - 8) + 1) : k;
         memcpy(buf + 16 * k, &f.y[(my * 16 + row) * f.width + mx * 16], 16);
       }
-      mem.write(base + 256 * m, buf, 256);
+      mem.write(base + 256 * m + 16 * luma_first, buf + 16 * luma_first, 16 * (luma_end - luma_first));
       for (int k = 0; k < 8; ++k) {
         int row = interlaced ? (k < 4 ? 2 * k : 2 * (k - 4) + 1) : k;
         for (int x = 0; x < 8; ++x) {
@@ -378,18 +400,22 @@ void write_tiled(const Frame& f, int width_mbs, int height_mbs, int stream_w, in
           buf[16 * k + 2 * x + 1] = f.cr[(my * 8 + row) * f.cwidth + mx * 8 + x];
         }
       }
-      mem.write(base + 256 * N + 128 * m, buf, 128);
+      mem.write(base + 256 * N + 128 * m + 16 * chroma_first, buf + 16 * chroma_first, 16 * (chroma_end - chroma_first));
     }
 }
 
 void write_nv12(const Frame& f, int cx, int cy, int cw, int chh, uint32_t pitch, MemImage& mem, uint64_t luma,
-                uint64_t chroma) {
-  for (int y = 0; y < chh; ++y) mem.write(luma + (uint64_t)y * pitch, &f.y[(cy + y) * f.width + cx], cw);
+                uint64_t chroma, int parity) {
+  // a field picture writes the frame rows of its parity only
+  auto skip_row = [&](int frame_row) { return parity != 0 && (frame_row & 1) != parity - 1; };
+  for (int y = 0; y < chh; ++y)
+    if (!skip_row(cy + y)) mem.write(luma + (uint64_t)y * pitch, &f.y[(cy + y) * f.width + cx], cw);
 
   // odd crop sizes round the chroma plane up
   int chroma_width = (cw + 1) / 2, chroma_height = (chh + 1) / 2;
   std::vector<uint8_t> row(2 * chroma_width);
   for (int y = 0; y < chroma_height; ++y) {
+    if (skip_row(cy / 2 + y)) continue;
     for (int x = 0; x < chroma_width; ++x) {
       row[2 * x] = f.cb[(cy / 2 + y) * f.cwidth + cx / 2 + x];
       row[2 * x + 1] = f.cr[(cy / 2 + y) * f.cwidth + cx / 2 + x];
@@ -403,7 +429,7 @@ Completion hw_decode_picture(H264Model& model, const MemReader& mem, uint64_t de
   Completion c;
   PictureJob job;
   std::string err;
-  int st = read_job(mem, desc_addr, sc, job, err, model.options.hw_cabac);
+  int st = read_job(mem, desc_addr, sc, job, err, model.options.hw_cabac, model.options.hw_interlaced);
   c.mbs = job.field() ? job.width_mbs * job.height_mbs / 2 : job.width_mbs * job.height_mbs;
   if (job_out) *job_out = job;
   if (st != STATUS_OK) {
@@ -424,10 +450,10 @@ Completion hw_decode_picture(H264Model& model, const MemReader& mem, uint64_t de
     const Frame& f = model.dpb(job.target_dpb);
     if (sc.out_fmt == 1)
       write_nv12(f, job.crop_x, job.crop_y, job.crop_width, job.crop_height, job.out_pitch, *out, job.out_luma,
-                 job.out_chroma);
+                 job.out_chroma, job.structure == PIC_TOP || job.structure == PIC_BOTTOM ? job.structure : 0);
     if (oc && oc->write_dpb && (sc.out_fmt == 0 || job.reference))
       write_tiled(f, job.width_mbs, job.height_mbs, sc.width_mbs, sc.height_mbs, sc.interlaced, *out,
-                  oc->dpb_base[job.target_dpb]);
+                  oc->dpb_base[job.target_dpb], job.field() ? job.structure : 0);
   }
   return c;
 }

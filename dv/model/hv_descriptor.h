@@ -74,9 +74,10 @@ uint64_t serialise_job(PictureJob& job, MemImage& mem, uint64_t desc_addr, uint6
 
 // Returns STATUS_OK, STATUS_DESC_ERROR or STATUS_UNSUPPORTED with the reason
 // in err. The job is filled as far as it could be read. A CABAC descriptor
-// is UNSUPPORTED unless cabac is set.
+// is UNSUPPORTED unless cabac is set, and a field or MBAFF descriptor unless
+// interlaced is set.
 int read_job(const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc, PictureJob& job, std::string& err,
-             bool cabac = false);
+             bool cabac = false, bool interlaced = false);
 
 struct Completion {
   uint32_t seq = 0;
@@ -99,10 +100,11 @@ Completion hw_decode_picture(H264Model& model, const MemReader& mem, uint64_t de
 
 // The picture's own width gives the macroblock index, the stream size the
 // plane offsets.
+// parity 1 or 2 writes the rows of a top or bottom field picture only.
 void write_tiled(const struct Frame& f, int width_mbs, int height_mbs, int stream_w, int stream_h, bool interlaced,
-                 MemImage& mem, uint64_t base);
+                 MemImage& mem, uint64_t base, int parity = 0);
 void write_nv12(const struct Frame& f, int crop_x, int crop_y, int crop_w, int crop_h, uint32_t pitch, MemImage& mem,
-                uint64_t luma, uint64_t chroma);
+                uint64_t luma, uint64_t chroma, int parity = 0);
 uint64_t dpb_buffer_bytes(int stream_w, int stream_h);
 
 }  // namespace hv

@@ -111,6 +111,8 @@ struct ModelOptions {
   bool inter_slices = false;
   // true lets hw_decode_picture decode CABAC descriptors instead of completing them with UNSUPPORTED
   bool hw_cabac = false;
+  // true lets hw_decode_picture decode field and MBAFF descriptors instead of completing them with UNSUPPORTED
+  bool hw_interlaced = false;
 };
 
 // motion store of one macroblock, as a DPB buffer holds it

@@ -9,6 +9,69 @@
 
 using namespace hv;
 
+// Rows that the picture must not write hold this value before the call.
+static const uint8_t kMarker = 0xa5;
+
+// Checks the NV12 output and the tiled DPB buffer that hw_decode_picture
+// wrote for one picture against the model's DPB frame. Returns the first
+// difference, or an empty string.
+static std::string check_hw_view(const PictureJob& job, const Frame& f, const MemImage& view, uint64_t nv12_luma,
+                                 uint64_t nv12_chroma, uint64_t tiled) {
+  char b[160];
+  int parity = job.field() ? job.structure : 0;
+  auto written = [&](int frame_row) { return parity == 0 || (frame_row & 1) == parity - 1; };
+  for (int y = 0; y < job.crop_height; ++y)
+    for (int x = 0; x < job.crop_width; ++x) {
+      int r = job.crop_y + y;
+      int want = written(r) ? f.y[r * f.width + job.crop_x + x] : kMarker;
+      if (view.read8(nv12_luma + (uint64_t)y * job.out_pitch + x) != want) {
+        snprintf(b, sizeof b, "NV12 luma (%d,%d)", x, y);
+        return b;
+      }
+    }
+  for (int y = 0; y < (job.crop_height + 1) / 2; ++y)
+    for (int x = 0; x < (job.crop_width + 1) / 2; ++x) {
+      int r = job.crop_y / 2 + y;
+      for (int c = 0; c < 2; ++c) {
+        int want = written(r) ? (c ? f.cr : f.cb)[r * f.cwidth + job.crop_x / 2 + x] : kMarker;
+        if (view.read8(nv12_chroma + (uint64_t)y * job.out_pitch + 2 * x + c) != want) {
+          snprintf(b, sizeof b, "NV12 chroma (%d,%d)", x, y);
+          return b;
+        }
+      }
+    }
+  if (!job.reference) return "";
+
+  // field-separated rows, luma slot k below 8 holds frame row 2k and from 8 on row 2(k-8)+1
+  const uint64_t n = (uint64_t)job.width_mbs * job.height_mbs;
+  for (int my = 0; my < job.height_mbs; ++my)
+    for (int mx = 0; mx < job.width_mbs; ++mx) {
+      uint64_t m = (uint64_t)my * job.width_mbs + mx;
+      for (int k = 0; k < 16; ++k) {
+        int row = job.interlaced ? (k < 8 ? 2 * k : 2 * (k - 8) + 1) : k;
+        for (int x = 0; x < 16; ++x) {
+          int want = written(row) ? f.y[(my * 16 + row) * f.width + mx * 16 + x] : kMarker;
+          if (view.read8(tiled + 256 * m + 16 * k + x) != want) {
+            snprintf(b, sizeof b, "tiled luma of macroblock %llu, slot %d", (unsigned long long)m, k);
+            return b;
+          }
+        }
+      }
+      for (int k = 0; k < 8; ++k) {
+        int row = job.interlaced ? (k < 4 ? 2 * k : 2 * (k - 4) + 1) : k;
+        for (int x = 0; x < 16; ++x) {
+          const std::vector<uint8_t>& plane = x & 1 ? f.cr : f.cb;
+          int want = written(row) ? plane[(my * 8 + row) * f.cwidth + mx * 8 + x / 2] : kMarker;
+          if (view.read8(tiled + 256 * n + 128 * m + 16 * k + x) != want) {
+            snprintf(b, sizeof b, "tiled chroma of macroblock %llu, slot %d", (unsigned long long)m, k);
+            return b;
+          }
+        }
+      }
+    }
+  return "";
+}
+
 static bool read_file(const char* path, std::vector<uint8_t>& out) {
   FILE* f = fopen(path, "rb");
   if (!f) return false;
@@ -20,7 +83,7 @@ static bool read_file(const char* path, std::vector<uint8_t>& out) {
 }
 
 int main(int argc, char** argv) {
-  bool verbose = false, jobs = false, direct = false;
+  bool verbose = false, jobs = false, direct = false, hw_view = false;
   const char* mb_dump = nullptr;
   std::vector<const char*> pos;
   for (int i = 1; i < argc; ++i) {
@@ -30,13 +93,15 @@ int main(int argc, char** argv) {
       jobs = true;
     else if (!strcmp(argv[i], "--direct"))
       direct = true;
+    else if (!strcmp(argv[i], "--hw-view"))
+      hw_view = true;
     else if (!strcmp(argv[i], "--mb-dump") && i + 1 < argc)
       mb_dump = argv[++i];
     else
       pos.push_back(argv[i]);
   }
   if (pos.size() != 2) {
-    fprintf(stderr, "usage: hv_model [-v] [-j] [--direct] [--mb-dump file] in.264 out.yuv\n");
+    fprintf(stderr, "usage: hv_model [-v] [-j] [--direct] [--hw-view] [--mb-dump file] in.264 out.yuv\n");
     return 2;
   }
   std::vector<uint8_t> data;
@@ -56,6 +121,7 @@ int main(int argc, char** argv) {
   H264Model model;
   model.options.inter_slices = true;
   model.options.hw_cabac = true;
+  model.options.hw_interlaced = true;
   FILE* dump = nullptr;
   if (mb_dump) {
     dump = fopen(mb_dump, "w");
@@ -84,11 +150,38 @@ int main(int argc, char** argv) {
         if (!use_direct) {
           MemImage tables;
           const uint64_t desc_addr = 0x8000000000ull - 0x1000000ull;  // top of the 40-bit space
+          const uint64_t nv12_luma = 0x100000000ull, nv12_chroma = 0x200000000ull, tiled = 0x300000000ull;
+          if (hw_view) {
+            ev.job.out_luma = nv12_luma;
+            ev.job.out_chroma = nv12_chroma;
+            ev.job.out_pitch = (uint32_t)((ev.job.crop_width + 15) & ~15);
+          }
           uint64_t end = serialise_job(ev.job, tables, desc_addr, desc_addr + DESC_BYTES);
           LayeredMem lm(mem, tables, desc_addr, end);
           StreamConfig sc;
           sc.interlaced = ev.job.interlaced;
-          c = hw_decode_picture(model, lm, desc_addr, sc);
+          MemImage view;
+          OutputConfig oc;
+          if (hw_view) {
+            sc.out_fmt = 1;
+            sc.width_mbs = ev.job.width_mbs;
+            sc.height_mbs = ev.job.height_mbs;
+            oc.write_dpb = true;
+            oc.dpb_base[ev.job.target_dpb] = tiled;
+            std::vector<uint8_t> fill(dpb_buffer_bytes(sc.width_mbs, sc.height_mbs), kMarker);
+            view.write(tiled, fill.data(), fill.size());
+            fill.assign((size_t)ev.job.out_pitch * ev.job.crop_height, kMarker);
+            view.write(nv12_luma, fill.data(), fill.size());
+            view.write(nv12_chroma, fill.data(), fill.size() / 2 + ev.job.out_pitch);
+          }
+          c = hw_decode_picture(model, lm, desc_addr, sc, hw_view ? &view : nullptr, hw_view ? &oc : nullptr);
+          if (hw_view && (c.status == STATUS_OK || c.status == STATUS_CONCEALED)) {
+            std::string diff = check_hw_view(ev.job, model.dpb(ev.job.target_dpb), view, nv12_luma, nv12_chroma, tiled);
+            if (!diff.empty()) {
+              fprintf(stderr, "picture %u: hardware view differs at %s\n", ev.job.seq, diff.c_str());
+              ++errors;
+            }
+          }
           if (c.status == STATUS_UNSUPPORTED || c.status == STATUS_DESC_ERROR) {
             if (c.status == STATUS_DESC_ERROR || c.concealed == 0) {
               fprintf(stderr, "picture %u: hardware status %d (%s), decoding the job directly\n", ev.job.seq, c.status,

@@ -69,6 +69,14 @@ int main(int argc, char** argv) {
         bool cabac_supported = a.structure == PIC_FRAME && a.chroma <= 1 && !a.transform_bypass;
         int cabac_expect = desc_error ? STATUS_DESC_ERROR : cabac_supported ? STATUS_OK : STATUS_UNSUPPORTED;
         check(cabac_st == cabac_expect, path, s, "read_job status with CABAC " + std::to_string(cabac_st) + " " + cabac_err);
+
+        // status with field and MBAFF decoding enabled as well
+        PictureJob f;
+        std::string field_err;
+        int field_st = read_job(img, desc, sc, f, field_err, true, true);
+        bool field_supported = a.chroma <= 1 && !a.transform_bypass;
+        int field_expect = desc_error ? STATUS_DESC_ERROR : field_supported ? STATUS_OK : STATUS_UNSUPPORTED;
+        check(field_st == field_expect, path, s, "read_job status with interlaced decoding " + std::to_string(field_st));
         if (desc_error) {
           ++desc_errors;
           continue;
@@ -89,6 +97,8 @@ int main(int argc, char** argv) {
               path, s, "crop");
         check(a.cb_qp_offset == b.cb_qp_offset && a.cr_qp_offset == b.cr_qp_offset, path, s, "qp offsets");
         check(a.poc == b.poc, path, s, "D_POC");
+        if (a.interlaced && !a.field())
+          check(a.poc_top == b.poc_top && a.poc_bottom == b.poc_bottom, path, s, "field order counts of a frame");
         check(a.bs_addr == b.bs_addr && a.bs_len == b.bs_len, path, s, "D_BS");
 
         // D_BS runs from the first slice NAL unit to the end of the last
@@ -127,6 +137,8 @@ int main(int argc, char** argv) {
               const RefEntry& q = y.ref_list[l][i];
               bool ok = p.valid == q.valid &&
                         (!p.valid || (p.dpb == q.dpb && p.parity == q.parity && p.long_term == q.long_term && p.poc == q.poc));
+              if (a.interlaced && p.parity == 0)
+                ok = ok && p.poc_top == q.poc_top && p.poc_bottom == q.poc_bottom;
               check(ok, path, s, w + "RefPicList" + std::to_string(l) + "[" + std::to_string(i) + "]");
               check(p.valid, path, s, w + "RefPicList" + std::to_string(l) + "[" + std::to_string(i) + "] is empty");
             }

@@ -36,10 +36,11 @@ follow the Interface Specification, sections "Decoding" and "Errors and
 concealment". With the default options a P or B slice entry is concealed
 and marks the picture UNSUPPORTED, as the current build does. With
 `inter_slices` set, which `hv_model` does, CAVLC and CABAC P and B slices
-of frame pictures are decoded as described under "Inter prediction". After the loop filter the picture is
-stored in the model's own copy of the DPB buffer named by TARGET_DPB, and
-the motion of a reference frame picture in the model's copy of its motion
-store.
+are decoded as described under "Inter prediction", and MBAFF frames and
+field pictures as described under "Interlaced pictures". After the loop
+filter the picture is stored in the model's own copy of the DPB buffer
+named by TARGET_DPB, and the motion of a reference picture in the model's
+copy of its motion store.
 
 ## Inter prediction
 
@@ -92,14 +93,79 @@ macroblocks bS is 2 when either 4x4 luma block (the 8x8 block with the 8x8
 transform) has non-zero coefficients, and 1 when the blocks use different
 reference pictures (compared by DPB buffer, whichever list names them) or a
 different number of vectors, or when matching vectors differ by 4 or more in
-quarter samples. Mixed frame and field edges are not modelled.
+quarter samples (2 in the field macroblocks of field pictures and MBAFF
+frames, whose vertical vectors are in field samples).
 
-The motion store of a reference frame picture is kept per DPB buffer as
+The motion store of a reference picture is kept per DPB buffer as
 `MbMotion`, with the layout of the Interface Specification, section "Buffers
-in memory". Vectors are stored per luma4x4BlkIdx, and a concealed
+in memory", indexed by macroblock position in the frame. Vectors are stored per luma4x4BlkIdx, and a concealed
 macroblock is stored as intra. `motion_store_bytes` writes the 148 defined
 bytes of a macroblock, including the reference indices of each 8x8 block
 that the colZeroFlag of spatial direct needs.
+
+## Interlaced pictures
+
+MBAFF frames and field pictures use the frame and field parts of the
+decoder above with the rules of ITU-T H.264 for interlaced video. Both are
+decoded through their descriptors when `ModelOptions::hw_interlaced` is
+set, which `hv_model` does.
+
+In an MBAFF frame the macroblock address runs over pairs, and a record's
+`mb_x` and `mb_y` give the pair column and twice the pair row, plus 1 for
+the bottom macroblock. `field` holds mb_field_decoding_flag. `luma_row` and
+`chroma_row` map a macroblock row to its picture row, which interleaves
+for a field macroblock. Every neighbour is found through clause 6.4.12.2
+(`mbaff_locate`), so nC, the ctxIdxInc of every CABAC element, intra
+prediction modes and samples and vector prediction follow the frame or
+field structure of each pair. Intra samples are read one at a time through
+`luma_at` and `chroma_at`.
+
+| Rule | Where it applies |
+| --- | --- |
+| mb_field_decoding_flag of a pair that codes none is inferred from the left pair, then the upper pair, of the same slice | skipped pairs, and the skip flags read before the flag |
+| a skipped top macroblock takes the flag that the bottom macroblock codes | CAVLC reads the flag ahead, CABAC the bottom skip flag and the flag |
+| end_of_slice_flag follows the bottom macroblock of each pair only | CABAC |
+| a field neighbour's vertical vector is doubled and its reference index halved for a frame macroblock, and the reverse for a field macroblock (the division truncates) | vector prediction, P_Skip, spatial direct |
+| a field neighbour's ref_idx counts as zero up to 1 for a frame macroblock, and a vertical mvd is scaled like a vector | CABAC ctxIdxInc |
+| block 2 of an I8x8 frame macroblock beside a field pair takes Intra4x4PredMode 3 of an I4x4 left neighbour's 8x8 block | Intra8x8PredMode |
+| field macroblocks use the field scans and the field contexts of the significance map | both entropy coders |
+
+A field macroblock of an MBAFF frame predicts from fields. Reference index
+i names list entry i/2, with the parity of the macroblock for even i and
+the other parity for odd i. The prediction reads a field view of the DPB
+frame (`reference_field`). The chroma vector is offset by 2 in eighth
+samples between fields of opposite parity (clause 8.4.1.4), explicit
+weights are taken for entry i/2, and implicit weights and temporal direct
+use field order counts. A field picture predicts from the fields that its
+lists name, with the same chroma offset.
+
+The co-located macroblock of the direct modes is found in the motion store
+of RefPicList1[0] by position. A frame macroblock over a field pair takes
+the field closer in order count (the bottom one on a tie) with Fld_To_Frm
+scaling, and a field macroblock over a frame pair takes the upper or lower
+frame macroblock by 8x8 row with Frm_To_Fld scaling. A field picture takes
+the field of RefPicList1[0] itself when that frame was decoded as field
+pictures, and otherwise the field macroblock of its own parity or the
+frame macroblocks as above. Temporal direct maps the co-located reference
+to the lowest list 0 index of the same field, of the same-parity field of
+a frame, or of the frame that holds a field.
+
+The loop filter of MBAFF frames (`deblock_mbaff`) filters every edge line
+by line, and the p macroblock of a line is the one that holds its p0
+sample. This covers left edges between frame and field pairs, whose bS and
+QP change from line to line. A frame macroblock at the top of its pair
+under a field pair filters its top edge twice, once per field. bS 4 is
+used on vertical macroblock edges, and on horizontal ones only between two
+frame macroblocks. On a mixed left edge the chroma line k of a frame
+macroblock takes the bS of luma line 4(k/2) + k%2, which has the same p
+macroblock, as ffmpeg does.
+
+`hw_decode_picture` reads the field order counts of MBAFF frames from
+D_FIELD_POC and from bytes 1 to 3 of each frame reference entry. A field
+picture writes only the row slots of its parity into the tiled DPB buffer
+and only the rows of its parity into NV12 output. The motion of a field
+picture is stored in frame row 2y + bottom_field_flag, so both fields of a
+frame fill one store, as the two macroblocks of an MBAFF field pair do.
 
 ## CABAC
 
@@ -113,9 +179,9 @@ inter fields, with `partition` 3 for B_Skip and B_Direct_16x16. The parser
 leaves `ref_idx` at -1 for a direct block, and `derive_motion` then fills in
 the derived index, which the ctxIdxInc of ref_idx does not read. Each inter
 macroblock is derived and predicted before the next one is parsed, as in
-CAVLC slices. In field pictures, and without `inter_slices`, an inter macroblock
-takes the samples of the co-located macroblock of the concealment reference
-(128 without one) and its picture is marked UNSUPPORTED.
+CAVLC slices. Without `inter_slices` an inter macroblock takes the samples
+of the co-located macroblock of the concealment reference (128 without one)
+and its picture is marked UNSUPPORTED.
 
 `hw_decode_picture` completes a CABAC descriptor with UNSUPPORTED, as the
 hardware build does, unless `ModelOptions::hw_cabac` is set. A testbench
@@ -125,7 +191,9 @@ through their descriptors.
 
 The ctxIdxInc of clause 9.3.3.1.1 reads the following state of the left
 and upper neighbours (A and B). Only the sum of the two absolute mvd
-values is compared, against 3 and 32, so each can be held saturated at 33.
+values is compared, against 3 and 32. In MBAFF frames the vertical value of
+a frame neighbour is halved for a field macroblock, so a value saturated for
+the sum must be held up to 66.
 
 | Syntax element | State of neighbour A and B |
 | --- | --- |
@@ -191,7 +259,8 @@ with chroma 128.
 | `-v` | prints the result of every picture, the output order and a summary |
 | `-j` | prints every picture job with its slices and reference lists |
 | `--direct` | decodes every picture from the job without the descriptor |
-| `--mb-dump file` | writes one line per macroblock with its syntax fields, and for P and B macroblocks the inter fields of `format_motion` |
+| `--mb-dump file` | writes one line per macroblock with its syntax fields, `field` for a field macroblock of an MBAFF frame, and for P and B macroblocks the inter fields of `format_motion` |
+| `--hw-view` | writes every picture decoded through its descriptor as NV12 output and into a tiled DPB buffer, both filled with 0xa5 before, and counts a picture as an error when a written row differs from the model's DPB frame or a row that the picture must not write was written |
 
 `hv_gen_pcm` mixes I_PCM, Intra16x16 and I_NxN macroblocks in two slices per
 picture. The I_PCM samples contain emulation prevention bytes, and each
@@ -302,6 +371,43 @@ except ctxIdx 70 to 72 (MBAFF) and ctxIdx 236 of cabac_init_idc 1 (a
 fifth level above 1 in an Intra16x16 DC block). The damage
 options act on CABAC slices as they do on CAVLC slices.
 
+`dv/model/run_field_clips.sh [list] [name-filter]` compares interlaced
+streams in the same way, with clips and logs in `build/model/field_clips/`.
+Every stream is decoded with `hv_model --hw-view`, and a clip passes only
+when the output equals ffmpeg's byte for byte, neither decoder reports an
+error or a warning and the hardware view of every picture is right.
+
+| List | Streams |
+| --- | --- |
+| `dv/tests/cases/mbaff_clips.txt` (default) | libx264 MBAFF clips (`-flags +ildct+ilme`) in CAVLC and CABAC, top and bottom field first, 48, 176 and 1920 wide |
+| `dv/tests/cases/field_clips.txt` | field pictures of `hv_fieldgen` |
+
+libx264 chooses field pairs only where the picture shows combing, so the
+MBAFF clips interlace a scrolling source (`interlace` filter at 50 frames
+per second), which gives a mix of frame and field pairs. libx264 writes no
+explicit weights in MBAFF streams ("interlace + weightp is not
+implemented") and no field pictures.
+
+`hv_fieldgen` (`dv/tb/hv_fieldgen.cpp`) writes CAVLC field pictures with
+random P and B macroblock syntax. It is built from the bit writer and code
+tables of `hv_streamgen`. Frames are coded in the order I0 P2 B1 P4 B3 and
+so on, every field a reference with the order count 4 times the display
+index plus 2 for the second field, and the second field of the first
+frame is a P field that refers to the first. Residual levels are few and
+small, because a conforming stream keeps every transform value within 16
+bits and ffmpeg wraps where the model saturates.
+
+| Option | Effect |
+| --- | --- |
+| `--size WxH` | picture size, whole macroblock pairs |
+| `--frames N`, `--refs N` | frames and max_num_ref_frames |
+| `--weights none\|explicit\|implicit` | weighted_pred_flag and weighted_bipred_idc |
+| `--direct spatial\|temporal\|random` | direct_spatial_mv_pred_flag of every B field |
+| `--bottom-first` | the bottom field of every frame is coded first |
+| `--reorder` | list 1 of every B field starts with the other-parity field of the previous frame, so co-located fields of both parities occur |
+| `--skip-pct P`, `--intra-pct P`, `--far-pct P` | shares of skipped, intra and far vector differences |
+| `--deblock 0\|1\|2` | disable_deblocking_filter_idc of every slice (random by default) |
+
 ## Library interface
 
 A testbench links `libhv_model.a` and includes `hv_driver.h`, `hv_model.h`
@@ -376,6 +482,7 @@ values serve as diagnostics.
 | `epb_state_from_memory` | true | false starts every slice with no zero bytes counted toward an emulation prevention byte |
 | `inter_slices` | false | true decodes P and B slices of frame pictures instead of concealing them |
 | `hw_cabac` | false | true lets `hw_decode_picture` decode CABAC descriptors |
+| `hw_interlaced` | false | true lets `hw_decode_picture` decode field and MBAFF descriptors |
 
 ## Files
 
@@ -391,12 +498,13 @@ values serve as diagnostics.
 | `hv_inter_pred.h`, `hv_inter_pred.cpp` | interpolation and weighted prediction |
 | `hv_cabac.h`, `hv_cabac.cpp` | CABAC engine, context tables and `hv_cabac_selftest` |
 | `hv_model_cabac.cpp` | CABAC slice data |
+| `hv_model_mbaff.cpp` | MBAFF neighbours, inferred field flag, field views of references and the MBAFF loop filter |
 | `hv_descriptor.h`, `hv_descriptor.cpp` | memory formats, `read_job`, `hw_decode_picture` and output writers |
 | `hv_model_main.cpp` | `hv_model` |
 | `hv_gen_pcm.cpp` | `hv_gen_pcm` |
 | `hv_model_selftest.cpp` | `hv_model_selftest` |
 | `hv_inter_pred_selftest.cpp` | `hv_inter_pred_selftest` |
-| `build.sh`, `run_intra_clips.sh`, `run_inter_clips.sh`, `run_cabac_clips.sh` | build and clip comparisons |
+| `build.sh`, `run_intra_clips.sh`, `run_inter_clips.sh`, `run_cabac_clips.sh`, `run_field_clips.sh` | build and clip comparisons |
 | `compare_mb_types.awk` | macroblock types of `hv_model` against `ffmpeg -debug mb_type` |
 
 ## Coverage
@@ -418,6 +526,17 @@ explicit and implicit weighted prediction and vectors far outside the
 picture. Every clip of the four inter lists and of `cabac_pb_clips.txt`
 matches ffmpeg byte for byte (in luma only for the monochrome streams).
 
-P and B field pictures, MBAFF, 4:2:2 and 4:4:4 and bit depths above 8 are
-not modelled. Of the parse stage's cycle limit per macroblock only the bin
+With `inter_slices` the model also decodes MBAFF frames and field pictures.
+Every clip of `mbaff_clips.txt` (CAVLC and CABAC I, P and B slices, skipped
+pairs, both direct modes, implicit weights, several slices, both field
+orders) and of `field_clips.txt` (CAVLC P and B fields, both field orders,
+explicit and implicit weights, both direct modes with co-located fields of
+either parity) matches ffmpeg, with the hardware view checked. Explicit
+weights in MBAFF frames, CABAC field pictures, streams that switch between
+frame, MBAFF and field pictures (co-located pictures of another structure)
+and constrained_intra_pred_flag in MBAFF frames are implemented but no
+stream checks them. Concealed macroblocks of MBAFF frames are placed as
+frame macroblocks.
+
+4:2:2 and 4:4:4 and bit depths above 8 are not modelled. Of the parse stage's cycle limit per macroblock only the bin
 count of CABAC macroblocks is checked.
