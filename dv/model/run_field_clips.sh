@@ -21,7 +21,8 @@ fi
 "$here/build.sh" >/dev/null || exit 1
 cd "$root" || exit 1
 writer=$out/hv_fieldgen
-${CXX:-g++} -std=c++17 -O2 -Idv/model dv/tb/hv_fieldgen.cpp dv/model/hv_tables.cpp dv/model/hv_cabac.cpp -o "$writer" || exit 1
+${CXX:-g++} -std=c++17 -O2 -Idv/model dv/tb/hv_fieldgen.cpp dv/model/hv_tables.cpp dv/model/hv_cabac.cpp dv/model/hv_syntax.cpp \
+  -o "$writer" || exit 1
 
 # output frame, macroblock pair and row parity of the first differing byte
 first_difference() {

@@ -2,6 +2,7 @@
 // which is compiled into this program with its own main renamed.
 #define main hv_streamgen_main
 #include "hv_streamgen.cpp"
+#include "hv_syntax.h"
 #undef main
 
 namespace {
@@ -21,6 +22,7 @@ struct FieldOptions {
   int far_pct = 5;
   int deblock = -1;
   bool reorder = false;
+  std::string add_weights;
 };
 
 [[noreturn]] void field_usage(const char* why) {
@@ -29,7 +31,8 @@ struct FieldOptions {
           "usage: hv_fieldgen --out FILE [--seed N] [--size WxH] [--frames N] [--refs N]\n"
           "                   [--weights none|explicit|implicit] [--direct spatial|temporal|random]\n"
           "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--deblock 0|1|2]\n"
-          "                   [--reorder]\n",
+          "                   [--reorder]\n"
+          "       hv_fieldgen --out FILE --add-weights IN [--seed N]\n",
           why);
   exit(2);
 }
@@ -79,10 +82,11 @@ class FieldWriter {
   int chroma_qp_offset_ = 0;
 };
 
-void FieldWriter::nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp) {
+// start code, NAL header byte and the RBSP with emulation prevention
+void put_nal(std::vector<uint8_t>& out, int header, const std::vector<uint8_t>& rbsp) {
   static const uint8_t start[4] = {0, 0, 0, 1};
   out.insert(out.end(), start, start + 4);
-  out.push_back(static_cast<uint8_t>((ref_idc << 5) | type));
+  out.push_back(static_cast<uint8_t>(header));
   int zeros = 0;
   for (uint8_t b : rbsp) {
     if (zeros >= 2 && b <= 3) {
@@ -92,6 +96,10 @@ void FieldWriter::nal(std::vector<uint8_t>& out, int ref_idc, int type, const st
     out.push_back(b);
     zeros = b == 0 ? zeros + 1 : 0;
   }
+}
+
+void FieldWriter::nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp) {
+  put_nal(out, (ref_idc << 5) | type, rbsp);
 }
 
 std::vector<uint8_t> FieldWriter::sps() {
@@ -489,6 +497,220 @@ std::vector<uint8_t> FieldWriter::run() {
   return out;
 }
 
+
+// Rewrites a stream so that its P and B slices carry explicit weights. The
+// picture parameter sets get weighted_pred_flag 1 and weighted_bipred_idc 1,
+// every P and B slice header a random pred_weight_table, and the slice data
+// is copied unchanged, so the stream stays decodable while the pictures
+// drift from what the encoder reconstructed.
+class WeightInjector {
+ public:
+  explicit WeightInjector(uint64_t seed) : rng_(seed) {}
+  bool run(const std::vector<uint8_t>& in, std::vector<uint8_t>& out, std::string& err);
+
+ private:
+  int rnd(int lo, int hi) { return lo + static_cast<int>(rng_() % static_cast<uint64_t>(hi - lo + 1)); }
+  std::vector<uint8_t> pps(hv::BitReader& br);
+  bool slice(hv::BitReader& br, const hv::NalUnit& nal, std::vector<uint8_t>& rbsp, std::string& err);
+
+  std::mt19937_64 rng_;
+  hv::Sps sps_[32];
+  hv::Pps pps_[256];
+};
+
+// the rest of a unit up to its rbsp_stop_one_bit, then the trailing bits
+void copy_to_stop(hv::BitReader& br, BitWriter& bw) {
+  std::vector<int> bits;
+  while (br.bits_left_raw() > 0) bits.push_back(static_cast<int>(br.u1()));
+  while (!bits.empty() && bits.back() == 0) bits.pop_back();
+  if (!bits.empty()) bits.pop_back();
+  for (int b : bits) bw.bit(b);
+  bw.trailing();
+}
+
+std::vector<uint8_t> WeightInjector::pps(hv::BitReader& br) {
+  BitWriter bw;
+  bw.ue(br.ue());
+  bw.ue(br.ue());
+  bw.u(1, br.u1());
+  bw.u(1, br.u1());
+  bw.ue(br.ue());  // num_slice_groups_minus1, 0 in the streams this is used on
+  bw.ue(br.ue());
+  bw.ue(br.ue());
+  br.u(3);
+  bw.u(1, 1);
+  bw.u(2, 1);
+  copy_to_stop(br, bw);
+  return bw.bytes();
+}
+
+bool WeightInjector::slice(hv::BitReader& br, const hv::NalUnit& nal, std::vector<uint8_t>& rbsp, std::string& err) {
+  BitWriter bw;
+  auto cu = [&](int n) {
+    uint32_t v = n ? br.u(n) : 0;
+    if (n) bw.u(n, v);
+    return v;
+  };
+  auto cue = [&]() {
+    uint32_t v = br.ue();
+    bw.ue(v);
+    return v;
+  };
+  auto cse = [&]() {
+    int v = br.se();
+    bw.se(v);
+    return v;
+  };
+
+  cue();
+  int type = static_cast<int>(cue()) % 5;
+  int pps_id = static_cast<int>(cue());
+  if (pps_id > 255 || !pps_[pps_id].valid || !sps_[pps_[pps_id].seq_parameter_set_id].valid) {
+    err = "slice without parameter sets";
+    return false;
+  }
+  const hv::Pps& p = pps_[pps_id];
+  const hv::Sps& s = sps_[p.seq_parameter_set_id];
+  if (s.separate_colour_plane_flag) cu(2);
+  cu(s.log2_max_frame_num_minus4 + 4);
+  bool field = false;
+  if (!s.frame_mbs_only_flag && cu(1)) {
+    field = true;
+    cu(1);
+  }
+  if (nal.nal_unit_type == 5) cue();
+  if (s.pic_order_cnt_type == 0) {
+    cu(s.log2_max_pic_order_cnt_lsb_minus4 + 4);
+    if (p.bottom_field_pic_order_in_frame_present_flag && !field) cse();
+  }
+  if (s.pic_order_cnt_type == 1 && !s.delta_pic_order_always_zero_flag) {
+    cse();
+    if (p.bottom_field_pic_order_in_frame_present_flag && !field) cse();
+  }
+  if (p.redundant_pic_cnt_present_flag) cue();
+  if (type == 1) cu(1);
+  int num_ref[2] = {p.num_ref_idx_l0_default_active_minus1 + 1, p.num_ref_idx_l1_default_active_minus1 + 1};
+  if ((type == 0 || type == 1) && cu(1)) {
+    num_ref[0] = static_cast<int>(cue()) + 1;
+    if (type == 1) num_ref[1] = static_cast<int>(cue()) + 1;
+  }
+  if (type == 0 || type == 1)
+    for (int l = 0; l < (type == 1 ? 2 : 1); ++l)
+      if (cu(1))
+        for (;;) {
+          uint32_t idc = cue();
+          if (idc == 3) break;
+          if (idc > 3 || br.overrun()) {
+            err = "ref_pic_list_modification malformed";
+            return false;
+          }
+          cue();
+        }
+
+  // pred_weight_table, bi-predicted weights kept within [-64, 64]
+  if (type == 0 || type == 1) {
+    bool b = type == 1;
+    bool chroma = s.ChromaArrayType() != 0;
+    int luma_denom = rnd(0, b ? 6 : 7), chroma_denom = rnd(0, b ? 6 : 7);
+    auto weight = [&](int denom) {
+      int lo = -(1 << denom), hi = 2 << denom;
+      if (b) lo = std::max(lo, -64), hi = std::min(hi, 64);
+      return std::min(127, rnd(lo, hi));
+    };
+    bw.ue(static_cast<uint32_t>(luma_denom));
+    if (chroma) bw.ue(static_cast<uint32_t>(chroma_denom));
+    for (int l = 0; l < (b ? 2 : 1); ++l)
+      for (int i = 0; i < num_ref[l]; ++i) {
+        bool luma_flag = rnd(0, 9) < 7;
+        bw.u(1, luma_flag);
+        if (luma_flag) {
+          bw.se(weight(luma_denom));
+          bw.se(rnd(-20, 20));
+        }
+        if (!chroma) continue;
+        bool chroma_flag = rnd(0, 9) < 6;
+        bw.u(1, chroma_flag);
+        if (chroma_flag)
+          for (int c = 0; c < 2; ++c) {
+            bw.se(weight(chroma_denom));
+            bw.se(rnd(-20, 20));
+          }
+      }
+  }
+
+  // dec_ref_pic_marking, cabac_init_idc, slice_qp_delta and the loop filter
+  if (nal.nal_ref_idc) {
+    if (nal.nal_unit_type == 5) {
+      cu(2);
+    } else if (cu(1)) {
+      for (;;) {
+        uint32_t op = cue();
+        if (op == 0) break;
+        if (op > 6 || br.overrun()) {
+          err = "dec_ref_pic_marking malformed";
+          return false;
+        }
+        if (op == 1 || op == 3) cue();
+        if (op == 2) cue();
+        if (op == 3 || op == 6) cue();
+        if (op == 4) cue();
+      }
+    }
+  }
+  if (p.entropy_coding_mode_flag && type != 2) cue();
+  cse();
+  if (p.deblocking_filter_control_present_flag && cue() != 1) {
+    cse();
+    cse();
+  }
+
+  // slice data, realigned for CABAC
+  if (!p.entropy_coding_mode_flag) {
+    copy_to_stop(br, bw);
+  } else {
+    while (!br.byte_aligned()) br.u1();
+    while (!bw.aligned()) bw.bit(1);
+    while (br.bits_left_raw() > 0) bw.u(8, br.u(8));
+  }
+  if (br.overrun()) {
+    err = "slice ends inside its header";
+    return false;
+  }
+  rbsp = bw.bytes();
+  return true;
+}
+
+bool WeightInjector::run(const std::vector<uint8_t>& in, std::vector<uint8_t>& out, std::string& err) {
+  hv::SpanMem mem(in.data(), in.size());
+  for (const hv::NalUnit& nal : hv::split_annexb(in.data(), in.size(), 0)) {
+    hv::BitReader br(&mem, nal.addr + nal.header_bytes, nal.addr + nal.size);
+    int header = in[nal.addr];
+    if (nal.nal_unit_type == 8) {
+      hv::BitReader parse = br;
+      hv::Pps p;
+      if (!hv::parse_pps(parse, sps_, p, err)) return false;
+      pps_[p.pic_parameter_set_id] = p;
+      put_nal(out, header, pps(br));
+      continue;
+    }
+    if (nal.nal_unit_type == 1 || nal.nal_unit_type == 5) {
+      std::vector<uint8_t> rbsp;
+      if (!slice(br, nal, rbsp, err)) return false;
+      put_nal(out, header, rbsp);
+      continue;
+    }
+    if (nal.nal_unit_type == 7) {
+      hv::Sps s;
+      if (!hv::parse_sps(br, s, err)) return false;
+      sps_[s.seq_parameter_set_id] = s;
+    }
+    static const uint8_t start[4] = {0, 0, 0, 1};
+    out.insert(out.end(), start, start + 4);
+    out.insert(out.end(), in.begin() + nal.addr, in.begin() + nal.addr + nal.size);
+  }
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -514,16 +736,38 @@ int main(int argc, char** argv) {
     else if (a == "--far-pct") o.far_pct = atoi(value().c_str());
     else if (a == "--deblock") o.deblock = atoi(value().c_str());
     else if (a == "--reorder") o.reorder = true;
+    else if (a == "--add-weights") o.add_weights = value();
     else field_usage(("unknown option " + a).c_str());
   }
   if (o.out.empty()) field_usage("no --out given");
+  std::vector<uint8_t> bytes;
+  if (!o.add_weights.empty()) {
+    FILE* in = fopen(o.add_weights.c_str(), "rb");
+    if (!in) {
+      fprintf(stderr, "cannot read %s\n", o.add_weights.c_str());
+      return 1;
+    }
+    std::vector<uint8_t> data;
+    uint8_t buf[65536];
+    size_t n;
+    while ((n = fread(buf, 1, sizeof buf, in)) > 0) data.insert(data.end(), buf, buf + n);
+    fclose(in);
+    WeightInjector w(o.seed);
+    std::string err;
+    if (!w.run(data, bytes, err)) {
+      fprintf(stderr, "%s: %s\n", o.add_weights.c_str(), err.c_str());
+      return 1;
+    }
+  }
   if (o.width < 48 || o.width % 16 || o.height < 64 || o.height % 32) field_usage("--size wants whole macroblock pairs");
   if (o.refs < 1 || o.refs > 15) field_usage("--refs must be 1 to 15");
   if (o.frames < 1 || o.frames > 60) field_usage("--frames must be 1 to 60");
   if (o.weights != "none" && o.weights != "explicit" && o.weights != "implicit") field_usage("bad --weights");
   if (o.direct != "spatial" && o.direct != "temporal" && o.direct != "random") field_usage("bad --direct");
-  FieldWriter g(o);
-  std::vector<uint8_t> bytes = g.run();
+  if (o.add_weights.empty()) {
+    FieldWriter g(o);
+    bytes = g.run();
+  }
   FILE* f = fopen(o.out.c_str(), "wb");
   if (!f || fwrite(bytes.data(), 1, bytes.size(), f) != bytes.size()) {
     fprintf(stderr, "cannot write %s\n", o.out.c_str());

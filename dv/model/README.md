@@ -386,7 +386,9 @@ libx264 chooses field pairs only where the picture shows combing, so the
 MBAFF clips interlace a scrolling source (`interlace` filter at 50 frames
 per second), which gives a mix of frame and field pairs. libx264 writes no
 explicit weights in MBAFF streams ("interlace + weightp is not
-implemented") and no field pictures.
+implemented") and no field pictures, so `hv_fieldgen` writes both. A line
+with `--add-weights` names a clip that an earlier line of the list
+encodes.
 
 `hv_fieldgen` (`dv/tb/hv_fieldgen.cpp`) writes CAVLC field pictures with
 random P and B macroblock syntax. It is built from the bit writer and code
@@ -407,6 +409,7 @@ bits and ffmpeg wraps where the model saturates.
 | `--reorder` | list 1 of every B field starts with the other-parity field of the previous frame, so co-located fields of both parities occur |
 | `--skip-pct P`, `--intra-pct P`, `--far-pct P` | shares of skipped, intra and far vector differences |
 | `--deblock 0\|1\|2` | disable_deblocking_filter_idc of every slice (random by default) |
+| `--add-weights IN` | instead of writing field pictures, copies stream IN with weighted_pred_flag 1, weighted_bipred_idc 1 and a random pred_weight_table in every P and B slice, the slice data unchanged (realigned after the header in CABAC slices) |
 
 ## Library interface
 
@@ -528,15 +531,14 @@ matches ffmpeg byte for byte (in luma only for the monochrome streams).
 
 With `inter_slices` the model also decodes MBAFF frames and field pictures.
 Every clip of `mbaff_clips.txt` (CAVLC and CABAC I, P and B slices, skipped
-pairs, both direct modes, implicit weights, several slices, both field
-orders) and of `field_clips.txt` (CAVLC P and B fields, both field orders,
+pairs, both direct modes, explicit and implicit weights, several slices,
+constrained_intra_pred_flag, both field orders) and of `field_clips.txt` (CAVLC P and B fields, both field orders,
 explicit and implicit weights, both direct modes with co-located fields of
-either parity) matches ffmpeg, with the hardware view checked. Explicit
-weights in MBAFF frames, CABAC field pictures, streams that switch between
-frame, MBAFF and field pictures (co-located pictures of another structure)
-and constrained_intra_pred_flag in MBAFF frames are implemented but no
-stream checks them. Concealed macroblocks of MBAFF frames are placed as
-frame macroblocks.
+either parity) matches ffmpeg, with the hardware view checked. CABAC field
+pictures and streams that switch between frame, MBAFF and field pictures
+(co-located pictures of another structure) are implemented but no stream
+checks them, because neither libx264 nor `hv_fieldgen` writes them.
+Concealed macroblocks of MBAFF frames are placed as frame macroblocks.
 
 4:2:2 and 4:4:4 and bit depths above 8 are not modelled. Of the parse stage's cycle limit per macroblock only the bin
 count of CABAC macroblocks is checked.
