@@ -22,6 +22,7 @@ struct FieldOptions {
   int far_pct = 5;
   int deblock = -1;
   bool reorder = false;
+  int frame_pct = 0;
   std::string add_weights;
 };
 
@@ -31,7 +32,7 @@ struct FieldOptions {
           "usage: hv_fieldgen --out FILE [--seed N] [--size WxH] [--frames N] [--refs N]\n"
           "                   [--weights none|explicit|implicit] [--direct spatial|temporal|random]\n"
           "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--deblock 0|1|2]\n"
-          "                   [--reorder]\n"
+          "                   [--reorder] [--frame-pct P]\n"
           "       hv_fieldgen --out FILE --add-weights IN [--seed N]\n",
           why);
   exit(2);
@@ -60,7 +61,7 @@ class FieldWriter {
   void nal(std::vector<uint8_t>& out, int ref_idc, int type, const std::vector<uint8_t>& rbsp);
   std::vector<uint8_t> sps();
   std::vector<uint8_t> pps();
-  std::vector<uint8_t> field(int type, bool idr, int frame_num, int bottom, int poc);
+  std::vector<uint8_t> picture(int type, bool idr, int frame_num, int parity, int poc);
   void pred_weight_table(BitWriter& bw, int type);
   void write_mb(BitWriter& bw, int cur, int type, int& qp);
   void write_ref_idx(BitWriter& bw, int list);
@@ -129,7 +130,7 @@ std::vector<uint8_t> FieldWriter::pps() {
   bw.ue(0);
   bw.ue(0);
   bw.u(1, 0);  // entropy_coding_mode_flag
-  bw.u(1, 0);
+  bw.u(1, 1);  // bottom_field_pic_order_in_frame_present_flag
   bw.ue(0);
   bw.ue(0);
   bw.ue(0);
@@ -396,7 +397,9 @@ void FieldWriter::write_mb(BitWriter& bw, int cur, int type, int& qp) {
   write_residual(bw, cur, cbp, qp);
 }
 
-std::vector<uint8_t> FieldWriter::field(int type, bool idr, int frame_num, int bottom, int poc) {
+// parity 0 for a frame picture, 1 for a top and 2 for a bottom field, poc of
+// the field or of the frame's top field
+std::vector<uint8_t> FieldWriter::picture(int type, bool idr, int frame_num, int parity, int poc) {
   BitWriter bw;
   bool b = type == PIC_B;
   int qp = pic_init_qp_ + rnd(-4, 4);
@@ -404,10 +407,11 @@ std::vector<uint8_t> FieldWriter::field(int type, bool idr, int frame_num, int b
   bw.ue(static_cast<uint32_t>(type));
   bw.ue(0);
   bw.u(4, static_cast<uint32_t>(frame_num & 15));
-  bw.u(1, 1);
-  bw.u(1, bottom);
+  bw.u(1, parity != 0);
+  if (parity) bw.u(1, parity == 2);
   if (idr) bw.ue(0);
   bw.u(8, static_cast<uint32_t>(poc & 255));
+  if (!parity) bw.se(opt_.bottom_first ? -2 : 2);
   if (b) {
     bool spatial = opt_.direct == "spatial" || (opt_.direct == "random" && chance(50));
     bw.u(1, spatial);
@@ -417,7 +421,7 @@ std::vector<uint8_t> FieldWriter::field(int type, bool idr, int frame_num, int b
     bw.ue(static_cast<uint32_t>(num_ref_[0] - 1));
     if (b) bw.ue(static_cast<uint32_t>(num_ref_[1] - 1));
     bw.u(1, 0);
-    if (b && opt_.reorder) {
+    if (b && opt_.reorder && parity) {
       // the field of the previous frame with the other parity moves to the
       // front of list 1, so co-located fields of either parity occur
       bw.u(1, 1);
@@ -443,7 +447,7 @@ std::vector<uint8_t> FieldWriter::field(int type, bool idr, int frame_num, int b
     bw.se(rnd(-3, 3));
   }
 
-  int count = w_ * h_ / 2;
+  int count = parity ? w_ * h_ / 2 : w_ * h_;
   mbs_.assign(count, FieldMb());
   if (type == PIC_I) {
     for (int k = 0; k < count; ++k) write_mb(bw, k, type, qp);
@@ -478,6 +482,15 @@ std::vector<uint8_t> FieldWriter::run() {
   for (int k = 0; k < opt_.frames; ++k) {
     int display = k == 0 ? 0 : k % 2 ? k + 1 : k - 1;
     int type = k == 0 ? PIC_I : k % 2 ? PIC_P : PIC_B;
+
+    // a frame picture of the same stream, whose bottom field follows the top one by 2 in order count
+    if (k > 0 && chance(opt_.frame_pct)) {
+      int frames_before = std::min(k, opt_.refs);
+      num_ref_[0] = rnd(1, std::min(frames_before, 8));
+      num_ref_[1] = type == PIC_B ? rnd(1, std::min(frames_before, 8)) : 0;
+      nal(out, 1, 1, picture(type, false, k, 0, 4 * display + (opt_.bottom_first ? 2 : 0)));
+      continue;
+    }
     for (int f = 0; f < 2; ++f) {
       int bottom = opt_.bottom_first ? 1 - f : f;
       int field_type = k == 0 && f == 1 ? PIC_P : type;
@@ -490,7 +503,7 @@ std::vector<uint8_t> FieldWriter::run() {
       if (field_type != PIC_I) num_ref_[0] = rnd(1, std::min(fields, 8));
       if (field_type == PIC_B) num_ref_[1] = rnd(1, std::min(fields, 8));
 
-      std::vector<uint8_t> rbsp = field(field_type, idr, k, bottom, 4 * display + 2 * f);
+      std::vector<uint8_t> rbsp = picture(field_type, idr, k, bottom + 1, 4 * display + 2 * f);
       nal(out, 1, idr ? 5 : 1, rbsp);
     }
   }
@@ -736,6 +749,7 @@ int main(int argc, char** argv) {
     else if (a == "--far-pct") o.far_pct = atoi(value().c_str());
     else if (a == "--deblock") o.deblock = atoi(value().c_str());
     else if (a == "--reorder") o.reorder = true;
+    else if (a == "--frame-pct") o.frame_pct = atoi(value().c_str());
     else if (a == "--add-weights") o.add_weights = value();
     else field_usage(("unknown option " + a).c_str());
   }

@@ -407,6 +407,7 @@ bits and ffmpeg wraps where the model saturates.
 | `--direct spatial\|temporal\|random` | direct_spatial_mv_pred_flag of every B field |
 | `--bottom-first` | the bottom field of every frame is coded first |
 | `--reorder` | list 1 of every B field starts with the other-parity field of the previous frame, so co-located fields of both parities occur |
+| `--frame-pct P` | share of frames after the first that are coded as one frame picture, with the bottom field 2 after the top field in order count |
 | `--skip-pct P`, `--intra-pct P`, `--far-pct P` | shares of skipped, intra and far vector differences |
 | `--deblock 0\|1\|2` | disable_deblocking_filter_idc of every slice (random by default) |
 | `--add-weights IN` | instead of writing field pictures, copies stream IN with weighted_pred_flag 1, weighted_bipred_idc 1 and a random pred_weight_table in every P and B slice, the slice data unchanged (realigned after the header in CABAC slices) |
@@ -534,10 +535,11 @@ Every clip of `mbaff_clips.txt` (CAVLC and CABAC I, P and B slices, skipped
 pairs, both direct modes, explicit and implicit weights, several slices,
 constrained_intra_pred_flag, both field orders) and of `field_clips.txt` (CAVLC P and B fields, both field orders,
 explicit and implicit weights, both direct modes with co-located fields of
-either parity) matches ffmpeg, with the hardware view checked. CABAC field
-pictures and streams that switch between frame, MBAFF and field pictures
-(co-located pictures of another structure) are implemented but no stream
-checks them, because neither libx264 nor `hv_fieldgen` writes them.
+either parity, and frame pictures among field pictures with co-located
+pictures of the other structure) matches ffmpeg, with the hardware view
+checked. CABAC field pictures and streams that switch between MBAFF frames
+and field pictures are implemented but no stream checks them, because
+neither libx264 nor `hv_fieldgen` writes them.
 Concealed macroblocks of MBAFF frames are placed as frame macroblocks.
 
 4:2:2 and 4:4:4 and bit depths above 8 are not modelled. Of the parse stage's cycle limit per macroblock only the bin
