@@ -319,9 +319,10 @@ then the PicOrderCnt of the reference as a 32-bit word at byte 4. In a
 stream opened with S_CFG.INTERLACED, bytes 1 to 3 of a frame reference
 hold its BottomFieldOrderCnt minus TopFieldOrderCnt (24-bit two's
 complement), which the field macroblocks of MBAFF frames need for temporal
-direct and implicit weights. The field order counts are the PicOrderCnt
-and the PicOrderCnt plus this difference, in the order its sign gives,
-and the same holds for D_POC and D_FIELD_POC. Bytes
+direct and implicit weights. Because PicOrderCnt is the smaller field
+order count, it is TopFieldOrderCnt when the difference is zero or
+positive and BottomFieldOrderCnt otherwise, and the same holds for D_POC
+and D_FIELD_POC. Bytes
 512 to 1023 and 1024 to 1535 hold the explicit weights of list 0 and list
 1, 32 entries of 16 bytes: luma weight and offset, Cb weight and offset,
 Cr weight and offset as 16-bit two's complement values in that order.
