@@ -23,6 +23,7 @@ struct FieldOptions {
   int deblock = -1;
   bool reorder = false;
   int frame_pct = 0;
+  bool mbaff = false;
   std::string add_weights;
 };
 
@@ -32,7 +33,7 @@ struct FieldOptions {
           "usage: hv_fieldgen --out FILE [--seed N] [--size WxH] [--frames N] [--refs N]\n"
           "                   [--weights none|explicit|implicit] [--direct spatial|temporal|random]\n"
           "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--deblock 0|1|2]\n"
-          "                   [--reorder] [--frame-pct P]\n"
+          "                   [--reorder] [--frame-pct P] [--mbaff]\n"
           "       hv_fieldgen --out FILE --add-weights IN [--seed N]\n",
           why);
   exit(2);
@@ -40,6 +41,7 @@ struct FieldOptions {
 
 struct FieldMb {
   bool coded = false;
+  bool field = false;
   uint8_t total_luma[16] = {};
   uint8_t total_chroma[2][4] = {};
 };
@@ -70,6 +72,9 @@ class FieldWriter {
   void residual_block(BitWriter& bw, const std::vector<int>& levels, int nc);
   std::vector<int> random_levels(int count);
   int nc_of(int cur, int xN, int yN, bool chroma, int comp) const;
+  int mbaff_locate(int cur, int xN, int yN, int max_w, int max_h, int& xW, int& yW) const;
+  bool inferred_field(int top) const;
+  void write_mbaff_data(BitWriter& bw, int type, int& qp);
   int nc_luma(int cur, int blk) const;
   int nc_chroma(int cur, int comp, int blk) const;
 
@@ -79,6 +84,7 @@ class FieldWriter {
   int w_, h_;
   std::vector<FieldMb> mbs_;
   int num_ref_[2] = {0, 0};
+  bool mbaff_pic_ = false;
   int pic_init_qp_ = 28;
   int chroma_qp_offset_ = 0;
 };
@@ -117,7 +123,7 @@ std::vector<uint8_t> FieldWriter::sps() {
   bw.ue(static_cast<uint32_t>(w_ - 1));
   bw.ue(static_cast<uint32_t>(h_ / 2 - 1));
   bw.u(1, 0);  // frame_mbs_only_flag
-  bw.u(1, 0);  // mb_adaptive_frame_field_flag
+  bw.u(1, opt_.mbaff);  // mb_adaptive_frame_field_flag
   bw.u(1, 1);  // direct_8x8_inference_flag
   bw.u(1, 0);
   bw.u(1, 0);
@@ -179,6 +185,13 @@ void FieldWriter::pred_weight_table(BitWriter& bw, int type) {
 // total coefficients of the block holding (xN, yN), -1 when it is not available
 int FieldWriter::nc_of(int cur, int xN, int yN, bool chroma, int comp) const {
   int size = chroma ? 8 : 16;
+  if (mbaff_pic_) {
+    int xW, yW;
+    int addr = mbaff_locate(cur, xN, yN, size, size, xW, yW);
+    if (addr < 0 || (addr != cur && !mbs_[addr].coded)) return -1;
+    const FieldMb& m = mbs_[addr];
+    return chroma ? m.total_chroma[comp][2 * (yW / 4) + xW / 4] : m.total_luma[blk_at(xW, yW)];
+  }
   int mx = cur % w_, my = cur / w_;
   int addr = cur;
   if (xN < 0) {
@@ -194,6 +207,94 @@ int FieldWriter::nc_of(int cur, int xN, int yN, bool chroma, int comp) const {
   if (addr != cur && !mbs_[addr].coded) return -1;
   const FieldMb& m = mbs_[addr];
   return chroma ? m.total_chroma[comp][2 * (yN / 4) + xN / 4] : m.total_luma[blk_at(xN, yN)];
+}
+
+// neighbouring locations in MBAFF frames, clause 6.4.12.2 (table 6-4)
+int FieldWriter::mbaff_locate(int cur, int xN, int yN, int max_w, int max_h, int& xW, int& yW) const {
+  int pair = cur / 2, px = pair % w_, py = pair / w_;
+  bool top = cur % 2 == 0, frame = !mbs_[cur].field;
+  int a = px > 0 ? 2 * (pair - 1) : -1;
+  int b = py > 0 ? 2 * (pair - w_) : -1;
+  int d = px > 0 && py > 0 ? 2 * (pair - w_ - 1) : -1;
+  int c = py > 0 && px < w_ - 1 ? 2 * (pair - w_ + 1) : -1;
+  xW = (xN + max_w) % max_w;
+  int addr = -1, y = yN;
+  if (yN >= max_h || (xN >= max_w && yN >= 0)) return -1;
+  if (xN >= 0 && xN < max_w && yN >= 0) {
+    addr = cur;
+  } else if (xN < 0 && yN >= 0) {
+    if (a < 0) return -1;
+    bool a_field = mbs_[a].field;
+    if (frame && top) {
+      addr = a + (a_field && (yN & 1));
+      y = a_field ? yN >> 1 : yN;
+    } else if (frame) {
+      addr = a_field ? a + (yN & 1) : a + 1;
+      y = a_field ? (yN + max_h) >> 1 : yN;
+    } else {
+      int row = 2 * yN + (top ? 0 : 1);
+      addr = a_field ? a + (top ? 0 : 1) : a + (row >= max_h);
+      y = a_field ? yN : row % max_h;
+    }
+  } else {
+    // rows above: D, B or C
+    int n = xN < 0 ? d : xN < max_w ? b : c;
+    if (xN < 0 && frame && !top) {
+      if (a < 0) return -1;
+      addr = mbs_[a].field ? a + 1 : a;
+      y = mbs_[a].field ? (yN + max_h) >> 1 : yN;
+    } else if (xN >= 0 && xN < max_w && frame && !top) {
+      addr = cur - 1;
+    } else if (xN >= max_w && frame && !top) {
+      return -1;
+    } else if (n < 0) {
+      return -1;
+    } else if (frame || !top) {
+      addr = n + 1;
+    } else {
+      addr = mbs_[n].field ? n : n + 1;
+      y = mbs_[n].field ? yN : 2 * yN;
+    }
+  }
+  yW = (y + max_h) % max_h;
+  return addr;
+}
+
+// the flag of a pair whose macroblocks are both skipped, clause 7.4.4
+bool FieldWriter::inferred_field(int top) const {
+  int pair = top / 2;
+  if (pair % w_ > 0) return mbs_[top - 2].field;
+  if (pair / w_ > 0) return mbs_[2 * (pair - w_)].field;
+  return false;
+}
+
+// slice data of an MBAFF frame, one pair at a time
+void FieldWriter::write_mbaff_data(BitWriter& bw, int type, int& qp) {
+  int run = 0;
+  for (int top = 0; top < static_cast<int>(mbs_.size()); top += 2) {
+    bool skip[2] = {type != PIC_I && chance(opt_.skip_pct), type != PIC_I && chance(opt_.skip_pct)};
+    bool field = skip[0] && skip[1] ? inferred_field(top) : chance(50);
+    mbs_[top].field = mbs_[top + 1].field = field;
+    for (int k = 0; k < 2; ++k) {
+      int cur = top + k;
+      if (skip[k]) {
+        mbs_[cur].coded = true;
+        ++run;
+        continue;
+      }
+      if (type != PIC_I) bw.ue(static_cast<uint32_t>(run));
+      run = 0;
+      if (k == 0 || skip[0]) bw.u(1, field);
+      // a field macroblock indexes the fields of the lists
+      int saved[2] = {num_ref_[0], num_ref_[1]};
+      if (field)
+        for (int& n : num_ref_) n *= 2;
+      write_mb(bw, cur, type, qp);
+      num_ref_[0] = saved[0];
+      num_ref_[1] = saved[1];
+    }
+  }
+  if (run) bw.ue(static_cast<uint32_t>(run));
 }
 
 int FieldWriter::nc_luma(int cur, int blk) const {
@@ -449,7 +550,10 @@ std::vector<uint8_t> FieldWriter::picture(int type, bool idr, int frame_num, int
 
   int count = parity ? w_ * h_ / 2 : w_ * h_;
   mbs_.assign(count, FieldMb());
-  if (type == PIC_I) {
+  mbaff_pic_ = opt_.mbaff && !parity;
+  if (mbaff_pic_) {
+    write_mbaff_data(bw, type, qp);
+  } else if (type == PIC_I) {
     for (int k = 0; k < count; ++k) write_mb(bw, k, type, qp);
   } else {
     int run = 0;
@@ -750,6 +854,7 @@ int main(int argc, char** argv) {
     else if (a == "--deblock") o.deblock = atoi(value().c_str());
     else if (a == "--reorder") o.reorder = true;
     else if (a == "--frame-pct") o.frame_pct = atoi(value().c_str());
+    else if (a == "--mbaff") o.mbaff = true;
     else if (a == "--add-weights") o.add_weights = value();
     else field_usage(("unknown option " + a).c_str());
   }

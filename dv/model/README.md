@@ -380,7 +380,7 @@ error or a warning and the hardware view of every picture is right.
 | List | Streams |
 | --- | --- |
 | `dv/tests/cases/mbaff_clips.txt` (default) | libx264 MBAFF clips (`-flags +ildct+ilme`) in CAVLC and CABAC, top and bottom field first, 48, 176 and 1920 wide |
-| `dv/tests/cases/field_clips.txt` | field pictures of `hv_fieldgen` |
+| `dv/tests/cases/field_clips.txt` | field pictures of `hv_fieldgen`, alone and among frame and MBAFF frame pictures |
 
 libx264 chooses field pairs only where the picture shows combing, so the
 MBAFF clips interlace a scrolling source (`interlace` filter at 50 frames
@@ -391,7 +391,8 @@ with `--add-weights` names a clip that an earlier line of the list
 encodes.
 
 `hv_fieldgen` (`dv/tb/hv_fieldgen.cpp`) writes CAVLC field pictures with
-random P and B macroblock syntax. It is built from the bit writer and code
+random P and B macroblock syntax, and on request frame or MBAFF frame
+pictures among them. It is built from the bit writer and code
 tables of `hv_streamgen`. Frames are coded in the order I0 P2 B1 P4 B3 and
 so on, every field a reference with the order count 4 times the display
 index plus 2 for the second field, and the second field of the first
@@ -408,6 +409,7 @@ bits and ffmpeg wraps where the model saturates.
 | `--bottom-first` | the bottom field of every frame is coded first |
 | `--reorder` | list 1 of every B field starts with the other-parity field of the previous frame, so co-located fields of both parities occur |
 | `--frame-pct P` | share of frames after the first that are coded as one frame picture, with the bottom field 2 after the top field in order count |
+| `--mbaff` | mb_adaptive_frame_field_flag 1, so the frame pictures are MBAFF frames with a random field flag per pair (inferred for pairs of two skipped macroblocks) |
 | `--skip-pct P`, `--intra-pct P`, `--far-pct P` | shares of skipped, intra and far vector differences |
 | `--deblock 0\|1\|2` | disable_deblocking_filter_idc of every slice (random by default) |
 | `--add-weights IN` | instead of writing field pictures, copies stream IN with weighted_pred_flag 1, weighted_bipred_idc 1 and a random pred_weight_table in every P and B slice, the slice data unchanged (realigned after the header in CABAC slices) |
@@ -535,11 +537,12 @@ Every clip of `mbaff_clips.txt` (CAVLC and CABAC I, P and B slices, skipped
 pairs, both direct modes, explicit and implicit weights, several slices,
 constrained_intra_pred_flag, both field orders) and of `field_clips.txt` (CAVLC P and B fields, both field orders,
 explicit and implicit weights, both direct modes with co-located fields of
-either parity, and frame pictures among field pictures with co-located
-pictures of the other structure) matches ffmpeg, with the hardware view
-checked. CABAC field pictures and streams that switch between MBAFF frames
-and field pictures are implemented but no stream checks them, because
-neither libx264 nor `hv_fieldgen` writes them.
+either parity, and frame and MBAFF frame pictures among field pictures
+with co-located pictures of the other structure) matches ffmpeg, with the
+hardware view checked. CABAC field pictures are decoded but no stream
+checks them, because neither libx264 nor `hv_fieldgen` writes them. No
+stream has a frame macroblock whose co-located field pair is equally far
+in order count from it, so the tie rule of that choice is not checked.
 Concealed macroblocks of MBAFF frames are placed as frame macroblocks.
 
 4:2:2 and 4:4:4 and bit depths above 8 are not modelled. Of the parse stage's cycle limit per macroblock only the bin
