@@ -379,7 +379,7 @@ error or a warning and the hardware view of every picture is right.
 
 | List | Streams |
 | --- | --- |
-| `dv/tests/cases/mbaff_clips.txt` (default) | libx264 MBAFF clips (`-flags +ildct+ilme`) in CAVLC and CABAC, top and bottom field first, 48, 176 and 1920 wide |
+| `dv/tests/cases/mbaff_clips.txt` (default) | libx264 MBAFF clips (`-flags +ildct+ilme`) in CAVLC and CABAC, top and bottom field first, 48, 176 and 1920 wide, some with explicit weights added by `hv_fieldgen` |
 | `dv/tests/cases/field_clips.txt` | field pictures of `hv_fieldgen`, alone and among frame and MBAFF frame pictures |
 
 libx264 chooses field pairs only where the picture shows combing, so the
@@ -392,8 +392,8 @@ encodes.
 
 `hv_fieldgen` (`dv/tb/hv_fieldgen.cpp`) writes CAVLC field pictures with
 random P and B macroblock syntax, and on request frame or MBAFF frame
-pictures among them. It is built from the bit writer and code
-tables of `hv_streamgen`. Frames are coded in the order I0 P2 B1 P4 B3 and
+pictures among them. `run_field_clips.sh` builds it into `build/model/`
+from the bit writer and code tables of `hv_streamgen`. Frames are coded in the order I0 P2 B1 P4 B3 and
 so on, every field a reference with the order count 4 times the display
 index plus 2 for the second field, and the second field of the first
 frame is a P field that refers to the first. Residual levels are few and
