@@ -24,6 +24,7 @@ struct FieldOptions {
   bool reorder = false;
   int frame_pct = 0;
   bool mbaff = false;
+  bool cabac = false;
   std::string add_weights;
 };
 
@@ -33,7 +34,7 @@ struct FieldOptions {
           "usage: hv_fieldgen --out FILE [--seed N] [--size WxH] [--frames N] [--refs N]\n"
           "                   [--weights none|explicit|implicit] [--direct spatial|temporal|random]\n"
           "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--deblock 0|1|2]\n"
-          "                   [--reorder] [--frame-pct P] [--mbaff]\n"
+          "                   [--reorder] [--frame-pct P] [--mbaff] [--cabac]\n"
           "       hv_fieldgen --out FILE --add-weights IN [--seed N]\n",
           why);
   exit(2);
@@ -855,6 +856,7 @@ int main(int argc, char** argv) {
     else if (a == "--reorder") o.reorder = true;
     else if (a == "--frame-pct") o.frame_pct = atoi(value().c_str());
     else if (a == "--mbaff") o.mbaff = true;
+    else if (a == "--cabac") o.cabac = true;
     else if (a == "--add-weights") o.add_weights = value();
     else field_usage(("unknown option " + a).c_str());
   }
@@ -883,7 +885,24 @@ int main(int argc, char** argv) {
   if (o.frames < 1 || o.frames > 60) field_usage("--frames must be 1 to 60");
   if (o.weights != "none" && o.weights != "explicit" && o.weights != "implicit") field_usage("bad --weights");
   if (o.direct != "spatial" && o.direct != "temporal" && o.direct != "random") field_usage("bad --direct");
-  if (o.add_weights.empty()) {
+  if (o.cabac) {
+    // CABAC field pictures come from the stream writer's own generator,
+    // whose command line keeps --inter and --field apart
+    Options so;
+    so.seed = o.seed;
+    so.width = o.width;
+    so.height = o.height;
+    so.frames = o.frames;
+    so.refs = o.refs;
+    so.weights = o.weights;
+    so.direct = o.direct;
+    so.skip_pct = o.skip_pct;
+    so.inter = true;
+    so.field = true;
+    so.cabac = true;
+    Generator g(so);
+    bytes = g.run();
+  } else if (o.add_weights.empty()) {
     FieldWriter g(o);
     bytes = g.run();
   }

@@ -380,7 +380,7 @@ error or a warning and the hardware view of every picture is right.
 | List | Streams |
 | --- | --- |
 | `dv/tests/cases/mbaff_clips.txt` (default) | libx264 MBAFF clips (`-flags +ildct+ilme`) in CAVLC and CABAC, top and bottom field first, 48, 176 and 1920 wide, some with explicit weights added by `hv_fieldgen` |
-| `dv/tests/cases/field_clips.txt` | field pictures of `hv_fieldgen`, alone and among frame and MBAFF frame pictures |
+| `dv/tests/cases/field_clips.txt` | field pictures of `hv_fieldgen`, alone and among frame and MBAFF frame pictures, and CABAC field pictures |
 
 libx264 chooses field pairs only where the picture shows combing, so the
 MBAFF clips interlace a scrolling source (`interlace` filter at 50 frames
@@ -412,6 +412,7 @@ bits and ffmpeg wraps where the model saturates.
 | `--mbaff` | mb_adaptive_frame_field_flag 1, so the frame pictures are MBAFF frames with a random field flag per pair (inferred for pairs of two skipped macroblocks) |
 | `--skip-pct P`, `--intra-pct P`, `--far-pct P` | shares of skipped, intra and far vector differences |
 | `--deblock 0\|1\|2` | disable_deblocking_filter_idc of every slice (random by default) |
+| `--cabac` | instead, CABAC field pictures of P and B slices from the generator of `hv_streamgen` with `--inter --field --cabac`, which its own command line does not allow (POC type 2, so both fields of a frame share an order count), taking only the options above `--bottom-first` and `--skip-pct` |
 | `--add-weights IN` | instead of writing field pictures, copies stream IN with weighted_pred_flag 1, weighted_bipred_idc 1 and a random pred_weight_table in every P and B slice, the slice data unchanged (realigned after the header in CABAC slices) |
 
 ## Library interface
@@ -533,17 +534,17 @@ picture. Every clip of the four inter lists and of `cabac_pb_clips.txt`
 matches ffmpeg byte for byte (in luma only for the monochrome streams).
 
 With `inter_slices` the model also decodes MBAFF frames and field pictures.
-Every clip of `mbaff_clips.txt` (CAVLC and CABAC I, P and B slices, skipped
-pairs, both direct modes, explicit and implicit weights, several slices,
-constrained_intra_pred_flag, both field orders) and of `field_clips.txt` (CAVLC P and B fields, both field orders,
-explicit and implicit weights, both direct modes with co-located fields of
-either parity, and frame and MBAFF frame pictures among field pictures
-with co-located pictures of the other structure) matches ffmpeg, with the
-hardware view checked. CABAC field pictures are decoded but no stream
-checks them, because neither libx264 nor `hv_fieldgen` writes them. No
-stream has a frame macroblock whose co-located field pair is equally far
-in order count from it, so the tie rule of that choice is not checked.
-Concealed macroblocks of MBAFF frames are placed as frame macroblocks.
+Every clip of `mbaff_clips.txt` matches ffmpeg, with the hardware view
+checked. It covers CAVLC and CABAC I, P and B slices, skipped pairs, both
+direct modes, explicit and implicit weights, several slices,
+constrained_intra_pred_flag and both field orders. So does every stream of
+`field_clips.txt`, which covers CAVLC and CABAC P and B fields, both field
+orders, explicit and implicit weights, both direct modes with co-located
+fields of either parity, and frame and MBAFF frame pictures among field
+pictures with co-located pictures of the other structure. No stream has a
+frame macroblock whose co-located field pair is equally far from it in
+order count, so the tie rule of that choice is not checked. Concealed
+macroblocks of MBAFF frames are placed as frame macroblocks.
 
 4:2:2 and 4:4:4 and bit depths above 8 are not modelled. Of the parse stage's cycle limit per macroblock only the bin
 count of CABAC macroblocks is checked.
