@@ -367,8 +367,9 @@ both are given) of intra macroblocks with a random cabac_init_idc. These
 check the context tables of P and B slices, including those of field
 pictures, and do not combine with `--inter`. Together with the libx264 clips they
 use every context that I, P and B slices can reach under each table,
-except ctxIdx 70 to 72 (MBAFF) and ctxIdx 236 of cabac_init_idc 1 (a
-fifth level above 1 in an Intra16x16 DC block). The damage
+except ctxIdx 70 to 72, which the MBAFF clips of `mbaff_clips.txt` use,
+and ctxIdx 236 of cabac_init_idc 1 (a fifth level above 1 in an
+Intra16x16 DC block). The damage
 options act on CABAC slices as they do on CAVLC slices.
 
 `dv/model/run_field_clips.sh [list] [name-filter]` compares interlaced
