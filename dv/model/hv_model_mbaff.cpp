@@ -194,10 +194,6 @@ const Frame& H264Model::reference_field(int dpb, int bottom) {
   return v;
 }
 
-}  // namespace hv
-
-namespace hv {
-
 namespace {
 
 // bS 1 or 0 between two inter 4x4 blocks, mvy_limit in quarter samples of the macroblocks' own structure

@@ -576,8 +576,8 @@ std::vector<uint8_t> FieldWriter::picture(int type, bool idr, int frame_num, int
 
 // Frames are coded in the order I0 P2 B1 P4 B3 and so on, every picture a
 // reference, each as two field pictures in the order of the field parity
-// option. The second field of the first frame is a P field that refers to
-// the first.
+// option or as one frame picture. The second field of the first frame is a
+// P field that refers to the first.
 std::vector<uint8_t> FieldWriter::run() {
   std::vector<uint8_t> out;
   pic_init_qp_ = rnd(22, 30);
