@@ -246,7 +246,7 @@ Word   Name            Fields
 26     D_STD2          standard-specific word 2
 27     D_REFS          [4:0] forward reference DPB index, [12:8] backward reference DPB
                        index (MPEG-2 and MPEG-4)
-28     D_FIELD_POC     BottomFieldOrderCnt minus TopFieldOrderCnt of an H.264 frame or MBAFF
+29     D_FIELD_POC     BottomFieldOrderCnt minus TopFieldOrderCnt of an H.264 frame or MBAFF
                        frame in a stream opened with S_CFG.INTERLACED (two's complement),
                        zero otherwise
 ====== =============== =========================================================================

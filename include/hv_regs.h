@@ -111,7 +111,7 @@
 #define HV_D_STD1 25u
 #define HV_D_STD2 26u
 #define HV_D_REFS 27u
-#define HV_D_FIELD_POC 28u
+#define HV_D_FIELD_POC 29u
 
 #define HV_D_CTRL_STD(v) ((v) & 0x3u)
 #define HV_D_CTRL_STRUCTURE(v) (((v) & 0x3u) << 2)

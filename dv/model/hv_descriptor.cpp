@@ -93,7 +93,7 @@ std::vector<uint8_t> descriptor_bytes(const PictureJob& j) {
   put32(d, 84, (uint32_t)j.out_chroma);
   put32(d, 88, (uint32_t)(j.out_chroma >> 32) & 0xff);
   put32(d, 92, j.out_pitch & 0xffff);
-  if (j.interlaced && !j.field()) put32(d, 112, (uint32_t)(j.poc_bottom - j.poc_top));
+  if (j.interlaced && !j.field()) put32(d, 116, (uint32_t)(j.poc_bottom - j.poc_top));
   return d;
 }
 
@@ -253,7 +253,7 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
   j.poc_top = j.poc_bottom = j.poc;
   if (sc.interlaced && !j.field()) {
     // PicOrderCnt of a frame is the smaller of its field order counts
-    int delta = (int32_t)w[28];
+    int delta = (int32_t)w[29];
     (delta >= 0 ? j.poc_bottom : j.poc_top) = j.poc + (delta >= 0 ? delta : -delta);
   }
 
