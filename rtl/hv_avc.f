@@ -71,4 +71,27 @@ cmd/hv_cmd_pic.sv
 cmd/hv_cmd_regs.sv
 cmd/hv_cmd_sched.sv
 cmd/hv_cmd_slice.sv
+cmd/hv_cmd_ref.sv
+mvp/hv_mvp_pkg.sv
+mvp/hv_mvp_recip.sv
+mvp/hv_mvp_dsf.sv
+mvp/hv_mvp_tbl.sv
+mvp/hv_mvp_pred.sv
+mvp/hv_mvp_direct.sv
+mvp/hv_mvp_derive.sv
+mvp/hv_mvp_cmd.sv
+mvp/hv_mvp.sv
+mcf/hv_mcf_pkg.sv
+mcf/hv_mcf_setup.sv
+mcf/hv_mcf_tag.sv
+mcf/hv_mcf_fill.sv
+mcf/hv_mcf_data.sv
+mcf/hv_mcf.sv
+interp/hv_interp_pkg.sv
+interp/hv_interp_seq.sv
+interp/hv_interp_hfilt.sv
+interp/hv_interp_vfilt.sv
+interp/hv_interp_wgt.sv
+interp/hv_interp_buf.sv
+interp/hv_interp.sv
 top/hv_top.sv

@@ -4,9 +4,12 @@ chk/hv_bsf_chk.sv
 chk/hv_cmd_chk.sv
 chk/hv_dbf_chk.sv
 chk/hv_fifo_chk.sv
+chk/hv_interp_chk.sv
 chk/hv_ipred_chk.sv
 chk/hv_itq_chk.sv
+chk/hv_mcf_chk.sv
 chk/hv_mif_chk.sv
+chk/hv_mvp_chk.sv
 chk/hv_nbr_chk.sv
 chk/hv_nbr_col_chk.sv
 chk/hv_nbr_store_chk.sv

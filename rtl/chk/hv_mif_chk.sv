@@ -3,9 +3,10 @@
 module hv_mif_chk
   import hv_pkg::*;
 #(
-    parameter  int unsigned RD_MAX_OUT = 16,
-    parameter  int unsigned WR_MAX_OUT = 8,
-    localparam int unsigned RD_COUNT_W = $clog2(RD_MAX_OUT + 1),
+    parameter int unsigned RD_MAX_OUT = 16,
+    parameter int unsigned RD_MCF_MAX_OUT = 32,
+    parameter int unsigned WR_MAX_OUT = 8,
+    localparam int unsigned RD_COUNT_W = $clog2(RD_MCF_MAX_OUT + 1),
     localparam int unsigned WR_COUNT_W = $clog2(WR_MAX_OUT + 1)
 ) (
     input logic                                            clk,
@@ -58,7 +59,8 @@ module hv_mif_chk
         cli_mif_rd_req[c]
     ));
     a_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_count[c] <= RD_COUNT_W'(RD_MAX_OUT));
+    assert property (@(posedge clk) disable iff (!rst_n) rd_count[c] <=
+        RD_COUNT_W'((c == RD_MCF) ? RD_MCF_MAX_OUT : RD_MAX_OUT));
     a_rsp_owed :
     assert property (@(posedge clk) disable iff (!rst_n)
         mif_cli_rd_rsp_valid[c] |-> rd_count[c] != '0);
@@ -113,6 +115,7 @@ endmodule
 
 bind hv_mif hv_mif_chk #(
     .RD_MAX_OUT(RD_MAX_OUT),
+    .RD_MCF_MAX_OUT(RD_MCF_MAX_OUT),
     .WR_MAX_OUT(WR_MAX_OUT)
 ) u_hv_mif_chk (
     .clk                  (clk),

@@ -28,23 +28,28 @@ module hv_cmd
     input  mem_rdata_t mif_cmd_rd_rsp,
 
     // picture control
-    output logic       cmd_pic_start,
-    output pic_cfg_t   cmd_pic_cfg,
-    output fence_cfg_t cmd_fence_cfg,
-    output logic       cmd_eng_clear,
-    output logic       cmd_mif_drain,
-    output logic       cmd_mcf_invalidate,
-    output logic       cmd_tbl_wr_valid,
-    output tbl_wr_t    cmd_tbl_wr,
+    output logic               cmd_pic_start,
+    output pic_cfg_t           cmd_pic_cfg,
+    output fence_cfg_t         cmd_fence_cfg,
+    output logic               cmd_eng_clear,
+    output logic               cmd_mif_drain,
+    output logic               cmd_mcf_invalidate,
+    output logic signed [31:0] cmd_mvp_poc,
+    output logic               cmd_tbl_wr_valid,
+    output tbl_wr_t            cmd_tbl_wr,
 
     // slices
-    output logic                    cmd_vld_slice_valid,
-    input  logic                    vld_cmd_slice_ready,
-    output slice_cmd_t              cmd_vld_slice,
-    input  logic                    vld_cmd_slot_free_valid,
-    input  logic       [SLOT_W-1:0] vld_cmd_slot_free,
-    input  logic                    dbf_cmd_slot_free_valid,
-    input  logic       [SLOT_W-1:0] dbf_cmd_slot_free,
+    output logic                     cmd_vld_slice_valid,
+    input  logic                     vld_cmd_slice_ready,
+    output slice_cmd_t               cmd_vld_slice,
+    output logic                     cmd_mvp_slice_valid,
+    output slice_cmd_t               cmd_mvp_slice,
+    output logic                     cmd_ref_wr_valid,
+    output ref_tbl_wr_t              cmd_ref_wr,
+    input  logic                     vld_cmd_slot_free_valid,
+    input  logic        [SLOT_W-1:0] vld_cmd_slot_free,
+    input  logic                     dbf_cmd_slot_free_valid,
+    input  logic        [SLOT_W-1:0] dbf_cmd_slot_free,
 
     // results
     input logic          vld_cmd_result_valid,
@@ -58,12 +63,16 @@ module hv_cmd
     input logic ipred_cmd_idle,
     input logic dbf_cmd_idle,
     input logic nbr_cmd_idle,
+    input logic mvp_cmd_idle,
+    input logic mcf_cmd_idle,
+    input logic interp_cmd_idle,
     input logic mif_cmd_idle,
 
     // errors
     input logic [NUM_RD_CLIENTS-1:0] mif_cmd_rd_error,
     input logic                      mif_cmd_wr_error,
-    input logic                      mif_cmd_fence_error
+    input logic                      mif_cmd_fence_error,
+    input logic                      mvp_cmd_error
 );
 
   stream_sw_t [NUM_STREAMS-1:0] regs_stream_sw;
@@ -130,8 +139,22 @@ module hv_cmd
   logic [ADDR_W-1:0] pic_slice_bs_addr;
   logic [ADDR_W-1:0] pic_slice_bs_end;
   logic [SLICE_NUM_W-1:0] pic_slice_last_num;
-  logic slice_pic_unsupported;
   logic slice_pic_axi_error;
+
+  logic slice_ref_start_valid;
+  logic [ADDR_W-1:0] slice_ref_start_addr;
+  logic [SLOT_W-1:0] slice_ref_start_slot;
+  logic ref_slice_busy;
+  logic ref_slice_done_valid;
+  logic ref_slice_done_error;
+  logic ref_fetch_want;
+  logic [ADDR_W-1:0] ref_fetch_addr;
+  logic [$clog2(MAX_BURST_BEATS+1)-1:0] ref_fetch_beats;
+  logic fetch_ref_issue_valid;
+  logic [$clog2(MAX_BURST_BEATS+1)-1:0] fetch_ref_issue_beats;
+  logic fetch_ref_beat_valid;
+  logic [DATA_W-1:0] fetch_ref_beat_data;
+  logic fetch_ref_beat_error;
 
   // protection bits carry no meaning here
   logic unused_pprot;
@@ -251,6 +274,14 @@ module hv_cmd
       .fetch_pic_slice(fetch_pic_slice),
       .pic_fetch_slice_pop(pic_fetch_slice_pop),
       .pic_fetch_cur_flush(pic_fetch_cur_flush),
+      .ref_fetch_want(ref_fetch_want),
+      .ref_fetch_addr(ref_fetch_addr),
+      .ref_fetch_beats(ref_fetch_beats),
+      .fetch_ref_issue_valid(fetch_ref_issue_valid),
+      .fetch_ref_issue_beats(fetch_ref_issue_beats),
+      .fetch_ref_beat_valid(fetch_ref_beat_valid),
+      .fetch_ref_beat_data(fetch_ref_beat_data),
+      .fetch_ref_beat_error(fetch_ref_beat_error),
       .cmd_mif_rd_req_valid(cmd_mif_rd_req_valid),
       .mif_cmd_rd_req_ready(mif_cmd_rd_req_ready),
       .cmd_mif_rd_req(cmd_mif_rd_req),
@@ -293,7 +324,6 @@ module hv_cmd
       .pic_slice_bs_addr(pic_slice_bs_addr),
       .pic_slice_bs_end(pic_slice_bs_end),
       .pic_slice_last_num(pic_slice_last_num),
-      .slice_pic_unsupported(slice_pic_unsupported),
       .slice_pic_axi_error(slice_pic_axi_error),
       .cmd_pic_start(cmd_pic_start),
       .cmd_pic_cfg(cmd_pic_cfg),
@@ -301,6 +331,7 @@ module hv_cmd
       .cmd_eng_clear(cmd_eng_clear),
       .cmd_mif_drain(cmd_mif_drain),
       .cmd_mcf_invalidate(cmd_mcf_invalidate),
+      .cmd_mvp_poc(cmd_mvp_poc),
       .cmd_tbl_wr_valid(cmd_tbl_wr_valid),
       .cmd_tbl_wr(cmd_tbl_wr),
       .dbf_cmd_pic_done(dbf_cmd_pic_done),
@@ -312,7 +343,11 @@ module hv_cmd
       .ipred_cmd_idle(ipred_cmd_idle),
       .dbf_cmd_idle(dbf_cmd_idle),
       .nbr_cmd_idle(nbr_cmd_idle),
+      .mvp_cmd_idle(mvp_cmd_idle),
+      .mcf_cmd_idle(mcf_cmd_idle),
+      .interp_cmd_idle(interp_cmd_idle),
       .mif_cmd_idle(mif_cmd_idle),
+      .mvp_cmd_error(mvp_cmd_error),
       .mif_cmd_rd_error(mif_cmd_rd_error),
       .mif_cmd_wr_error(mif_cmd_wr_error),
       .mif_cmd_fence_error(mif_cmd_fence_error)
@@ -327,7 +362,6 @@ module hv_cmd
       .pic_slice_bs_addr(pic_slice_bs_addr),
       .pic_slice_bs_end(pic_slice_bs_end),
       .pic_slice_last_num(pic_slice_last_num),
-      .slice_pic_unsupported(slice_pic_unsupported),
       .slice_pic_axi_error(slice_pic_axi_error),
       .fetch_pic_slice_valid(fetch_pic_slice_valid),
       .fetch_pic_slice(fetch_pic_slice),
@@ -335,10 +369,40 @@ module hv_cmd
       .cmd_vld_slice_valid(cmd_vld_slice_valid),
       .vld_cmd_slice_ready(vld_cmd_slice_ready),
       .cmd_vld_slice(cmd_vld_slice),
+      .cmd_mvp_slice_valid(cmd_mvp_slice_valid),
+      .cmd_mvp_slice(cmd_mvp_slice),
+      .slice_ref_start_valid(slice_ref_start_valid),
+      .slice_ref_start_addr(slice_ref_start_addr),
+      .slice_ref_start_slot(slice_ref_start_slot),
+      .ref_slice_busy(ref_slice_busy),
+      .ref_slice_done_valid(ref_slice_done_valid),
+      .ref_slice_done_error(ref_slice_done_error),
       .vld_cmd_slot_free_valid(vld_cmd_slot_free_valid),
       .vld_cmd_slot_free(vld_cmd_slot_free),
       .dbf_cmd_slot_free_valid(dbf_cmd_slot_free_valid),
       .dbf_cmd_slot_free(dbf_cmd_slot_free)
+  );
+
+  hv_cmd_ref u_ref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slice_ref_start_valid(slice_ref_start_valid),
+      .slice_ref_start_addr(slice_ref_start_addr),
+      .slice_ref_start_slot(slice_ref_start_slot),
+      .slice_ref_clear(pic_slice_clear),
+      .ref_slice_busy(ref_slice_busy),
+      .ref_slice_done_valid(ref_slice_done_valid),
+      .ref_slice_done_error(ref_slice_done_error),
+      .ref_fetch_want(ref_fetch_want),
+      .ref_fetch_addr(ref_fetch_addr),
+      .ref_fetch_beats(ref_fetch_beats),
+      .fetch_ref_issue_valid(fetch_ref_issue_valid),
+      .fetch_ref_issue_beats(fetch_ref_issue_beats),
+      .fetch_ref_beat_valid(fetch_ref_beat_valid),
+      .fetch_ref_beat_data(fetch_ref_beat_data),
+      .fetch_ref_beat_error(fetch_ref_beat_error),
+      .cmd_ref_wr_valid(cmd_ref_wr_valid),
+      .cmd_ref_wr(cmd_ref_wr)
   );
 
 endmodule

@@ -26,6 +26,7 @@ module hv_cmd_desc
   localparam int unsigned W_CROP_XY = 2;
   localparam int unsigned W_CROP_WH = 3;
   localparam int unsigned W_QP_OFFSET = 4;
+  localparam int unsigned W_POC = 5;
   localparam int unsigned W_BS_ADDR = 6;
   localparam int unsigned W_BS_LEN = 8;
   localparam int unsigned W_SLICE_LIST = 10;
@@ -37,6 +38,7 @@ module hv_cmd_desc
   localparam int unsigned W_OUT_CHROMA = 21;
   localparam int unsigned W_OUT_PITCH = 23;
   localparam int unsigned W_STD0 = 24;
+  localparam int unsigned W_COLOC = 28;
 
   localparam logic [MB_DIM_W-1:0] MIN_DIM_MBS = MB_DIM_W'(3);
   localparam int unsigned PROD_W = 2 * MB_DIM_W;
@@ -46,6 +48,7 @@ module hv_cmd_desc
   // reserved bits of d_ctrl are not checked
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] d_ctrl;
+  logic [31:0] d_coloc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ADDR_W-1:0] d_quant;
   logic [ADDR_W-1:0] d_huff;
@@ -85,6 +88,7 @@ module hv_cmd_desc
 
   always_comb begin
     d_ctrl = fetch_desc_words[W_CTRL];
+    d_coloc = fetch_desc_words[W_COLOC];
     d_std = std_e'(d_ctrl[1:0]);
     d_structure = pic_struct_e'(d_ctrl[3:2]);
     d_chroma = chroma_fmt_e'(d_ctrl[9:8]);
@@ -125,6 +129,7 @@ module hv_cmd_desc
             (d_height < MIN_DIM_MBS) || (d_height > fetch_desc_stream_sw.height_mbs) ||
             (d_std != STD_JPEG && N_DPB_W'(d_ctrl[20:16]) >= fetch_desc_stream_sw.n_dpb) ||
             (d_ctrl[14] && N_DPB_W'(d_ctrl[25:21]) >= fetch_desc_stream_sw.n_dpb) ||
+            (d_coloc[7] && N_DPB_W'(d_coloc[4:0]) >= fetch_desc_stream_sw.n_dpb) ||
             (d_structure != PIC_FRAME && !fetch_desc_stream_sw.interlaced) ||
             d_crop_x[0] || d_crop_y[0] || (d_crop_w == '0) || (d_crop_h == '0) ||
             (raster_out && (d_out_luma[3:0] != '0 || d_out_chroma[3:0] != '0 ||
@@ -162,6 +167,9 @@ module hv_cmd_desc
             target_dpb: d_ctrl[20:16],
             conceal_ref_valid: d_ctrl[14],
             conceal_ref_dpb: d_ctrl[25:21],
+            col_valid: d_coloc[7],
+            col_dpb: d_coloc[4:0],
+            poc: fetch_desc_words[W_POC],
             n_dpb: fetch_desc_stream_sw.n_dpb,
             out_fmt: fetch_desc_stream_sw.out_fmt,
             out_luma: d_out_luma,

@@ -38,6 +38,16 @@ module hv_cmd_fetch
     input  logic         pic_fetch_slice_pop,
     input  logic         pic_fetch_cur_flush,
 
+    // reference tables of the picture in flight
+    input  logic                                 ref_fetch_want,
+    input  logic [                   ADDR_W-1:0] ref_fetch_addr,
+    input  logic [$clog2(MAX_BURST_BEATS+1)-1:0] ref_fetch_beats,
+    output logic                                 fetch_ref_issue_valid,
+    output logic [$clog2(MAX_BURST_BEATS+1)-1:0] fetch_ref_issue_beats,
+    output logic                                 fetch_ref_beat_valid,
+    output logic [                   DATA_W-1:0] fetch_ref_beat_data,
+    output logic                                 fetch_ref_beat_error,
+
     // memory read client
     output logic       cmd_mif_rd_req_valid,
     input  logic       mif_cmd_rd_req_ready,
@@ -260,6 +270,11 @@ module hv_cmd_fetch
     cand_beats = slice_beats[cur_bank];
     if (slice_want[cur_bank]) begin
       cand_valid = 1'b1;
+    end else if (ref_fetch_want && !drop_q[cur_bank] && !bank_flush[cur_bank]) begin
+      cand_valid = 1'b1;
+      cand_tag   = '{kind: REQ_REF, bank: cur_bank};
+      cand_addr  = ref_fetch_addr;
+      cand_beats = ref_fetch_beats;
     end else if (desc_req_pending && !bank_flush[pf_bank]) begin
       cand_valid = 1'b1;
       cand_tag   = '{kind: REQ_DESC, bank: pf_bank};
@@ -336,6 +351,13 @@ module hv_cmd_fetch
       rsp_beat_q <= rsp_last ? '0 : rsp_beat_q + 1'b1;
     end
   end
+
+  // reference table bursts and beats
+  assign fetch_ref_issue_valid = upd_valid_q && upd_tag_q.kind == REQ_REF;
+  assign fetch_ref_issue_beats = upd_beats_q;
+  assign fetch_ref_beat_valid  = rsp_keep && tag_out.kind == REQ_REF;
+  assign fetch_ref_beat_data   = mif_cmd_rd_rsp.data;
+  assign fetch_ref_beat_error  = mif_cmd_rd_rsp.error;
 
   // descriptor beats
   always_ff @(posedge clk or negedge rst_n) begin

@@ -50,21 +50,21 @@ module hv_cmd_pic
     output logic [     ADDR_W-1:0] pic_slice_bs_addr,
     output logic [     ADDR_W-1:0] pic_slice_bs_end,
     output logic [SLICE_NUM_W-1:0] pic_slice_last_num,
-    input  logic                   slice_pic_unsupported,
     input  logic                   slice_pic_axi_error,
 
     // pipeline
-    output logic          cmd_pic_start,
-    output pic_cfg_t      cmd_pic_cfg,
-    output fence_cfg_t    cmd_fence_cfg,
-    output logic          cmd_eng_clear,
-    output logic          cmd_mif_drain,
-    output logic          cmd_mcf_invalidate,
-    output logic          cmd_tbl_wr_valid,
-    output tbl_wr_t       cmd_tbl_wr,
-    input  logic          dbf_cmd_pic_done,
-    input  logic          vld_cmd_result_valid,
-    input  parse_result_t vld_cmd_result,
+    output logic                 cmd_pic_start,
+    output pic_cfg_t             cmd_pic_cfg,
+    output fence_cfg_t           cmd_fence_cfg,
+    output logic                 cmd_eng_clear,
+    output logic                 cmd_mif_drain,
+    output logic                 cmd_mcf_invalidate,
+    output logic signed   [31:0] cmd_mvp_poc,
+    output logic                 cmd_tbl_wr_valid,
+    output tbl_wr_t              cmd_tbl_wr,
+    input  logic                 dbf_cmd_pic_done,
+    input  logic                 vld_cmd_result_valid,
+    input  parse_result_t        vld_cmd_result,
 
     input logic bsf_cmd_idle,
     input logic vld_cmd_idle,
@@ -72,7 +72,11 @@ module hv_cmd_pic
     input logic ipred_cmd_idle,
     input logic dbf_cmd_idle,
     input logic nbr_cmd_idle,
+    input logic mvp_cmd_idle,
+    input logic mcf_cmd_idle,
+    input logic interp_cmd_idle,
     input logic mif_cmd_idle,
+    input logic mvp_cmd_error,
 
     // own read errors arrive with the response data instead
     /* verilator lint_off UNUSEDSIGNAL */
@@ -144,6 +148,7 @@ module hv_cmd_pic
   /* verilator lint_on UNUSEDSIGNAL */
   logic axi_err_q;
   logic fence_err_q;
+  logic vector_err_q;
   logic all_idle_q;
   logic [STEP_W-1:0] drain_cnt_q;
   status_e done_code;
@@ -166,13 +171,11 @@ module hv_cmd_pic
 
   always_comb begin
     done_code = STATUS_OK;
-    if (slice_pic_unsupported) begin
-      done_code = STATUS_UNSUPPORTED;
-    end else if (axi_err_q || slice_pic_axi_error) begin
+    if (axi_err_q || slice_pic_axi_error) begin
       done_code = STATUS_AXI_ERROR;
     end else if (fence_err_q) begin
       done_code = STATUS_FENCE_ERROR;
-    end else if (result_q.parse_error) begin
+    end else if (result_q.parse_error || vector_err_q) begin
       done_code = STATUS_CONCEALED;
     end
   end
@@ -185,11 +188,7 @@ module hv_cmd_pic
     if (error_next) begin
       pic_ctx_cpl_info = '{mbs: '0, concealed: '0, code: fetch_pic_next.status};
     end else if (abort_done) begin
-      pic_ctx_cpl_info = '{
-          mbs: cur_q.pic_mbs,
-          concealed: '0,
-          code: slice_pic_unsupported ? STATUS_UNSUPPORTED : STATUS_ABORTED
-      };
+      pic_ctx_cpl_info = '{mbs: cur_q.pic_mbs, concealed: '0, code: STATUS_ABORTED};
     end
   end
 
@@ -283,16 +282,19 @@ module hv_cmd_pic
       result_q <= '0;
       axi_err_q <= 1'b0;
       fence_err_q <= 1'b0;
+      vector_err_q <= 1'b0;
       all_idle_q <= 1'b0;
     end else begin
       all_idle_q <= bsf_cmd_idle && vld_cmd_idle && itq_cmd_idle && ipred_cmd_idle &&
-          dbf_cmd_idle && nbr_cmd_idle && mif_cmd_idle;
+          dbf_cmd_idle && nbr_cmd_idle && mvp_cmd_idle && mcf_cmd_idle && interp_cmd_idle &&
+          mif_cmd_idle;
       if (commit) begin
         done_seen_q <= 1'b0;
         result_seen_q <= 1'b0;
         result_q <= '0;
         axi_err_q <= 1'b0;
         fence_err_q <= 1'b0;
+        vector_err_q <= 1'b0;
       end else if (active_q) begin
         if (dbf_cmd_pic_done) done_seen_q <= 1'b1;
         if (vld_cmd_result_valid) begin
@@ -302,6 +304,7 @@ module hv_cmd_pic
         // own reads only serve descriptors, tables and slice entries
         if ((|mif_cmd_rd_error[NUM_RD_CLIENTS-1:1]) || mif_cmd_wr_error) axi_err_q <= 1'b1;
         if (mif_cmd_fence_error) fence_err_q <= 1'b1;
+        if (mvp_cmd_error) vector_err_q <= 1'b1;
       end
     end
   end
@@ -404,8 +407,8 @@ module hv_cmd_pic
             target: '0,
             conceal_ref_valid: fetch_pic_next.conceal_ref_valid,
             conceal_ref_dpb: fetch_pic_next.conceal_ref_dpb,
-            col_valid: 1'b0,
-            col_dpb: '0,
+            col_valid: fetch_pic_next.col_valid,
+            col_dpb: fetch_pic_next.col_dpb,
             out_fmt: fetch_pic_next.out_fmt,
             out_luma: fetch_pic_next.out_luma,
             out_chroma: fetch_pic_next.out_chroma,
@@ -443,6 +446,7 @@ module hv_cmd_pic
   end
 
   assign cmd_pic_cfg = cfg_q;
+  assign cmd_mvp_poc = cur_q.poc;
   assign cmd_fence_cfg = fence_q;
 
   // scaling table, one word a cycle after the first beat is read

@@ -13,7 +13,7 @@ package hv_cmd_pkg;
   localparam int unsigned DPB_BYTES_W = 27;
 
   // prefetch buffers
-  localparam int unsigned DESC_KEEP_WORDS = 28;
+  localparam int unsigned DESC_KEEP_WORDS = 32;
   localparam int unsigned DESC_KEEP_BEATS = DESC_KEEP_WORDS / 4;
   localparam int unsigned TBL_WORDS = 56;
   localparam int unsigned TBL_BEATS = TBL_WORDS / 4;
@@ -21,11 +21,17 @@ package hv_cmd_pkg;
   localparam int unsigned BANK_BEATS = 2 * BANK_ENTRIES;
   localparam int unsigned SLICE_BEATS_W = SLICE_NUM_W + 1;
 
+  // reference tables, words 0 to 415 hold everything a unit keeps
+  localparam int unsigned REF_WORDS = 416;
+  localparam int unsigned REF_BEATS = REF_WORDS / 4;
+  localparam int unsigned REF_BUF_BEATS = 2 * MAX_BURST_BEATS;
+
   // memory request kinds
   typedef enum logic [1:0] {
     REQ_DESC  = 2'd0,
     REQ_TABLE = 2'd1,
-    REQ_SLICE = 2'd2
+    REQ_SLICE = 2'd2,
+    REQ_REF   = 2'd3
   } req_kind_e;
 
   typedef struct packed {
@@ -103,6 +109,9 @@ package hv_cmd_pkg;
     logic [DPB_IDX_W-1:0]   target_dpb;
     logic                   conceal_ref_valid;
     logic [DPB_IDX_W-1:0]   conceal_ref_dpb;
+    logic                   col_valid;
+    logic [DPB_IDX_W-1:0]   col_dpb;
+    logic signed [31:0]     poc;
     logic [N_DPB_W-1:0]     n_dpb;
     out_fmt_e               out_fmt;
     logic [ADDR_W-1:0]      out_luma;

@@ -12,7 +12,6 @@ module hv_cmd_slice
     input  logic [     ADDR_W-1:0] pic_slice_bs_addr,
     input  logic [     ADDR_W-1:0] pic_slice_bs_end,
     input  logic [SLICE_NUM_W-1:0] pic_slice_last_num,
-    output logic                   slice_pic_unsupported,
     output logic                   slice_pic_axi_error,
 
     // entries of the picture in flight
@@ -21,13 +20,24 @@ module hv_cmd_slice
     output logic         pic_fetch_slice_pop,
 
     // parse stage
-    output logic                    cmd_vld_slice_valid,
-    input  logic                    vld_cmd_slice_ready,
-    output slice_cmd_t              cmd_vld_slice,
-    input  logic                    vld_cmd_slot_free_valid,
-    input  logic       [SLOT_W-1:0] vld_cmd_slot_free,
-    input  logic                    dbf_cmd_slot_free_valid,
-    input  logic       [SLOT_W-1:0] dbf_cmd_slot_free
+    output logic       cmd_vld_slice_valid,
+    input  logic       vld_cmd_slice_ready,
+    output slice_cmd_t cmd_vld_slice,
+    output logic       cmd_mvp_slice_valid,
+    output slice_cmd_t cmd_mvp_slice,
+
+    // reference table loader
+    output logic              slice_ref_start_valid,
+    output logic [ADDR_W-1:0] slice_ref_start_addr,
+    output logic [SLOT_W-1:0] slice_ref_start_slot,
+    input  logic              ref_slice_busy,
+    input  logic              ref_slice_done_valid,
+    input  logic              ref_slice_done_error,
+
+    input logic              vld_cmd_slot_free_valid,
+    input logic [SLOT_W-1:0] vld_cmd_slot_free,
+    input logic              dbf_cmd_slot_free_valid,
+    input logic [SLOT_W-1:0] dbf_cmd_slot_free
 );
 
   slice_entry_t entry;
@@ -39,6 +49,12 @@ module hv_cmd_slice
   slice_cfg_t stage_q;
   logic stage_move;
   logic [SLICE_NUM_W-1:0] slice_num_q;
+
+  logic load_valid_q;
+  logic load_wait_q;
+  slice_cmd_t load_q;
+  logic load_move;
+  logic table_needed;
 
   logic out_valid_q;
   slice_cmd_t out_q;
@@ -52,7 +68,7 @@ module hv_cmd_slice
     entry = fetch_pic_slice;
     slice_word = entry.slice_word;
     entry_type = slice_type_e'(slice_word[1:0]);
-    entry_error = entry.axi_error || (entry_type != SLICE_I) ||
+    entry_error = entry.axi_error || (slice_word[1:0] == 2'd3) ||
         (entry.data_addr < pic_slice_bs_addr) || (entry.end_addr > pic_slice_bs_end) ||
         (entry.end_addr <= entry.data_addr);
   end
@@ -69,8 +85,11 @@ module hv_cmd_slice
     end
   end
 
+  // a p or b slice claims its slot first and is offered once its table is written
+  assign table_needed = !stage_q.entry_error && (stage_q.slice_type != SLICE_I);
+  assign load_move = load_valid_q && !load_wait_q && (!out_valid_q || vld_cmd_slice_ready);
   assign stage_move = stage_valid_q && pic_slice_offer_en && slot_found &&
-      (!out_valid_q || vld_cmd_slice_ready);
+      (!load_valid_q || load_move) && !(table_needed && ref_slice_busy);
   assign pic_fetch_slice_pop = pic_slice_stage_en && !pic_slice_clear && fetch_pic_slice_valid &&
       (!stage_valid_q || stage_move);
 
@@ -80,12 +99,10 @@ module hv_cmd_slice
       stage_valid_q <= 1'b0;
       stage_q <= '0;
       slice_num_q <= '0;
-      slice_pic_unsupported <= 1'b0;
       slice_pic_axi_error <= 1'b0;
     end else if (pic_slice_clear) begin
       stage_valid_q <= 1'b0;
       slice_num_q <= '0;
-      slice_pic_unsupported <= 1'b0;
       slice_pic_axi_error <= 1'b0;
     end else begin
       if (pic_fetch_slice_pop) begin
@@ -110,11 +127,47 @@ module hv_cmd_slice
             beta_offset_div2: slice_word[30:27],
             ref_table: entry.ref_table
         };
-        if (entry_type == SLICE_P || entry_type == SLICE_B) slice_pic_unsupported <= 1'b1;
         if (entry.axi_error) slice_pic_axi_error <= 1'b1;
       end else if (stage_move) begin
         stage_valid_q <= 1'b0;
       end
+      if (ref_slice_done_valid && ref_slice_done_error) slice_pic_axi_error <= 1'b1;
+    end
+  end
+
+  // slot claimed, table loading
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+      load_wait_q <= 1'b0;
+      load_q <= '0;
+    end else if (pic_slice_clear) begin
+      load_valid_q <= 1'b0;
+      load_wait_q  <= 1'b0;
+    end else if (stage_move) begin
+      load_valid_q <= 1'b1;
+      load_wait_q <= table_needed;
+      load_q <= '{slot: slot_sel, cfg: stage_q};
+    end else begin
+      if (load_move) load_valid_q <= 1'b0;
+      if (ref_slice_done_valid) begin
+        load_wait_q <= 1'b0;
+        load_q.cfg.entry_error <= load_q.cfg.entry_error || ref_slice_done_error;
+      end
+    end
+  end
+
+  assign slice_ref_start_valid = stage_move && table_needed;
+  assign slice_ref_start_addr  = {stage_q.ref_table[ADDR_W-1:4], 4'h0};
+  assign slice_ref_start_slot  = slot_sel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_mvp_slice_valid <= 1'b0;
+      cmd_mvp_slice <= '0;
+    end else begin
+      cmd_mvp_slice_valid <= stage_move && !pic_slice_clear;
+      if (stage_move) cmd_mvp_slice <= '{slot: slot_sel, cfg: stage_q};
     end
   end
 
@@ -125,9 +178,9 @@ module hv_cmd_slice
       out_q <= '0;
     end else if (pic_slice_clear) begin
       out_valid_q <= 1'b0;
-    end else if (stage_move) begin
+    end else if (load_move) begin
       out_valid_q <= 1'b1;
-      out_q <= '{slot: slot_sel, cfg: stage_q};
+      out_q <= load_q;
     end else if (vld_cmd_slice_ready) begin
       out_valid_q <= 1'b0;
     end

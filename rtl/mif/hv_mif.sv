@@ -68,17 +68,20 @@ module hv_mif
     output logic                            rready
 );
 
+  // the reference cache tracks 32 fills, every other client 16 reads or 8 writes
   localparam int unsigned RD_MAX_OUT = 16;
+  localparam int unsigned RD_MCF_MAX_OUT = 32;
   localparam int unsigned WR_MAX_OUT = 8;
-  localparam int unsigned RD_COUNT_W = $clog2(RD_MAX_OUT + 1);
+  localparam int unsigned RD_COUNT_W = $clog2(RD_MCF_MAX_OUT + 1);
   localparam int unsigned WR_COUNT_W = $clog2(WR_MAX_OUT + 1);
 
   logic [NUM_RD_CLIENTS-1:0][RD_COUNT_W-1:0] rd_count;
   logic [NUM_WR_CLIENTS-1:0][WR_COUNT_W-1:0] wr_count;
 
   hv_mif_rd #(
-      .AXI_DW (AXI_DW),
-      .MAX_OUT(RD_MAX_OUT)
+      .AXI_DW     (AXI_DW),
+      .MAX_OUT    (RD_MAX_OUT),
+      .MCF_MAX_OUT(RD_MCF_MAX_OUT)
   ) u_rd (
       .clk                 (clk),
       .rst_n               (rst_n),

@@ -1,9 +1,10 @@
 module hv_mif_rd
   import hv_pkg::*;
 #(
-    parameter  int unsigned AXI_DW  = 128,
-    parameter  int unsigned MAX_OUT = 16,
-    localparam int unsigned COUNT_W = $clog2(MAX_OUT + 1)
+    parameter int unsigned AXI_DW = 128,
+    parameter int unsigned MAX_OUT = 16,
+    parameter int unsigned MCF_MAX_OUT = 32,
+    localparam int unsigned COUNT_W = $clog2(((MCF_MAX_OUT > MAX_OUT) ? MCF_MAX_OUT : MAX_OUT) + 1)
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -80,7 +81,8 @@ module hv_mif_rd
   // arbitration
   always_comb begin
     for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
-      eligible[c] = cli_mif_rd_req_valid[c] && !drain && (rd_count[c] != COUNT_W'(MAX_OUT));
+      eligible[c] = cli_mif_rd_req_valid[c] && !drain &&
+          (rd_count[c] != COUNT_W'((c == RD_MCF) ? MCF_MAX_OUT : MAX_OUT));
     end
   end
 

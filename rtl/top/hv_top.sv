@@ -67,17 +67,22 @@ module hv_top
   fence_cfg_t cmd_fence_cfg;
   logic cmd_eng_clear;
   logic cmd_mif_drain;
-  // the reference cache takes the invalidate strobe once it is built
+  // hv_mcf empties itself at cmd_pic_start, which follows this strobe
   /* verilator lint_off UNUSEDSIGNAL */
   logic cmd_mcf_invalidate;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cmd_tbl_wr_valid;
   tbl_wr_t cmd_tbl_wr;
+  logic signed [31:0] cmd_mvp_poc;
+  logic cmd_ref_wr_valid;
+  ref_tbl_wr_t cmd_ref_wr;
 
   // slices and results
   logic cmd_vld_slice_valid;
   logic vld_cmd_slice_ready;
   slice_cmd_t cmd_vld_slice;
+  logic cmd_mvp_slice_valid;
+  slice_cmd_t cmd_mvp_slice;
   logic vld_cmd_slot_free_valid;
   logic [SLOT_W-1:0] vld_cmd_slot_free;
   logic dbf_cmd_slot_free_valid;
@@ -93,7 +98,11 @@ module hv_top
   logic ipred_cmd_idle;
   logic dbf_cmd_idle;
   logic nbr_cmd_idle;
+  logic mvp_cmd_idle;
+  logic mcf_cmd_idle;
+  logic interp_cmd_idle;
   logic mif_cmd_idle;
+  logic mvp_cmd_error;
   logic [NUM_RD_CLIENTS-1:0] mif_cmd_rd_error;
   logic mif_cmd_wr_error;
   logic mif_cmd_fence_error;
@@ -132,26 +141,56 @@ module hv_top
   logic vld_itq_coef_valid;
   logic itq_vld_coef_ready;
   coef_blk_t vld_itq_coef;
+  logic vld_mb_valid;
+  logic vld_mb_ready;
+  mb_syn_t vld_mb;
   logic vld_itq_mb_valid;
   logic itq_vld_mb_ready;
-  mb_syn_t vld_itq_mb;
+  logic vld_mvp_mb_valid;
+  logic mvp_vld_mb_ready;
+  logic [1:0] vld_mb_taken_q;
   logic itq_ipred_res_valid;
   logic ipred_itq_res_ready;
   res_blk_t itq_ipred_res;
   logic itq_ipred_mb_valid;
   logic ipred_itq_mb_ready;
   mb_res_t itq_ipred_mb;
-  // the inter links of hv_ipred and hv_nbr are tied off until hv_mvp is placed
-  /* verilator lint_off UNUSEDSIGNAL */
+
+  // inter links
+  logic mvp_interp_cmd_valid;
+  logic interp_mvp_cmd_ready;
+  pred_cmd_t mvp_interp_cmd;
+  logic mvp_mcf_fetch_valid;
+  logic mcf_mvp_fetch_ready;
+  fetch_cmd_t mvp_mcf_fetch;
+  logic mcf_interp_row_valid;
+  logic interp_mcf_row_ready;
+  ref_row_t mcf_interp_row;
+  logic interp_ipred_pred_valid;
   logic ipred_interp_pred_ready;
+  pix_blk_t interp_ipred_pred;
+  logic mvp_ipred_mot_valid;
   logic ipred_mvp_mot_ready;
-  logic nbr_mvp_mot_wr_ready;
-  logic nbr_mvp_mot_up_valid;
-  nbr_mot_up_t nbr_mvp_mot_up;
-  logic nbr_mvp_store_ready;
-  logic nbr_mvp_col_valid;
-  mot_store_t nbr_mvp_col;
+  mb_motion_t mvp_ipred_mot;
+  // the traffic counters are read by unit tests only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] mcf_bytes_read;
+  logic [31:0] mcf_bursts;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // motion context links
+  logic mvp_nbr_mot_wr_valid;
+  logic nbr_mvp_mot_wr_ready;
+  nbr_mot_t mvp_nbr_mot_wr;
+  logic nbr_mvp_mot_up_valid;
+  logic mvp_nbr_mot_up_ready;
+  nbr_mot_up_t nbr_mvp_mot_up;
+  logic mvp_nbr_store_valid;
+  logic nbr_mvp_store_ready;
+  mot_store_t mvp_nbr_store;
+  logic nbr_mvp_col_valid;
+  logic mvp_nbr_col_ready;
+  mot_store_t nbr_mvp_col;
   logic ipred_dbf_pix_valid;
   logic dbf_ipred_pix_ready;
   pix_blk_t ipred_dbf_pix;
@@ -212,11 +251,16 @@ module hv_top
       .cmd_eng_clear(cmd_eng_clear),
       .cmd_mif_drain(cmd_mif_drain),
       .cmd_mcf_invalidate(cmd_mcf_invalidate),
+      .cmd_mvp_poc(cmd_mvp_poc),
       .cmd_tbl_wr_valid(cmd_tbl_wr_valid),
       .cmd_tbl_wr(cmd_tbl_wr),
       .cmd_vld_slice_valid(cmd_vld_slice_valid),
       .vld_cmd_slice_ready(vld_cmd_slice_ready),
       .cmd_vld_slice(cmd_vld_slice),
+      .cmd_mvp_slice_valid(cmd_mvp_slice_valid),
+      .cmd_mvp_slice(cmd_mvp_slice),
+      .cmd_ref_wr_valid(cmd_ref_wr_valid),
+      .cmd_ref_wr(cmd_ref_wr),
       .vld_cmd_slot_free_valid(vld_cmd_slot_free_valid),
       .vld_cmd_slot_free(vld_cmd_slot_free),
       .dbf_cmd_slot_free_valid(dbf_cmd_slot_free_valid),
@@ -230,10 +274,14 @@ module hv_top
       .ipred_cmd_idle(ipred_cmd_idle),
       .dbf_cmd_idle(dbf_cmd_idle),
       .nbr_cmd_idle(nbr_cmd_idle),
+      .mvp_cmd_idle(mvp_cmd_idle),
+      .mcf_cmd_idle(mcf_cmd_idle),
+      .interp_cmd_idle(interp_cmd_idle),
       .mif_cmd_idle(mif_cmd_idle),
       .mif_cmd_rd_error(mif_cmd_rd_error),
       .mif_cmd_wr_error(mif_cmd_wr_error),
-      .mif_cmd_fence_error(mif_cmd_fence_error)
+      .mif_cmd_fence_error(mif_cmd_fence_error),
+      .mvp_cmd_error(mvp_cmd_error)
   );
 
   hv_mif #(
@@ -299,10 +347,6 @@ module hv_top
       .rready(rready)
   );
 
-  // the cache client stays idle until the inter path is wired
-  assign cli_mif_rd_req_valid[RD_MCF] = 1'b0;
-  assign cli_mif_rd_req[RD_MCF] = '0;
-
   hv_bsf u_bsf (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -345,6 +389,9 @@ module hv_top
       .cmd_vld_slice_valid(cmd_vld_slice_valid),
       .vld_cmd_slice_ready(vld_cmd_slice_ready),
       .cmd_vld_slice(cmd_vld_slice),
+      .cfg_vld_inter_enable(1'b1),
+      .cmd_vld_ref_wr_valid(cmd_ref_wr_valid),
+      .cmd_vld_ref_wr(cmd_ref_wr),
       .vld_cmd_slot_free_valid(vld_cmd_slot_free_valid),
       .vld_cmd_slot_free(vld_cmd_slot_free),
       .vld_cmd_result_valid(vld_cmd_result_valid),
@@ -352,9 +399,9 @@ module hv_top
       .vld_itq_coef_valid(vld_itq_coef_valid),
       .itq_vld_coef_ready(itq_vld_coef_ready),
       .vld_itq_coef(vld_itq_coef),
-      .vld_itq_mb_valid(vld_itq_mb_valid),
-      .itq_vld_mb_ready(itq_vld_mb_ready),
-      .vld_itq_mb(vld_itq_mb),
+      .vld_itq_mb_valid(vld_mb_valid),
+      .itq_vld_mb_ready(vld_mb_ready),
+      .vld_itq_mb(vld_mb),
       .vld_nbr_syn_wr_valid(vld_nbr_syn_wr_valid),
       .nbr_vld_syn_wr_ready(nbr_vld_syn_wr_ready),
       .vld_nbr_syn_wr(vld_nbr_syn_wr),
@@ -362,6 +409,23 @@ module hv_top
       .vld_nbr_syn_up_ready(vld_nbr_syn_up_ready),
       .nbr_vld_syn_up(nbr_vld_syn_up)
   );
+
+  // macroblock records go to hv_itq and hv_mvp, each taking a record once
+  assign vld_itq_mb_valid = vld_mb_valid && !vld_mb_taken_q[0];
+  assign vld_mvp_mb_valid = vld_mb_valid && !vld_mb_taken_q[1];
+  assign vld_mb_ready = (vld_mb_taken_q[0] || itq_vld_mb_ready) &&
+      (vld_mb_taken_q[1] || mvp_vld_mb_ready);
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      vld_mb_taken_q <= '0;
+    end else if (cmd_eng_clear || (vld_mb_valid && vld_mb_ready)) begin
+      vld_mb_taken_q <= '0;
+    end else begin
+      if (vld_itq_mb_valid && itq_vld_mb_ready) vld_mb_taken_q[0] <= 1'b1;
+      if (vld_mvp_mb_valid && mvp_vld_mb_ready) vld_mb_taken_q[1] <= 1'b1;
+    end
+  end
 
   hv_itq u_itq (
       .clk(clk),
@@ -377,7 +441,7 @@ module hv_top
       .vld_itq_coef(vld_itq_coef),
       .vld_itq_mb_valid(vld_itq_mb_valid),
       .itq_vld_mb_ready(itq_vld_mb_ready),
-      .vld_itq_mb(vld_itq_mb),
+      .vld_itq_mb(vld_mb),
       .itq_ipred_res_valid(itq_ipred_res_valid),
       .ipred_itq_res_ready(ipred_itq_res_ready),
       .itq_ipred_res(itq_ipred_res),
@@ -386,8 +450,88 @@ module hv_top
       .itq_ipred_mb(itq_ipred_mb)
   );
 
+  hv_mvp u_mvp (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cmd_pic_start(cmd_pic_start),
+      .cmd_pic_cfg(cmd_pic_cfg),
+      .cmd_mvp_poc(cmd_mvp_poc),
+      .cmd_eng_clear(cmd_eng_clear),
+      .mvp_cmd_idle(mvp_cmd_idle),
+      .mvp_cmd_error(mvp_cmd_error),
+      .cmd_mvp_slice_valid(cmd_mvp_slice_valid),
+      .cmd_mvp_slice(cmd_mvp_slice),
+      .cmd_mvp_ref_wr_valid(cmd_ref_wr_valid),
+      .cmd_mvp_ref_wr(cmd_ref_wr),
+      .vld_mvp_mb_valid(vld_mvp_mb_valid),
+      .mvp_vld_mb_ready(mvp_vld_mb_ready),
+      .vld_mvp_mb(vld_mb),
+      .nbr_mvp_mot_up_valid(nbr_mvp_mot_up_valid),
+      .mvp_nbr_mot_up_ready(mvp_nbr_mot_up_ready),
+      .nbr_mvp_mot_up(nbr_mvp_mot_up),
+      .nbr_mvp_col_valid(nbr_mvp_col_valid),
+      .mvp_nbr_col_ready(mvp_nbr_col_ready),
+      .nbr_mvp_col(nbr_mvp_col),
+      .mvp_nbr_mot_wr_valid(mvp_nbr_mot_wr_valid),
+      .nbr_mvp_mot_wr_ready(nbr_mvp_mot_wr_ready),
+      .mvp_nbr_mot_wr(mvp_nbr_mot_wr),
+      .mvp_nbr_store_valid(mvp_nbr_store_valid),
+      .nbr_mvp_store_ready(nbr_mvp_store_ready),
+      .mvp_nbr_store(mvp_nbr_store),
+      .mvp_ipred_motion_valid(mvp_ipred_mot_valid),
+      .ipred_mvp_motion_ready(ipred_mvp_mot_ready),
+      .mvp_ipred_motion(mvp_ipred_mot),
+      .mvp_interp_cmd_valid(mvp_interp_cmd_valid),
+      .interp_mvp_cmd_ready(interp_mvp_cmd_ready),
+      .mvp_interp_cmd(mvp_interp_cmd),
+      .mvp_mcf_fetch_valid(mvp_mcf_fetch_valid),
+      .mcf_mvp_fetch_ready(mcf_mvp_fetch_ready),
+      .mvp_mcf_fetch(mvp_mcf_fetch)
+  );
+
+  hv_mcf u_mcf (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cmd_pic_start(cmd_pic_start),
+      .cmd_pic_cfg(cmd_pic_cfg),
+      .cmd_fence_cfg(cmd_fence_cfg),
+      .cmd_eng_clear(cmd_eng_clear),
+      .mcf_cmd_idle(mcf_cmd_idle),
+      .mvp_mcf_fetch_valid(mvp_mcf_fetch_valid),
+      .mcf_mvp_fetch_ready(mcf_mvp_fetch_ready),
+      .mvp_mcf_fetch(mvp_mcf_fetch),
+      .mcf_interp_row_valid(mcf_interp_row_valid),
+      .interp_mcf_row_ready(interp_mcf_row_ready),
+      .mcf_interp_row(mcf_interp_row),
+      .mcf_mif_rd_req_valid(cli_mif_rd_req_valid[RD_MCF]),
+      .mif_mcf_rd_req_ready(mif_cli_rd_req_ready[RD_MCF]),
+      .mcf_mif_rd_req(cli_mif_rd_req[RD_MCF]),
+      .mif_mcf_rd_rsp_valid(mif_cli_rd_rsp_valid[RD_MCF]),
+      .mif_mcf_rd_rsp(mif_cli_rd_rsp[RD_MCF]),
+      .mcf_bytes_read(mcf_bytes_read),
+      .mcf_bursts(mcf_bursts)
+  );
+
+  hv_interp u_interp (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cmd_pic_start(cmd_pic_start),
+      .cmd_pic_cfg(cmd_pic_cfg),
+      .cmd_eng_clear(cmd_eng_clear),
+      .interp_cmd_idle(interp_cmd_idle),
+      .mvp_interp_cmd_valid(mvp_interp_cmd_valid),
+      .interp_mvp_cmd_ready(interp_mvp_cmd_ready),
+      .mvp_interp_cmd(mvp_interp_cmd),
+      .mcf_interp_row_valid(mcf_interp_row_valid),
+      .interp_mcf_row_ready(interp_mcf_row_ready),
+      .mcf_interp_row(mcf_interp_row),
+      .interp_ipred_pix_valid(interp_ipred_pred_valid),
+      .ipred_interp_pix_ready(ipred_interp_pred_ready),
+      .interp_ipred_pix(interp_ipred_pred)
+  );
+
   hv_ipred #(
-      .INTER_EN(1'b0)
+      .INTER_EN(1'b1)
   ) u_ipred (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -401,12 +545,12 @@ module hv_top
       .itq_ipred_mb_valid(itq_ipred_mb_valid),
       .ipred_itq_mb_ready(ipred_itq_mb_ready),
       .itq_ipred_mb(itq_ipred_mb),
-      .interp_ipred_pred_valid(1'b0),
+      .interp_ipred_pred_valid(interp_ipred_pred_valid),
       .ipred_interp_pred_ready(ipred_interp_pred_ready),
-      .interp_ipred_pred('0),
-      .mvp_ipred_mot_valid(1'b0),
+      .interp_ipred_pred(interp_ipred_pred),
+      .mvp_ipred_mot_valid(mvp_ipred_mot_valid),
       .ipred_mvp_mot_ready(ipred_mvp_mot_ready),
-      .mvp_ipred_mot('0),
+      .mvp_ipred_mot(mvp_ipred_mot),
       .ipred_nbr_unf_wr_valid(ipred_nbr_unf_wr_valid),
       .nbr_ipred_unf_wr_ready(nbr_ipred_unf_wr_ready),
       .ipred_nbr_unf_wr(ipred_nbr_unf_wr),
@@ -479,17 +623,17 @@ module hv_top
       .nbr_dbf_flt_up_valid(nbr_dbf_flt_up_valid),
       .dbf_nbr_flt_up_ready(dbf_nbr_flt_up_ready),
       .nbr_dbf_flt_up(nbr_dbf_flt_up),
-      .mvp_nbr_mot_wr_valid(1'b0),
+      .mvp_nbr_mot_wr_valid(mvp_nbr_mot_wr_valid),
       .nbr_mvp_mot_wr_ready(nbr_mvp_mot_wr_ready),
-      .mvp_nbr_mot_wr('0),
+      .mvp_nbr_mot_wr(mvp_nbr_mot_wr),
       .nbr_mvp_mot_up_valid(nbr_mvp_mot_up_valid),
-      .mvp_nbr_mot_up_ready(1'b0),
+      .mvp_nbr_mot_up_ready(mvp_nbr_mot_up_ready),
       .nbr_mvp_mot_up(nbr_mvp_mot_up),
-      .mvp_nbr_store_valid(1'b0),
+      .mvp_nbr_store_valid(mvp_nbr_store_valid),
       .nbr_mvp_store_ready(nbr_mvp_store_ready),
-      .mvp_nbr_store('0),
+      .mvp_nbr_store(mvp_nbr_store),
       .nbr_mvp_col_valid(nbr_mvp_col_valid),
-      .mvp_nbr_col_ready(1'b0),
+      .mvp_nbr_col_ready(mvp_nbr_col_ready),
       .nbr_mvp_col(nbr_mvp_col),
       .nbr_mif_rd_req_valid(cli_mif_rd_req_valid[RD_NBR]),
       .mif_nbr_rd_req_ready(mif_cli_rd_req_ready[RD_NBR]),
