@@ -59,6 +59,9 @@ module hv_cmd_tb
     output logic [12:0] cfg_crop_y,
     output logic [12:0] cfg_crop_width,
     output logic [12:0] cfg_crop_height,
+    output logic [31:0] cfg_poc,
+    output logic        cfg_col_valid,
+    output logic [ 4:0] cfg_col_dpb,
 
     // write fence, one dpb base selected at a time
     input  logic [ 4:0] fence_sel,
@@ -84,6 +87,13 @@ module hv_cmd_tb
     output logic [39:0] slice_end_addr,
     output logic [30:0] slice_word,
     output logic [39:0] slice_ref_table,
+    output logic        mvp_slice_valid,
+    output logic [ 1:0] mvp_slice_slot,
+    output logic [30:0] mvp_slice_word,
+    output logic        ref_wr_valid,
+    output logic [ 1:0] ref_wr_slot,
+    output logic [ 8:0] ref_wr_addr,
+    output logic [31:0] ref_wr_data,
     input  logic        vld_slot_free_valid,
     input  logic [ 1:0] vld_slot_free,
     input  logic        dbf_slot_free_valid,
@@ -94,7 +104,8 @@ module hv_cmd_tb
     input logic [16:0] result_concealed,
     input logic        result_parse_error,
     input logic        pic_done,
-    input logic [ 6:0] idles,
+    input logic [ 9:0] idles,
+    input logic        mvp_error,
     input logic [ 4:0] rd_error,
     input logic        wr_error,
     input logic        fence_error,
@@ -112,13 +123,16 @@ module hv_cmd_tb
 
   mem_req_t rd_req;
   mem_rdata_t rd_rsp;
-  // hv_cmd leaves the co-located fields low until the descriptor carries them
+  // the stream and sequence number are checked, the rest of the record is flattened below
   /* verilator lint_off UNUSEDSIGNAL */
   pic_cfg_t pic_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   fence_cfg_t fence_cfg;
   tbl_wr_t tbl_wr;
   slice_cmd_t slice;
+  slice_cmd_t mvp_slice;
+  ref_tbl_wr_t ref_wr;
+  logic signed [31:0] mvp_poc;
   parse_result_t result;
 
   assign rd_rsp = '{data: rd_rsp_data, last: rd_rsp_last, error: rd_rsp_error};
@@ -151,11 +165,16 @@ module hv_cmd_tb
       .cmd_eng_clear(eng_clear),
       .cmd_mif_drain(mif_drain),
       .cmd_mcf_invalidate(mcf_invalidate),
+      .cmd_mvp_poc(mvp_poc),
       .cmd_tbl_wr_valid(tbl_wr_valid),
       .cmd_tbl_wr(tbl_wr),
       .cmd_vld_slice_valid(slice_valid),
       .vld_cmd_slice_ready(slice_ready),
       .cmd_vld_slice(slice),
+      .cmd_mvp_slice_valid(mvp_slice_valid),
+      .cmd_mvp_slice(mvp_slice),
+      .cmd_ref_wr_valid(ref_wr_valid),
+      .cmd_ref_wr(ref_wr),
       .vld_cmd_slot_free_valid(vld_slot_free_valid),
       .vld_cmd_slot_free(vld_slot_free),
       .dbf_cmd_slot_free_valid(dbf_slot_free_valid),
@@ -169,10 +188,14 @@ module hv_cmd_tb
       .ipred_cmd_idle(idles[3]),
       .dbf_cmd_idle(idles[4]),
       .nbr_cmd_idle(idles[5]),
+      .mvp_cmd_idle(idles[7]),
+      .mcf_cmd_idle(idles[8]),
+      .interp_cmd_idle(idles[9]),
       .mif_cmd_idle(idles[6]),
       .mif_cmd_rd_error(rd_error),
       .mif_cmd_wr_error(wr_error),
-      .mif_cmd_fence_error(fence_error)
+      .mif_cmd_fence_error(fence_error),
+      .mvp_cmd_error(mvp_error)
   );
 
   assign rd_req_addr = rd_req.addr;
@@ -217,6 +240,9 @@ module hv_cmd_tb
   assign cfg_crop_y = pic_cfg.crop_y;
   assign cfg_crop_width = pic_cfg.crop_width;
   assign cfg_crop_height = pic_cfg.crop_height;
+  assign cfg_poc = mvp_poc;
+  assign cfg_col_valid = pic_cfg.col_valid;
+  assign cfg_col_dpb = pic_cfg.col_dpb;
 
   assign fence_dpb_valid = fence_cfg.dpb_valid;
   assign fence_dpb_base = (fence_sel < 5'd17) ? fence_cfg.dpb_base[fence_sel] : '0;
@@ -247,6 +273,22 @@ module hv_cmd_tb
     slice.cfg.slice_type
   };
   assign slice_ref_table = slice.cfg.ref_table;
+
+  assign mvp_slice_slot = mvp_slice.slot;
+  assign mvp_slice_word = {
+    mvp_slice.cfg.beta_offset_div2,
+    mvp_slice.cfg.alpha_offset_div2,
+    mvp_slice.cfg.deblock_idc,
+    mvp_slice.cfg.direct_spatial,
+    mvp_slice.cfg.num_ref_l1_minus1,
+    mvp_slice.cfg.num_ref_l0_minus1,
+    mvp_slice.cfg.cabac_init_idc,
+    mvp_slice.cfg.slice_qp,
+    mvp_slice.cfg.slice_type
+  };
+  assign ref_wr_slot = ref_wr.slot;
+  assign ref_wr_addr = ref_wr.addr;
+  assign ref_wr_data = ref_wr.data;
 
   assign probe_push_valid = u_dut.u_ctx.push_valid;
   assign probe_push_stream = u_dut.u_ctx.push_stream;

@@ -12,6 +12,12 @@ namespace {
 
 constexpr uint64_t ADDR_MASK = (1ull << 40) - 1;
 
+// words of a reference table that the block reads and forwards
+constexpr int REF_WORDS = 416;
+
+// descriptor word of the co-located picture
+constexpr uint32_t D_COLOC = 28;
+
 uint64_t addr40(uint32_t lo, uint32_t hi) { return (static_cast<uint64_t>(hi & 0xFF) << 32) | lo; }
 
 struct Expected {
@@ -74,6 +80,12 @@ class Bench {
   bool prev_quiesce_valid = false;
   bool quiesce_next_ready = false;
   std::vector<uint64_t> lat_slice, lat_tbl;
+
+  // reference table words and slice notices of hv_mvp, per slot since its last slice
+  std::array<std::vector<std::array<uint32_t, 2>>, 4> ref_words;
+  std::array<bool, 4> mvp_notice_valid{};
+  std::array<uint32_t, 4> mvp_notice_word{};
+  uint64_t ref_tables_checked = 0;
 
   explicit Bench(uint64_t seed) : rng(seed) {
     ctx = std::make_unique<VerilatedContext>();
@@ -215,6 +227,12 @@ class Bench {
       last_tbl_cycle = g_cycle;
     }
     if (top->mcf_invalidate) ++invalidates;
+    if (top->ref_wr_valid) ref_words[top->ref_wr_slot].push_back({top->ref_wr_addr, top->ref_wr_data});
+    if (top->mvp_slice_valid) {
+      TB_CHECK(!mvp_notice_valid[top->mvp_slice_slot], "second slice notice for slot %d", top->mvp_slice_slot);
+      mvp_notice_valid[top->mvp_slice_slot] = true;
+      mvp_notice_word[top->mvp_slice_slot] = top->mvp_slice_word;
+    }
 
     if (top->eng_clear) {
       ++eng_clears;
@@ -223,6 +241,8 @@ class Bench {
       if (inflight && !inflight->completed) inflight->eng_aborted = true;
       pipe.reset();
       tbl_words.clear();
+      for (auto& w : ref_words) w.clear();
+      mvp_notice_valid.fill(false);
       after_eng_clear = true;
       first_slice_pending = false;
     }
@@ -274,15 +294,17 @@ class Bench {
       return {p.static_code, 0, 0, -1};
     }
     if (p.eng_aborted) {
-      return {priority_code(false, p.unsupported_slices, true, false, false, false), p.pic_mbs, 0, -1};
+      return {priority_code(false, false, true, false, false, false), p.pic_mbs, 0, -1};
     }
     // a slice-entry read error during decoding conceals the slice and marks the picture
+    // and so does a reference-table read error
     bool entry_read_error = false;
-    for (size_t i = 4; i < p.entries.size(); ++i) {
-      if (mem.hits_error(p.list_addr + 32 * i, 32)) entry_read_error = true;
+    for (size_t i = 0; i < p.entries.size(); ++i) {
+      if (i >= 4 && mem.hits_error(p.list_addr + 32 * i, 32)) entry_read_error = true;
+      if (table_error(p, i)) entry_read_error = true;
     }
-    int code = priority_code(false, p.unsupported_slices, false, p.axi_seen || entry_read_error, p.fence_seen,
-                             p.parse_error);
+    int code = priority_code(false, false, false, p.axi_seen || entry_read_error, p.fence_seen,
+                             p.parse_error || p.vector_seen);
     return {code, p.pic_mbs, p.concealed, -1};
   }
 
@@ -398,6 +420,9 @@ class Bench {
     eq("crop_y", top->cfg_crop_y, crop_y);
     eq("crop_width", top->cfg_crop_width, crop_w);
     eq("crop_height", top->cfg_crop_height, crop_h);
+    eq("poc", top->cfg_poc, d[HV_D_POC]);
+    eq("col_valid", top->cfg_col_valid, (d[D_COLOC] >> 7) & 1);
+    eq("col_dpb", top->cfg_col_dpb, d[D_COLOC] & 0x1F);
 
     uint32_t n_dpb = (sm.cfg >> 4) & 0x1F;
     eq("fence.dpb_valid", top->fence_dpb_valid, (1u << n_dpb) - 1);
@@ -437,7 +462,26 @@ class Bench {
     uint64_t bs = addr40(p.desc[HV_D_BS_ADDR_LO], p.desc[HV_D_BS_ADDR_HI]);
     uint64_t bs_end = bs + p.desc[HV_D_BS_LEN];
     bool read_err = i >= 4 && mem.hits_error(p.list_addr + 32 * i, 32);
-    return read_err || HV_E_SLICE_TYPE(e[HV_E_SLICE]) != HV_SLICE_I || data < bs || end > bs_end || end <= data;
+    return read_err || HV_E_SLICE_TYPE(e[HV_E_SLICE]) == 3 || data < bs || end > bs_end || end <= data ||
+           table_error(p, i);
+  }
+
+  // a P or B slice whose entry is usable loads its reference table
+  bool loads_table(const Pic& p, size_t i) const {
+    const auto& e = p.entries[i];
+    uint64_t data = addr40(e[HV_E_DATA_LO], e[HV_E_DATA_HI]);
+    uint64_t end = addr40(e[HV_E_END_LO], e[HV_E_END_HI]);
+    uint64_t bs = addr40(p.desc[HV_D_BS_ADDR_LO], p.desc[HV_D_BS_ADDR_HI]);
+    uint64_t bs_end = bs + p.desc[HV_D_BS_LEN];
+    uint32_t type = HV_E_SLICE_TYPE(e[HV_E_SLICE]);
+    bool read_err = i >= 4 && mem.hits_error(p.list_addr + 32 * i, 32);
+    return (type == HV_SLICE_P || type == HV_SLICE_B) && !read_err && data >= bs && end <= bs_end && end > data;
+  }
+
+  bool table_error(const Pic& p, size_t i) const {
+    const auto& e = p.entries[i];
+    uint64_t table = addr40(e[HV_E_REF_TABLE_LO], e[HV_E_REF_TABLE_HI]) & ~15ull;
+    return loads_table(p, i) && mem.hits_error(table, 4 * REF_WORDS);
   }
 
   void take_slice() {
@@ -470,7 +514,31 @@ class Bench {
     eq("slice word", top->slice_word, e[HV_E_SLICE] & 0x7FFFFFFF);
     eq("ref_table", top->slice_ref_table, addr40(e[HV_E_REF_TABLE_LO], e[HV_E_REF_TABLE_HI]));
     uint32_t type = HV_E_SLICE_TYPE(e[HV_E_SLICE]);
-    if (type == HV_SLICE_P || type == HV_SLICE_B) p->unsupported_slices = true;
+    if (type == HV_SLICE_P || type == HV_SLICE_B) p->inter_slices = true;
+
+    // the reference table reached the slot in word order before the slice
+    auto& words = ref_words[slot];
+    if (loads_table(*p, i)) {
+      uint64_t table = addr40(e[HV_E_REF_TABLE_LO], e[HV_E_REF_TABLE_HI]) & ~15ull;
+      TB_CHECK(words.size() == REF_WORDS, "stream %d seq %u slice %zu: %zu table words in slot %d", p->stream,
+               p->seq, i, words.size(), slot);
+      for (size_t k = 0; k < words.size() && k < REF_WORDS; ++k) {
+        uint32_t want = mem.rd32(table + 4 * k);
+        if (words[k][0] != k || words[k][1] != want) {
+          fail("stream %d seq %u slice %zu: table word %zu addr %u data %08x, expected %08x", p->stream, p->seq, i,
+               k, words[k][0], words[k][1], want);
+          break;
+        }
+      }
+      ++ref_tables_checked;
+    } else {
+      TB_CHECK(words.empty(), "stream %d seq %u slice %zu: %zu table words for a slice without a table",
+               p->stream, p->seq, i, words.size());
+    }
+    words.clear();
+    TB_CHECK(mvp_notice_valid[slot] && mvp_notice_word[slot] == (e[HV_E_SLICE] & 0x7FFFFFFF),
+             "stream %d seq %u slice %zu: slice notice of slot %d missing or wrong", p->stream, p->seq, i, slot);
+    mvp_notice_valid[slot] = false;
     if (last) pipe.last_taken = true;
     pipe.frees.push_back({g_cycle + rng.u(1, 60), slot, rng.p(0.5)});
   }
@@ -525,6 +593,7 @@ class Bench {
     if (std_code == HV_STD_JPEG) {
       bad |= addr40(d[HV_D_QUANT_LO], d[HV_D_QUANT_HI]) == 0 || addr40(d[HV_D_HUFF_LO], d[HV_D_HUFF_HI]) == 0;
     }
+    bad |= ((d[D_COLOC] >> 7) & 1) && (d[D_COLOC] & 0x1F) >= n_dpb;
     if (bad) return HV_CODE_DESC_ERROR;
     if (std_code != HV_STD_H264 || (ctrl & HV_D_CTRL_CABAC) || structure != HV_STRUCT_FRAME ||
         chroma > HV_CHROMA_420) {
@@ -540,6 +609,7 @@ class Bench {
     int max_slices = 10;
     int min_slices = 1;
     double p_slice_type = 0.0;  // chance of a P, B or reserved slice type per entry
+    double p_table_error = 0.0;  // chance of a read error in the reference table of a P or B entry
     double p_out_of_range = 0.0;
     double p_scaling = 0.5;
   };
@@ -564,6 +634,7 @@ class Bench {
     auto& d = p.desc;
     d.fill(0);
     d[HV_D_CTRL] = ctrl;
+    if (rng.p(0.3)) d[D_COLOC] = 0x80u | static_cast<uint32_t>(rng.u(0, n_dpb - 1)) | (rng.p(0.5) ? 0x20u : 0);
     d[HV_D_SIZE] = w | (h << 16);
     uint32_t cx = 2 * static_cast<uint32_t>(rng.u(0, 3)), cy = 2 * static_cast<uint32_t>(rng.u(0, 3));
     uint32_t cw = static_cast<uint32_t>(rng.u(std::max<uint32_t>(1, 16 * w - cx - 16), 16 * w - cx));
@@ -625,6 +696,16 @@ class Bench {
       uint32_t word = static_cast<uint32_t>(rng.u(0, 0x7FFFFFFF)) & ~3u;
       e[HV_E_SLICE] = word | type;
       uint64_t ref = rng.u(0, ADDR_MASK) & ~15ull;
+      if (type == HV_SLICE_P || type == HV_SLICE_B) {
+        // some tables straddle a 4 KB boundary, and a few carry a read error
+        ref = rng.p(0.3) ? alloc_list(2048) : alloc(2048, 16);
+        for (int k = 0; k < 512; ++k) mem.wr32(ref + 4 * k, static_cast<uint32_t>(rng.u(0, 0xFFFFFFFF)));
+        if (rng.p(o.p_table_error)) {
+          uint64_t bad = ref + 16 * rng.u(0, REF_WORDS / 4 - 1);
+          mem.error_ranges.push_back({bad, bad + 16});
+        }
+        ref |= rng.u(0, 15);
+      }
       e[HV_E_REF_TABLE_LO] = static_cast<uint32_t>(ref);
       e[HV_E_REF_TABLE_HI] = static_cast<uint32_t>(ref >> 32);
       p.entries.push_back(e);
@@ -1327,6 +1408,8 @@ void test_desc_errors(Bench& b) {
          p.desc[HV_D_CTRL] = (p.desc[HV_D_CTRL] & ~(0x1Fu << 21)) | HV_D_CTRL_CONCEAL_REF_VALID |
                              HV_D_CTRL_CONCEAL_REF_DPB(7);
        }},
+      {"co-located dpb", sn, HV_CODE_DESC_ERROR, [](Pic& p) { p.desc[D_COLOC] = 0x80u | 4u; }},
+      {"co-located dpb unused", sn, HV_CODE_OK, [](Pic& p) { p.desc[D_COLOC] = 7u; }},
       {"conceal dpb unused", sn, HV_CODE_OK,
        [](Pic& p) {
          p.desc[HV_D_CTRL] = (p.desc[HV_D_CTRL] & ~(HV_D_CTRL_CONCEAL_REF_VALID | (0x1Fu << 21))) |
@@ -1389,6 +1472,7 @@ void test_desc_errors(Bench& b) {
       if (cs.stream == sj || cs.stream == sm2) {
         p.desc[HV_D_CTRL] &= ~((0x1Fu << 16) | (0x1Fu << 21) | HV_D_CTRL_CONCEAL_REF_VALID | 3u);
         p.desc[HV_D_CTRL] |= HV_D_CTRL_TARGET_DPB(1);
+        p.desc[D_COLOC] = 0;
       }
       cs.mutate(p);
       uint32_t seq = b.submit(cs.stream, p);
@@ -1398,14 +1482,19 @@ void test_desc_errors(Bench& b) {
     b.service_until_done({sn, si, sm2, sj}, 600000);
   }
 
-  // slice entries: other slice types and entries outside the bitstream
+  // slice entries: other slice types, entries outside the bitstream and faulty reference tables
   o.p_slice_type = 0.3;
   o.p_out_of_range = 0.3;
+  o.p_table_error = 0.1;
+  uint64_t tables = b.ref_tables_checked;
   for (int k = 0; k < 40; ++k) b.submit(sn, b.make_pic(sn, o));
   b.service_until_done({sn, si, sm2, sj}, 600000);
-  int unsupported = 0;
-  for (const Pic& p : b.streams[sn].pics) unsupported += p.unsupported_slices;
-  TB_CHECK(unsupported > 0, "no picture with P or B slices was decoded");
+  b.mem.error_ranges.clear();
+  int inter = 0;
+  for (const Pic& p : b.streams[sn].pics) inter += p.inter_slices;
+  TB_CHECK(inter > 0, "no picture with P or B slices was decoded");
+  TB_CHECK(b.ref_tables_checked > tables, "no reference table was checked");
+  note("%llu reference tables checked", (unsigned long long)(b.ref_tables_checked - tables));
 }
 
 // hardware reset in the middle of traffic

@@ -97,11 +97,12 @@ struct Pic {
   bool completed = false;
   bool eng_aborted = false;
   bool close_pending = false;
-  bool unsupported_slices = false;
+  bool inter_slices = false;
   bool parse_error = false;
   uint32_t concealed = 0;
   bool axi_seen = false;
   bool fence_seen = false;
+  bool vector_seen = false;
   uint64_t push_cycle = 0;
   uint64_t start_cycle = 0;
 };
@@ -139,12 +140,12 @@ struct Pipeline {
   std::array<bool, 4> slot_busy{};
   uint64_t result_due = 0, done_due = 0, idle_due = 0;
   bool result_sent = false, done_sent = false;
-  std::array<uint64_t, 7> unit_idle_due{};
+  std::array<uint64_t, 10> unit_idle_due{};
   bool parse_error = false;
   uint32_t concealed = 0;
   struct ErrPulse {
     uint64_t due;
-    int kind;  // 0..4 read client, 5 write, 6 fence
+    int kind;  // 0..4 read client, 5 write, 6 fence, 7 vector range
   };
   std::vector<ErrPulse> errors;
   uint64_t drain_busy_until = 0;

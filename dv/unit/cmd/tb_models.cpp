@@ -133,7 +133,7 @@ void Pipeline::start(Pic* p) {
   if (rng->p(0.25)) {
     int n = static_cast<int>(rng->u(1, 2));
     for (int i = 0; i < n; ++i) {
-      errors.push_back({g_cycle + rng->u(1, 200), static_cast<int>(rng->u(0, 6))});
+      errors.push_back({g_cycle + rng->u(1, 200), static_cast<int>(rng->u(0, 7))});
     }
   }
 }
@@ -147,6 +147,7 @@ void Pipeline::drive(Vhv_cmd_tb* top, const ReadPort& port) {
   top->rd_error = 0;
   top->wr_error = 0;
   top->fence_error = 0;
+  top->mvp_error = 0;
 
   if (running) {
     top->slice_ready = (!last_taken && rng->p(slice_ready_prob)) ? 1 : 0;
@@ -200,9 +201,11 @@ void Pipeline::drive(Vhv_cmd_tb* top, const ReadPort& port) {
         if (k < 5) top->rd_error = 1u << k;
         if (k == 5) top->wr_error = 1;
         if (k == 6) top->fence_error = 1;
+        if (k == 7) top->mvp_error = 1;
         // errors of the own read client belong to the prefetch, not to this picture
         if (k >= 1 && k <= 5) pic->axi_seen = true;
         if (k == 6) pic->fence_seen = true;
+        if (k == 7) pic->vector_seen = true;
         errors.erase(errors.begin() + static_cast<long>(i));
         break;
       }
@@ -211,7 +214,7 @@ void Pipeline::drive(Vhv_cmd_tb* top, const ReadPort& port) {
   }
 
   uint32_t idles = 0;
-  for (int u = 0; u < 7; ++u) {
+  for (int u = 0; u < 10; ++u) {
     bool idle = !running || g_cycle >= unit_idle_due[u];
     if (u == 6) {
       idle = idle && port.idle();
@@ -221,7 +224,7 @@ void Pipeline::drive(Vhv_cmd_tb* top, const ReadPort& port) {
   }
   top->idles = idles;
 
-  if (running && done_sent && result_sent && idles == 0x7F && !quiesce_seen) {
+  if (running && done_sent && result_sent && idles == 0x3FF && !quiesce_seen) {
     quiesce_seen = true;
     quiesce_cycle = g_cycle;
   }
