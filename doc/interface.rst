@@ -246,7 +246,15 @@ Word   Name            Fields
 26     D_STD2          standard-specific word 2
 27     D_REFS          [4:0] forward reference DPB index, [12:8] backward reference DPB
                        index (MPEG-2 and MPEG-4)
+28     D_COLOC         [4:0] DPB index of the co-located picture, [5] bottom field, [7] valid
+                       (H.264)
 ====== =============== =========================================================================
+
+D_COLOC names RefPicList1[0] of the picture's B slices and is zero for I
+and P pictures. Every B slice of a picture must have the same
+RefPicList1[0], because the motion store of that one picture is read for
+every macroblock of the picture while D_COLOC is valid. This build also
+needs every slice of a picture with a valid D_COLOC to be a B slice.
 
 The standard-specific words are:
 
@@ -320,7 +328,8 @@ The word at byte 1536 holds [2:0] luma_log2_weight_denom and [10:8]
 chroma_log2_weight_denom. Bytes 1600 to 1663 map the co-located
 picture's references: byte 2k+b is the lowest RefPicList0 index that
 refers to DPB buffer k (field b for field references), or 255 when none
-does.
+does. The block reads bytes 0 to 1663 of the table of every P and B slice
+before it decodes the slice, and never the bytes after them.
 
 The MPEG-2 and MPEG-4 quantiser table is 128 bytes: the intra and then
 the non-intra matrix, each in raster order. The JPEG quantisation table is
@@ -416,12 +425,10 @@ of the last one, and every slice entry must lie inside that range. A slice entry
 current macroblock (the last macroblock decoded or concealed) is skipped
 and counts as an error, so no macroblock is decoded twice.
 
-The build decodes H.264 CAVLC I slices of 4:2:0 and monochrome frame
-pictures today. A descriptor that needs anything else (another standard,
-CABAC, a field or MBAFF structure, 4:2:2 or 4:4:4, TRANSFORM_BYPASS)
-completes with
-UNSUPPORTED without any write. A P or B slice entry is concealed like a
-damaged slice, and its picture completes with UNSUPPORTED.
+The build decodes H.264 CAVLC I, P and B slices of 4:2:0 and monochrome
+frame pictures today. A descriptor that needs anything else (another
+standard, CABAC, a field or MBAFF structure, 4:2:2 or 4:4:4,
+TRANSFORM_BYPASS) completes with UNSUPPORTED without any write.
 
 Validation
 ~~~~~~~~~~
@@ -430,8 +437,9 @@ A descriptor completes with DESC_ERROR, without any write, when:
 
 * D_CTRL.STD differs from the stream's S_CFG.STD;
 * WIDTH_MBS or HEIGHT_MBS is below 3 or above the stream's S_SIZE;
-* TARGET_DPB is not below N_DPB (JPEG excepted), or CONCEAL_REF_VALID is
-  set and CONCEAL_REF_DPB is not below N_DPB;
+* TARGET_DPB is not below N_DPB (JPEG excepted), CONCEAL_REF_VALID is
+  set and CONCEAL_REF_DPB is not below N_DPB, or D_COLOC is valid and its
+  DPB index is not below N_DPB;
 * a field or MBAFF structure is used in a stream without S_CFG.INTERLACED;
 * D_SLICE_COUNT is 0 or larger than the picture's macroblock count;
 * D_BS_LEN is larger than the macroblock count times the maximum bytes
@@ -462,7 +470,11 @@ are not checked, because libx264 sets one of them. An end_of_slice_flag
 of 0 after the picture's last macroblock is an error. An intra prediction mode that needs samples which
 are not available is also a syntax error. In P and B slices an mvd
 component outside [-32768, 32767] and a ref_idx whose reference-table
-entry is not valid are syntax errors too. Temporal direct prediction
+entry is not valid are syntax errors too. A motion vector component outside
+[-8192, 8191] quarter samples (the horizontal range that every level of
+the standard allows) marks the picture CONCEALED, but its macroblock is
+still predicted with the vector as computed and is not counted as
+concealed. Temporal direct prediction
 whose co-located reference has no list 0 index in the co-located map
 (255) uses index 0. On an error it discards the rest of the slice,
 conceals the macroblocks up to the first macroblock of the next valid

@@ -31,7 +31,10 @@ Every pipeline unit drives an ``idle`` output (``<unit>_cmd_idle``) that
 is high when it holds no work of the current picture. hv_cmd completes a
 picture when the writer has reported ``dbf_cmd_pic_done`` (the write
 response of the picture's last write has been received), every unit is
-idle and hv_mif reports no transaction outstanding.
+idle and hv_mif reports no transaction outstanding. A pulse on
+``mvp_cmd_error`` (a vector that does not fit ``mb_motion_t``) while a
+picture is in flight completes it with CONCEALED, unless a status ranked
+higher applies.
 
 ``cmd_eng_clear`` is a one-cycle pulse given after hv_mif has drained at
 an engine reset. Every unit returns to its reset state on it, exactly as
@@ -61,6 +64,34 @@ SliceQPY and filter controls (QP 26 and filter controls 0 when its slice
 entry could not be used), DC modes and a CBP of zero. Because a gap at
 the start of the picture takes the next slice's number, consumers treat
 ``MB_CONCEAL`` as unavailable by its kind, not by its slice number.
+
+Reference tables
+~~~~~~~~~~~~~~~~
+
+A slice claims the lowest free slot as it leaves hv_cmd's staging
+register. In the cycle after the claim hv_cmd pulses
+``cmd_mvp_slice_valid`` with the slot and the slice's ``slice_cmd_t``, for
+every slice type, so hv_mvp holds the slot's slice type and direct mode
+before any macroblock of the slice. A P or B slice whose entry is usable
+then has its reference table loaded into the slot, and it is offered to
+the parse stage only after the last word of the table has been written.
+I slices and entries with ``entry_error`` load nothing.
+
+The loader (``hv_cmd_ref``) reads words 0 to 415 of the table (104 beats)
+in bursts of up to 16 beats through hv_cmd's own read client, the bursts
+of the picture in flight ranking after its slice entries and before the
+prefetch of the next picture. Beats are placed in a 32-beat buffer, and a
+burst is requested only when the buffer has room for all of its beats, so
+two bursts can be outstanding while words are sent. The words leave one
+per cycle in ascending order on the reference-table write bus
+(``cmd_ref_wr_valid`` with ``ref_tbl_wr_t``), which hv_vld and hv_mvp both
+take. One table is loaded at a time, and the next slice's table is loaded
+while the previous slice waits to be offered or is being decoded.
+
+A read error on the table sets ``entry_error`` of the slice, so the parse
+stage conceals it, and the picture completes with AXI_ERROR. The words
+are still written. A picture end or engine clear stops the loader, and
+the beats still returning are dropped like those of the slice entries.
 
 Macroblock records
 ------------------
@@ -358,9 +389,10 @@ zero. Besides the record being assembled and the one at the output, up
 to four entries are held in a buffer, and a read is issued only for an
 entry that has a free place there. An error response is reported by
 hv_mif on ``mif_cmd_rd_error`` and the data is delivered as returned.
-hv_mvp takes a co-located record only for macroblocks of B slices, so
-hv_cmd must set ``col_valid`` only for pictures whose slices are all B
-slices. Records that hv_mvp has not taken are dropped at the next
+hv_mvp takes a co-located record only for macroblocks of B slices.
+hv_cmd sets ``col_valid`` and ``col_dpb`` from the descriptor word
+D_COLOC, which software leaves zero in pictures that are not made of B
+slices only. Records that hv_mvp has not taken are dropped at the next
 ``cmd_pic_start`` or ``cmd_eng_clear``, and ``nbr_cmd_idle`` does not
 wait for them.
 
@@ -581,8 +613,9 @@ Port                        Dir.   Content
 ``cmd_vld_ref_wr``          in     ``ref_tbl_wr_t`` word of a slot's table
 =========================== ====== ===============================================
 
-With ``cfg_vld_inter_enable`` low, a P or B slice entry is concealed and
-the picture is reported as before. MBAFF and field pictures are not
+The top ties ``cfg_vld_inter_enable`` high and connects the table ports
+to hv_cmd's reference-table write bus. With ``cfg_vld_inter_enable`` low,
+a P or B slice entry is concealed and the picture is reported as before. MBAFF and field pictures are not
 parsed, so the field flag of the records stays 0. With
 ``constrained_intra_pred`` set, an inter neighbour counts as missing when
 Intra4x4PredMode or Intra8x8PredMode is predicted, but the check of a
@@ -605,6 +638,11 @@ neighbour is the previous macroblock's right column, kept in hv_mvp, and
 the neighbours above come from the bundle. A neighbour is unavailable
 outside the picture, in another slice, and when its kind is
 ``MB_CONCEAL``. An intra neighbour is available with no reference.
+
+At the top, every macroblock record of hv_vld goes to both hv_itq and
+hv_mvp. Each receiver sees ``valid`` until it has taken the record, and
+hv_vld moves on once both have. A register per receiver remembers that
+it has taken the record, and ``cmd_eng_clear`` resets both.
 
 The command stage merges blocks with equal references and vectors into
 one 16x16 command when the whole macroblock agrees, else into one 8x8
@@ -823,7 +861,7 @@ Port                    Dir.  Content
 ``mcf_cmd_idle``        out   no work held and no fill outstanding
 ======================= ===== ===================================================
 
-hv_mif should accept up to 32 outstanding reads from ``RD_MCF``. The fill
+hv_mif accepts up to 32 outstanding reads from ``RD_MCF``. The fill
 queue raises a request whenever it holds one and takes every beat without
 a ready, so a lower limit only delays fills.
 
@@ -893,10 +931,8 @@ The parameter ``INTER_EN`` (1 by default) enables the inter links. With
 ``INTER_EN`` at 0 the unit ignores ``interp_ipred_pred_valid`` and
 ``mvp_ipred_mot_valid``, holds both readies low, predicts inter
 macroblocks as zero, conceals every concealed macroblock by DC and sends
-a zero motion record. The top uses this setting, with the three inputs
-tied to zero and the readies left unused, until hv_interp and hv_mvp are
-placed. Then ``INTER_EN`` is set to 1 and the six ports are connected to
-the links of the same names.
+a zero motion record. The top sets ``INTER_EN`` to 1 and connects the six
+ports to hv_interp and hv_mvp.
 
 The figures below are measured by ``make unit_ipred`` with no stalls on
 any port. They give the interval between records of interior
