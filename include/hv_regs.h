@@ -111,6 +111,7 @@
 #define HV_D_STD1 25u
 #define HV_D_STD2 26u
 #define HV_D_REFS 27u
+#define HV_D_COLOC 28u
 
 #define HV_D_CTRL_STD(v) ((v) & 0x3u)
 #define HV_D_CTRL_STRUCTURE(v) (((v) & 0x3u) << 2)
@@ -125,6 +126,10 @@
 #define HV_D_CTRL_CONCEAL_REF_VALID (1u << 14)
 #define HV_D_CTRL_TARGET_DPB(v) (((v) & 0x1Fu) << 16)
 #define HV_D_CTRL_CONCEAL_REF_DPB(v) (((v) & 0x1Fu) << 21)
+
+#define HV_D_COLOC_DPB(v) ((v) & 0x1Fu)
+#define HV_D_COLOC_BOTTOM (1u << 5)
+#define HV_D_COLOC_VALID (1u << 7)
 
 #define HV_STRUCT_FRAME 0u
 #define HV_STRUCT_TOP 1u
@@ -174,6 +179,7 @@
 #define HV_MAX_BYTES_SLACK 1024u
 #define HV_PARSE_MB_CYCLE_LIMIT 4096u
 #define HV_PIC_CYCLES_PER_MB 5000u
+#define HV_PIC_CYCLES_PER_MB_CABAC 12000u
 #define HV_PIC_CYCLES_CONSTANT 100000u
 
 /* dpb buffer layout */

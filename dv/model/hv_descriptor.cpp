@@ -66,6 +66,20 @@ static int sext(uint32_t v, int bits) {
   return (int)((v ^ m) - m);
 }
 
+bool colocated_word(const PictureJob& j, uint32_t& word) {
+  bool found = false, same = true;
+  word = 0;
+  for (const auto& s : j.slices) {
+    if (s.slice_type != SLICE_B) continue;
+    const RefEntry& e = s.ref_list[1][0];
+    uint32_t w = e.valid ? (e.dpb & 31) | ((e.parity == 2) << 5) | (1u << 7) : 0;
+    if (!found) word = w;
+    same = same && (!found || w == word);
+    found = true;
+  }
+  return same;
+}
+
 std::vector<uint8_t> descriptor_bytes(const PictureJob& j) {
   std::vector<uint8_t> d(DESC_BYTES, 0);
   uint32_t ctrl = (j.std & 3) | ((j.structure & 3) << 2) | (j.reference << 4) | (j.cabac << 5) |
@@ -93,6 +107,9 @@ std::vector<uint8_t> descriptor_bytes(const PictureJob& j) {
   put32(d, 84, (uint32_t)j.out_chroma);
   put32(d, 88, (uint32_t)(j.out_chroma >> 32) & 0xff);
   put32(d, 92, j.out_pitch & 0xffff);
+  uint32_t colocated = 0;
+  colocated_word(j, colocated);
+  put32(d, 112, colocated);
   return d;
 }
 

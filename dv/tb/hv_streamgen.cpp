@@ -61,7 +61,7 @@ struct Options {
           "usage: hv_streamgen --out FILE [--seed N] [--size WxH] [--frames N] [--mono] [--cip] [--t8x8]\n"
           "                    [--nonref] [--pcm-pct P] [--i16-pct P] [--slices one|rows|mb1|random|N]\n"
           "                    [--deblock 0|1|2] [--qp MIN:MAX] [--crop R:B] [--corrupt K] [--truncate K]\n"
-          "                    [--backward K] [--drop K] [--inter] [--refs N] [--weights none|explicit|implicit]\n"
+          "                    [--backward K] [--drop K] [--inter] [--refs N] [--weights none|explicit|extreme|implicit]\n"
           "                    [--direct spatial|temporal|random] [--no-inference] [--long-term] [--far]\n"
           "                    [--skip-pct P] [--cabac] [--zero-words N] [--field] [--p-slices] [--b-slices]\n"
           "                    [--mvd-overflow] [--invalid-ref] [--huge-levels]\n",
@@ -354,8 +354,9 @@ std::vector<uint8_t> Generator::pps() {
   bw.ue(0);
   bw.ue(0);
   bw.ue(0);
-  bw.u(1, opt_.weights == "explicit");
-  bw.u(2, opt_.weights == "explicit" ? 1 : opt_.weights == "implicit" ? 2 : 0);
+  bool explicit_weights = opt_.weights == "explicit" || opt_.weights == "extreme";
+  bw.u(1, explicit_weights);
+  bw.u(2, explicit_weights ? 1 : opt_.weights == "implicit" ? 2 : 0);
   bw.se(pic_init_qp_ - 26);
   bw.se(0);
   bw.se(chroma_qp_offset_);
@@ -1230,32 +1231,41 @@ void Generator::write_mb(BitWriter& bw, int cur, int& qp, int type_offset) {
 
 // Bi-predicted weights must sum to at most 127 or 128, so B slices keep
 // every weight, the default 1 << denom included, within [-64, 64].
+// The extreme setting draws denominators, weights and offsets mostly from
+// the ends of their ranges.
 void Generator::pred_weight_table(BitWriter& bw) {
   bool b = pic_type_ == PIC_B;
+  bool extreme = opt_.weights == "extreme";
   int max_denom = b ? 6 : 7;
-  int luma_denom = rnd(0, max_denom), chroma_denom = rnd(0, max_denom);
+  auto denom = [&]() { return extreme ? (chance(50) ? 0 : max_denom) : rnd(0, max_denom); };
+  int luma_denom = denom(), chroma_denom = denom();
   auto weight = [&](int denom) {
-    int lo = -(1 << denom), hi = 2 << denom;
+    int lo = extreme ? -128 : -(1 << denom), hi = extreme ? 127 : 2 << denom;
     if (b) lo = std::max(lo, -64), hi = std::min(hi, 64);
+    if (extreme && chance(70)) return chance(50) ? lo : hi;
     return std::min(127, rnd(lo, hi));
+  };
+  auto offset = [&]() {
+    if (!extreme) return rnd(-40, 40);
+    return chance(70) ? (chance(50) ? -128 : 127) : rnd(-128, 127);
   };
   bw.ue(static_cast<uint32_t>(luma_denom));
   if (!opt_.mono) bw.ue(static_cast<uint32_t>(chroma_denom));
   for (int l = 0; l < (b ? 2 : 1); ++l)
     for (int i = 0; i < num_ref_[l]; ++i) {
-      bool luma = chance(70);
+      bool luma = chance(extreme ? 90 : 70);
       bw.u(1, luma);
       if (luma) {
         bw.se(weight(luma_denom));
-        bw.se(rnd(-40, 40));
+        bw.se(offset());
       }
       if (opt_.mono) continue;
-      bool chroma = chance(60);
+      bool chroma = chance(extreme ? 90 : 60);
       bw.u(1, chroma);
       if (chroma)
         for (int c = 0; c < 2; ++c) {
           bw.se(weight(chroma_denom));
-          bw.se(rnd(-40, 40));
+          bw.se(offset());
         }
     }
 }
@@ -1411,7 +1421,7 @@ std::vector<uint8_t> Generator::slice(int pic, int first, int count, int qp, boo
     bw.u(1, 0);
     if (pic_type_ == PIC_B) bw.u(1, 0);
   }
-  if ((opt_.weights == "explicit" && pic_type_ != PIC_I)) pred_weight_table(bw);
+  if ((opt_.weights == "explicit" || opt_.weights == "extreme") && pic_type_ != PIC_I) pred_weight_table(bw);
   if (ref) {
     if (idr) {
       bw.u(1, 0);

@@ -45,6 +45,10 @@ struct Options {
   int max_pics = 0;
   bool verbose = false;
   bool reg_test = false;
+  bool perf_targets = false;
+  double target_cycles_per_mb = 0;
+  double target_ref_bytes = 0;
+  double target_ref_burst = 0;
 };
 
 [[noreturn]] void usage(const char* why) {
@@ -53,7 +57,7 @@ struct Options {
           "usage: hv_sim --stream SID:FILE [--check SID:YUV] [--seed N] [--axi-lat MIN:MAX] [--ready-pct N]\n"
           "              [--err-read CLASS:N] [--err-write N] [--err-addr LO:HI] [--out nv12|tiled] [--eng-reset-at C]\n"
           "              [--hw-reset-at C] [--close-at C[:SID]] [--max-cycles N] [--switch-limit N]\n"
-          "              [--ring N] [--max-pics N] [--reg-test] [--verbose]\n",
+          "              [--ring N] [--max-pics N] [--reg-test] [--perf-targets CYCLES:BYTES:BEATS] [--verbose]\n",
           why);
   exit(2);
 }
@@ -124,6 +128,10 @@ Options parse(int argc, char** argv) {
       o.max_pics = atoi(value().c_str());
     } else if (arg == "--reg-test") {
       o.reg_test = true;
+    } else if (arg == "--perf-targets") {
+      if (sscanf(value().c_str(), "%lf:%lf:%lf", &o.target_cycles_per_mb, &o.target_ref_bytes, &o.target_ref_burst) != 3)
+        usage("--perf-targets wants CYCLES:BYTES:BEATS");
+      o.perf_targets = true;
     } else if (arg == "--verbose") {
       o.verbose = true;
     } else {
@@ -168,7 +176,7 @@ struct Job {
   int code = -1;
   uint32_t mbs = 0, concealed = 0;
   uint64_t submit_cycle = 0, desc_read_cycle = 0, first_data_read = 0, last_b_cycle = 0, done_cycle = 0;
-  uint64_t read_bursts = 0, read_beats = 0, ref_bytes = 0;
+  uint64_t read_bursts = 0, read_beats = 0, ref_bytes = 0, ref_bursts = 0, ref_beats = 0;
   bool axi_error = false;
   bool desc_error_read = false;
   bool unpredictable = false;
@@ -201,6 +209,11 @@ struct StreamRun {
   bool closing = false;
   bool reopen_pending = false;
   int decode_events = 0;
+
+  // clip totals over the decoded pictures
+  int perf_pictures = 0;
+  uint64_t perf_cycles = 0, perf_mbs = 0, perf_pixels = 0;
+  uint64_t perf_ref_bytes = 0, perf_ref_bursts = 0, perf_ref_beats = 0;
 };
 
 class Harness {
@@ -227,6 +240,7 @@ class Harness {
   void do_close(StreamRun& s);
   void finish_close(StreamRun& s);
   void per_cycle();
+  void report_clip(const StreamRun& s);
   void fail(const std::string& what);
   Job* job_at(uint64_t addr, int& sid, bool& in_flight_only);
   int job_stream(const Job* j) const {
@@ -237,7 +251,8 @@ class Harness {
   }
   bool done() const;
   uint64_t bound(const Job& j) const {
-    return HV_PIC_CYCLES_PER_MB * static_cast<uint64_t>(j.job.width_mbs * j.job.height_mbs) + HV_PIC_CYCLES_CONSTANT;
+    uint64_t per_mb = j.job.cabac ? HV_PIC_CYCLES_PER_MB_CABAC : HV_PIC_CYCLES_PER_MB;
+    return per_mb * static_cast<uint64_t>(j.job.width_mbs * j.job.height_mbs) + HV_PIC_CYCLES_CONSTANT;
   }
 
   Options opt_;
@@ -438,6 +453,10 @@ void Harness::prepare(StreamRun& s, Job& j) {
   j.job.bs_len = static_cast<uint32_t>(j.bs_hi - j.bs_lo);
   j.job.bs_bit = 0;
   j.desc = hv::descriptor_bytes(j.job);
+  uint32_t colocated = 0;
+  if (!hv::colocated_word(j.job, colocated))
+    fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
+         ": B slices name different RefPicList1[0] pictures, D_COLOC holds the first");
   j.prepared = true;
 }
 
@@ -452,7 +471,7 @@ bool Harness::submit(StreamRun& s, Job& j) {
   j.code = -1;
   j.submit_cycle = sim_->cycle();
   j.desc_read_cycle = j.first_data_read = j.last_b_cycle = 0;
-  j.read_bursts = j.read_beats = j.ref_bytes = 0;
+  j.read_bursts = j.read_beats = j.ref_bytes = j.ref_bursts = j.ref_beats = 0;
   j.writes = 0;
   j.buffer = s.dpb[j.job.target_dpb];
   s.pending.push_back(&j);
@@ -483,7 +502,7 @@ bool Harness::submit(StreamRun& s, Job& j) {
   expect->crop_y = j.job.crop_y;
   expect->crop_w = j.job.crop_width;
   expect->crop_h = j.job.crop_height;
-  // a picture refused at its descriptor has no records, one with P or B slices is decoded with them concealed
+  // a picture refused at its descriptor has no records
   bool decoded = j.model.status == hv::STATUS_OK || j.model.status == hv::STATUS_CONCEALED ||
                  (j.model.status == hv::STATUS_UNSUPPORTED && !expect->mbs.empty());
   j.refused = !decoded;
@@ -688,10 +707,16 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
   int m = j.job.width_mbs * j.job.height_mbs;
   double beats = j.read_bursts ? static_cast<double>(j.read_beats) / j.read_bursts : 0.0;
   double ref = static_cast<double>(j.ref_bytes) / std::max(1, j.job.crop_width * j.job.crop_height);
-  printf("picture stream %d pic %d seq %u status %s mbs %u concealed %u cycles %" PRIu64
-         " cycles/mb %.1f ref-bytes/sample %.2f read-burst %.2f beats\n",
-         s.sid, j.index, p.seq, code_name(j.code), p.mbs, p.err_mbs, cycles, m ? static_cast<double>(cycles) / m : 0.0,
-         ref, beats);
+  double ref_beats = j.ref_bursts ? static_cast<double>(j.ref_beats) / j.ref_bursts : 0.0;
+  char type = 'I';
+  for (const auto& sl : j.job.slices) {
+    if (sl.slice_type == hv::SLICE_B) type = 'B';
+    if (sl.slice_type == hv::SLICE_P && type == 'I') type = 'P';
+  }
+  printf("picture stream %d pic %d %c seq %u status %s mbs %u concealed %u cycles %" PRIu64
+         " cycles/mb %.1f ref-bytes/pixel %.2f ref-burst %.2f beats read-burst %.2f beats\n",
+         s.sid, j.index, type, p.seq, code_name(j.code), p.mbs, p.err_mbs, cycles,
+         m ? static_cast<double>(cycles) / m : 0.0, ref, ref_beats, beats);
   checker_.picture_done(static_cast<uint32_t>(s.sid), j.seq, p.code == HV_CODE_ABORTED);
 
   if (aborted_ok) {
@@ -728,6 +753,47 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
       (p.code == HV_CODE_UNSUPPORTED && !j.refused)) {
     check_output_buffer(s, j);
     if (m) cycles_per_mb_.push_back(static_cast<double>(cycles) / m);
+    s.perf_pictures++;
+    s.perf_cycles += cycles;
+    s.perf_mbs += m;
+    s.perf_pixels += static_cast<uint64_t>(j.job.crop_width) * j.job.crop_height;
+    s.perf_ref_bytes += j.ref_bytes;
+    s.perf_ref_bursts += j.ref_bursts;
+    s.perf_ref_beats += j.ref_beats;
+  }
+}
+
+// Averages run over every decoded picture of the clip, I and P pictures
+// included. A clip without reference reads cannot meet the burst target.
+void Harness::report_clip(const StreamRun& s) {
+  double cycles_per_mb = s.perf_mbs ? static_cast<double>(s.perf_cycles) / s.perf_mbs : 0.0;
+  double ref_bytes = s.perf_pixels ? static_cast<double>(s.perf_ref_bytes) / s.perf_pixels : 0.0;
+  double ref_burst = s.perf_ref_bursts ? static_cast<double>(s.perf_ref_beats) / s.perf_ref_bursts : 0.0;
+  printf("clip stream %d: pictures %d cycles/mb %.1f ref-bytes/pixel %.3f ref-burst %.2f beats (%" PRIu64
+         " reference bursts)\n",
+         s.sid, s.perf_pictures, cycles_per_mb, ref_bytes, ref_burst, s.perf_ref_bursts);
+  if (!opt_.perf_targets) return;
+  char buf[200];
+  if (!s.perf_pictures || !s.perf_ref_bursts) {
+    snprintf(buf, sizeof buf, "stream %d target: %d pictures decoded with %" PRIu64 " reference reads, nothing to measure",
+             s.sid, s.perf_pictures, s.perf_ref_bursts);
+    fail(buf);
+    return;
+  }
+  if (cycles_per_mb > opt_.target_cycles_per_mb) {
+    snprintf(buf, sizeof buf, "stream %d target: %.1f cycles per macroblock over the clip, at most %.0f", s.sid,
+             cycles_per_mb, opt_.target_cycles_per_mb);
+    fail(buf);
+  }
+  if (ref_bytes > opt_.target_ref_bytes) {
+    snprintf(buf, sizeof buf, "stream %d target: %.3f reference bytes per output pixel, at most %.2f", s.sid, ref_bytes,
+             opt_.target_ref_bytes);
+    fail(buf);
+  }
+  if (ref_burst < opt_.target_ref_burst) {
+    snprintf(buf, sizeof buf, "stream %d target: mean reference read burst %.2f beats, at least %.1f", s.sid, ref_burst,
+             opt_.target_ref_burst);
+    fail(buf);
   }
 }
 
@@ -1007,7 +1073,11 @@ int Harness::run() {
     if (j) {
       j->read_bursts++;
       j->read_beats += r.beats;
-      if (r.id == 4) j->ref_bytes += static_cast<uint64_t>(sim_->axi().data_bytes()) * r.beats;
+      if (r.id == 4) {
+        j->ref_bytes += static_cast<uint64_t>(sim_->axi().data_bytes()) * r.beats;
+        j->ref_bursts++;
+        j->ref_beats += r.beats;
+      }
       if (r.id == 0 && r.addr >= drv_->ring_base(sid) && r.addr < drv_->ring_base(sid) + 256ull * drv_->ring_entries(sid))
         j->desc_read_cycle = r.cycle;
       if (r.id == 1) {
@@ -1138,6 +1208,8 @@ int Harness::run() {
     std::unique_ptr<StreamRun> run(new StreamRun());
     run->sid = s.first;
     run->path = s.second;
+    run->model.options.inter_slices = true;
+    run->model.options.hw_cabac = true;
     if (by_sid_.count(s.first)) usage("stream id given twice");
     if (!load_stream(*run)) return 1;
     auto it = opt_.checks.find(s.first);
@@ -1231,6 +1303,7 @@ int Harness::run() {
   injection(opt_.hw_reset_at, hw_reset_done_, "hardware reset");
   injection(opt_.close_at, close_done_, "close");
   if (checker_.failed()) fail("unit boundary mismatch: " + checker_.first());
+  for (auto& sp : streams_) report_clip(*sp);
 
   double mean_cpm = 0;
   for (double v : cycles_per_mb_) mean_cpm += v;

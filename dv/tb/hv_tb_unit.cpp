@@ -375,6 +375,29 @@ static void test_serialiser() {
   uint32_t sl = word(e, HV_E_SLICE);
   expect((sl & 3) == 2 && ((sl >> 2) & 63) == 51 && ((sl >> 21) & 3) == 2, "entry slice type, QP, filter idc");
   expect(((sl >> 23) & 15) == 10 && ((sl >> 27) & 15) == 6, "entry filter offsets in 4-bit two's complement");
+  expect(word(out.desc.data(), HV_D_COLOC) == 0, "D_COLOC of an I picture");
+
+  // co-located picture of P and B pictures
+  job.slices[0].slice_type = hv::SLICE_P;
+  job.slices[0].ref_list[0][0].valid = true;
+  job.slices[0].ref_list[0][0].dpb = 4;
+  job.slices[0].ref_list[1][0] = job.slices[0].ref_list[0][0];
+  serialise_job(job, place, out);
+  expect(word(out.desc.data(), HV_D_COLOC) == 0, "D_COLOC of a P picture");
+  hv::JobSlice b = job.slices[0];
+  b.slice_type = hv::SLICE_B;
+  b.ref_list[1][0].dpb = 11;
+  b.ref_list[1][0].parity = 2;
+  job.slices.push_back(b);
+  job.slices.push_back(b);
+  serialise_job(job, place, out);
+  expect(word(out.desc.data(), HV_D_COLOC) == (HV_D_COLOC_DPB(11) | HV_D_COLOC_BOTTOM | HV_D_COLOC_VALID),
+         "D_COLOC names RefPicList1[0] of the B slices");
+  uint32_t colocated = 0;
+  expect(hv::colocated_word(job, colocated), "B slices with one co-located picture are accepted");
+  job.slices[2].ref_list[1][0].dpb = 12;
+  expect(!hv::colocated_word(job, colocated) && colocated == (11u | HV_D_COLOC_BOTTOM | HV_D_COLOC_VALID),
+         "B slices naming different co-located pictures are reported");
 }
 
 int main() {

@@ -43,13 +43,14 @@ run_case() {
   case ",$tags," in *,avc,*) sim=$root/obj_avc/hv_sim ;; esac
   local args=()
   mapfile -t args < <(expand "$@")
-  local start=$SECONDS
+  local start=$SECONDS limit=900
+  case ",$tags," in *,long,*) limit=3600 ;; esac
   if [ ! -x "$sim" ]; then
     echo "simulator $sim not built" >"$logs/$name.log"
     echo "$name 1 0" >"$logs/$name.rc"
     return
   fi
-  (cd "$root" && timeout 900 "$sim" "${args[@]}" +verilator+rand+reset+2) >"$logs/$name.log" 2>&1
+  (cd "$root" && timeout $limit "$sim" "${args[@]}" +verilator+rand+reset+2) >"$logs/$name.log" 2>&1
   echo "$name $? $((SECONDS - start))" >"$logs/$name.rc"
 }
 
@@ -67,8 +68,19 @@ while IFS= read -r line; do
   cases+=("$line")
 done <"$list"
 
-running=0
+# long cases start first so they do not set the end of the run
+ordered=()
 for line in "${cases[@]}"; do
+  read -r name tags rest <<<"$line"
+  case ",$tags," in *,long,*) ordered+=("$line") ;; esac
+done
+for line in "${cases[@]}"; do
+  read -r name tags rest <<<"$line"
+  case ",$tags," in *,long,*) ;; *) ordered+=("$line") ;; esac
+done
+
+running=0
+for line in "${ordered[@]}"; do
   read -r name tags rest <<<"$line"
   rm -f "$logs/$name.rc"
   # shellcheck disable=SC2086
