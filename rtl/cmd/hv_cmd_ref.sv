@@ -62,7 +62,7 @@ module hv_cmd_ref
   logic [WORD_W-1:0] word_q;
   logic last_word;
 
-  // burst size, at most one page and the room left in the buffer
+  // burst size
   always_comb begin
     page_left  = PAGE_BEATS_W'(256) - PAGE_BEATS_W'(addr_q[11:4]);
     want_beats = REQ_BEATS_W'(MAX_BURST_BEATS);

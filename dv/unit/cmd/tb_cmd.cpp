@@ -15,9 +15,6 @@ constexpr uint64_t ADDR_MASK = (1ull << 40) - 1;
 // words of a reference table that the block reads and forwards
 constexpr int REF_WORDS = 416;
 
-// descriptor word of the co-located picture
-constexpr uint32_t D_COLOC = 28;
-
 uint64_t addr40(uint32_t lo, uint32_t hi) { return (static_cast<uint64_t>(hi & 0xFF) << 32) | lo; }
 
 struct Expected {
@@ -421,8 +418,8 @@ class Bench {
     eq("crop_width", top->cfg_crop_width, crop_w);
     eq("crop_height", top->cfg_crop_height, crop_h);
     eq("poc", top->cfg_poc, d[HV_D_POC]);
-    eq("col_valid", top->cfg_col_valid, (d[D_COLOC] >> 7) & 1);
-    eq("col_dpb", top->cfg_col_dpb, d[D_COLOC] & 0x1F);
+    eq("col_valid", top->cfg_col_valid, (d[HV_D_COLOC] >> 7) & 1);
+    eq("col_dpb", top->cfg_col_dpb, d[HV_D_COLOC] & 0x1F);
 
     uint32_t n_dpb = (sm.cfg >> 4) & 0x1F;
     eq("fence.dpb_valid", top->fence_dpb_valid, (1u << n_dpb) - 1);
@@ -593,7 +590,7 @@ class Bench {
     if (std_code == HV_STD_JPEG) {
       bad |= addr40(d[HV_D_QUANT_LO], d[HV_D_QUANT_HI]) == 0 || addr40(d[HV_D_HUFF_LO], d[HV_D_HUFF_HI]) == 0;
     }
-    bad |= ((d[D_COLOC] >> 7) & 1) && (d[D_COLOC] & 0x1F) >= n_dpb;
+    bad |= ((d[HV_D_COLOC] >> 7) & 1) && (d[HV_D_COLOC] & 0x1F) >= n_dpb;
     if (bad) return HV_CODE_DESC_ERROR;
     if (std_code != HV_STD_H264 || (ctrl & HV_D_CTRL_CABAC) || structure != HV_STRUCT_FRAME ||
         chroma > HV_CHROMA_420) {
@@ -634,7 +631,7 @@ class Bench {
     auto& d = p.desc;
     d.fill(0);
     d[HV_D_CTRL] = ctrl;
-    if (rng.p(0.3)) d[D_COLOC] = 0x80u | static_cast<uint32_t>(rng.u(0, n_dpb - 1)) | (rng.p(0.5) ? 0x20u : 0);
+    if (rng.p(0.3)) d[HV_D_COLOC] = 0x80u | static_cast<uint32_t>(rng.u(0, n_dpb - 1)) | (rng.p(0.5) ? 0x20u : 0);
     d[HV_D_SIZE] = w | (h << 16);
     uint32_t cx = 2 * static_cast<uint32_t>(rng.u(0, 3)), cy = 2 * static_cast<uint32_t>(rng.u(0, 3));
     uint32_t cw = static_cast<uint32_t>(rng.u(std::max<uint32_t>(1, 16 * w - cx - 16), 16 * w - cx));
@@ -1408,8 +1405,8 @@ void test_desc_errors(Bench& b) {
          p.desc[HV_D_CTRL] = (p.desc[HV_D_CTRL] & ~(0x1Fu << 21)) | HV_D_CTRL_CONCEAL_REF_VALID |
                              HV_D_CTRL_CONCEAL_REF_DPB(7);
        }},
-      {"co-located dpb", sn, HV_CODE_DESC_ERROR, [](Pic& p) { p.desc[D_COLOC] = 0x80u | 4u; }},
-      {"co-located dpb unused", sn, HV_CODE_OK, [](Pic& p) { p.desc[D_COLOC] = 7u; }},
+      {"co-located dpb", sn, HV_CODE_DESC_ERROR, [](Pic& p) { p.desc[HV_D_COLOC] = 0x80u | 4u; }},
+      {"co-located dpb unused", sn, HV_CODE_OK, [](Pic& p) { p.desc[HV_D_COLOC] = 7u; }},
       {"conceal dpb unused", sn, HV_CODE_OK,
        [](Pic& p) {
          p.desc[HV_D_CTRL] = (p.desc[HV_D_CTRL] & ~(HV_D_CTRL_CONCEAL_REF_VALID | (0x1Fu << 21))) |
@@ -1472,7 +1469,7 @@ void test_desc_errors(Bench& b) {
       if (cs.stream == sj || cs.stream == sm2) {
         p.desc[HV_D_CTRL] &= ~((0x1Fu << 16) | (0x1Fu << 21) | HV_D_CTRL_CONCEAL_REF_VALID | 3u);
         p.desc[HV_D_CTRL] |= HV_D_CTRL_TARGET_DPB(1);
-        p.desc[D_COLOC] = 0;
+        p.desc[HV_D_COLOC] = 0;
       }
       cs.mutate(p);
       uint32_t seq = b.submit(cs.stream, p);
