@@ -144,6 +144,7 @@ module hv_cmd
   logic slice_ref_start_valid;
   logic [ADDR_W-1:0] slice_ref_start_addr;
   logic [SLOT_W-1:0] slice_ref_start_slot;
+  logic slice_ref_start_weights;
   logic ref_slice_busy;
   logic ref_slice_done_valid;
   logic ref_slice_done_error;
@@ -374,6 +375,9 @@ module hv_cmd
       .slice_ref_start_valid(slice_ref_start_valid),
       .slice_ref_start_addr(slice_ref_start_addr),
       .slice_ref_start_slot(slice_ref_start_slot),
+      .slice_ref_start_weights(slice_ref_start_weights),
+      .pic_slice_weighted_pred(cmd_pic_cfg.weighted_pred),
+      .pic_slice_bipred_idc(cmd_pic_cfg.weighted_bipred_idc),
       .ref_slice_busy(ref_slice_busy),
       .ref_slice_done_valid(ref_slice_done_valid),
       .ref_slice_done_error(ref_slice_done_error),
@@ -389,6 +393,7 @@ module hv_cmd
       .slice_ref_start_valid(slice_ref_start_valid),
       .slice_ref_start_addr(slice_ref_start_addr),
       .slice_ref_start_slot(slice_ref_start_slot),
+      .slice_ref_start_weights(slice_ref_start_weights),
       .slice_ref_clear(pic_slice_clear),
       .ref_slice_busy(ref_slice_busy),
       .ref_slice_done_valid(ref_slice_done_valid),

@@ -24,6 +24,9 @@ package hv_cmd_pkg;
   // reference tables, words 0 to 415 hold everything a unit keeps
   localparam int unsigned REF_WORDS = 416;
   localparam int unsigned REF_BEATS = REF_WORDS / 4;
+  localparam int unsigned REF_LIST_BEATS = 32;
+  localparam int unsigned REF_WEIGHT_BEATS = 64;
+  localparam int unsigned REF_TAIL_BEATS = REF_BEATS - REF_LIST_BEATS - REF_WEIGHT_BEATS;
   localparam int unsigned REF_BUF_BEATS = 2 * MAX_BURST_BEATS;
 
   // memory request kinds

@@ -9,6 +9,7 @@ module hv_cmd_ref
     input  logic              slice_ref_start_valid,
     input  logic [ADDR_W-1:0] slice_ref_start_addr,
     input  logic [SLOT_W-1:0] slice_ref_start_slot,
+    input  logic              slice_ref_start_weights,
     input  logic              slice_ref_clear,
     output logic              ref_slice_busy,
     output logic              ref_slice_done_valid,
@@ -43,6 +44,8 @@ module hv_cmd_ref
   // request side
   logic [ADDR_W-1:0] addr_q;
   logic [BEAT_W-1:0] req_rem_q;
+  logic tail_pending_q;
+  logic skip_weights_q;
   logic [BUF_CNT_W-1:0] credit_q;
   logic [PAGE_BEATS_W-1:0] page_left;
   logic [REQ_BEATS_W-1:0] want_beats;
@@ -88,6 +91,8 @@ module hv_cmd_ref
       error_q <= 1'b0;
       addr_q <= '0;
       req_rem_q <= '0;
+      tail_pending_q <= 1'b0;
+      skip_weights_q <= 1'b0;
       credit_q <= '0;
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
@@ -110,7 +115,9 @@ module hv_cmd_ref
         slot_q <= slice_ref_start_slot;
         error_q <= 1'b0;
         addr_q <= slice_ref_start_addr;
-        req_rem_q <= BEAT_W'(REF_BEATS);
+        req_rem_q <= slice_ref_start_weights ? BEAT_W'(REF_BEATS) : BEAT_W'(REF_LIST_BEATS);
+        tail_pending_q <= !slice_ref_start_weights;
+        skip_weights_q <= !slice_ref_start_weights;
         credit_q <= BUF_CNT_W'(REF_BUF_BEATS);
         wr_ptr_q <= '0;
         rd_ptr_q <= '0;
@@ -121,7 +128,15 @@ module hv_cmd_ref
         word_q <= '0;
       end else if (active_q) begin
         // requests and buffer room
-        if (fetch_ref_issue_valid) begin
+        // the weights are left out when the slice does not use them, so the lists are followed
+        // by the denominators and the co-located map
+        if (fetch_ref_issue_valid && tail_pending_q &&
+            req_rem_q == BEAT_W'(fetch_ref_issue_beats)) begin
+          addr_q <= addr_q + ADDR_W'({fetch_ref_issue_beats, 4'h0}) +
+              ADDR_W'(REF_WEIGHT_BEATS * BEAT_BYTES);
+          req_rem_q <= BEAT_W'(REF_TAIL_BEATS);
+          tail_pending_q <= 1'b0;
+        end else if (fetch_ref_issue_valid) begin
           addr_q <= addr_q + ADDR_W'({fetch_ref_issue_beats, 4'h0});
           req_rem_q <= req_rem_q - BEAT_W'(fetch_ref_issue_beats);
         end
@@ -147,7 +162,10 @@ module hv_cmd_ref
         end else if (beat_valid_q) begin
           word_sel_q <= word_sel_q + 1'b1;
         end
-        if (beat_valid_q) word_q <= word_q + 1'b1;
+        if (beat_valid_q) begin
+          word_q <= (skip_weights_q && word_q == WORD_W'(4 * REF_LIST_BEATS - 1)) ?
+              WORD_W'(4 * (REF_LIST_BEATS + REF_WEIGHT_BEATS)) : word_q + 1'b1;
+        end
 
         if (last_word) begin
           active_q <= 1'b0;

@@ -30,6 +30,9 @@ module hv_cmd_slice
     output logic              slice_ref_start_valid,
     output logic [ADDR_W-1:0] slice_ref_start_addr,
     output logic [SLOT_W-1:0] slice_ref_start_slot,
+    output logic              slice_ref_start_weights,
+    input  logic              pic_slice_weighted_pred,
+    input  logic [       1:0] pic_slice_bipred_idc,
     input  logic              ref_slice_busy,
     input  logic              ref_slice_done_valid,
     input  logic              ref_slice_done_error,
@@ -158,8 +161,10 @@ module hv_cmd_slice
   end
 
   assign slice_ref_start_valid = stage_move && table_needed;
-  assign slice_ref_start_addr  = {stage_q.ref_table[ADDR_W-1:4], 4'h0};
-  assign slice_ref_start_slot  = slot_sel;
+  assign slice_ref_start_addr = {stage_q.ref_table[ADDR_W-1:4], 4'h0};
+  assign slice_ref_start_slot = slot_sel;
+  assign slice_ref_start_weights = (stage_q.slice_type == SLICE_P) ? pic_slice_weighted_pred :
+      (pic_slice_bipred_idc == 2'd1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -475,10 +475,28 @@ class Bench {
     return (type == HV_SLICE_P || type == HV_SLICE_B) && !read_err && data >= bs && end <= bs_end && end > data;
   }
 
+  // the weights are read only for a slice that uses explicit weighted prediction
+  bool explicit_weights(const Pic& p, size_t i) const {
+    uint32_t ctrl = p.desc[HV_D_CTRL];
+    if (HV_E_SLICE_TYPE(p.entries[i][HV_E_SLICE]) == HV_SLICE_P) return (ctrl & HV_D_CTRL_WEIGHTED_PRED) != 0;
+    return ((ctrl >> 11) & 3) == 1;
+  }
+
+  std::vector<uint32_t> table_words(const Pic& p, size_t i) const {
+    std::vector<uint32_t> words;
+    bool weights = explicit_weights(p, i);
+    for (uint32_t k = 0; k < REF_WORDS; ++k) {
+      if (weights || k < 128 || k >= 384) words.push_back(k);
+    }
+    return words;
+  }
+
   bool table_error(const Pic& p, size_t i) const {
     const auto& e = p.entries[i];
     uint64_t table = addr40(e[HV_E_REF_TABLE_LO], e[HV_E_REF_TABLE_HI]) & ~15ull;
-    return loads_table(p, i) && mem.hits_error(table, 4 * REF_WORDS);
+    if (!loads_table(p, i)) return false;
+    if (explicit_weights(p, i)) return mem.hits_error(table, 4 * REF_WORDS);
+    return mem.hits_error(table, 512) || mem.hits_error(table + 1536, 128);
   }
 
   void take_slice() {
@@ -517,13 +535,15 @@ class Bench {
     auto& words = ref_words[slot];
     if (loads_table(*p, i)) {
       uint64_t table = addr40(e[HV_E_REF_TABLE_LO], e[HV_E_REF_TABLE_HI]) & ~15ull;
-      TB_CHECK(words.size() == REF_WORDS, "stream %d seq %u slice %zu: %zu table words in slot %d", p->stream,
-               p->seq, i, words.size(), slot);
-      for (size_t k = 0; k < words.size() && k < REF_WORDS; ++k) {
-        uint32_t want = mem.rd32(table + 4 * k);
-        if (words[k][0] != k || words[k][1] != want) {
-          fail("stream %d seq %u slice %zu: table word %zu addr %u data %08x, expected %08x", p->stream, p->seq, i,
-               k, words[k][0], words[k][1], want);
+      std::vector<uint32_t> want_words = table_words(*p, i);
+      TB_CHECK(words.size() == want_words.size(), "stream %d seq %u slice %zu: %zu table words in slot %d, expected %zu",
+               p->stream, p->seq, i, words.size(), slot, want_words.size());
+      for (size_t k = 0; k < words.size() && k < want_words.size(); ++k) {
+        uint32_t addr = want_words[k];
+        uint32_t want = mem.rd32(table + 4 * addr);
+        if (words[k][0] != addr || words[k][1] != want) {
+          fail("stream %d seq %u slice %zu: table word %zu addr %u data %08x, expected addr %u data %08x", p->stream,
+               p->seq, i, k, words[k][0], words[k][1], addr, want);
           break;
         }
       }
