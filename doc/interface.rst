@@ -328,8 +328,9 @@ The word at byte 1536 holds [2:0] luma_log2_weight_denom and [10:8]
 chroma_log2_weight_denom. Bytes 1600 to 1663 map the co-located
 picture's references: byte 2k+b is the lowest RefPicList0 index that
 refers to DPB buffer k (field b for field references), or 255 when none
-does. The block reads bytes 0 to 1663 of the table of every P and B slice
-before it decodes the slice, and never the bytes after them.
+does. The block reads bytes 0 to 511 and 1536 to 1663 of the table of
+every P and B slice before it decodes the slice, and bytes 512 to 1535
+only for a slice that uses explicit weighted prediction.
 
 The MPEG-2 and MPEG-4 quantiser table is 128 bytes: the intra and then
 the non-intra matrix, each in raster order. The JPEG quantisation table is

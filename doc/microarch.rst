@@ -77,9 +77,15 @@ then has its reference table loaded into the slot, and it is offered to
 the parse stage only after the last word of the table has been written.
 I slices and entries with ``entry_error`` load nothing.
 
-The loader (``hv_cmd_ref``) reads words 0 to 415 of the table (104 beats)
-in bursts of up to 16 beats through hv_cmd's own read client, the bursts
-of the picture in flight ranking after its slice entries and before the
+The loader (``hv_cmd_ref``) reads the lists (words 0 to 127), the
+denominators and the co-located map (words 384 to 415) and, for a slice
+with explicit weights, the weights (words 128 to 383). A slice has
+explicit weights when it is a P slice of a picture with
+``weighted_pred``, or a B slice of a picture with ``weighted_bipred_idc``
+1. The weights of other slices are never read by hv_vld or hv_mvp, so
+the values left in the slot do no harm. The table is read in bursts of
+up to 16 beats through hv_cmd's own read client, the bursts of the
+picture in flight ranking after its slice entries and before the
 prefetch of the next picture. Beats are placed in a 32-beat buffer, and a
 burst is requested only when the buffer has room for all of its beats, so
 two bursts can be outstanding while words are sent. The words leave one
