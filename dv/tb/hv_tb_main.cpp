@@ -14,6 +14,7 @@
 #include "hv_driver.h"
 #include "hv_drv.h"
 #include "hv_model.h"
+#include "hv_perf.h"
 #include "hv_regs.h"
 #include "hv_syntax.h"
 #include "hv_tb_check.h"
@@ -46,9 +47,7 @@ struct Options {
   bool verbose = false;
   bool reg_test = false;
   bool perf_targets = false;
-  double target_cycles_per_mb = 0;
-  double target_ref_bytes = 0;
-  double target_ref_burst = 0;
+  PerfTargets targets;
 };
 
 [[noreturn]] void usage(const char* why) {
@@ -129,7 +128,8 @@ Options parse(int argc, char** argv) {
     } else if (arg == "--reg-test") {
       o.reg_test = true;
     } else if (arg == "--perf-targets") {
-      if (sscanf(value().c_str(), "%lf:%lf:%lf", &o.target_cycles_per_mb, &o.target_ref_bytes, &o.target_ref_burst) != 3)
+      if (sscanf(value().c_str(), "%lf:%lf:%lf", &o.targets.cycles_per_mb, &o.targets.ref_bytes_per_pixel,
+                 &o.targets.ref_burst_beats) != 3)
         usage("--perf-targets wants CYCLES:BYTES:BEATS");
       o.perf_targets = true;
     } else if (arg == "--verbose") {
@@ -209,11 +209,7 @@ struct StreamRun {
   bool closing = false;
   bool reopen_pending = false;
   int decode_events = 0;
-
-  // clip totals over the decoded pictures
-  int perf_pictures = 0;
-  uint64_t perf_cycles = 0, perf_mbs = 0, perf_pixels = 0;
-  uint64_t perf_ref_bytes = 0, perf_ref_bursts = 0, perf_ref_beats = 0;
+  ClipPerf perf;
 };
 
 class Harness {
@@ -753,48 +749,19 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
       (p.code == HV_CODE_UNSUPPORTED && !j.refused)) {
     check_output_buffer(s, j);
     if (m) cycles_per_mb_.push_back(static_cast<double>(cycles) / m);
-    s.perf_pictures++;
-    s.perf_cycles += cycles;
-    s.perf_mbs += m;
-    s.perf_pixels += static_cast<uint64_t>(j.job.crop_width) * j.job.crop_height;
-    s.perf_ref_bytes += j.ref_bytes;
-    s.perf_ref_bursts += j.ref_bursts;
-    s.perf_ref_beats += j.ref_beats;
+    s.perf.add(cycles, m, static_cast<uint64_t>(j.job.crop_width) * j.job.crop_height, j.ref_bytes, j.ref_bursts,
+               j.ref_beats);
   }
 }
 
-// Averages run over every decoded picture of the clip, I and P pictures
-// included. A clip without reference reads cannot meet the burst target.
+// Averages run over every decoded picture of the clip, I and P pictures included.
 void Harness::report_clip(const StreamRun& s) {
-  double cycles_per_mb = s.perf_mbs ? static_cast<double>(s.perf_cycles) / s.perf_mbs : 0.0;
-  double ref_bytes = s.perf_pixels ? static_cast<double>(s.perf_ref_bytes) / s.perf_pixels : 0.0;
-  double ref_burst = s.perf_ref_bursts ? static_cast<double>(s.perf_ref_beats) / s.perf_ref_bursts : 0.0;
+  const ClipPerf& p = s.perf;
   printf("clip stream %d: pictures %d cycles/mb %.1f ref-bytes/pixel %.3f ref-burst %.2f beats (%" PRIu64
          " reference bursts)\n",
-         s.sid, s.perf_pictures, cycles_per_mb, ref_bytes, ref_burst, s.perf_ref_bursts);
+         s.sid, p.pictures, p.cycles_per_mb(), p.ref_bytes_per_pixel(), p.ref_burst_beats(), p.ref_bursts);
   if (!opt_.perf_targets) return;
-  char buf[200];
-  if (!s.perf_pictures || !s.perf_ref_bursts) {
-    snprintf(buf, sizeof buf, "stream %d target: %d pictures decoded with %" PRIu64 " reference reads, nothing to measure",
-             s.sid, s.perf_pictures, s.perf_ref_bursts);
-    fail(buf);
-    return;
-  }
-  if (cycles_per_mb > opt_.target_cycles_per_mb) {
-    snprintf(buf, sizeof buf, "stream %d target: %.1f cycles per macroblock over the clip, at most %.0f", s.sid,
-             cycles_per_mb, opt_.target_cycles_per_mb);
-    fail(buf);
-  }
-  if (ref_bytes > opt_.target_ref_bytes) {
-    snprintf(buf, sizeof buf, "stream %d target: %.3f reference bytes per output pixel, at most %.2f", s.sid, ref_bytes,
-             opt_.target_ref_bytes);
-    fail(buf);
-  }
-  if (ref_burst < opt_.target_ref_burst) {
-    snprintf(buf, sizeof buf, "stream %d target: mean reference read burst %.2f beats, at least %.1f", s.sid, ref_burst,
-             opt_.target_ref_burst);
-    fail(buf);
-  }
+  for (const auto& miss : p.misses(opt_.targets)) fail("stream " + std::to_string(s.sid) + " target: " + miss);
 }
 
 bool Harness::service_completions(bool force) {

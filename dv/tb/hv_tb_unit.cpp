@@ -8,6 +8,7 @@
 #include "hv_apb.h"
 #include "hv_axi_slave.h"
 #include "hv_dev_model.h"
+#include "hv_perf.h"
 #include "hv_drv.h"
 #include "hv_mem.h"
 #include "model_adapter.h"
@@ -400,6 +401,33 @@ static void test_serialiser() {
          "B slices naming different co-located pictures are reported");
 }
 
+static void test_perf_targets() {
+  PerfTargets target;
+  target.cycles_per_mb = 400;
+  target.ref_bytes_per_pixel = 3.0;
+  target.ref_burst_beats = 4;
+
+  // an I picture and a B picture of 3600 macroblocks
+  ClipPerf clip;
+  expect(clip.misses(target).size() == 1, "a clip without pictures has nothing to measure");
+  clip.add(3600 * 100, 3600, 1280 * 720, 0, 0, 0);
+  expect(clip.misses(target).size() == 1, "a clip without reference reads has nothing to measure");
+  clip.add(3600 * 700, 3600, 1280 * 720, 6 * 1280 * 720, 1000, 4000);
+  expect(clip.cycles_per_mb() == 400.0 && clip.ref_bytes_per_pixel() == 3.0 && clip.ref_burst_beats() == 4.0,
+         "clip averages run over every picture");
+  expect(clip.misses(target).empty(), "a clip exactly on every target passes");
+
+  ClipPerf slow = clip;
+  slow.cycles++;
+  expect(slow.misses(target).size() == 1, "one cycle over 400 per macroblock misses");
+  ClipPerf heavy = clip;
+  heavy.ref_bytes++;
+  expect(heavy.misses(target).size() == 1, "one byte over 3.0 per pixel misses");
+  ClipPerf short_bursts = clip;
+  short_bursts.ref_bursts++;
+  expect(short_bursts.misses(target).size() == 1, "a mean burst below 4 beats misses");
+}
+
 int main() {
   test_axi_random(16);
   test_axi_random(8);
@@ -409,6 +437,7 @@ int main() {
   test_apb();
   test_driver();
   test_serialiser();
+  test_perf_targets();
   printf("%d passed, %d failed\n", g_pass, g_fail);
   return g_fail ? 1 : 0;
 }

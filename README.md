@@ -177,6 +177,50 @@ make sim_full clips
 obj_full/hv_sim --stream 0:build/clips/hd720_slice40.264 --check 0:build/clips/hd720_slice40.yuv --seed 1 --axi-lat 60:300
 ```
 
+### Top-level tests
+
+The cases of `test_top` are listed in `dv/tests/top_tests.txt` and the
+clips they use in `dv/tests/cases`. `make clips` encodes the libx264
+lists and writes the stream writer's lists into `build/clips`, which
+takes about 100 s of CPU time. Every picture the block writes is
+compared with the reference model, which decodes CAVLC and CABAC I, P
+and B frame pictures, and output frames are also compared with ffmpeg
+where the case names its clip with `@`. A case that fails for a reason
+already known is listed with that reason in
+`dv/tests/known_failures.txt` and does not fail the run.
+
+| Group | Cases | Macroblocks | Estimated CPU time |
+|---|---|---|---|
+| B-picture targets (`usage_t720`, `target_b2160`, `target_b352_scroll`) | 3 | 144,360 | 22 min |
+| CAVLC P and B clips of libx264 (`inter_*`) | 14 | 13,322 | 2 min |
+| CAVLC P and B streams of the stream writer (`gen_*`) | 9 | 1,480 | 15 s |
+| Inter corner cases, CAVLC and CABAC (`corner_*`, `cabac_corner_*`) | 13 | 5,964 | 1 min |
+| CABAC I clips and streams | 15 | 1,247 | 15 s |
+| CABAC P and B clips and streams | 18 | 8,567 | 80 s |
+
+The times assume 400 cycles per macroblock and the 47,000 simulated
+cycles per second measured on the 1280x720 intra clip. They are not
+measured, because the P, B and CABAC cases fail early until the inter
+path and hv_cabac are wired into `hv_top`.
+
+`--perf-targets CYCLES:BYTES:BEATS` makes a run fail when a clip misses
+the B-picture targets. The harness prints, for every picture and for
+every clip, the cycles per macroblock, the reference bytes read (ARID 4)
+per output luma pixel and the mean reference read burst in beats. The
+clip figures are totals over every decoded picture of the clip, I and P
+pictures included, and a clip without reference reads fails the check.
+`usage_t720` runs the clip and simulator command of the requirements'
+usage section without its JPEG stream, which this build does not decode,
+and `target_b2160` uses the 434-cycle target of 3840x2160 at 30 frames
+per second. Cases tagged `long` start first and may run for an hour.
+
+The inter corner cases cover vectors several hundred pixels beyond every
+picture edge, explicit weights, offsets and denominators at the ends of
+their ranges, long-term references, 1 to 16 references, damaged P and B
+slices that are concealed by copy, and a switch from a 4096-wide P and B
+stream to a 48-wide one at 200 to 300 cycles of AXI latency. The errors
+on ARID 3 and ARID 4 are injected into B and P clips.
+
 `make unit_cabac_clips` runs hv_cabac on libx264 CABAC intra clips
 against the model, and `make perf_mcf` measures the cache. Neither is in
 `make ci`. Synthesis and timing (`make synth`, `make synth_unit
