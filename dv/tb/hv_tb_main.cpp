@@ -167,6 +167,7 @@ struct Job {
   uint32_t pitch = 0;
   uint64_t buffer = 0;
   std::shared_ptr<ExpectedPic> expect;
+  std::vector<hv::MbMotion> motion;
   hv::Completion model;
   bool prepared = false;
 
@@ -209,6 +210,7 @@ struct StreamRun {
   bool closing = false;
   bool reopen_pending = false;
   int decode_events = 0;
+  bool has_inter = false;
   ClipPerf perf;
 };
 
@@ -226,6 +228,7 @@ class Harness {
   bool service_completions(bool force);
   void on_completion(StreamRun& s, const HvPoll& p);
   void check_output_buffer(StreamRun& s, Job& j);
+  void check_motion_store(StreamRun& s, Job& j);
   bool compare_output(StreamRun& s, Job& j);
   void read_picture(const StreamRun& s, const Job& j, std::vector<uint8_t>& y, std::vector<uint8_t>& u,
                     std::vector<uint8_t>& v);
@@ -327,6 +330,7 @@ bool Harness::load_stream(StreamRun& s) {
     if (ev.kind == hv::DriverEvent::DECODE) {
       if (opt_.max_pics && decodes >= opt_.max_pics) continue;
       ++decodes;
+      for (const auto& sl : ev.job.slices) s.has_inter |= sl.slice_type != hv::SLICE_I;
       s.width_mbs = std::max(s.width_mbs, ev.job.width_mbs);
       s.height_mbs = std::max(s.height_mbs, ev.job.height_mbs);
       s.n_dpb = std::max(s.n_dpb, ev.job.target_dpb + 1);
@@ -505,6 +509,9 @@ bool Harness::submit(StreamRun& s, Job& j) {
   expect->check_mbs = decoded && !j.unpredictable;
   expect->check_pixels = decoded && !j.unpredictable;
   if (decoded) expect->frame = s.model.dpb(j.job.target_dpb);
+  j.motion.clear();
+  if (decoded && s.has_inter && j.job.reference && !j.job.field() && !j.job.mbaff())
+    j.motion = s.model.motion(j.job.target_dpb);
   j.expect = expect;
   checker_.expect(expect);
   if (opt_.verbose)
@@ -665,6 +672,40 @@ void Harness::check_output_buffer(StreamRun& s, Job& j) {
   ++pictures_checked_;
 }
 
+// Streams with P or B pictures need the motion store for direct prediction,
+// so it is compared there. Vectors are compared only for the lists an 8x8
+// block uses, and an intra macroblock only by its flags.
+void Harness::check_motion_store(StreamRun& s, Job& j) {
+  if (j.motion.empty() || !j.expect->check_pixels) return;
+  uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
+  uint64_t store = j.buffer + HV_DPB_MOTION_OFFSET(static_cast<uint64_t>(s.width_mbs), s.height_mbs);
+  uint8_t want[148], seen[148];
+  for (size_t m = 0; m < j.motion.size() && m < n; ++m) {
+    hv::motion_store_bytes(j.motion[m], want);
+    memory_.read(store + 256 * m, seen, sizeof seen);
+    std::vector<int> bytes = {136};
+    const hv::MbMotion& mm = j.motion[m];
+    for (int l = 0; l < 2 && !mm.intra; ++l)
+      for (int q = 0; q < 4; ++q) {
+        bytes.push_back(140 + 4 * l + q);
+        bytes.push_back(128 + 4 * l + q);
+        if (mm.ref_idx[l][q] < 0) continue;
+        for (int b = 4 * q; b < 4 * q + 4; ++b)
+          for (int k = 0; k < 4; ++k) bytes.push_back(64 * l + 4 * b + k);
+      }
+    for (int b : bytes) {
+      uint8_t mask = b == 136 ? 0x03 : (b >= 128 && b < 136 && want[b] == 0) ? 0x80 : 0xFF;
+      if ((seen[b] & mask) == (want[b] & mask)) continue;
+      char buf[220];
+      snprintf(buf, sizeof buf, "stream %d picture %d mb (%d, %d) motion store byte %d: expected 0x%02x (model) seen 0x%02x",
+               s.sid, j.index, static_cast<int>(m % j.job.width_mbs), static_cast<int>(m / j.job.width_mbs), b, want[b],
+               seen[b]);
+      fail(buf);
+      return;
+    }
+  }
+}
+
 void Harness::on_completion(StreamRun& s, const HvPoll& p) {
   char buf[320];
   if (s.pending.empty()) {
@@ -748,6 +789,7 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
   if (p.code == HV_CODE_OK || p.code == HV_CODE_CONCEALED || p.code == HV_CODE_AXI_ERROR ||
       (p.code == HV_CODE_UNSUPPORTED && !j.refused)) {
     check_output_buffer(s, j);
+    check_motion_store(s, j);
     if (m) cycles_per_mb_.push_back(static_cast<double>(cycles) / m);
     s.perf.add(cycles, m, static_cast<uint64_t>(j.job.crop_width) * j.job.crop_height, j.ref_bytes, j.ref_bursts,
                j.ref_beats);

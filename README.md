@@ -185,7 +185,9 @@ lists and writes the stream writer's lists into `build/clips`, which
 takes about 100 s of CPU time. Every picture the block writes is
 compared with the reference model, which decodes CAVLC and CABAC I, P
 and B frame pictures, and output frames are also compared with ffmpeg
-where the case names its clip with `@`. A case that fails for a reason
+where the case names its clip with `@`. In streams with P or B pictures
+the motion store of every reference picture is compared with the model
+too, because direct prediction reads it back. A case that fails for a reason
 already known is listed with that reason in
 `dv/tests/known_failures.txt` and does not fail the run.
 
