@@ -94,7 +94,7 @@ the usage clip of the requirements.
 | hv_interp, bi-predicted 16x16 / 4 x 8x8 / 16 x 4x4 | 60 / 144 / 384 cycles | at most 300 for 16x16 | `unit_interp` |
 | hv_mcf, bytes per output luma sample on synthetic 720p streams | 1.85 to 4.91 | at most 3.0 on B clips | `perf_mcf` |
 | hv_mcf, mean read burst on the same streams | 5.1 to 7.5 beats | at least 4 | `perf_mcf` |
-| Top-level cases | 81 pass, 3 known failures | | `test_top` |
+| Top-level cases | 81 pass, 76 known failures (P, B and CABAC not wired) | | `test_top` |
 | Mutants (deliberate test bugs), units in the run | 30 of 30 run killed, 2 proved equivalent, 2 waived, 4 not yet run | every one killed or proved | `mutants` |
 
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
