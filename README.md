@@ -94,7 +94,7 @@ the usage clip of the requirements.
 | hv_interp, bi-predicted 16x16 / 4 x 8x8 / 16 x 4x4 | 60 / 144 / 384 cycles | at most 300 for 16x16 | `unit_interp` |
 | hv_mcf, bytes per output luma sample on synthetic 720p streams | 1.85 to 4.91 | at most 3.0 on B clips | `perf_mcf` |
 | hv_mcf, mean read burst on the same streams | 5.1 to 7.5 beats | at least 4 | `perf_mcf` |
-| Top-level cases | 81 pass, 76 known failures (P, B and CABAC not wired) | | `test_top` |
+| Top-level cases | 81 pass, 77 known failures (P, B and CABAC not wired) | | `test_top` |
 | Mutants (deliberate test bugs), units in the run | 30 of 30 run killed, 2 proved equivalent, 2 waived, 4 not yet run | every one killed or proved | `mutants` |
 
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
@@ -196,7 +196,7 @@ already known is listed with that reason in
 | B-picture targets (`usage_t720`, `target_b2160`, `target_b352_scroll`) | 3 | 144,360 | 22 min |
 | CAVLC P and B clips of libx264 (`inter_*`) | 14 | 13,322 | 2 min |
 | CAVLC P and B streams of the stream writer (`gen_*`) | 9 | 1,480 | 15 s |
-| Inter corner cases, CAVLC and CABAC (`corner_*`, `cabac_corner_*`) | 13 | 5,964 | 1 min |
+| Inter corner cases, CAVLC and CABAC (`corner_*`, `cabac_corner_*`, `inter_two_streams`) | 14 | 7,478 | 1 min |
 | CABAC I clips and streams | 15 | 1,247 | 15 s |
 | CABAC P and B clips and streams | 18 | 8,567 | 80 s |
 
@@ -220,7 +220,8 @@ The inter corner cases cover vectors several hundred pixels beyond every
 picture edge, explicit weights, offsets and denominators at the ends of
 their ranges, long-term references, 1 to 16 references, damaged P and B
 slices that are concealed by copy, and a switch from a 4096-wide P and B
-stream to a 48-wide one at 200 to 300 cycles of AXI latency. The errors
+stream to a 48-wide one at 200 to 300 cycles of AXI latency, and two
+interleaved streams, one CAVLC and one CABAC. The errors
 on ARID 3 and ARID 4 are injected into B and P clips.
 
 `make unit_cabac_clips` runs hv_cabac on libx264 CABAC intra clips
