@@ -69,6 +69,7 @@ std::vector<uint8_t> descriptor_bytes(const PictureJob& job);
 // slices. Returns false when two B slices name different pictures, which
 // the descriptor cannot carry; the word then holds the first one.
 bool colocated_word(const PictureJob& job, uint32_t& word);
+
 std::vector<uint8_t> slice_entry_bytes(const JobSlice& s);
 std::vector<uint8_t> scaling_table_bytes(const PictureJob& job);
 std::vector<uint8_t> ref_table_bytes(const PictureJob& job, const JobSlice& s);

@@ -684,12 +684,12 @@ void Harness::check_motion_store(StreamRun& s, Job& j) {
     hv::motion_store_bytes(j.motion[m], want);
     memory_.read(store + 256 * m, seen, sizeof seen);
     std::vector<int> bytes = {136};
-    const hv::MbMotion& mm = j.motion[m];
-    for (int l = 0; l < 2 && !mm.intra; ++l)
+    const hv::MbMotion& motion = j.motion[m];
+    for (int l = 0; l < 2 && !motion.intra; ++l)
       for (int q = 0; q < 4; ++q) {
         bytes.push_back(140 + 4 * l + q);
         bytes.push_back(128 + 4 * l + q);
-        if (mm.ref_idx[l][q] < 0) continue;
+        if (motion.ref_idx[l][q] < 0) continue;
         for (int b = 4 * q; b < 4 * q + 4; ++b)
           for (int k = 0; k < 4; ++k) bytes.push_back(64 * l + 4 * b + k);
       }
