@@ -182,7 +182,7 @@ obj_full/hv_sim --stream 0:build/clips/hd720_slice40.264 --check 0:build/clips/h
 The cases of `test_top` are listed in `dv/tests/top_tests.txt` and the
 clips they use in `dv/tests/cases`. `make clips` encodes the libx264
 lists and writes the stream writer's lists into `build/clips`, which
-takes about 100 s of CPU time. Every picture the block writes is
+takes about two minutes of CPU time. Every picture the block writes is
 compared with the reference model, which decodes CAVLC and CABAC I, P
 and B frame pictures, and output frames are also compared with ffmpeg
 where the case names its clip with `@`. In streams with P or B pictures
