@@ -168,6 +168,7 @@ struct Job {
   uint64_t buffer = 0;
   std::shared_ptr<ExpectedPic> expect;
   std::vector<hv::MbMotion> motion;
+  uint32_t colocated = 0;
   hv::Completion model;
   bool prepared = false;
 
@@ -239,6 +240,7 @@ class Harness {
   void do_close(StreamRun& s);
   void finish_close(StreamRun& s);
   void per_cycle();
+  void check_dpb_read(const AxiRead& r);
   void report_clip(const StreamRun& s);
   void fail(const std::string& what);
   Job* job_at(uint64_t addr, int& sid, bool& in_flight_only);
@@ -453,8 +455,7 @@ void Harness::prepare(StreamRun& s, Job& j) {
   j.job.bs_len = static_cast<uint32_t>(j.bs_hi - j.bs_lo);
   j.job.bs_bit = 0;
   j.desc = hv::descriptor_bytes(j.job);
-  uint32_t colocated = 0;
-  if (!hv::colocated_word(j.job, colocated))
+  if (!hv::colocated_word(j.job, j.colocated))
     fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
          ": B slices name different RefPicList1[0] pictures, D_COLOC holds the first");
   j.prepared = true;
@@ -796,6 +797,50 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
   }
 }
 
+// Reference pixels come from the planes of the stream's own DPB buffers,
+// within the current picture's macroblocks and one macroblock per burst.
+// Co-located motion comes from the motion store of the buffer that a
+// submitted picture names in D_COLOC.
+void Harness::check_dpb_read(const AxiRead& r) {
+  uint64_t bytes = static_cast<uint64_t>(r.beats) * sim_->axi().data_bytes();
+  char buf[240];
+  for (auto& sp : streams_) {
+    StreamRun& s = *sp;
+    for (int i = 0; i < s.n_dpb; ++i) {
+      if (r.addr < s.dpb[i] || r.addr >= s.dpb[i] + s.dpb_bytes) continue;
+      uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
+      uint64_t offset = r.addr - s.dpb[i], last = offset + bytes - 1;
+      if (s.pending.empty()) {
+        snprintf(buf, sizeof buf, "ARID %d read at 0x%010" PRIx64 " in stream %d DPB buffer %d with no picture submitted",
+                 r.id, r.addr, s.sid, i);
+        fail(buf);
+        return;
+      }
+      uint64_t mbs = static_cast<uint64_t>(s.pending.front()->job.width_mbs) * s.pending.front()->job.height_mbs;
+      bool inside = false;
+      if (r.id == 4) {
+        bool luma = last < 256 * mbs && offset / 256 == last / 256;
+        bool chroma = offset >= 256 * n && last < 256 * n + 128 * mbs && (offset - 256 * n) / 128 == (last - 256 * n) / 128;
+        inside = luma || chroma;
+      } else {
+        for (Job* j : s.pending)
+          if ((j->colocated & HV_D_COLOC_VALID) && HV_D_COLOC_DPB(j->colocated) == static_cast<uint32_t>(i))
+            inside = true;
+        inside = inside && offset >= 384 * n && last < 384 * n + 256 * mbs;
+      }
+      if (!inside) {
+        snprintf(buf, sizeof buf, "ARID %d read of %d beats at 0x%010" PRIx64 " is outside %s of stream %d DPB buffer %d",
+                 r.id, r.beats, r.addr, r.id == 4 ? "one picture macroblock of the planes" : "the co-located motion store",
+                 s.sid, i);
+        fail(buf);
+      }
+      return;
+    }
+  }
+  snprintf(buf, sizeof buf, "ARID %d read at 0x%010" PRIx64 " outside every DPB buffer", r.id, r.addr);
+  fail(buf);
+}
+
 // Averages run over every decoded picture of the clip, I and P pictures included.
 void Harness::report_clip(const StreamRun& s) {
   const ClipPerf& p = s.perf;
@@ -1076,6 +1121,7 @@ int Harness::run() {
   // memory observers
   sim_->axi().on_read = [this](const AxiRead& r) {
     last_axi_activity_ = r.cycle;
+    if (r.id == 3 || r.id == 4) check_dpb_read(r);
     int sid = 0;
     bool in_flight = false;
     Job* j = job_at(r.addr, sid, in_flight);

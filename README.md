@@ -187,7 +187,10 @@ compared with the reference model, which decodes CAVLC and CABAC I, P
 and B frame pictures, and output frames are also compared with ffmpeg
 where the case names its clip with `@`. In streams with P or B pictures
 the motion store of every reference picture is compared with the model
-too, because direct prediction reads it back. A case that fails for a reason
+too, because direct prediction reads it back. Every reference-pixel
+read (ARID 4) must lie inside one macroblock of a DPB buffer's planes,
+within the current picture's size, and every co-located read (ARID 3)
+inside the motion store of the buffer that D_COLOC names. A case that fails for a reason
 already known is listed with that reason in
 `dv/tests/known_failures.txt` and does not fail the run.
 
