@@ -1237,8 +1237,8 @@ void Generator::pred_weight_table(BitWriter& bw) {
   bool b = pic_type_ == PIC_B;
   bool extreme = opt_.weights == "extreme";
   int max_denom = b ? 6 : 7;
-  auto denom = [&]() { return extreme ? (chance(50) ? 0 : max_denom) : rnd(0, max_denom); };
-  int luma_denom = denom(), chroma_denom = denom();
+  auto draw_denom = [&]() { return extreme ? (chance(50) ? 0 : max_denom) : rnd(0, max_denom); };
+  int luma_denom = draw_denom(), chroma_denom = draw_denom();
   auto weight = [&](int denom) {
     int lo = extreme ? -128 : -(1 << denom), hi = extreme ? 127 : 2 << denom;
     if (b) lo = std::max(lo, -64), hi = std::min(hi, 64);
