@@ -182,17 +182,19 @@ obj_full/hv_sim --stream 0:build/clips/hd720_slice40.264 --check 0:build/clips/h
 The cases of `test_top` are listed in `dv/tests/top_tests.txt` and the
 clips they use in `dv/tests/cases`. `make clips` encodes the libx264
 lists and writes the stream writer's lists into `build/clips`, which
-takes about two minutes of CPU time. Every picture the block writes is
-compared with the reference model, which decodes CAVLC and CABAC I, P
-and B frame pictures, and output frames are also compared with ffmpeg
-where the case names its clip with `@`. In streams with P or B pictures
-the motion store of every reference picture is compared with the model
-too, because direct prediction reads it back. Every reference-pixel
-read (ARID 4) must lie inside one macroblock of a DPB buffer's planes,
-within the current picture's size, and every co-located read (ARID 3)
-inside the motion store of the buffer that D_COLOC names. A case that fails for a reason
+takes about two minutes of CPU time. A case that fails for a reason
 already known is listed with that reason in
 `dv/tests/known_failures.txt` and does not fail the run.
+
+Each picture the block writes is compared with the reference model,
+which decodes CAVLC and CABAC I, P and B frame pictures, and output
+frames are also compared with ffmpeg where the case names its clip with
+`@`. In streams with P or B pictures the motion store of each reference
+picture is compared with the model too, because direct prediction reads
+it back. A reference-pixel read (ARID 4) must lie inside one macroblock
+of a DPB buffer's planes, within the current picture's size, and a
+co-located read (ARID 3) inside the motion store of the buffer that
+D_COLOC names.
 
 | Group | Cases | Macroblocks | Estimated CPU time |
 |---|---|---|---|
@@ -219,13 +221,13 @@ usage section without its JPEG stream, which this build does not decode,
 and `target_b2160` uses the 434-cycle target of 3840x2160 at 30 frames
 per second. Cases tagged `long` start first and may run for an hour.
 
-The inter corner cases cover vectors several hundred pixels beyond every
+The inter corner cases cover vectors several hundred pixels beyond each
 picture edge, explicit weights, offsets and denominators at the ends of
-their ranges, long-term references, 1 to 16 references, damaged P and B
-slices that are concealed by copy, and a switch from a 4096-wide P and B
-stream to a 48-wide one at 200 to 300 cycles of AXI latency, and two
-interleaved streams, one CAVLC and one CABAC. The errors
-on ARID 3 and ARID 4 are injected into B and P clips.
+their ranges, long-term references, 1 to 16 references and damaged P and
+B slices that are concealed by copy. A 4096-wide P and B stream is
+followed by a 48-wide one at 200 to 300 cycles of AXI latency, and two
+interleaved streams mix CAVLC and CABAC. The errors on ARID 3 and ARID 4
+are injected into B and P clips.
 
 `make unit_cabac_clips` runs hv_cabac on libx264 CABAC intra clips
 against the model, and `make perf_mcf` measures the cache. Neither is in
