@@ -196,6 +196,8 @@ of a DPB buffer's planes, within the current picture's size, and a
 co-located read (ARID 3) inside the motion store of the buffer that
 D_COLOC names.
 
+The cases for P, B and CABAC pictures fall into these groups:
+
 | Group | Cases | Macroblocks | Estimated CPU time |
 |---|---|---|---|
 | B-picture targets (`usage_t720`, `target_b2160`, `target_b352_scroll`) | 3 | 144,360 | 22 min |
