@@ -270,6 +270,7 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
     return bad("picture size out of range");
   if (j.target_dpb >= sc.n_dpb) return bad("TARGET_DPB not below N_DPB");
   if (j.conceal_ref_valid && j.conceal_ref_dpb >= sc.n_dpb) return bad("CONCEAL_REF_DPB not below N_DPB");
+  if ((w[28] & 0x80) && (int)(w[28] & 31) >= sc.n_dpb) return bad("D_COLOC DPB index not below N_DPB");
   if (j.structure != 0 && !sc.interlaced) return bad("field or MBAFF structure in a progressive stream");
   int mbs = j.field() ? j.width_mbs * j.height_mbs / 2 : j.width_mbs * j.height_mbs;
   if (count == 0 || count > mbs) return bad("D_SLICE_COUNT out of range");
@@ -431,11 +432,27 @@ Completion hw_decode_picture(H264Model& model, const MemReader& mem, uint64_t de
     return c;
   }
 
+  // The hardware keeps 14 bits of each vector component in its motion
+  // records, so a used vector outside [-8192, 8191] marks the picture
+  // CONCEALED although its macroblock is predicted and not concealed.
+  bool vector_range = false;
+  auto user_on_mb = model.on_mb;
+  model.on_mb = [&](const MbRecord& mb) {
+    for (int l = 0; l < 2 && !mb.intra(); ++l)
+      for (int k = 0; k < 16; ++k)
+        for (int c = 0; c < 2; ++c)
+          if (mb.ref_idx[l][k / 4] >= 0 && (mb.mv[l][k][c] < -8192 || mb.mv[l][k][c] > 8191)) vector_range = true;
+    if (user_on_mb) user_on_mb(mb);
+  };
   PictureResult r = model.decode_picture(job, mem);
+  model.on_mb = user_on_mb;
   c.mbs = r.mbs;
   c.concealed = r.concealed;
   c.errors = r.errors;
-  c.status = r.unsupported ? STATUS_UNSUPPORTED : (r.parse_error || r.concealed) ? STATUS_CONCEALED : STATUS_OK;
+  if (vector_range) c.errors.push_back("motion vector component outside [-8192, 8191]");
+  c.status = r.unsupported                                     ? STATUS_UNSUPPORTED
+             : (r.parse_error || r.concealed || vector_range) ? STATUS_CONCEALED
+                                                               : STATUS_OK;
 
   if (out) {
     const Frame& f = model.dpb(job.target_dpb);

@@ -455,9 +455,14 @@ void Harness::prepare(StreamRun& s, Job& j) {
   j.job.bs_len = static_cast<uint32_t>(j.bs_hi - j.bs_lo);
   j.job.bs_bit = 0;
   j.desc = hv::descriptor_bytes(j.job);
+  std::string picture = "stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index);
   if (!hv::colocated_word(j.job, j.colocated))
-    fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
-         ": B slices name different RefPicList1[0] pictures, D_COLOC holds the first");
+    fail(picture + ": B slices name different RefPicList1[0] pictures, D_COLOC holds the first");
+  for (const auto& sl : j.job.slices)
+    if ((j.colocated & HV_D_COLOC_VALID) && sl.slice_type != hv::SLICE_B) {
+      fail(picture + ": B slices mixed with other slice types, which the build cannot decode with D_COLOC");
+      break;
+    }
   j.prepared = true;
 }
 
