@@ -730,6 +730,7 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
   j.mbs = p.mbs;
   j.concealed = p.err_mbs;
   j.done_cycle = sim_->cycle();
+  uint64_t previous_completion = last_completion_;
   last_completion_ = j.done_cycle;
 
   int expected = j.model.status;
@@ -777,9 +778,12 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
              p.err_mbs, j.model.mbs, j.model.concealed);
     fail(buf);
   }
-  if (j.desc_read_cycle && j.done_cycle - j.desc_read_cycle > bound(j)) {
-    snprintf(buf, sizeof buf, "stream %d picture %d took %" PRIu64 " cycles from its descriptor read, bound %" PRIu64,
-             s.sid, j.index, j.done_cycle - j.desc_read_cycle, bound(j));
+  // a prefetched descriptor starts its bound when the picture before it completes
+  uint64_t bound_start = std::max(j.desc_read_cycle, previous_completion);
+  if (j.desc_read_cycle && j.done_cycle - bound_start > bound(j)) {
+    snprintf(buf, sizeof buf,
+             "stream %d picture %d took %" PRIu64 " cycles from its descriptor read or the completion before it, bound %" PRIu64,
+             s.sid, j.index, j.done_cycle - bound_start, bound(j));
     fail(buf);
   }
   if (j.refused && j.writes && p.code != HV_CODE_ABORTED) {
@@ -1107,8 +1111,10 @@ void Harness::per_cycle() {
     for (Job* j : sp->pending) {
       if (j->watchdog) continue;
       char buf[200];
-      if (j->desc_read_cycle && c - j->desc_read_cycle > bound(*j)) {
-        snprintf(buf, sizeof buf, "watchdog: stream %d picture %d not complete %" PRIu64 " cycles after its descriptor read",
+      if (j->desc_read_cycle && c - std::max(j->desc_read_cycle, last_completion_) > bound(*j)) {
+        snprintf(buf, sizeof buf,
+                 "watchdog: stream %d picture %d not complete %" PRIu64
+                 " cycles after its descriptor read or the completion before it",
                  sp->sid, j->index, bound(*j));
       } else if (!j->desc_read_cycle && c - std::max(j->submit_cycle, last_completion_) > queue_bound) {
         snprintf(buf, sizeof buf, "watchdog: stream %d picture %d descriptor not read %" PRIu64 " cycles after the last completion",
