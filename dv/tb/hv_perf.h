@@ -18,9 +18,11 @@ struct ClipPerf {
   int pictures = 0;
   uint64_t cycles = 0, mbs = 0, pixels = 0;
   uint64_t ref_bytes = 0, ref_bursts = 0, ref_beats = 0;
+  int b_pictures = 0;
+  uint64_t b_pixels = 0, b_ref_bytes = 0;
 
   void add(uint64_t picture_cycles, uint64_t picture_mbs, uint64_t picture_pixels, uint64_t bytes, uint64_t bursts,
-           uint64_t beats) {
+           uint64_t beats, bool b_picture = false) {
     pictures++;
     cycles += picture_cycles;
     mbs += picture_mbs;
@@ -28,10 +30,15 @@ struct ClipPerf {
     ref_bytes += bytes;
     ref_bursts += bursts;
     ref_beats += beats;
+    if (!b_picture) return;
+    b_pictures++;
+    b_pixels += picture_pixels;
+    b_ref_bytes += bytes;
   }
 
   double cycles_per_mb() const { return mbs ? static_cast<double>(cycles) / mbs : 0.0; }
   double ref_bytes_per_pixel() const { return pixels ? static_cast<double>(ref_bytes) / pixels : 0.0; }
+  double b_ref_bytes_per_pixel() const { return b_pixels ? static_cast<double>(b_ref_bytes) / b_pixels : 0.0; }
   double ref_burst_beats() const { return ref_bursts ? static_cast<double>(ref_beats) / ref_bursts : 0.0; }
 
   // one line per missed target, and a clip without reference reads has nothing to measure

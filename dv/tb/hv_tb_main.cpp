@@ -802,7 +802,7 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
     check_motion_store(s, j);
     if (m) cycles_per_mb_.push_back(static_cast<double>(cycles) / m);
     s.perf.add(cycles, m, static_cast<uint64_t>(j.job.crop_width) * j.job.crop_height, j.ref_bytes, j.ref_bursts,
-               j.ref_beats);
+               j.ref_beats, type == 'B');
   }
 }
 
@@ -854,8 +854,9 @@ void Harness::check_dpb_read(const AxiRead& r) {
 void Harness::report_clip(const StreamRun& s) {
   const ClipPerf& p = s.perf;
   printf("clip stream %d: pictures %d cycles/mb %.1f ref-bytes/pixel %.3f ref-burst %.2f beats (%" PRIu64
-         " reference bursts)\n",
-         s.sid, p.pictures, p.cycles_per_mb(), p.ref_bytes_per_pixel(), p.ref_burst_beats(), p.ref_bursts);
+         " reference bursts), B pictures %d ref-bytes/pixel %.3f\n",
+         s.sid, p.pictures, p.cycles_per_mb(), p.ref_bytes_per_pixel(), p.ref_burst_beats(), p.ref_bursts,
+         p.b_pictures, p.b_ref_bytes_per_pixel());
   if (!opt_.perf_targets) return;
   for (const auto& miss : p.misses(opt_.targets)) fail("stream " + std::to_string(s.sid) + " target: " + miss);
 }
@@ -1107,11 +1108,17 @@ void Harness::per_cycle() {
     stop_ = true;
     return;
   }
+  // a picture whose descriptor was read after that of a picture still outstanding has not started
+  uint64_t first_read = 0;
+  for (auto& sp : streams_)
+    for (Job* j : sp->pending)
+      if (j->desc_read_cycle && (!first_read || j->desc_read_cycle < first_read)) first_read = j->desc_read_cycle;
   for (auto& sp : streams_)
     for (Job* j : sp->pending) {
       if (j->watchdog) continue;
       char buf[200];
-      if (j->desc_read_cycle && c - std::max(j->desc_read_cycle, last_completion_) > bound(*j)) {
+      bool started = j->desc_read_cycle && j->desc_read_cycle == first_read;
+      if (started && c - std::max(j->desc_read_cycle, last_completion_) > bound(*j)) {
         snprintf(buf, sizeof buf,
                  "watchdog: stream %d picture %d not complete %" PRIu64
                  " cycles after its descriptor read or the completion before it",
