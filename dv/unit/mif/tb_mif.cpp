@@ -25,6 +25,9 @@ constexpr int RDATA_W = 130;  // data, last, error
 constexpr int WDATA_W = 145;  // data, strb, last
 constexpr int BEAT = 16;
 
+// outstanding reads allowed per client, the reference cache (client 4) takes more
+int rd_limit(int c) { return c == 4 ? 32 : 16; }
+
 constexpr uint64_t RO_BASE = 0x3a00000000ull;
 constexpr uint64_t RO_SIZE = 0x100000;
 constexpr uint64_t WR_BASE = 0x5b00040000ull;
@@ -85,6 +88,7 @@ struct ReadClient {
   std::deque<Burst> sent;              // waiting for the slave to see its AR
   int beat = 0;
   int outstanding = 0;
+  int peak = 0;
   uint64_t error_beats = 0, error_pulses = 0, beats = 0;
 };
 
@@ -308,7 +312,7 @@ int main(int argc, char** argv) {
       for (int a = 0; a < NUM_RD; a++) {
         bool granted = rdc[a].req_valid && get_bits(top->rd_req_ready, a, 1);
         for (int b = 0; b < NUM_RD; b++) {
-          bool waiting = rdc[b].req_valid && !get_bits(top->rd_req_ready, b, 1) && rdc[b].outstanding < 16;
+          bool waiting = rdc[b].req_valid && !get_bits(top->rd_req_ready, b, 1) && rdc[b].outstanding < rd_limit(b);
           if (!waiting || rd_high[a] != rd_high[b] || a == b) {
             rd_passed[a][b] = 0;
             continue;
@@ -350,6 +354,8 @@ int main(int argc, char** argv) {
         r.sent.push_back(b);
         r.outstanding++;
         r.issued++;
+        HVU_CHECK(r.outstanding <= rd_limit(c), "client %d has %d reads outstanding", c, r.outstanding);
+        r.peak = std::max(r.peak, r.outstanding);
         r.req_valid = false;
       }
       if (get_bits(top->rd_rsp_valid, c, 1)) {
@@ -504,6 +510,8 @@ int main(int argc, char** argv) {
   HVU_CHECK(drains > 1 && drain_idle_seen == drains, "drains %llu, idle reached %llu", (unsigned long long)drains,
             (unsigned long long)drain_idle_seen);
   HVU_CHECK(slave.interleaves > 0, "no interleaved read data");
+  HVU_CHECK(rdc[4].peak > 16, "the reference cache client never had more than 16 reads outstanding (peak %d)",
+            rdc[4].peak);
   HVU_CHECK(!readable.empty(), "no write read back");
 
   std::printf("hv_mif AXI_DW=%d seed=%llu: %llu cycles, %llu AR, %llu AW, %llu suppressed, %llu/%llu error bursts, "
