@@ -6,19 +6,24 @@ module hv_cmd_chk
     input logic clk,
     input logic rst_n,
 
-    input logic       irq,
-    input logic       pready,
-    input logic       cmd_mif_rd_req_valid,
-    input logic       mif_cmd_rd_req_ready,
-    input mem_req_t   cmd_mif_rd_req,
-    input logic       cmd_pic_start,
-    input logic       cmd_eng_clear,
-    input logic       cmd_mif_drain,
-    input logic       mif_cmd_idle,
-    input logic       cmd_tbl_wr_valid,
-    input logic       cmd_vld_slice_valid,
-    input logic       vld_cmd_slice_ready,
-    input slice_cmd_t cmd_vld_slice,
+    input logic                    irq,
+    input logic                    pready,
+    input logic                    cmd_mif_rd_req_valid,
+    input logic                    mif_cmd_rd_req_ready,
+    input mem_req_t                cmd_mif_rd_req,
+    input logic                    cmd_pic_start,
+    input logic                    cmd_eng_clear,
+    input logic                    cmd_mif_drain,
+    input logic                    mif_cmd_idle,
+    input logic                    cmd_tbl_wr_valid,
+    input logic                    cmd_vld_slice_valid,
+    input logic                    vld_cmd_slice_ready,
+    input slice_cmd_t              cmd_vld_slice,
+    input logic                    cmd_mvp_slice_valid,
+    input logic       [SLOT_W-1:0] cmd_mvp_slot,
+    input logic                    cmd_ref_wr_valid,
+    input logic       [SLOT_W-1:0] cmd_ref_slot,
+    input logic       [       8:0] cmd_ref_addr,
 
     // internal state
     input logic [NUM_SLOTS-1:0] slot_busy,
@@ -28,7 +33,11 @@ module hv_cmd_chk
     input logic [          3:0] cpl_count,
     input logic                 picture_active,
     input logic                 slice_fifo_overflow,
-    input logic                 tag_fifo_overflow
+    input logic                 tag_fifo_overflow,
+    input logic                 ref_active,
+    input logic [   SLOT_W-1:0] ref_slot,
+    input logic [          5:0] ref_stored,
+    input logic [          5:0] ref_credit
 );
 
   localparam int unsigned PAGE_W = 12;
@@ -76,6 +85,30 @@ module hv_cmd_chk
   a_slice_slot_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_vld_slice_valid |-> slot_busy[cmd_vld_slice.slot]);
+  a_notice_slot_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_mvp_slice_valid |-> slot_busy[cmd_mvp_slot]);
+  a_offer_after_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_vld_slice_valid |-> !(ref_active && ref_slot == cmd_vld_slice.slot));
+
+  // reference tables, words in ascending order with the weights possibly left out
+  a_ref_slot_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_ref_wr_valid |-> slot_busy[cmd_ref_slot]);
+  a_ref_word_order :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ref_wr_valid && $past(
+      cmd_ref_wr_valid
+  ) && cmd_ref_addr != '0 |-> cmd_ref_slot == $past(
+      cmd_ref_slot
+  ) && (cmd_ref_addr == $past(
+      cmd_ref_addr
+  ) + 1'b1 || (cmd_ref_addr == 9'd384 && $past(
+      cmd_ref_addr
+  ) == 9'd127)));
+  a_ref_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 7'(ref_stored) + 7'(ref_credit) <= 7'd32);
+
   a_free_busy_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_freed_valid |-> (slot_freed & ~slot_busy) == '0);
@@ -116,7 +149,16 @@ bind hv_cmd hv_cmd_chk u_hv_cmd_chk (
     .cpl_count(u_ctx.ctx_cpl_count[u_ctx.push_stream]),
     .picture_active(u_pic.active_q),
     .slice_fifo_overflow(|(u_fetch.fifo_push & ~u_fetch.fifo_in_ready)),
-    .tag_fifo_overflow(cmd_mif_rd_req_valid && mif_cmd_rd_req_ready && !u_fetch.tag_in_ready)
+    .tag_fifo_overflow(cmd_mif_rd_req_valid && mif_cmd_rd_req_ready && !u_fetch.tag_in_ready),
+    .cmd_mvp_slice_valid(cmd_mvp_slice_valid),
+    .cmd_mvp_slot(cmd_mvp_slice.slot),
+    .cmd_ref_wr_valid(cmd_ref_wr_valid),
+    .cmd_ref_slot(cmd_ref_wr.slot),
+    .cmd_ref_addr(cmd_ref_wr.addr),
+    .ref_active(u_ref.active_q),
+    .ref_slot(u_ref.slot_q),
+    .ref_stored(u_ref.stored_q),
+    .ref_credit(u_ref.credit_q)
 );
 
 bind hv_cmd hv_apb_chk #(
