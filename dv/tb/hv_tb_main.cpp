@@ -14,6 +14,7 @@
 #include "hv_driver.h"
 #include "hv_drv.h"
 #include "hv_model.h"
+#include "hv_perf.h"
 #include "hv_regs.h"
 #include "hv_syntax.h"
 #include "hv_tb_check.h"
@@ -45,6 +46,8 @@ struct Options {
   int max_pics = 0;
   bool verbose = false;
   bool reg_test = false;
+  bool perf_targets = false;
+  PerfTargets targets;
 };
 
 [[noreturn]] void usage(const char* why) {
@@ -53,7 +56,7 @@ struct Options {
           "usage: hv_sim --stream SID:FILE [--check SID:YUV] [--seed N] [--axi-lat MIN:MAX] [--ready-pct N]\n"
           "              [--err-read CLASS:N] [--err-write N] [--err-addr LO:HI] [--out nv12|tiled] [--eng-reset-at C]\n"
           "              [--hw-reset-at C] [--close-at C[:SID]] [--max-cycles N] [--switch-limit N]\n"
-          "              [--ring N] [--max-pics N] [--reg-test] [--verbose]\n",
+          "              [--ring N] [--max-pics N] [--reg-test] [--perf-targets CYCLES:BYTES:BEATS] [--verbose]\n",
           why);
   exit(2);
 }
@@ -124,6 +127,11 @@ Options parse(int argc, char** argv) {
       o.max_pics = atoi(value().c_str());
     } else if (arg == "--reg-test") {
       o.reg_test = true;
+    } else if (arg == "--perf-targets") {
+      if (sscanf(value().c_str(), "%lf:%lf:%lf", &o.targets.cycles_per_mb, &o.targets.ref_bytes_per_pixel,
+                 &o.targets.ref_burst_beats) != 3)
+        usage("--perf-targets wants CYCLES:BYTES:BEATS");
+      o.perf_targets = true;
     } else if (arg == "--verbose") {
       o.verbose = true;
     } else {
@@ -159,6 +167,8 @@ struct Job {
   uint32_t pitch = 0;
   uint64_t buffer = 0;
   std::shared_ptr<ExpectedPic> expect;
+  std::vector<hv::MbMotion> motion;
+  uint32_t colocated = 0;
   hv::Completion model;
   bool prepared = false;
 
@@ -168,7 +178,7 @@ struct Job {
   int code = -1;
   uint32_t mbs = 0, concealed = 0;
   uint64_t submit_cycle = 0, desc_read_cycle = 0, first_data_read = 0, last_b_cycle = 0, done_cycle = 0;
-  uint64_t read_bursts = 0, read_beats = 0, ref_bytes = 0;
+  uint64_t read_bursts = 0, read_beats = 0, ref_bytes = 0, ref_bursts = 0, ref_beats = 0;
   bool axi_error = false;
   bool desc_error_read = false;
   bool unpredictable = false;
@@ -201,6 +211,8 @@ struct StreamRun {
   bool closing = false;
   bool reopen_pending = false;
   int decode_events = 0;
+  bool has_inter = false;
+  ClipPerf perf;
 };
 
 class Harness {
@@ -217,6 +229,7 @@ class Harness {
   bool service_completions(bool force);
   void on_completion(StreamRun& s, const HvPoll& p);
   void check_output_buffer(StreamRun& s, Job& j);
+  void check_motion_store(StreamRun& s, Job& j);
   bool compare_output(StreamRun& s, Job& j);
   void read_picture(const StreamRun& s, const Job& j, std::vector<uint8_t>& y, std::vector<uint8_t>& u,
                     std::vector<uint8_t>& v);
@@ -227,6 +240,8 @@ class Harness {
   void do_close(StreamRun& s);
   void finish_close(StreamRun& s);
   void per_cycle();
+  void check_dpb_read(const AxiRead& r);
+  void report_clip(const StreamRun& s);
   void fail(const std::string& what);
   Job* job_at(uint64_t addr, int& sid, bool& in_flight_only);
   int job_stream(const Job* j) const {
@@ -237,7 +252,8 @@ class Harness {
   }
   bool done() const;
   uint64_t bound(const Job& j) const {
-    return HV_PIC_CYCLES_PER_MB * static_cast<uint64_t>(j.job.width_mbs * j.job.height_mbs) + HV_PIC_CYCLES_CONSTANT;
+    uint64_t per_mb = j.job.cabac ? HV_PIC_CYCLES_PER_MB_CABAC : HV_PIC_CYCLES_PER_MB;
+    return per_mb * static_cast<uint64_t>(j.job.width_mbs * j.job.height_mbs) + HV_PIC_CYCLES_CONSTANT;
   }
 
   Options opt_;
@@ -316,6 +332,7 @@ bool Harness::load_stream(StreamRun& s) {
     if (ev.kind == hv::DriverEvent::DECODE) {
       if (opt_.max_pics && decodes >= opt_.max_pics) continue;
       ++decodes;
+      for (const auto& sl : ev.job.slices) s.has_inter |= sl.slice_type != hv::SLICE_I;
       s.width_mbs = std::max(s.width_mbs, ev.job.width_mbs);
       s.height_mbs = std::max(s.height_mbs, ev.job.height_mbs);
       s.n_dpb = std::max(s.n_dpb, ev.job.target_dpb + 1);
@@ -438,6 +455,14 @@ void Harness::prepare(StreamRun& s, Job& j) {
   j.job.bs_len = static_cast<uint32_t>(j.bs_hi - j.bs_lo);
   j.job.bs_bit = 0;
   j.desc = hv::descriptor_bytes(j.job);
+  std::string picture = "stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index);
+  if (!hv::colocated_word(j.job, j.colocated))
+    fail(picture + ": B slices name different RefPicList1[0] pictures, D_COLOC holds the first");
+  for (const auto& sl : j.job.slices)
+    if ((j.colocated & HV_D_COLOC_VALID) && sl.slice_type != hv::SLICE_B) {
+      fail(picture + ": B slices mixed with other slice types, which the build cannot decode with D_COLOC");
+      break;
+    }
   j.prepared = true;
 }
 
@@ -452,7 +477,7 @@ bool Harness::submit(StreamRun& s, Job& j) {
   j.code = -1;
   j.submit_cycle = sim_->cycle();
   j.desc_read_cycle = j.first_data_read = j.last_b_cycle = 0;
-  j.read_bursts = j.read_beats = j.ref_bytes = 0;
+  j.read_bursts = j.read_beats = j.ref_bytes = j.ref_bursts = j.ref_beats = 0;
   j.writes = 0;
   j.buffer = s.dpb[j.job.target_dpb];
   s.pending.push_back(&j);
@@ -483,13 +508,16 @@ bool Harness::submit(StreamRun& s, Job& j) {
   expect->crop_y = j.job.crop_y;
   expect->crop_w = j.job.crop_width;
   expect->crop_h = j.job.crop_height;
-  // a picture refused at its descriptor has no records, one with P or B slices is decoded with them concealed
+  // a picture refused at its descriptor has no records
   bool decoded = j.model.status == hv::STATUS_OK || j.model.status == hv::STATUS_CONCEALED ||
                  (j.model.status == hv::STATUS_UNSUPPORTED && !expect->mbs.empty());
   j.refused = !decoded;
   expect->check_mbs = decoded && !j.unpredictable;
   expect->check_pixels = decoded && !j.unpredictable;
   if (decoded) expect->frame = s.model.dpb(j.job.target_dpb);
+  j.motion.clear();
+  if (decoded && s.has_inter && j.job.reference && !j.job.field() && !j.job.mbaff())
+    j.motion = s.model.motion(j.job.target_dpb);
   j.expect = expect;
   checker_.expect(expect);
   if (opt_.verbose)
@@ -650,6 +678,40 @@ void Harness::check_output_buffer(StreamRun& s, Job& j) {
   ++pictures_checked_;
 }
 
+// Streams with P or B pictures need the motion store for direct prediction,
+// so it is compared there. Vectors are compared only for the lists an 8x8
+// block uses, and an intra macroblock only by its flags.
+void Harness::check_motion_store(StreamRun& s, Job& j) {
+  if (j.motion.empty() || !j.expect->check_pixels) return;
+  uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
+  uint64_t store = j.buffer + HV_DPB_MOTION_OFFSET(static_cast<uint64_t>(s.width_mbs), s.height_mbs);
+  uint8_t want[148], seen[148];
+  for (size_t m = 0; m < j.motion.size() && m < n; ++m) {
+    hv::motion_store_bytes(j.motion[m], want);
+    memory_.read(store + 256 * m, seen, sizeof seen);
+    std::vector<int> bytes = {136};
+    const hv::MbMotion& motion = j.motion[m];
+    for (int l = 0; l < 2 && !motion.intra; ++l)
+      for (int q = 0; q < 4; ++q) {
+        bytes.push_back(140 + 4 * l + q);
+        bytes.push_back(128 + 4 * l + q);
+        if (motion.ref_idx[l][q] < 0) continue;
+        for (int b = 4 * q; b < 4 * q + 4; ++b)
+          for (int k = 0; k < 4; ++k) bytes.push_back(64 * l + 4 * b + k);
+      }
+    for (int b : bytes) {
+      uint8_t mask = b == 136 ? 0x03 : (b >= 128 && b < 136 && want[b] == 0) ? 0x80 : 0xFF;
+      if ((seen[b] & mask) == (want[b] & mask)) continue;
+      char buf[220];
+      snprintf(buf, sizeof buf, "stream %d picture %d mb (%d, %d) motion store byte %d: expected 0x%02x (model) seen 0x%02x",
+               s.sid, j.index, static_cast<int>(m % j.job.width_mbs), static_cast<int>(m / j.job.width_mbs), b, want[b],
+               seen[b]);
+      fail(buf);
+      return;
+    }
+  }
+}
+
 void Harness::on_completion(StreamRun& s, const HvPoll& p) {
   char buf[320];
   if (s.pending.empty()) {
@@ -668,6 +730,7 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
   j.mbs = p.mbs;
   j.concealed = p.err_mbs;
   j.done_cycle = sim_->cycle();
+  uint64_t previous_completion = last_completion_;
   last_completion_ = j.done_cycle;
 
   int expected = j.model.status;
@@ -688,10 +751,16 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
   int m = j.job.width_mbs * j.job.height_mbs;
   double beats = j.read_bursts ? static_cast<double>(j.read_beats) / j.read_bursts : 0.0;
   double ref = static_cast<double>(j.ref_bytes) / std::max(1, j.job.crop_width * j.job.crop_height);
-  printf("picture stream %d pic %d seq %u status %s mbs %u concealed %u cycles %" PRIu64
-         " cycles/mb %.1f ref-bytes/sample %.2f read-burst %.2f beats\n",
-         s.sid, j.index, p.seq, code_name(j.code), p.mbs, p.err_mbs, cycles, m ? static_cast<double>(cycles) / m : 0.0,
-         ref, beats);
+  double ref_beats = j.ref_bursts ? static_cast<double>(j.ref_beats) / j.ref_bursts : 0.0;
+  char type = 'I';
+  for (const auto& sl : j.job.slices) {
+    if (sl.slice_type == hv::SLICE_B) type = 'B';
+    if (sl.slice_type == hv::SLICE_P && type == 'I') type = 'P';
+  }
+  printf("picture stream %d pic %d %c seq %u status %s mbs %u concealed %u cycles %" PRIu64
+         " cycles/mb %.1f ref-bytes/pixel %.2f ref-burst %.2f beats read-burst %.2f beats\n",
+         s.sid, j.index, type, p.seq, code_name(j.code), p.mbs, p.err_mbs, cycles,
+         m ? static_cast<double>(cycles) / m : 0.0, ref, ref_beats, beats);
   checker_.picture_done(static_cast<uint32_t>(s.sid), j.seq, p.code == HV_CODE_ABORTED);
 
   if (aborted_ok) {
@@ -709,9 +778,12 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
              p.err_mbs, j.model.mbs, j.model.concealed);
     fail(buf);
   }
-  if (j.desc_read_cycle && j.done_cycle - j.desc_read_cycle > bound(j)) {
-    snprintf(buf, sizeof buf, "stream %d picture %d took %" PRIu64 " cycles from its descriptor read, bound %" PRIu64,
-             s.sid, j.index, j.done_cycle - j.desc_read_cycle, bound(j));
+  // a prefetched descriptor starts its bound when the picture before it completes
+  uint64_t bound_start = std::max(j.desc_read_cycle, previous_completion);
+  if (j.desc_read_cycle && j.done_cycle - bound_start > bound(j)) {
+    snprintf(buf, sizeof buf,
+             "stream %d picture %d took %" PRIu64 " cycles from its descriptor read or the completion before it, bound %" PRIu64,
+             s.sid, j.index, j.done_cycle - bound_start, bound(j));
     fail(buf);
   }
   if (j.refused && j.writes && p.code != HV_CODE_ABORTED) {
@@ -727,8 +799,66 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
   if (p.code == HV_CODE_OK || p.code == HV_CODE_CONCEALED || p.code == HV_CODE_AXI_ERROR ||
       (p.code == HV_CODE_UNSUPPORTED && !j.refused)) {
     check_output_buffer(s, j);
+    check_motion_store(s, j);
     if (m) cycles_per_mb_.push_back(static_cast<double>(cycles) / m);
+    s.perf.add(cycles, m, static_cast<uint64_t>(j.job.crop_width) * j.job.crop_height, j.ref_bytes, j.ref_bursts,
+               j.ref_beats, type == 'B');
   }
+}
+
+// Reference pixels come from the planes of the stream's own DPB buffers,
+// within the current picture's macroblocks and one macroblock per burst.
+// Co-located motion comes from the motion store of the buffer that a
+// submitted picture names in D_COLOC.
+void Harness::check_dpb_read(const AxiRead& r) {
+  uint64_t bytes = static_cast<uint64_t>(r.beats) * sim_->axi().data_bytes();
+  char buf[240];
+  for (auto& sp : streams_) {
+    StreamRun& s = *sp;
+    for (int i = 0; i < s.n_dpb; ++i) {
+      if (r.addr < s.dpb[i] || r.addr >= s.dpb[i] + s.dpb_bytes) continue;
+      uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
+      uint64_t offset = r.addr - s.dpb[i], last = offset + bytes - 1;
+      if (s.pending.empty()) {
+        snprintf(buf, sizeof buf, "ARID %d read at 0x%010" PRIx64 " in stream %d DPB buffer %d with no picture submitted",
+                 r.id, r.addr, s.sid, i);
+        fail(buf);
+        return;
+      }
+      uint64_t mbs = static_cast<uint64_t>(s.pending.front()->job.width_mbs) * s.pending.front()->job.height_mbs;
+      bool inside = false;
+      if (r.id == 4) {
+        bool luma = last < 256 * mbs && offset / 256 == last / 256;
+        bool chroma = offset >= 256 * n && last < 256 * n + 128 * mbs && (offset - 256 * n) / 128 == (last - 256 * n) / 128;
+        inside = luma || chroma;
+      } else {
+        for (Job* j : s.pending)
+          if ((j->colocated & HV_D_COLOC_VALID) && HV_D_COLOC_DPB(j->colocated) == static_cast<uint32_t>(i))
+            inside = true;
+        inside = inside && offset >= 384 * n && last < 384 * n + 256 * mbs;
+      }
+      if (!inside) {
+        snprintf(buf, sizeof buf, "ARID %d read of %d beats at 0x%010" PRIx64 " is outside %s of stream %d DPB buffer %d",
+                 r.id, r.beats, r.addr, r.id == 4 ? "one picture macroblock of the planes" : "the co-located motion store",
+                 s.sid, i);
+        fail(buf);
+      }
+      return;
+    }
+  }
+  snprintf(buf, sizeof buf, "ARID %d read at 0x%010" PRIx64 " outside every DPB buffer", r.id, r.addr);
+  fail(buf);
+}
+
+// Averages run over every decoded picture of the clip, I and P pictures included.
+void Harness::report_clip(const StreamRun& s) {
+  const ClipPerf& p = s.perf;
+  printf("clip stream %d: pictures %d cycles/mb %.1f ref-bytes/pixel %.3f ref-burst %.2f beats (%" PRIu64
+         " reference bursts), B pictures %d ref-bytes/pixel %.3f\n",
+         s.sid, p.pictures, p.cycles_per_mb(), p.ref_bytes_per_pixel(), p.ref_burst_beats(), p.ref_bursts,
+         p.b_pictures, p.b_ref_bytes_per_pixel());
+  if (!opt_.perf_targets) return;
+  for (const auto& miss : p.misses(opt_.targets)) fail("stream " + std::to_string(s.sid) + " target: " + miss);
 }
 
 bool Harness::service_completions(bool force) {
@@ -978,12 +1108,20 @@ void Harness::per_cycle() {
     stop_ = true;
     return;
   }
+  // a picture whose descriptor was read after that of a picture still outstanding has not started
+  uint64_t first_read = 0;
+  for (auto& sp : streams_)
+    for (Job* j : sp->pending)
+      if (j->desc_read_cycle && (!first_read || j->desc_read_cycle < first_read)) first_read = j->desc_read_cycle;
   for (auto& sp : streams_)
     for (Job* j : sp->pending) {
       if (j->watchdog) continue;
       char buf[200];
-      if (j->desc_read_cycle && c - j->desc_read_cycle > bound(*j)) {
-        snprintf(buf, sizeof buf, "watchdog: stream %d picture %d not complete %" PRIu64 " cycles after its descriptor read",
+      bool started = j->desc_read_cycle && j->desc_read_cycle == first_read;
+      if (started && c - std::max(j->desc_read_cycle, last_completion_) > bound(*j)) {
+        snprintf(buf, sizeof buf,
+                 "watchdog: stream %d picture %d not complete %" PRIu64
+                 " cycles after its descriptor read or the completion before it",
                  sp->sid, j->index, bound(*j));
       } else if (!j->desc_read_cycle && c - std::max(j->submit_cycle, last_completion_) > queue_bound) {
         snprintf(buf, sizeof buf, "watchdog: stream %d picture %d descriptor not read %" PRIu64 " cycles after the last completion",
@@ -1001,13 +1139,18 @@ int Harness::run() {
   // memory observers
   sim_->axi().on_read = [this](const AxiRead& r) {
     last_axi_activity_ = r.cycle;
+    if (r.id == 3 || r.id == 4) check_dpb_read(r);
     int sid = 0;
     bool in_flight = false;
     Job* j = job_at(r.addr, sid, in_flight);
     if (j) {
       j->read_bursts++;
       j->read_beats += r.beats;
-      if (r.id == 4) j->ref_bytes += static_cast<uint64_t>(sim_->axi().data_bytes()) * r.beats;
+      if (r.id == 4) {
+        j->ref_bytes += static_cast<uint64_t>(sim_->axi().data_bytes()) * r.beats;
+        j->ref_bursts++;
+        j->ref_beats += r.beats;
+      }
       if (r.id == 0 && r.addr >= drv_->ring_base(sid) && r.addr < drv_->ring_base(sid) + 256ull * drv_->ring_entries(sid))
         j->desc_read_cycle = r.cycle;
       if (r.id == 1) {
@@ -1138,6 +1281,8 @@ int Harness::run() {
     std::unique_ptr<StreamRun> run(new StreamRun());
     run->sid = s.first;
     run->path = s.second;
+    run->model.options.inter_slices = true;
+    run->model.options.hw_cabac = true;
     if (by_sid_.count(s.first)) usage("stream id given twice");
     if (!load_stream(*run)) return 1;
     auto it = opt_.checks.find(s.first);
@@ -1231,6 +1376,7 @@ int Harness::run() {
   injection(opt_.hw_reset_at, hw_reset_done_, "hardware reset");
   injection(opt_.close_at, close_done_, "close");
   if (checker_.failed()) fail("unit boundary mismatch: " + checker_.first());
+  for (auto& sp : streams_) report_clip(*sp);
 
   double mean_cpm = 0;
   for (double v : cycles_per_mb_) mean_cpm += v;
