@@ -108,6 +108,11 @@ module hv_cabac_mb
   assign above_in = '{
           ok: mb_nbr.above_ok,
           kind: mb_nbr.above.kind,
+          field: mb_nbr.above.field,
+          skip: mb_nbr.above.cabac.own.skip,
+          direct_16x16: mb_nbr.above.cabac.own.direct_16x16,
+          ref_gt0: mb_nbr.above.cabac.own.ref_gt0,
+          abs_mvd: mb_nbr.above.cabac.own.abs_mvd,
           transform_8x8: mb_nbr.above.transform_8x8,
           cbp: mb_nbr.above.cbp,
           chroma_mode: mb_nbr.above.chroma_mode,
@@ -751,7 +756,8 @@ module hv_cabac_mb
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_cfg;
-  assign unused_cfg = ^{cfg.slice_type, cfg.cabac_init_idc, cfg.slice_qp};
+  assign unused_cfg = ^{cfg.slice_type, cfg.cabac_init_idc, cfg.slice_qp, cfg.mbaff, cfg.num_ref_minus1,
+                       cfg.direct_8x8_inference};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

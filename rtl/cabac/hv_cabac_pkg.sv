@@ -64,6 +64,9 @@ package hv_cabac_pkg;
     logic            transform_8x8_mode;
     logic            mono;
     logic            field;
+    logic            mbaff;
+    logic [1:0][4:0] num_ref_minus1;
+    logic            direct_8x8_inference;
   } cabac_slice_t;
 
   // neighbours of the next macroblock, the left one is kept by the syntax machine
@@ -74,18 +77,23 @@ package hv_cabac_pkg;
     nbr_syn_t above;
   } cabac_nbr_t;
 
-  // state of a neighbour that ctxIdxInc reads
+  // state of a neighbour that ctxIdxInc reads, ref_gt0 and abs_mvd along the shared edge
   typedef struct packed {
-    logic       ok;
-    mb_kind_e   kind;
-    logic       transform_8x8;
-    logic [5:0] cbp;
-    logic [1:0] chroma_mode;
-    logic       luma_dc_cbf;
-    logic [1:0] chroma_dc_cbf;
-    logic [3:0] luma_cbf;
-    logic [1:0] cb_ac_cbf;
-    logic [1:0] cr_ac_cbf;
+    logic                                ok;
+    mb_kind_e                            kind;
+    logic                                field;
+    logic                                skip;
+    logic                                direct_16x16;
+    logic [1:0][1:0]                     ref_gt0;
+    logic [1:0][3:0][1:0][MVD_SAT_W-1:0] abs_mvd;
+    logic                                transform_8x8;
+    logic [5:0]                          cbp;
+    logic [1:0]                          chroma_mode;
+    logic                                luma_dc_cbf;
+    logic [1:0]                          chroma_dc_cbf;
+    logic [3:0]                          luma_cbf;
+    logic [1:0]                          cb_ac_cbf;
+    logic [1:0]                          cr_ac_cbf;
   } cabac_side_t;
 
   // luma4x4BlkIdx from block coordinates
@@ -96,6 +104,7 @@ package hv_cabac_pkg;
   // syntax of one macroblock, its coded blocks go out ahead of it
   typedef struct packed {
     mb_kind_e                 kind;
+    logic                     field;
     logic                     transform_8x8;
     logic [1:0]               i16_mode;
     logic [15:0]              prev_flag;
@@ -106,6 +115,7 @@ package hv_cabac_pkg;
     logic [NUM_COEF_BLKS-1:0] coef_sent;
     logic [NUM_COEF_BLKS-1:0] cbf;
     logic                     end_of_slice;
+    mb_inter_syn_t            inter;
     nbr_cabac_t               nbr;
   } cabac_mb_t;
 

@@ -334,7 +334,10 @@ module tb_cabac_mb;
         slice_qp: QP_W'(qp),
         transform_8x8_mode: t8[0],
         mono: mono[0],
-        field: field[0]
+        field: field[0],
+        mbaff: 1'b0,
+        num_ref_minus1: '0,
+        direct_8x8_inference: 1'b0
     };
     slice_valid = 1'b1;
     @(negedge clk);
