@@ -40,12 +40,16 @@ module hv_cabac_mb
     output logic slice_end
 );
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     ST_IDLE,
     ST_SLICE_ALIGN,
     ST_SLICE_INIT,
     ST_MB_WAIT,
     ST_MB_START,
+    ST_SKIP,
+    ST_PB_TYPE,
+    ST_INTER,
+    ST_INTER_WAIT,
     ST_TYPE,
     ST_TYPE_PCM,
     ST_TYPE_LUMA,
@@ -75,6 +79,8 @@ module hv_cabac_mb
     state_e           state;
     logic [5:0]       index;
     logic [1:0]       sub;
+    logic [3:0]       bits;
+    logic [4:0]       type_code;
     mb_kind_e         kind;
     logic             transform_8x8;
     logic [1:0]       i16_mode;
@@ -94,6 +100,10 @@ module hv_cabac_mb
 
   mb_state_t cur;
   cabac_slice_t cfg;
+  logic i_slice;
+  logic inter_small;
+
+  assign i_slice = (cfg.slice_type == SLICE_I);
   logic [3:0] pcm_row;
   logic [5:0] qp_delta_bins;
 
@@ -149,7 +159,7 @@ module hv_cabac_mb
 
   // coded_block_flag ctxIdxInc of a syntax slot
   function automatic logic [1:0] cbf_inc(input logic [4:0] slot,
-                                         input logic [NUM_COEF_BLKS-1:0] flags);
+                                         input logic [NUM_COEF_BLKS-1:0] flags, input logic intra);
     logic cond_a;
     logic cond_b;
     logic [3:0] b;
@@ -157,8 +167,8 @@ module hv_cabac_mb
     logic [1:0] y;
     logic [1:0] comp_base;
     logic comp;
-    cond_a = 1'b1;
-    cond_b = 1'b1;
+    cond_a = intra;
+    cond_b = intra;
     if (slot == 5'd0) begin
       if (left.ok) cond_a = (left.kind == MB_IPCM) || left.luma_dc_cbf;
       if (above.ok) cond_b = (above.kind == MB_IPCM) || above.luma_dc_cbf;
@@ -199,6 +209,36 @@ module hv_cabac_mb
     return {cond_b, cond_a};
   endfunction
 
+  function automatic logic inter_kind(input mb_kind_e kind);
+    return (kind == MB_P) || (kind == MB_B);
+  endfunction
+
+  // the I macroblock types of P and B slices take their own contexts and no ctxIdxInc
+  function automatic logic [CTX_W-1:0] intra_ctx(input logic [5:0] ctx_i, input logic [5:0] ctx_p,
+                                                 input logic [5:0] ctx_b);
+    unique case (cfg.slice_type)
+      SLICE_P: return CTX_W'(ctx_p);
+      SLICE_B: return CTX_W'(ctx_b);
+      default: return CTX_W'(ctx_i);
+    endcase
+  endfunction
+
+  // mb_type bins of P and B slices (table 9-39), bits holds the latest bins
+  function automatic logic [CTX_W-1:0] pb_type_ctx(input mb_state_t s);
+    if (cfg.slice_type != SLICE_B) begin
+      if (s.index == 6'd2) return s.bits[0] ? CTX_W'(17) : CTX_W'(16);
+      return CTX_W'(14) + CTX_W'(s.index[0]);
+    end
+    unique case (s.index)
+      6'd0:
+      return CTX_W'(27) + CTX_W'(left.ok && !left.direct_16x16)
+          + CTX_W'(above.ok && !above.direct_16x16);
+      6'd1: return CTX_W'(30);
+      6'd2: return s.bits[0] ? CTX_W'(31) : CTX_W'(32);
+      default: return CTX_W'(32);
+    endcase
+  endfunction
+
   // request of the bin a state decodes (clause 9.3.3.1, table 9-34)
   function automatic bin_req_t request(input mb_state_t s);
     bin_req_t req;
@@ -209,16 +249,23 @@ module hv_cabac_mb
     unique case (s.state)
       ST_SLICE_ALIGN: req.kind = BIN_ALIGN_ONES;
       ST_SLICE_INIT, ST_PCM_INIT: req.kind = BIN_INIT;
+      ST_SKIP: begin
+        req.kind = BIN_DECISION;
+        req.ctx = ((cfg.slice_type == SLICE_B) ? CTX_W'(24) : CTX_W'(11))
+            + CTX_W'(left.ok && !left.skip) + CTX_W'(above.ok && !above.skip);
+      end
+      ST_PB_TYPE: req = '{kind: BIN_DECISION, ctx: pb_type_ctx(s)};
       ST_TYPE: begin
         req.kind = BIN_DECISION;
-        req.ctx  = CTX_W'(3) + CTX_W'(not_nxn(left)) + CTX_W'(not_nxn(above));
+        req.ctx = intra_ctx(6'd3, 6'd17, 6'd32) + CTX_W'(i_slice && not_nxn(left)) +
+            CTX_W'(i_slice && not_nxn(above));
       end
       ST_TYPE_PCM, ST_END: req.kind = BIN_TERMINATE;
-      ST_TYPE_LUMA: req = '{kind: BIN_DECISION, ctx: CTX_W'(6)};
-      ST_TYPE_CHROMA: req = '{kind: BIN_DECISION, ctx: CTX_W'(7)};
-      ST_TYPE_CHROMA_TWO: req = '{kind: BIN_DECISION, ctx: CTX_W'(8)};
-      ST_TYPE_PRED_HIGH: req = '{kind: BIN_DECISION, ctx: CTX_W'(9)};
-      ST_TYPE_PRED_LOW: req = '{kind: BIN_DECISION, ctx: CTX_W'(10)};
+      ST_TYPE_LUMA: req = '{kind: BIN_DECISION, ctx: intra_ctx(6'd6, 6'd18, 6'd33)};
+      ST_TYPE_CHROMA: req = '{kind: BIN_DECISION, ctx: intra_ctx(6'd7, 6'd19, 6'd34)};
+      ST_TYPE_CHROMA_TWO: req = '{kind: BIN_DECISION, ctx: intra_ctx(6'd8, 6'd19, 6'd34)};
+      ST_TYPE_PRED_HIGH: req = '{kind: BIN_DECISION, ctx: intra_ctx(6'd9, 6'd20, 6'd35)};
+      ST_TYPE_PRED_LOW: req = '{kind: BIN_DECISION, ctx: intra_ctx(6'd10, 6'd20, 6'd35)};
       ST_TRANSFORM: begin
         req.kind = BIN_DECISION;
         req.ctx = CTX_W'(399) + CTX_W'(left.ok && left.transform_8x8)
@@ -261,6 +308,66 @@ module hv_cabac_mb
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // mb_type of P and B slices from its bin string (table 9-37), I types go on with the suffix
+  function automatic mb_state_t pb_type_step(input mb_state_t s, input logic b);
+    mb_state_t n;
+    logic [4:0] code;
+    logic finished;
+    logic intra;
+    n = s;
+    n.index = s.index + 1'b1;
+    n.bits = {s.bits[2:0], b};
+    code = '0;
+    finished = 1'b0;
+    intra = 1'b0;
+    if (cfg.slice_type != SLICE_B) begin
+      unique case (s.index)
+        6'd0: intra = b;
+        6'd1: begin
+        end
+        default: begin
+          finished = 1'b1;
+          code = s.bits[0] ? (b ? 5'd1 : 5'd2) : (b ? 5'd3 : 5'd0);
+        end
+      endcase
+    end else begin
+      unique case (s.index)
+        6'd0: finished = !b;
+        6'd1, 6'd3, 6'd4: begin
+        end
+        6'd2: begin
+          finished = !s.bits[0];
+          code = 5'd1 + 5'(b);
+        end
+        6'd5: begin
+          finished = !s.bits[2] || (s.bits[2:0] == 3'b111);
+          intra = ({s.bits[2:0], b} == 4'b1101);
+          unique case ({
+            s.bits[2:0], b
+          })
+            4'b1110: code = 5'd11;
+            4'b1111: code = 5'd22;
+            default: code = 5'd3 + {2'b00, s.bits[1:0], b};
+          endcase
+        end
+        default: begin
+          finished = 1'b1;
+          code = {s.bits[3:0], b} - 5'd4;
+        end
+      endcase
+    end
+    if (intra) begin
+      n.index = '0;
+      n.state = ST_TYPE;
+    end else if (finished) begin
+      n.index = '0;
+      n.kind = (cfg.slice_type == SLICE_B) ? MB_B : MB_P;
+      n.type_code = code;
+      n.state = ST_INTER;
+    end
+    return n;
+  endfunction
+
   // after the prediction modes
   function automatic state_e after_modes();
     return cfg.mono ? ST_CBP_LUMA : ST_CHROMA_MODE;
@@ -271,14 +378,23 @@ module hv_cabac_mb
     mb_state_t n;
     n = s;
     n.index = '0;
-    n.state = ({s.cbp_chroma, s.cbp_luma} == '0) ? ST_END : ST_QP_DELTA;
+    if ({s.cbp_chroma, s.cbp_luma} == '0) begin
+      n.state = ST_END;
+    end else if (inter_kind(
+            s.kind
+        ) && s.cbp_luma != '0 && cfg.transform_8x8_mode && !inter_small) begin
+      n.state = ST_TRANSFORM;
+    end else begin
+      n.state = ST_QP_DELTA;
+    end
     return n;
   endfunction
 
   // state after the bin in flight decodes as b
   function automatic mb_state_t advance(input mb_state_t s, input logic decoded, input logic b,
                                         input logic mb_take, input logic res_finish,
-                                        input logic out_finish);
+                                        input logic out_finish, input logic inter_take,
+                                        input logic inter_finish);
     mb_state_t n;
     logic last_mode;
     n = s;
@@ -294,8 +410,30 @@ module hv_cabac_mb
       ST_MB_WAIT: if (mb_take) n.state = ST_MB_START;
       ST_MB_START: begin
         n = '0;
-        n.state = ST_TYPE;
+        n.state = i_slice ? ST_TYPE : ST_SKIP;
         n.kind = MB_I4X4;
+      end
+      ST_SKIP: begin
+        if (decoded) begin
+          if (b) begin
+            n.kind  = (cfg.slice_type == SLICE_B) ? MB_B_SKIP : MB_P_SKIP;
+            n.state = ST_END;
+          end else begin
+            n.state = ST_PB_TYPE;
+          end
+        end
+      end
+      ST_PB_TYPE: begin
+        if (decoded) begin
+          n = pb_type_step(s, b);
+        end
+      end
+      ST_INTER: if (inter_take) n.state = ST_INTER_WAIT;
+      ST_INTER_WAIT: begin
+        if (inter_finish) begin
+          n.index = '0;
+          n.state = ST_CBP_LUMA;
+        end
       end
       ST_TYPE: begin
         if (decoded) begin
@@ -349,7 +487,10 @@ module hv_cabac_mb
         end
       end
       ST_TRANSFORM: begin
-        if (decoded) begin
+        if (decoded && inter_kind(s.kind)) begin
+          n.transform_8x8 = b;
+          n.state = ST_QP_DELTA;
+        end else if (decoded) begin
           n.transform_8x8 = b;
           n.kind = b ? MB_I8X8 : MB_I4X4;
           n.state = ST_PREV_MODE;
@@ -446,7 +587,7 @@ module hv_cabac_mb
       ST_PCM_ALIGN: begin
         if (decoded) begin
           n.index = '0;
-          n.sub = '0;
+          n.sub   = '0;
           n.state = ST_PCM;
         end
       end
@@ -523,7 +664,7 @@ module hv_cabac_mb
   always_comb begin
     job = '0;
     job.field = cfg.field;
-    job.cbf_inc = cbf_inc(next_slot, cbf);
+    job.cbf_inc = cbf_inc(next_slot, cbf, !inter_kind(cur.kind));
     if (next_slot == 5'd0) begin
       job.cat = CAT_LUMA_DC;
       job.max_coeff = 7'd16;
@@ -584,7 +725,50 @@ module hv_cabac_mb
   end
   assign out_finish = (!blk_valid || blk_ready) && (out_count == out_last);
 
-  // the engine is driven by the residual decoder while it owns the bins
+  // motion syntax after mb_type
+  logic inter_take;
+  logic inter_busy;
+  logic inter_done;
+  logic inter_finish;
+  logic inter_error;
+  bin_req_t [1:0] inter_req;
+  mb_inter_syn_t inter_syn;
+  logic [1:0][3:0] inter_ref_gt0;
+  logic [1:0][15:0][1:0][MVD_SAT_W-1:0] inter_abs_mvd;
+  inter_job_t inter_job;
+
+  assign inter_job = '{
+          b_slice: cfg.slice_type == SLICE_B,
+          type_code: cur.type_code,
+          num_ref_minus1: cfg.num_ref_minus1,
+          direct_8x8_inference: cfg.direct_8x8_inference
+      };
+  assign inter_take = (cur.state == ST_INTER) && !inter_busy && step;
+  assign inter_finish = (cur.state == ST_INTER_WAIT) && inter_done;
+
+  hv_cabac_inter u_inter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear || mb_error),
+      .mb_clear   (cur.state == ST_MB_START),
+      .job_valid  (inter_take),
+      .job        (inter_job),
+      .busy       (inter_busy),
+      .left       (left),
+      .above      (above),
+      .next_req   (inter_req),
+      .step       (step),
+      .bin_valid  (bin_valid),
+      .bin        (bin),
+      .done       (inter_done),
+      .error      (inter_error),
+      .small_parts(inter_small),
+      .syn        (inter_syn),
+      .ref_gt0    (inter_ref_gt0),
+      .abs_mvd    (inter_abs_mvd)
+  );
+
+  // the engine is driven by the residual or motion decoder while it owns the bins
   logic mb_take;
   logic res_finish;
   logic decoded;
@@ -596,15 +780,22 @@ module hv_cabac_mb
   assign mb_take = (cur.state == ST_MB_WAIT) && mb_valid;
   assign res_finish = (cur.state == ST_RESIDUAL && blocks_left == '0) || (cur.state == ST_RES_WAIT && res_done);
   assign job_valid = (cur.state == ST_RESIDUAL) && (blocks_left != '0) && !res_busy && step;
-  assign decoded = step && bin_valid && !res_busy;
+  assign decoded = step && bin_valid && !res_busy && !inter_busy;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      succ[b]   = advance(cur, decoded, 1'(b), mb_take, res_finish, out_finish);
+      succ[b] =
+          advance(cur, decoded, 1'(b), mb_take, res_finish, out_finish, inter_take, inter_finish);
       mb_req[b] = request(succ[b]);
     end
     nxt = bin ? succ[1] : succ[0];
-    next_req = (res_busy || job_valid) ? res_req : mb_req;
+    if (res_busy || job_valid) begin
+      next_req = res_req;
+    end else if (inter_busy || inter_take) begin
+      next_req = inter_req;
+    end else begin
+      next_req = mb_req;
+    end
   end
 
   // record of the macroblock once its blocks have left
@@ -643,13 +834,17 @@ module hv_cabac_mb
       .qp           (qp),
       .cbf          (cbf),
       .sent         (sent),
+      .direct_16x16 (cur.kind == MB_B && cur.type_code == '0),
+      .inter_syn    (inter_syn),
+      .ref_gt0      (inter_ref_gt0),
+      .abs_mvd      (inter_abs_mvd),
       .rec          (rec),
       .left_next    (left_next)
   );
 
   // errors end the slice
   logic res_fail;
-  assign res_fail = res_error;
+  assign res_fail = res_error || inter_error;
   assign mb_error = (cur.state != ST_IDLE) && (cur.syntax_error || overrun || res_fail
       || mb_cycles >= LIMIT_W'(PARSE_MB_CYCLE_LIMIT_CABAC));
 
@@ -756,8 +951,7 @@ module hv_cabac_mb
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_cfg;
-  assign unused_cfg = ^{cfg.slice_type, cfg.cabac_init_idc, cfg.slice_qp, cfg.mbaff, cfg.num_ref_minus1,
-                       cfg.direct_8x8_inference};
+  assign unused_cfg = ^{cfg.cabac_init_idc, cfg.slice_qp, cfg.mbaff};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -69,6 +69,14 @@ package hv_cabac_pkg;
     logic            direct_8x8_inference;
   } cabac_slice_t;
 
+  // inter prediction syntax of one macroblock after its mb_type
+  typedef struct packed {
+    logic            b_slice;
+    logic [4:0]      type_code;
+    logic [1:0][4:0] num_ref_minus1;
+    logic            direct_8x8_inference;
+  } inter_job_t;
+
   // neighbours of the next macroblock, the left one is kept by the syntax machine
   typedef struct packed {
     logic     above_ok;

@@ -28,7 +28,10 @@ module hv_cabac_chk
     input logic                    ctx_init_busy,
     input logic                    slice_idle,
     input logic                    job_valid,
-    input logic                    res_busy
+    input logic                    res_busy,
+    input logic                    inter_job_valid,
+    input logic                    inter_busy,
+    input logic                    inter_done
 );
 
   // producers hold their payload until taken
@@ -74,6 +77,15 @@ module hv_cabac_chk
   a_job_start :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !res_busy && engine_step);
 
+  // the motion decoder takes a job the same way and never shares the engine with the residual one
+  a_inter_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inter_job_valid |-> !inter_busy && !res_busy && engine_step);
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(inter_busy && res_busy));
+  a_inter_done :
+  assert property (@(posedge clk) disable iff (!rst_n) inter_done |-> !inter_busy);
+
 endmodule
 
 bind hv_cabac hv_cabac_chk u_hv_cabac_chk (
@@ -99,6 +111,9 @@ bind hv_cabac hv_cabac_chk u_hv_cabac_chk (
     .ctx_init_busy          (init_busy),
     .slice_idle             (state == ST_IDLE),
     .job_valid              (job_valid),
-    .res_busy               (res_busy)
+    .res_busy               (res_busy),
+    .inter_job_valid        (u_mb.inter_take),
+    .inter_busy             (u_mb.inter_busy),
+    .inter_done             (u_mb.inter_done)
 );
 /* verilator lint_on SYNCASYNCNET */

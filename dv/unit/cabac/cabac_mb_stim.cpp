@@ -4,6 +4,7 @@
 // encoder and contexts.
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <random>
 #include <vector>
 
@@ -271,7 +272,7 @@ int expected_sent(const Mb& m) {
 }
 
 // expected blocks of the macroblock being checked, in output order
-// I pictures of a libx264 clip with the reference model's records
+// CABAC frame pictures of a clip with the reference model's records
 constexpr uint64_t kClipBase = 0x10000;
 struct ClipBin {
   int addr, ctx, bin;
@@ -326,6 +327,78 @@ void build_expected(const Mb& m) {
   }
 }
 
+
+// lists of the two partitions of B mb_type 1 to 21, table 7-14, bit 0 for list 0
+const int kBTypeLists[22][2] = {
+    {0, 0}, {1, 0}, {2, 0}, {3, 0}, {1, 1}, {1, 1}, {2, 2}, {2, 2}, {1, 2}, {1, 2}, {2, 1},
+    {2, 1}, {1, 3}, {1, 3}, {2, 3}, {2, 3}, {3, 1}, {3, 1}, {3, 2}, {3, 2}, {3, 3}, {3, 3},
+};
+
+bool clip_direct(const hv::MbRecord& m, int b8) {
+  if (m.kind == hv::MB_B_SKIP) return true;
+  if (m.kind != hv::MB_B) return false;
+  return m.mb_type == 0 || (m.mb_type == 22 && m.sub_mb_type[b8] == 0);
+}
+
+bool clip_inter(const hv::MbRecord& m) { return m.kind == hv::MB_P || m.kind == hv::MB_B; }
+
+uint32_t bits_at(const svBitVecVal* v, int lo, int width) {
+  uint32_t out = 0;
+  for (int k = 0; k < width; ++k) out |= ((v[(lo + k) / 32] >> ((lo + k) % 32)) & 1u) << k;
+  return out;
+}
+
+void put_bits(svBitVecVal* v, int lo, int width, uint32_t value) {
+  for (int k = 0; k < width; ++k) {
+    uint32_t bit = (value >> k) & 1u;
+    v[(lo + k) / 32] = (v[(lo + k) / 32] & ~(1u << ((lo + k) % 32))) | (bit << ((lo + k) % 32));
+  }
+}
+
+// nbr_cabac_t of a model record, 114 bits with abs_mvd at the bottom
+constexpr int kNbrBits = 114;
+void clip_nbr_bits(const hv::MbRecord& m, svBitVecVal* v) {
+  for (int k = 0; k < (kNbrBits + 31) / 32; ++k) v[k] = 0;
+  bool pcm = m.kind == hv::MB_IPCM;
+  bool intra = m.kind == hv::MB_I4X4 || m.kind == hv::MB_I8X8 || m.kind == hv::MB_I16X16;
+  bool skip = m.kind == hv::MB_P_SKIP || m.kind == hv::MB_B_SKIP;
+  bool coded = !pcm && !skip;
+  for (int l = 0; l < 2; ++l)
+    for (int x = 0; x < 4; ++x)
+      for (int c = 0; c < 2; ++c) {
+        int a = clip_inter(m) ? std::abs(m.mvd[l][blk_at(x, 3)][c]) : 0;
+        put_bits(v, 48 * l + 12 * x + 6 * c, 6, a > 63 ? 63 : a);
+      }
+  for (int l = 0; l < 2; ++l)
+    for (int x = 0; x < 2; ++x)
+      put_bits(v, 96 + 2 * l + x, 1, clip_inter(m) && !clip_direct(m, 2 + x) && m.ref_idx[l][2 + x] > 0);
+  for (int x = 0; x < 2; ++x) {
+    put_bits(v, 100 + x, 1, pcm || (coded && m.cbp / 16 == 2 && m.total_cac[1][2 + x] > 0));
+    put_bits(v, 102 + x, 1, pcm || (coded && m.cbp / 16 == 2 && m.total_cac[0][2 + x] > 0));
+  }
+  for (int x = 0; x < 4; ++x) {
+    int b = blk_at(x, 3);
+    bool set = (m.cbp >> (b / 4)) & 1;
+    if (!m.transform_8x8) set = set && m.total_luma[b] > 0;
+    put_bits(v, 104 + x, 1, pcm || (coded && set));
+  }
+  for (int c = 0; c < 2; ++c) put_bits(v, 108 + c, 1, pcm || (coded && m.cbp / 16 != 0 && m.total_cdc[c] > 0));
+  put_bits(v, 110, 1, pcm || (m.kind == hv::MB_I16X16 && m.total_luma_dc > 0));
+  put_bits(v, 111, 1, intra && m.chroma_mode != 0);
+  put_bits(v, 112, 1, m.kind == hv::MB_B_SKIP || (m.kind == hv::MB_B && m.mb_type == 0));
+  put_bits(v, 113, 1, skip);
+}
+
+// picture and slice types of the clip, for the cycle figures
+int clip_pictures_of(int type) {
+  int n = 0;
+  for (const ClipPicture& p : clip_pictures) {
+    bool has = false;
+    for (const auto& sl : p.job.slices) has = has || sl.slice_type == type;
+    n += has;
+  }
+  return n;
+}
 }  // namespace
 
 extern "C" {
@@ -439,6 +512,7 @@ int tb_open_clip(const char* path) {
   hv::SpanMem mem(clip.data(), clip.size(), kClipBase);
   hv::H264Driver drv;
   hv::H264Model model;
+  model.options.inter_slices = true;
   ClipPicture pic;
   model.on_mb = [&](const hv::MbRecord& m) { pic.mbs.push_back(m); };
   model.on_cabac_bin = [&](int addr, int ctx_idx, int bin) { pic.bins.push_back({addr, ctx_idx, bin}); };
@@ -450,10 +524,8 @@ int tb_open_clip(const char* path) {
       pic = ClipPicture();
       pic.job = ev.job;
       hv::PictureResult r = model.decode_picture(ev.job, mem);
-      bool intra = true;
-      for (const auto& sl : ev.job.slices) intra = intra && sl.slice_type == hv::SLICE_I;
-      if (ev.job.cabac && intra && ev.job.structure == hv::PIC_FRAME && ev.job.chroma <= 1 && !r.parse_error &&
-          r.concealed == 0)
+      if (ev.job.cabac && ev.job.structure == hv::PIC_FRAME && ev.job.chroma <= 1 && !r.parse_error &&
+          r.concealed == 0 && !r.unsupported)
         clip_pictures.push_back(pic);
     }
   };
@@ -466,7 +538,8 @@ int tb_open_clip(const char* path) {
   return (int)clip_pictures.size();
 }
 
-void tb_clip_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, int* slice_count) {
+void tb_clip_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, int* slice_count,
+                     int* direct_8x8) {
   clip_pic = &clip_pictures[clip_next++];
   clip_bin_pos = 0;
   const hv::PictureJob& j = clip_pic->job;
@@ -482,10 +555,17 @@ void tb_clip_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out,
   *t8_out = j.transform_8x8_mode;
   *field_out = 0;
   *slice_count = (int)j.slices.size();
+  *direct_8x8 = j.direct_8x8_inference;
 }
 
-void tb_clip_slice(int k, int* first, int* count, int* qp, long long* addr, int* bit, long long* end) {
+void tb_clip_slice(int k, int* first, int* count, int* qp, long long* addr, int* bit, long long* end, int* type,
+                   int* idc, int* ref_l0, int* ref_l1) {
   const std::vector<hv::JobSlice>& sl = clip_pic->job.slices;
+  *type = sl[k].slice_type;
+  *idc = sl[k].cabac_init_idc;
+  *ref_l0 = sl[k].num_ref_l0_minus1;
+  *ref_l1 = sl[k].slice_type == hv::SLICE_B ? sl[k].num_ref_l1_minus1 : 0;
+
   *first = sl[k].first_mb;
   *count = (k + 1 < (int)sl.size() ? sl[k + 1].first_mb : clip_pic->job.pic_mbs) - sl[k].first_mb;
   *qp = sl[k].slice_qp;
@@ -594,6 +674,93 @@ int tb_got_block(int addr, int blk, const svBitVecVal* coef) {
   return bad;
 }
 
+
+// upper-row record of a macroblock from the model, as the parse stage would write it
+void tb_clip_nbr(int addr, svBitVecVal* nbr, int* kind, int* t8, int* cbp, int* chroma) {
+  const hv::MbRecord& m = clip_pic->mbs[addr];
+  clip_nbr_bits(m, nbr);
+  *kind = m.kind;
+  *t8 = m.transform_8x8;
+  *cbp = m.kind == hv::MB_IPCM ? 0 : m.cbp;
+  *chroma = m.chroma_mode;
+}
+
+// mb_inter_syn_t and nbr_cabac_t of a record against the model
+int tb_clip_inter(int addr, const svBitVecVal* inter, const svBitVecVal* nbr) {
+  const hv::MbRecord& m = clip_pic->mbs[addr];
+  bool b_slice = m.kind == hv::MB_B || m.kind == hv::MB_B_SKIP;
+  int partition = 0, sub[4] = {0, 0, 0, 0}, lists[4] = {0, 0, 0, 0};
+  bool eight = (m.kind == hv::MB_P && m.mb_type == 3) || (m.kind == hv::MB_B && m.mb_type == 22);
+  if (m.kind == hv::MB_P_SKIP || m.kind == hv::MB_B_SKIP || (m.kind == hv::MB_B && m.mb_type == 0)) {
+    partition = 3;
+  } else if (eight) {
+    partition = 3;
+    for (int k = 0; k < 4; ++k) {
+      sub[k] = m.sub_mb_type[k];
+      static const int kBSubLists[13] = {0, 1, 2, 3, 1, 1, 2, 2, 3, 3, 1, 2, 3};
+      lists[k] = b_slice ? kBSubLists[sub[k]] : 1;
+    }
+  } else if (m.kind == hv::MB_P) {
+    partition = m.mb_type;
+    for (int k = 0; k < 4; ++k) lists[k] = 1;
+  } else if (m.kind == hv::MB_B) {
+    partition = m.partition;
+    const int* pl = kBTypeLists[m.mb_type];
+    sub[0] = pl[0];
+    sub[1] = pl[1];
+    for (int k = 0; k < 4; ++k) {
+      int part = partition == 0 ? 0 : partition == 1 ? k / 2 : k % 2;
+      lists[k] = pl[part];
+    }
+  }
+  int bad = 0;
+  if ((int)bits_at(inter, 1080, 2) != partition) bad = 1;
+  for (int k = 0; k < 4; ++k)
+    if ((int)bits_at(inter, 1064 + 4 * k, 4) != sub[k]) bad = 1;
+  for (int l = 0; l < 2; ++l)
+    for (int k = 0; k < 4; ++k) {
+      int got = (int)bits_at(inter, (l ? 1024 : 1044) + 5 * k, 5);
+      int want = (lists[k] >> l) & 1 ? m.ref_idx[l][k] : 0;
+      if (got != want) bad = 1;
+    }
+  for (int l = 0; l < 2; ++l)
+    for (int b = 0; b < 16; ++b)
+      for (int c = 0; c < 2; ++c) {
+        int got = (int16_t)bits_at(inter, (l ? 0 : 512) + 32 * b + 16 * c, 16);
+        int want = clip_inter(m) ? m.mvd[l][b][c] : 0;
+        if (got != want) bad = 1;
+      }
+  svBitVecVal want_nbr[(kNbrBits + 31) / 32];
+  clip_nbr_bits(m, want_nbr);
+  for (int k = 0; k < kNbrBits; ++k)
+    if (bits_at(nbr, k, 1) != bits_at(want_nbr, k, 1)) bad = 1;
+  if (bad && ++mismatches < 10) {
+    printf("clip macroblock %d kind %d mb_type %d: inter syntax or neighbour fields differ from the model\n", addr,
+           m.kind, m.mb_type);
+    printf("  partition %d/%d sub %x/%x%x%x%x\n", (int)bits_at(inter, 1080, 2), partition,
+           (unsigned)bits_at(inter, 1064, 16), sub[3], sub[2], sub[1], sub[0]);
+    for (int l = 0; l < 2; ++l) {
+      printf("  list %d ref", l);
+      for (int k = 0; k < 4; ++k)
+        printf(" %d/%d", (int)bits_at(inter, (l ? 1024 : 1044) + 5 * k, 5), (lists[k] >> l) & 1 ? m.ref_idx[l][k] : 0);
+      printf(" mvd");
+      for (int b = 0; b < 16; ++b)
+        printf(" %d,%d/%d,%d", (int16_t)bits_at(inter, (l ? 0 : 512) + 32 * b, 16),
+               (int16_t)bits_at(inter, (l ? 0 : 512) + 32 * b + 16, 16), m.mvd[l][b][0], m.mvd[l][b][1]);
+      printf("\n");
+    }
+    printf("  nbr %05x%08x%08x%08x / %05x%08x%08x%08x\n", nbr[3], nbr[2], nbr[1], nbr[0], want_nbr[3], want_nbr[2],
+           want_nbr[1], want_nbr[0]);
+  }
+  return bad;
+}
+
+// pictures with P and with B slices
+void tb_clip_counts(int* p_pictures, int* b_pictures) {
+  *p_pictures = clip_pictures_of(hv::SLICE_P);
+  *b_pictures = clip_pictures_of(hv::SLICE_B);
+}
+
 int tb_check_record(int addr, int kind, int t8, int i16, int prev, const svBitVecVal* rem, int chroma, int cbp,
                     int qp, int sent, int end_of_slice) {
   if (clip_mode) return clip_record(addr, kind, t8, i16, chroma, cbp, qp, end_of_slice);
@@ -629,7 +796,7 @@ int tb_summary() {
   printf("%llu macroblocks and %llu blocks checked, %d mismatches\n", (unsigned long long)records_checked,
          (unsigned long long)blocks_checked, mismatches);
   if (clip_mode)
-    printf("clip: %zu CABAC I pictures, %llu macroblocks compared with the model\n", clip_pictures.size(),
+    printf("clip: %zu CABAC pictures, %llu macroblocks compared with the model\n", clip_pictures.size(),
            (unsigned long long)clip_mbs_checked);
   return records_checked > 0 && mismatches == 0;
 }

@@ -61,7 +61,8 @@ module tb_cabac_mb;
     output int mono,
     output int t8,
     output int field,
-    output int slice_count
+    output int slice_count,
+    output int direct_8x8
   );
   import "DPI-C" function void tb_clip_slice(
     input  int     k,
@@ -70,7 +71,28 @@ module tb_cabac_mb;
     output int     qp,
     output longint addr,
     output int     bit_offset,
-    output longint end_addr
+    output longint end_addr,
+    output int     slice_type,
+    output int     idc,
+    output int     ref_l0,
+    output int     ref_l1
+  );
+  import "DPI-C" function void tb_clip_nbr(
+    input  int                      addr,
+    output bit [NBR_CABAC_BITS-1:0] nbr,
+    output int                      kind,
+    output int                      t8,
+    output int                      cbp,
+    output int                      chroma
+  );
+  import "DPI-C" function int tb_clip_inter(
+    input int addr,
+    input bit [$bits(mb_inter_syn_t)-1:0] inter,
+    input bit [NBR_CABAC_BITS-1:0] nbr
+  );
+  import "DPI-C" function void tb_clip_counts(
+    output int p_pictures,
+    output int b_pictures
   );
 
   localparam int unsigned MAX_MBS = 16384;
@@ -221,6 +243,8 @@ module tb_cabac_mb;
   nbr_syn_t nbr_rows[MAX_MBS];
   longint mb_cycles = 0;
   longint mb_count = 0;
+  longint type_cycles[3] = '{0, 0, 0};
+  longint type_mbs[3] = '{0, 0, 0};
   longint mb_bins = 0;
   always @(posedge clk) begin
     if (u_cabac.bin_valid && u_cabac.u_engine.cur.kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE}) begin
@@ -277,6 +301,20 @@ module tb_cabac_mb;
       row.cbp = cabac_mb.cbp;
       row.chroma_mode = cabac_mb.chroma_mode;
       row.cabac.own = cabac_mb.nbr;
+      if (clip_run) begin
+        int kind;
+        int t8;
+        int cbp;
+        int chroma;
+        bit [NBR_CABAC_BITS-1:0] own;
+        if (tb_clip_inter(records, cabac_mb.inter, cabac_mb.nbr) != 0) errors++;
+        tb_clip_nbr(records, own, kind, t8, cbp, chroma);
+        row.kind = mb_kind_e'(kind);
+        row.transform_8x8 = t8[0];
+        row.cbp = 6'(cbp);
+        row.chroma_mode = 2'(chroma);
+        row.cabac.own = nbr_cabac_t'(own);
+      end
       nbr_rows[records] = row;
       records++;
     end
@@ -315,7 +353,8 @@ module tb_cabac_mb;
   // macroblocks of one slice with their neighbours
   task automatic run_slice(input int first, input int count, input int qp, input longint addr,
                            input int bit_offset, input longint end_addr, input int mono,
-                           input int t8, input int field, input int expect_error);
+                           input int t8, input int field, input int expect_error,
+                           input cabac_slice_t inter_cfg);
     longint t0;
     longint t_mb;
     longint limit;
@@ -329,15 +368,15 @@ module tb_cabac_mb;
     };
     start_valid = 1'b1;
     slice = '{
-        slice_type: SLICE_I,
-        cabac_init_idc: 2'd0,
+        slice_type: inter_cfg.slice_type,
+        cabac_init_idc: inter_cfg.cabac_init_idc,
         slice_qp: QP_W'(qp),
         transform_8x8_mode: t8[0],
         mono: mono[0],
         field: field[0],
         mbaff: 1'b0,
-        num_ref_minus1: '0,
-        direct_8x8_inference: 1'b0
+        num_ref_minus1: inter_cfg.num_ref_minus1,
+        direct_8x8_inference: inter_cfg.direct_8x8_inference
     };
     slice_valid = 1'b1;
     @(negedge clk);
@@ -394,18 +433,23 @@ module tb_cabac_mb;
     if (expect_error == 0) begin
       mb_cycles += cycle - t0;
       mb_count += count;
+      type_cycles[inter_cfg.slice_type] += cycle - t0;
+      type_mbs[inter_cfg.slice_type] += count;
       while (records < first + count && cycle - t0 < limit) @(negedge clk);
     end
     repeat (4) @(negedge clk);
   endtask
 
   task automatic run_picture(input int damage);
+    cabac_slice_t intra_cfg;
     int mono;
     int t8;
     int field;
     int slice_count;
     int expect_error;
     tb_new_picture(damage, width, height, mono, t8, field, slice_count, expect_error);
+    intra_cfg = '0;
+    intra_cfg.slice_type = SLICE_I;
     records = 0;
     for (int k = 0; k < slice_count && errors == 0; k++) begin
       int first;
@@ -414,17 +458,19 @@ module tb_cabac_mb;
       longint addr;
       longint end_addr;
       tb_slice(k, first, count, qp, addr, end_addr);
-      run_slice(first, count, qp, addr, 0, end_addr, mono, t8, field, expect_error);
+      run_slice(first, count, qp, addr, 0, end_addr, mono, t8, field, expect_error, intra_cfg);
     end
   endtask
 
-  // every CABAC I picture of a clip against the reference model
+  // every CABAC frame picture of a clip against the reference model
   task automatic run_clip(input string path);
     int pictures;
+    int p_pictures;
+    int b_pictures;
     pictures = tb_open_clip(path);
     clip_run = 1'b1;
     if (pictures == 0) begin
-      $display("ERROR: no CABAC I picture in %s", path);
+      $display("ERROR: no CABAC picture in %s", path);
       errors++;
     end
     for (int p = 0; p < pictures && errors == 0; p++) begin
@@ -432,7 +478,8 @@ module tb_cabac_mb;
       int t8;
       int field;
       int slice_count;
-      tb_clip_picture(width, height, mono, t8, field, slice_count);
+      int direct_8x8;
+      tb_clip_picture(width, height, mono, t8, field, slice_count, direct_8x8);
       records = 0;
       for (int k = 0; k < slice_count && errors == 0; k++) begin
         int first;
@@ -441,9 +488,28 @@ module tb_cabac_mb;
         longint addr;
         int bit_offset;
         longint end_addr;
-        tb_clip_slice(k, first, count, qp, addr, bit_offset, end_addr);
+        int slice_type;
+        int idc;
+        int ref_l0;
+        int ref_l1;
+        cabac_slice_t inter_cfg;
+        tb_clip_slice(k, first, count, qp, addr, bit_offset, end_addr, slice_type, idc, ref_l0,
+                      ref_l1);
+        inter_cfg = '0;
+        inter_cfg.slice_type = slice_type_e'(slice_type);
+        inter_cfg.cabac_init_idc = 2'(idc);
+        inter_cfg.num_ref_minus1 = {5'(ref_l1), 5'(ref_l0)};
+        inter_cfg.direct_8x8_inference = direct_8x8[0];
         while (records < first) @(negedge clk);
-        run_slice(first, count, qp, addr, bit_offset, end_addr, mono, t8, field, 0);
+        run_slice(first, count, qp, addr, bit_offset, end_addr, mono, t8, field, 0, inter_cfg);
+      end
+    end
+    tb_clip_counts(p_pictures, b_pictures);
+    $display("clip pictures: %0d with P slices, %0d with B slices", p_pictures, b_pictures);
+    for (int t = 0; t < 3; t++) begin
+      if (type_mbs[t] != 0) begin
+        $display("%s slices: %0d macroblocks, %0d cycles per macroblock",
+                 t == 0 ? "P" : t == 1 ? "B" : "I", type_mbs[t], type_cycles[t] / type_mbs[t]);
       end
     end
   endtask
@@ -460,6 +526,12 @@ module tb_cabac_mb;
     cmd_pic_start = 1'b1;
     @(negedge clk);
     cmd_pic_start = 1'b0;
+
+    // memory and consumers without stalls, for cycle counts
+    if ($test$plusargs("fast")) begin
+      ready_pct = 100;
+      lat_max   = 4;
+    end
 
     if ($value$plusargs("clip=%s", clip_path)) begin
       run_clip(clip_path);
