@@ -956,14 +956,16 @@ transaction is outstanding and no burst is partly sent. While
 CABAC
 -----
 
-hv_cabac decodes the slice data of CABAC slices. It is made of an
-arithmetic decoding engine (``hv_cabac_engine``), a bit buffer in front of
-hv_bsf (``hv_cabac_bits``), the context memory (``hv_cabac_ctx``), a
-residual block decoder (``hv_cabac_res``) and the macroblock syntax machine
-(``hv_cabac_mb``), whose record is assembled by ``hv_cabac_rec``. I slices are decoded today. P and B syntax elements and
-the connection into the parse stage beside hv_vld are not built yet, so
-hv_cabac delivers its own macroblock record (``cabac_mb_t``) and takes its
-neighbours from its client.
+hv_cabac decodes the slice data of CABAC I, P and B slices of frame
+pictures. It is made of an arithmetic decoding engine
+(``hv_cabac_engine``), a bit buffer in front of hv_bsf
+(``hv_cabac_bits``), the context memory (``hv_cabac_ctx``), a residual
+block decoder (``hv_cabac_res``), a motion syntax decoder
+(``hv_cabac_inter``) and the macroblock syntax machine (``hv_cabac_mb``).
+The syntax machine schedules and sends the residual blocks through
+``hv_cabac_blk`` and assembles its record in ``hv_cabac_rec``. hv_cabac
+delivers its own macroblock record (``cabac_mb_t``) and takes its upper
+neighbours from its client. MBAFF frames are not decoded.
 
 Engine
 ~~~~~~
@@ -998,9 +1000,9 @@ four values of ``qCodIRangeIdx`` and compared with ``codIOffset`` in
 parallel, and renormalisation shifts by the table's count for an LPS and
 by at most one for an MPS.
 
-The residual decoder and the syntax machine share the engine. The
-residual decoder owns it from a job's first bin to its last, and the
-syntax machine issues no bin meanwhile. Inside a coefficient block
+The residual decoder, the motion decoder and the syntax machine share the
+engine. The residual and motion decoders each own it from a job's first
+bin to its last, and the syntax machine issues no bin meanwhile. Inside a coefficient block
 (significance map, coeff_abs_level_minus1 and signs) one bin is decoded
 every cycle as long as the bit buffer holds at least 9 bits. A block costs
 two further cycles for its hand-over, and a decoded block is then sent in
@@ -1035,16 +1037,61 @@ Syntax machine
 ~~~~~~~~~~~~~~
 
 The syntax machine decodes cabac_alignment_one_bit, the engine
-initialisation and then, per macroblock, mb_type of I slices,
-transform_size_8x8_flag, prev_intra4x4_pred_mode_flag and
+initialisation and then, per macroblock, mb_skip_flag in P and B slices,
+mb_type, transform_size_8x8_flag, prev_intra4x4_pred_mode_flag and
 rem_intra4x4_pred_mode (or the 8x8 forms), intra_chroma_pred_mode,
 coded_block_pattern, mb_qp_delta, the residual blocks in syntax order and
+end_of_slice_flag. A skipped macroblock goes from mb_skip_flag straight to
 end_of_slice_flag. An I_PCM macroblock is read through the same engine
 with ``BIN_ALIGN`` and 384 (256 in monochrome) ``BIN_RAW8`` bins, and the
 engine is initialised again after the samples. The ctxIdxInc of each
 element follows clause 9.3.3.1.1 of ITU-T H.264. The left neighbour is the
 previous macroblock's own state, and the upper one comes from the
 ``nbr_syn_t`` record of the macroblock above.
+
+In P and B slices the mb_type prefix is decoded first. An I type then
+goes on with the suffix of the I binarisation, using ctxIdx 17 to 20 in P
+slices and 32 to 35 in B slices with no ctxIdxInc. For a P or B type the
+syntax machine hands the type to the motion decoder and continues with
+coded_block_pattern once the motion decoder is done. The
+transform_size_8x8_flag of an inter macroblock follows coded_block_pattern.
+It is decoded when the luma pattern is non-zero, ``transform_8x8_mode`` is
+set and no sub-macroblock is smaller than 8x8, where B_Direct_16x16 and a
+direct sub-macroblock count as smaller unless ``direct_8x8_inference`` is
+set. For coded_block_flag a missing neighbour counts as coded only when
+the current macroblock is intra, and a skipped neighbour counts as not
+coded.
+
+Motion decoder
+~~~~~~~~~~~~~~
+
+``hv_cabac_inter`` decodes sub_mb_type, ref_idx and mvd and fills
+``mb_inter_syn_t`` exactly as hv_vld does (see the inter syntax of the
+parse stage). The elements follow the syntax order: the four sub_mb_type,
+ref_idx per 8x8 partition for list 0 and then list 1, then mvd per
+partition for list 0 and then list 1 with the x component first. ref_idx
+is decoded only for a list with more than one active entry. Every value
+is written over all 8x8 blocks (ref_idx) or 4x4 blocks (mvd) of its
+partition as soon as it is decoded, so that later partitions find their
+neighbours inside the macroblock.
+
+The ctxIdxInc of ref_idx is condTermFlagA + 2 * condTermFlagB, where a
+neighbouring 8x8 block contributes when it uses the list with a ref_idx
+above 0 and is neither skipped, intra nor direct. The ctxIdxInc of the
+first mvd bin is 0, 1 or 2 as the sum of the absolute mvd components of
+neighbours A and B is below 3, from 3 to 32, or above 32. The sum is taken
+from the saturated ``abs_mvd`` fields, which gives the same result. mvd is
+binarised as UEG3 with a truncated unary prefix of 9 bins, and the
+Exp-Golomb suffix and the sign are bypass bins.
+
+Each ref_idx and each mvd component spends one cycle without a bin before
+its first bin, in which its ctxIdxInc is formed from registers only. The
+next pending element is kept in a register that follows the element
+masks a cycle late, so a macroblock spends two more cycles before its
+first element. The hand-over to and from the syntax machine costs two
+cycles. The refIdxZeroFlagN rule and the field scaling of absMvdComp of
+MBAFF are not built, and the neighbour state carries the field bit they
+would need.
 
 Interface
 ~~~~~~~~~
@@ -1077,8 +1124,30 @@ four 4x4 blocks. I_PCM samples are sent as levels in blocks 0 to 15 and 19
 to 26. ``cabac_mb_t`` carries the syntax of the macroblock as decoded (the
 prediction mode flags and remainders, not the derived modes), QPY after
 mb_qp_delta, the masks of sent blocks and of coded_block_flag by block
-index, end_of_slice_flag and the ``nbr_cabac_t`` fields that the client
-writes into the macroblock's upper-row record.
+index, end_of_slice_flag, the motion syntax in ``inter`` and the
+``nbr_cabac_t`` fields that the client writes into the macroblock's
+upper-row record. A skipped macroblock is a record of kind ``MB_P_SKIP``
+or ``MB_B_SKIP`` with a CBP of zero, no blocks, the running QPY and
+``partition`` 3. An intra macroblock leaves ``inter`` zero. The ``field``
+bit of the record is 0, because mb_field_decoding_flag is not decoded.
+
+The slice parameters (``cabac_slice_t``) are taken with ``slice_valid``.
+
+========================== ===================================================
+Field                      Content
+========================== ===================================================
+``slice_type``             I, P or B
+``cabac_init_idc``         table of the context initialisation in P and B
+                           slices
+``slice_qp``               SliceQPY
+``transform_8x8_mode``     transform_8x8_mode_flag of the picture
+``mono``                   4:0:0 picture, no chroma syntax
+``field``                  field picture, selects the field significance
+                           contexts and scans
+``mbaff``                  MBAFF frame, must be 0
+``num_ref_minus1[list]``   num_ref_idx_active_minus1 of lists 0 and 1
+``direct_8x8_inference``   direct_8x8_inference_flag of the sequence
+========================== ===================================================
 
 Upper-row fields
 ~~~~~~~~~~~~~~~~
@@ -1105,8 +1174,9 @@ Field                   Bits    Content
                                 component, saturated at 63
 ======================= ======= ================================================
 
-I_PCM sets every coded_block_flag field. The inter fields are zero until P
-and B slices are decoded.
+I_PCM sets every coded_block_flag field. ``ref_gt0`` is 0 for an unused
+list, a direct 8x8 block and every intra or skipped macroblock, and
+``abs_mvd`` is 0 for intra and skipped macroblocks.
 
 Errors
 ~~~~~~
@@ -1114,10 +1184,12 @@ Errors
 A slice ends with ``slice_error`` on a cabac_alignment_one_bit of 0, a
 pcm_alignment_zero_bit of 1, an mb_qp_delta outside -26 to 25, a
 coeff_abs_level_minus1 whose Exp-Golomb suffix has more than 14 leading
-ones, a read past the end of the NAL unit, or a macroblock that takes more than the parse stage's limit
-of cycles (``PARSE_MB_CYCLE_LIMIT``). Note that conforming libx264
-macroblocks at QP 4 and below can need more than 4,096 bins, so this limit
-rejects them.
+ones, a ref_idx above ``num_ref_minus1`` of its list, an mvd outside
+-32768 to 32767 (an mvd suffix with more than 11 leading ones is rejected
+at once), a read past the end of the NAL unit, or a macroblock that takes
+more than ``PARSE_MB_CYCLE_LIMIT_CABAC`` (16,384) cycles. hv_cabac does
+not hold the reference tables, so a ref_idx that names an entry that is
+not valid is not detected here.
 
 Errors in the pipeline
 ----------------------

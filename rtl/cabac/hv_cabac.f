@@ -6,5 +6,6 @@ rtl/cabac/hv_cabac_engine.sv
 rtl/cabac/hv_cabac_res.sv
 rtl/cabac/hv_cabac_rec.sv
 rtl/cabac/hv_cabac_inter.sv
+rtl/cabac/hv_cabac_blk.sv
 rtl/cabac/hv_cabac_mb.sv
 rtl/cabac/hv_cabac.sv

@@ -102,10 +102,12 @@ module hv_cabac_mb
   cabac_slice_t cfg;
   logic i_slice;
   logic inter_small;
-
-  assign i_slice = (cfg.slice_type == SLICE_I);
   logic [3:0] pcm_row;
   logic [5:0] qp_delta_bins;
+  logic mb_take;
+  logic decoded;
+
+  assign i_slice = (cfg.slice_type == SLICE_I);
 
   // neighbours, above from the upper-row record and left from the previous macroblock
   cabac_side_t above;
@@ -133,10 +135,6 @@ module hv_cabac_mb
           cr_ac_cbf: mb_nbr.above.cabac.own.cr_ac_cbf
       };
 
-  // coded_block_flag of the current macroblock, by syntax slot
-  logic [NUM_COEF_BLKS-1:0] cbf;
-  logic [NUM_COEF_BLKS-1:0] sent;
-
   // the functions read only some fields of the records they are given
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -157,86 +155,8 @@ module hv_cabac_mb
     return n.ok && ((n.kind == MB_IPCM) || (two ? (n.cbp[5:4] == 2'd2) : (n.cbp[5:4] != 2'd0)));
   endfunction
 
-  // coded_block_flag ctxIdxInc of a syntax slot
-  function automatic logic [1:0] cbf_inc(input logic [4:0] slot,
-                                         input logic [NUM_COEF_BLKS-1:0] flags, input logic intra);
-    logic cond_a;
-    logic cond_b;
-    logic [3:0] b;
-    logic [1:0] x;
-    logic [1:0] y;
-    logic [1:0] comp_base;
-    logic comp;
-    cond_a = intra;
-    cond_b = intra;
-    if (slot == 5'd0) begin
-      if (left.ok) cond_a = (left.kind == MB_IPCM) || left.luma_dc_cbf;
-      if (above.ok) cond_b = (above.kind == MB_IPCM) || above.luma_dc_cbf;
-    end else if (slot <= 5'd16) begin
-      b = 4'(slot - 1'b1);
-      x = {b[2], b[0]};
-      y = {b[3], b[1]};
-      if (x != 2'd0) begin
-        cond_a = flags[5'd1+5'(luma_blk_at(x-1'b1, y))];
-      end else if (left.ok) begin
-        cond_a = (left.kind == MB_IPCM) || left.luma_cbf[y];
-      end
-      if (y != 2'd0) begin
-        cond_b = flags[5'd1+5'(luma_blk_at(x, y-1'b1))];
-      end else if (above.ok) begin
-        cond_b = (above.kind == MB_IPCM) || above.luma_cbf[x];
-      end
-    end else if (slot <= 5'd18) begin
-      comp = (slot == 5'd18);
-      if (left.ok) cond_a = (left.kind == MB_IPCM) || left.chroma_dc_cbf[comp];
-      if (above.ok) cond_b = (above.kind == MB_IPCM) || above.chroma_dc_cbf[comp];
-    end else begin
-      comp = (slot >= 5'd23);
-      comp_base = 2'(slot - (comp ? 5'd23 : 5'd19));
-      x = {1'b0, comp_base[0]};
-      y = {1'b0, comp_base[1]};
-      if (x[0]) begin
-        cond_a = flags[slot-1'b1];
-      end else if (left.ok) begin
-        cond_a = (left.kind == MB_IPCM) || (comp ? left.cr_ac_cbf[y[0]] : left.cb_ac_cbf[y[0]]);
-      end
-      if (y[0]) begin
-        cond_b = flags[slot-5'd2];
-      end else if (above.ok) begin
-        cond_b = (above.kind == MB_IPCM) || (comp ? above.cr_ac_cbf[x[0]] : above.cb_ac_cbf[x[0]]);
-      end
-    end
-    return {cond_b, cond_a};
-  endfunction
-
   function automatic logic inter_kind(input mb_kind_e kind);
     return (kind == MB_P) || (kind == MB_B);
-  endfunction
-
-  // the I macroblock types of P and B slices take their own contexts and no ctxIdxInc
-  function automatic logic [CTX_W-1:0] intra_ctx(input logic [5:0] ctx_i, input logic [5:0] ctx_p,
-                                                 input logic [5:0] ctx_b);
-    unique case (cfg.slice_type)
-      SLICE_P: return CTX_W'(ctx_p);
-      SLICE_B: return CTX_W'(ctx_b);
-      default: return CTX_W'(ctx_i);
-    endcase
-  endfunction
-
-  // mb_type bins of P and B slices (table 9-39), bits holds the latest bins
-  function automatic logic [CTX_W-1:0] pb_type_ctx(input mb_state_t s);
-    if (cfg.slice_type != SLICE_B) begin
-      if (s.index == 6'd2) return s.bits[0] ? CTX_W'(17) : CTX_W'(16);
-      return CTX_W'(14) + CTX_W'(s.index[0]);
-    end
-    unique case (s.index)
-      6'd0:
-      return CTX_W'(27) + CTX_W'(left.ok && !left.direct_16x16)
-          + CTX_W'(above.ok && !above.direct_16x16);
-      6'd1: return CTX_W'(30);
-      6'd2: return s.bits[0] ? CTX_W'(31) : CTX_W'(32);
-      default: return CTX_W'(32);
-    endcase
   endfunction
 
   // request of the bin a state decodes (clause 9.3.3.1, table 9-34)
@@ -254,18 +174,33 @@ module hv_cabac_mb
         req.ctx = ((cfg.slice_type == SLICE_B) ? CTX_W'(24) : CTX_W'(11))
             + CTX_W'(left.ok && !left.skip) + CTX_W'(above.ok && !above.skip);
       end
-      ST_PB_TYPE: req = '{kind: BIN_DECISION, ctx: pb_type_ctx(s)};
+      ST_PB_TYPE: begin
+        req.kind = BIN_DECISION;
+        req.ctx = pb_type_ctx(
+            cfg.slice_type,
+            s.index[2:0],
+            s.bits[0],
+            {
+              above.ok && !above.direct_16x16, left.ok && !left.direct_16x16
+            }
+        );
+      end
       ST_TYPE: begin
         req.kind = BIN_DECISION;
-        req.ctx = intra_ctx(6'd3, 6'd17, 6'd32) + CTX_W'(i_slice && not_nxn(left)) +
-            CTX_W'(i_slice && not_nxn(above));
+        req.ctx = intra_type_ctx(cfg.slice_type, 6'd3, 6'd17, 6'd32) +
+            CTX_W'(i_slice && not_nxn(left)) + CTX_W'(i_slice && not_nxn(above));
       end
       ST_TYPE_PCM, ST_END: req.kind = BIN_TERMINATE;
-      ST_TYPE_LUMA: req = '{kind: BIN_DECISION, ctx: intra_ctx(6'd6, 6'd18, 6'd33)};
-      ST_TYPE_CHROMA: req = '{kind: BIN_DECISION, ctx: intra_ctx(6'd7, 6'd19, 6'd34)};
-      ST_TYPE_CHROMA_TWO: req = '{kind: BIN_DECISION, ctx: intra_ctx(6'd8, 6'd19, 6'd34)};
-      ST_TYPE_PRED_HIGH: req = '{kind: BIN_DECISION, ctx: intra_ctx(6'd9, 6'd20, 6'd35)};
-      ST_TYPE_PRED_LOW: req = '{kind: BIN_DECISION, ctx: intra_ctx(6'd10, 6'd20, 6'd35)};
+      ST_TYPE_LUMA:
+      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd6, 6'd18, 6'd33)};
+      ST_TYPE_CHROMA:
+      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd7, 6'd19, 6'd34)};
+      ST_TYPE_CHROMA_TWO:
+      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd8, 6'd19, 6'd34)};
+      ST_TYPE_PRED_HIGH:
+      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd9, 6'd20, 6'd35)};
+      ST_TYPE_PRED_LOW:
+      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd10, 6'd20, 6'd35)};
       ST_TRANSFORM: begin
         req.kind = BIN_DECISION;
         req.ctx = CTX_W'(399) + CTX_W'(left.ok && left.transform_8x8)
@@ -308,66 +243,6 @@ module hv_cabac_mb
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // mb_type of P and B slices from its bin string (table 9-37), I types go on with the suffix
-  function automatic mb_state_t pb_type_step(input mb_state_t s, input logic b);
-    mb_state_t n;
-    logic [4:0] code;
-    logic finished;
-    logic intra;
-    n = s;
-    n.index = s.index + 1'b1;
-    n.bits = {s.bits[2:0], b};
-    code = '0;
-    finished = 1'b0;
-    intra = 1'b0;
-    if (cfg.slice_type != SLICE_B) begin
-      unique case (s.index)
-        6'd0: intra = b;
-        6'd1: begin
-        end
-        default: begin
-          finished = 1'b1;
-          code = s.bits[0] ? (b ? 5'd1 : 5'd2) : (b ? 5'd3 : 5'd0);
-        end
-      endcase
-    end else begin
-      unique case (s.index)
-        6'd0: finished = !b;
-        6'd1, 6'd3, 6'd4: begin
-        end
-        6'd2: begin
-          finished = !s.bits[0];
-          code = 5'd1 + 5'(b);
-        end
-        6'd5: begin
-          finished = !s.bits[2] || (s.bits[2:0] == 3'b111);
-          intra = ({s.bits[2:0], b} == 4'b1101);
-          unique case ({
-            s.bits[2:0], b
-          })
-            4'b1110: code = 5'd11;
-            4'b1111: code = 5'd22;
-            default: code = 5'd3 + {2'b00, s.bits[1:0], b};
-          endcase
-        end
-        default: begin
-          finished = 1'b1;
-          code = {s.bits[3:0], b} - 5'd4;
-        end
-      endcase
-    end
-    if (intra) begin
-      n.index = '0;
-      n.state = ST_TYPE;
-    end else if (finished) begin
-      n.index = '0;
-      n.kind = (cfg.slice_type == SLICE_B) ? MB_B : MB_P;
-      n.type_code = code;
-      n.state = ST_INTER;
-    end
-    return n;
-  endfunction
-
   // after the prediction modes
   function automatic state_e after_modes();
     return cfg.mono ? ST_CBP_LUMA : ST_CHROMA_MODE;
@@ -391,12 +266,13 @@ module hv_cabac_mb
   endfunction
 
   // state after the bin in flight decodes as b
-  function automatic mb_state_t advance(input mb_state_t s, input logic decoded, input logic b,
-                                        input logic mb_take, input logic res_finish,
+  function automatic mb_state_t advance(input mb_state_t s, input logic b, input logic res_finish,
                                         input logic out_finish, input logic inter_take,
                                         input logic inter_finish);
     mb_state_t n;
     logic last_mode;
+    logic pb_intra;
+    logic [4:0] pb_code;
     n = s;
     last_mode = (s.index == (s.transform_8x8 ? 6'd3 : 6'd15));
     unique case (s.state)
@@ -425,7 +301,18 @@ module hv_cabac_mb
       end
       ST_PB_TYPE: begin
         if (decoded) begin
-          n = pb_type_step(s, b);
+          n.index = s.index + 1'b1;
+          n.bits  = {s.bits[2:0], b};
+          if (pb_type_done(cfg.slice_type, s.index[2:0], s.bits, b, pb_intra, pb_code)) begin
+            n.index = '0;
+            n.type_code = pb_code;
+            if (pb_intra) begin
+              n.state = ST_TYPE;
+            end else begin
+              n.kind  = (cfg.slice_type == SLICE_B) ? MB_B : MB_P;
+              n.state = ST_INTER;
+            end
+          end
         end
       end
       ST_INTER: if (inter_take) n.state = ST_INTER_WAIT;
@@ -635,95 +522,50 @@ module hv_cabac_mb
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // residual blocks in syntax order, slot 0 luma DC, 1-16 luma, 17-18 chroma DC, 19-26 chroma AC
-  logic [NUM_COEF_BLKS-1:0] blocks_left;
-  logic [4:0] slot;
-  logic [4:0] next_slot;
-  logic [NUM_COEF_BLKS-1:0] blocks_coded;
-
-  always_comb begin
-    blocks_coded = '0;
-    blocks_coded[0] = (cur.kind == MB_I16X16);
-    for (int quad = 0; quad < 4; quad++) begin
-      if (cur.transform_8x8) begin
-        blocks_coded[1+4*quad] = cur.cbp_luma[quad];
-      end else begin
-        blocks_coded[1+4*quad+:4] = {4{cur.cbp_luma[quad]}};
-      end
-    end
-    if (!cfg.mono) begin
-      blocks_coded[17+:2] = {2{cur.cbp_chroma != 2'd0}};
-      blocks_coded[19+:8] = {8{cur.cbp_chroma == 2'd2}};
-    end
-    next_slot = '0;
-    for (int s = NUM_COEF_BLKS - 1; s >= 0; s--) begin
-      if (blocks_left[s]) next_slot = 5'(s);
-    end
-  end
-
-  always_comb begin
-    job = '0;
-    job.field = cfg.field;
-    job.cbf_inc = cbf_inc(next_slot, cbf, !inter_kind(cur.kind));
-    if (next_slot == 5'd0) begin
-      job.cat = CAT_LUMA_DC;
-      job.max_coeff = 7'd16;
-    end else if (next_slot <= 5'd16) begin
-      job.cat = cur.transform_8x8 ? CAT_LUMA_8X8 : (cur.kind == MB_I16X16) ? CAT_LUMA_AC : CAT_LUMA_4X4;
-      job.max_coeff = cur.transform_8x8 ? 7'd64 : (cur.kind == MB_I16X16) ? 7'd15 : 7'd16;
-    end else if (next_slot <= 5'd18) begin
-      job.cat = CAT_CHROMA_DC;
-      job.max_coeff = 7'd4;
-    end else begin
-      job.cat = CAT_CHROMA_AC;
-      job.max_coeff = 7'd15;
-    end
-  end
-
-  // block output, one 4x4 block a cycle
-  logic [1:0] out_count;
-  logic [1:0] out_last;
+  // residual blocks and block output
+  logic res_finish;
   logic out_finish;
-  logic [63:0][PIX_W-1:0] strip;
-  logic [4:0] pcm_blk;
+  logic [NUM_COEF_BLKS-1:0] cbf;
+  logic [NUM_COEF_BLKS-1:0] sent;
 
-  always_comb begin
-    blk_valid = 1'b0;
-    blk = '0;
-    out_last = '0;
-    if (cur.state == ST_RES_OUT) begin
-      blk_valid = res_coded;
-      out_last  = cur.transform_8x8 && slot >= 5'd1 && slot <= 5'd16 ? 2'd3 : 2'd0;
-      blk.coef  = res_levels[16*out_count+:16];
-      if (slot == 5'd0) begin
-        blk.blk = BLK_IDX_W'(BLK_LUMA_DC);
-      end else if (slot <= 5'd16) begin
-        blk.blk = BLK_IDX_W'(slot - 1'b1) + BLK_IDX_W'(out_count);
-      end else begin
-        blk.blk = BLK_IDX_W'(slot);
-      end
-    end else if (cur.state == ST_PCM_OUT) begin
-      blk_valid = 1'b1;
-      out_last  = (cur.sub == 2'd0) ? 2'd3 : 2'd1;
-      for (int row = 0; row < 4; row++) begin
-        for (int column = 0; column < 4; column++) begin
-          blk.coef[4*row+column] = COEF_W'(strip[16*row+4*out_count+column]);
-        end
-      end
-      blk.blk = pcm_blk;
-    end
-  end
-
-  // block of the PCM strip being sent
-  always_comb begin
-    if (cur.sub == 2'd0) begin
-      pcm_blk = 5'(luma_blk_at(out_count, pcm_row[3:2]));
-    end else begin
-      pcm_blk = ((cur.sub == 2'd1) ? 5'(BLK_CB_AC) : 5'(BLK_CR_AC)) + {3'b000, pcm_row[2], 1'b0}
-          + 5'(out_count);
-    end
-  end
-  assign out_finish = (!blk_valid || blk_ready) && (out_count == out_last);
+  hv_cabac_blk u_blk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear || mb_error),
+      .mb_start     (mb_take),
+      .load         (cur.state == ST_QP_DELTA && decoded && !bin),
+      .kind         (cur.kind),
+      .transform_8x8(cur.transform_8x8),
+      .cbp_luma     (cur.cbp_luma),
+      .cbp_chroma   (cur.cbp_chroma),
+      .mono         (cfg.mono),
+      .field        (cfg.field),
+      .left         (left),
+      .above        (above),
+      .residual     (cur.state == ST_RESIDUAL),
+      .res_wait     (cur.state == ST_RES_WAIT),
+      .res_out      (cur.state == ST_RES_OUT),
+      .pcm_out      (cur.state == ST_PCM_OUT),
+      .pcm_write    (cur.state == ST_PCM && decoded),
+      .pcm_plane    (cur.sub),
+      .pcm_index    (cur.index),
+      .raw          (raw),
+      .step         (step),
+      .job_valid    (job_valid),
+      .job          (job),
+      .res_busy     (res_busy),
+      .res_done     (res_done),
+      .res_coded    (res_coded),
+      .res_levels   (res_levels),
+      .res_finish   (res_finish),
+      .out_finish   (out_finish),
+      .pcm_row      (pcm_row),
+      .blk_valid    (blk_valid),
+      .blk_ready    (blk_ready),
+      .blk          (blk),
+      .cbf          (cbf),
+      .sent         (sent)
+  );
 
   // motion syntax after mb_type
   logic inter_take;
@@ -769,23 +611,17 @@ module hv_cabac_mb
   );
 
   // the engine is driven by the residual or motion decoder while it owns the bins
-  logic mb_take;
-  logic res_finish;
-  logic decoded;
   mb_state_t [1:0] succ;
   bin_req_t [1:0] mb_req;
   mb_state_t nxt;
 
   assign mb_ready = (cur.state == ST_MB_WAIT);
-  assign mb_take = (cur.state == ST_MB_WAIT) && mb_valid;
-  assign res_finish = (cur.state == ST_RESIDUAL && blocks_left == '0) || (cur.state == ST_RES_WAIT && res_done);
-  assign job_valid = (cur.state == ST_RESIDUAL) && (blocks_left != '0) && !res_busy && step;
-  assign decoded = step && bin_valid && !res_busy && !inter_busy;
+  assign mb_take  = (cur.state == ST_MB_WAIT) && mb_valid;
+  assign decoded  = step && bin_valid && !res_busy && !inter_busy;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      succ[b] =
-          advance(cur, decoded, 1'(b), mb_take, res_finish, out_finish, inter_take, inter_finish);
+      succ[b]   = advance(cur, 1'(b), res_finish, out_finish, inter_take, inter_finish);
       mb_req[b] = request(succ[b]);
     end
     nxt = bin ? succ[1] : succ[0];
@@ -857,16 +693,9 @@ module hv_cabac_mb
       prev_ok <= 1'b0;
       prev_qp_nz <= 1'b0;
       qp <= '0;
-      cbf <= '0;
-      sent <= '0;
-      blocks_left <= '0;
-      slot <= '0;
-      out_count <= '0;
       mb_cycles <= '0;
-      pcm_row <= '0;
     end else if (clear || mb_error) begin
       cur <= '0;
-      out_count <= '0;
       mb_cycles <= '0;
     end else begin
       if (slice_go) begin
@@ -883,39 +712,14 @@ module hv_cabac_mb
         above <= above_in;
         left.ok <= mb_nbr.left_ok;
         prev_ok <= mb_nbr.prev_ok;
-        cbf <= '0;
-        sent <= '0;
         mb_cycles <= '0;
-        pcm_row <= '0;
       end else if (!(cur.state inside {ST_IDLE, ST_SLICE_ALIGN, ST_SLICE_INIT, ST_MB_WAIT, ST_RECORD})
           && mb_cycles < LIMIT_W'(PARSE_MB_CYCLE_LIMIT_CABAC)) begin
         mb_cycles <= mb_cycles + 1'b1;
       end
 
-      // residual blocks
       if (cur.state == ST_QP_DELTA && decoded && !bin) begin
-        blocks_left <= blocks_coded;
         qp <= qp_next;
-      end
-      if (job_valid) begin
-        slot <= next_slot;
-        blocks_left[next_slot] <= 1'b0;
-      end
-      if (cur.state == ST_RES_WAIT && res_done) begin
-        cbf[slot] <= res_coded;
-        if (cur.transform_8x8 && slot >= 5'd1 && slot <= 5'd16) begin
-          cbf[slot+:4] <= {4{res_coded}};
-        end
-      end
-      if (blk_valid && blk_ready) begin
-        sent[blk.blk] <= 1'b1;
-      end
-      if ((cur.state == ST_RES_OUT || cur.state == ST_PCM_OUT) && (!blk_valid || blk_ready)) begin
-        out_count <= out_finish ? '0 : out_count + 1'b1;
-      end
-
-      if (cur.state == ST_PCM_OUT && out_finish) begin
-        pcm_row <= (pcm_row == ((cur.sub == 2'd0) ? 4'd12 : 4'd4)) ? '0 : pcm_row + 4'd4;
       end
 
       // neighbours for the next macroblock
@@ -923,17 +727,6 @@ module hv_cabac_mb
         left <= left_next;
         prev_qp_nz <= (cur.kind != MB_IPCM) && (rec.cbp != '0 || cur.kind == MB_I16X16)
             && (qp_delta_bins != 6'd1);
-      end
-    end
-  end
-
-  // PCM samples
-  always_ff @(posedge clk) begin
-    if (cur.state == ST_PCM && decoded) begin
-      if (cur.sub == 2'd0) begin
-        strip[{cur.index[5:4], cur.index[3:0]}] <= raw;
-      end else begin
-        strip[{cur.index[4:3], 1'b0, cur.index[2:0]}] <= raw;
       end
     end
   end

@@ -127,6 +127,78 @@ package hv_cabac_pkg;
     nbr_cabac_t               nbr;
   } cabac_mb_t;
 
+  // the I types of P and B slices take their own contexts and no ctxIdxInc
+  function automatic logic [CTX_W-1:0] intra_type_ctx(
+      input slice_type_e slice_type, input logic [5:0] ctx_i, input logic [5:0] ctx_p,
+      input logic [5:0] ctx_b);
+    unique case (slice_type)
+      SLICE_P: return CTX_W'(ctx_p);
+      SLICE_B: return CTX_W'(ctx_b);
+      default: return CTX_W'(ctx_i);
+    endcase
+  endfunction
+
+  // context of mb_type bin index in P and B slices (table 9-39), last is the bin before it
+  function automatic logic [CTX_W-1:0] pb_type_ctx(input slice_type_e slice_type,
+                                                   input logic [2:0] index, input logic last,
+                                                   input logic [1:0] b_inc);
+    if (slice_type != SLICE_B) begin
+      if (index == 3'd2) return last ? CTX_W'(17) : CTX_W'(16);
+      return CTX_W'(14) + CTX_W'(index[0]);
+    end
+    unique case (index)
+      3'd0: return CTX_W'(27) + CTX_W'(b_inc[0]) + CTX_W'(b_inc[1]);
+      3'd1: return CTX_W'(30);
+      3'd2: return last ? CTX_W'(31) : CTX_W'(32);
+      default: return CTX_W'(32);
+    endcase
+  endfunction
+
+  // end of the mb_type bin string of a P or B slice (table 9-37), bits holds the latest bins
+  // before b, and an I type goes on with its suffix
+  function automatic logic pb_type_done(input slice_type_e slice_type, input logic [2:0] index,
+                                        input logic [3:0] bits, input logic b, output logic intra,
+                                        output logic [4:0] code);
+    intra = 1'b0;
+    code  = '0;
+    if (slice_type != SLICE_B) begin
+      unique case (index)
+        3'd0: begin
+          intra = b;
+          return b;
+        end
+        3'd1: return 1'b0;
+        default: begin
+          code = bits[0] ? (b ? 5'd1 : 5'd2) : (b ? 5'd3 : 5'd0);
+          return 1'b1;
+        end
+      endcase
+    end
+    unique case (index)
+      3'd0: return !b;
+      3'd2: begin
+        code = 5'd1 + 5'(b);
+        return !bits[0];
+      end
+      3'd5: begin
+        intra = ({bits[2:0], b} == 4'b1101);
+        unique case ({
+          bits[2:0], b
+        })
+          4'b1110: code = 5'd11;
+          4'b1111: code = 5'd22;
+          default: code = 5'd3 + {2'b00, bits[1:0], b};
+        endcase
+        return !bits[2] || (bits[2:0] == 3'b111) || intra;
+      end
+      3'd6: begin
+        code = {bits[3:0], b} - 5'd4;
+        return 1'b1;
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
   function automatic ctx_info_t ctx_lookup(input ctx_state_t ctx);
     ctx_info_t info;
     info.ctx = ctx;

@@ -244,6 +244,8 @@ module tb_cabac_mb;
   longint mb_cycles = 0;
   longint mb_count = 0;
   longint type_cycles[3] = '{0, 0, 0};
+  longint type_bins[3] = '{0, 0, 0};
+  bit fast = 1'b0;
   longint type_mbs[3] = '{0, 0, 0};
   longint mb_bins = 0;
   always @(posedge clk) begin
@@ -356,6 +358,7 @@ module tb_cabac_mb;
                            input int t8, input int field, input int expect_error,
                            input cabac_slice_t inter_cfg);
     longint t0;
+    longint bins0;
     longint t_mb;
     longint limit;
     @(negedge clk);
@@ -383,6 +386,7 @@ module tb_cabac_mb;
     start_valid = 1'b0;
     slice_valid = 1'b0;
     t0 = cycle;
+    bins0 = mb_bins;
     for (int k = 0; k < count; k++) begin
       int mb;
       int x;
@@ -390,7 +394,7 @@ module tb_cabac_mb;
       mb = first + k;
       x  = mb % width;
       y  = mb / width;
-      repeat (tb_rand(3)) @(negedge clk);
+      if (!fast) repeat (tb_rand(3)) @(negedge clk);
       mb_nbr.left_ok  = (x > 0) && (k > 0);
       mb_nbr.above_ok = (y > 0) && (mb - width >= first);
       mb_nbr.prev_ok  = (k > 0);
@@ -434,6 +438,7 @@ module tb_cabac_mb;
       mb_cycles += cycle - t0;
       mb_count += count;
       type_cycles[inter_cfg.slice_type] += cycle - t0;
+      type_bins[inter_cfg.slice_type] += mb_bins - bins0;
       type_mbs[inter_cfg.slice_type] += count;
       while (records < first + count && cycle - t0 < limit) @(negedge clk);
     end
@@ -508,8 +513,9 @@ module tb_cabac_mb;
     $display("clip pictures: %0d with P slices, %0d with B slices", p_pictures, b_pictures);
     for (int t = 0; t < 3; t++) begin
       if (type_mbs[t] != 0) begin
-        $display("%s slices: %0d macroblocks, %0d cycles per macroblock",
-                 t == 0 ? "P" : t == 1 ? "B" : "I", type_mbs[t], type_cycles[t] / type_mbs[t]);
+        $display("%s slices: %0d macroblocks, %0d cycles and %0d bins per macroblock",
+                 t == 0 ? "P" : t == 1 ? "B" : "I", type_mbs[t], type_cycles[t] / type_mbs[t],
+                 type_bins[t] / type_mbs[t]);
       end
     end
   endtask
@@ -529,8 +535,9 @@ module tb_cabac_mb;
 
     // memory and consumers without stalls, for cycle counts
     if ($test$plusargs("fast")) begin
+      fast = 1'b1;
       ready_pct = 100;
-      lat_max   = 4;
+      lat_max = 4;
     end
 
     if ($value$plusargs("clip=%s", clip_path)) begin
