@@ -956,8 +956,7 @@ transaction is outstanding and no burst is partly sent. While
 CABAC
 -----
 
-hv_cabac decodes the slice data of CABAC I, P and B slices of frame
-pictures. It is made of an arithmetic decoding engine
+hv_cabac decodes the slice data of CABAC I, P and B slices. It is made of an arithmetic decoding engine
 (``hv_cabac_engine``), a bit buffer in front of hv_bsf
 (``hv_cabac_bits``), the context memory (``hv_cabac_ctx``), a residual
 block decoder (``hv_cabac_res``), a motion syntax decoder
@@ -1002,9 +1001,10 @@ by at most one for an MPS.
 
 The residual decoder, the motion decoder and the syntax machine share the
 engine. The residual and motion decoders each own it from a job's first
-bin to its last, and the syntax machine issues no bin meanwhile. Inside a coefficient block
-(significance map, coeff_abs_level_minus1 and signs) one bin is decoded
-every cycle as long as the bit buffer holds at least 9 bits. A block costs
+bin to its last, and the syntax machine issues no bin meanwhile. Inside a
+coefficient block (significance map, coeff_abs_level_minus1 and signs) one
+bin is decoded every cycle as long as the bit buffer holds at least 9
+bits. A block costs
 two further cycles for its hand-over, and a decoded block is then sent in
 one cycle per 4x4 block.
 
@@ -1092,6 +1092,20 @@ first element. The hand-over to and from the syntax machine costs two
 cycles. The refIdxZeroFlagN rule and the field scaling of absMvdComp of
 MBAFF are not built, and the neighbour state carries the field bit they
 would need.
+
+The unit testbench measures the following on libx264 clips with memory
+and consumers that never stall. A slice counts from its start to its
+last record, so the context initialisation is included.
+
+======================= ======== ===================== ===================
+Clip                    Slices   Cycles per macroblock Bins per macroblock
+======================= ======== ===================== ===================
+``cabac_p176_refs16``   P        105                   86
+``cabac_b176_bf3``      P        159                   133
+``cabac_b176_bf3``      B        89                    72
+``cabac_pb_idc2_noise`` P        1,797                 1,712
+``cabac_pb_idc2_noise`` B        1,663                 1,588
+======================= ======== ===================== ===================
 
 Interface
 ~~~~~~~~~

@@ -68,6 +68,11 @@ module hv_cabac_chk
   a_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_init_busy |-> !ctx_wr_valid);
 
+  // no decision reads a context while the initialisation writes them
+  a_init_no_decision :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      ctx_init_busy |=> engine_kind != BIN_DECISION);
+
   // the contexts are initialised only for a slice that was taken
   a_init_for_slice :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
