@@ -283,7 +283,6 @@ module hv_cabac_mb
         end
       end
       ST_SLICE_INIT: if (decoded) n.state = ST_MB_WAIT;
-      ST_MB_WAIT: if (mb_take) n.state = ST_MB_START;
       ST_MB_START: begin
         n = '0;
         n.state = i_slice ? ST_TYPE : ST_SKIP;
@@ -503,9 +502,6 @@ module hv_cabac_mb
           n.state = ST_RECORD;
         end
       end
-      ST_RECORD: begin
-        if (rec_valid && rec_ready) n.state = s.end_of_slice ? ST_IDLE : ST_MB_WAIT;
-      end
       default: begin
       end
     endcase
@@ -625,6 +621,12 @@ module hv_cabac_mb
       mb_req[b] = request(succ[b]);
     end
     nxt = bin ? succ[1] : succ[0];
+
+    // The handshakes of the client move between states that issue no bin, so they are applied
+    // here and kept out of the request path that reaches the engine.
+    if (mb_take) nxt.state = ST_MB_START;
+    if (rec_valid && rec_ready) nxt.state = cur.end_of_slice ? ST_IDLE : ST_MB_WAIT;
+
     if (res_busy || job_valid) begin
       next_req = res_req;
     end else if (inter_busy || inter_take) begin
