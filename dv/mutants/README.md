@@ -35,10 +35,23 @@ the first cycle and leaves every input free after it, and proves with
 `abc pdr` that no output ever differs. Registers without a reset start
 from the same arbitrary value in both copies.
 
-The rows of hv_interp (m33, m37) and hv_cabac (m36, m40) are drawn but
-their units are not yet in `enabled_units.txt`. m33 and m36 are killed
-(`scripts/mutants.sh one`). m37 and m40 move a loop bound or an index
-check one past the end of an array, so the extra write falls outside the
-array, which simulation ignores and no test can see. Their eqy runs had
-not finished when the units landed (m37 had proved 666 of 4,280
-partitions in ten minutes, m40 was still partitioning hv_cabac_ctx).
+The rows of hv_interp (m33, m37) are drawn but hv_interp is not yet in
+`enabled_units.txt`. m33 is killed (`scripts/mutants.sh one`). m37 moves
+a loop bound one past the end of an array, so the extra write falls
+outside the array, which simulation ignores and no test can see. Its eqy
+run had not finished when the unit landed (666 of 4,280 partitions
+proved in ten minutes).
+
+hv_cabac is in the run, with m36 killed and m40 proved. m40 moves the
+lane loop of the context initialisation one past its end, so each group
+also writes an out-of-range lane into the first context of the next
+group, which that group overwrites a cycle later, and an initialisation
+cut short by a clear leaves it there until the next start. No decision
+reads the contexts in either case, so outputs do differ at times and the
+project in `dv/mutants/m40/` proves a weaker claim than the other rows.
+Its wrapper states the invariants as assertions (equal registers, and
+equal contexts in every group written since the last start) and proves
+by induction with `smtbmc bitwuzla` that both copies give the same reads
+once an initialisation has run to its end and none is running, which is
+the only time hv_cabac decodes a decision. The checker assertion
+`a_init_no_decision` covers the time of the initialisation.
