@@ -40,12 +40,16 @@ module hv_cabac_mb
     output logic slice_end
 );
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     ST_IDLE,
     ST_SLICE_ALIGN,
     ST_SLICE_INIT,
     ST_MB_WAIT,
     ST_MB_START,
+    ST_SKIP,
+    ST_PB_TYPE,
+    ST_INTER,
+    ST_INTER_WAIT,
     ST_TYPE,
     ST_TYPE_PCM,
     ST_TYPE_LUMA,
@@ -75,6 +79,8 @@ module hv_cabac_mb
     state_e           state;
     logic [5:0]       index;
     logic [1:0]       sub;
+    logic [3:0]       bits;
+    logic [4:0]       type_code;
     mb_kind_e         kind;
     logic             transform_8x8;
     logic [1:0]       i16_mode;
@@ -94,8 +100,14 @@ module hv_cabac_mb
 
   mb_state_t cur;
   cabac_slice_t cfg;
+  logic i_slice;
+  logic inter_small;
   logic [3:0] pcm_row;
   logic [5:0] qp_delta_bins;
+  logic mb_take;
+  logic decoded;
+
+  assign i_slice = (cfg.slice_type == SLICE_I);
 
   // neighbours, above from the upper-row record and left from the previous macroblock
   cabac_side_t above;
@@ -108,6 +120,11 @@ module hv_cabac_mb
   assign above_in = '{
           ok: mb_nbr.above_ok,
           kind: mb_nbr.above.kind,
+          field: mb_nbr.above.field,
+          skip: mb_nbr.above.cabac.own.skip,
+          direct_16x16: mb_nbr.above.cabac.own.direct_16x16,
+          ref_gt0: mb_nbr.above.cabac.own.ref_gt0,
+          abs_mvd: mb_nbr.above.cabac.own.abs_mvd,
           transform_8x8: mb_nbr.above.transform_8x8,
           cbp: mb_nbr.above.cbp,
           chroma_mode: mb_nbr.above.chroma_mode,
@@ -117,10 +134,6 @@ module hv_cabac_mb
           cb_ac_cbf: mb_nbr.above.cabac.own.cb_ac_cbf,
           cr_ac_cbf: mb_nbr.above.cabac.own.cr_ac_cbf
       };
-
-  // coded_block_flag of the current macroblock, by syntax slot
-  logic [NUM_COEF_BLKS-1:0] cbf;
-  logic [NUM_COEF_BLKS-1:0] sent;
 
   // the functions read only some fields of the records they are given
   /* verilator lint_off UNUSEDSIGNAL */
@@ -142,56 +155,8 @@ module hv_cabac_mb
     return n.ok && ((n.kind == MB_IPCM) || (two ? (n.cbp[5:4] == 2'd2) : (n.cbp[5:4] != 2'd0)));
   endfunction
 
-  // coded_block_flag ctxIdxInc of a syntax slot
-  function automatic logic [1:0] cbf_inc(input logic [4:0] slot,
-                                         input logic [NUM_COEF_BLKS-1:0] flags);
-    logic cond_a;
-    logic cond_b;
-    logic [3:0] b;
-    logic [1:0] x;
-    logic [1:0] y;
-    logic [1:0] comp_base;
-    logic comp;
-    cond_a = 1'b1;
-    cond_b = 1'b1;
-    if (slot == 5'd0) begin
-      if (left.ok) cond_a = (left.kind == MB_IPCM) || left.luma_dc_cbf;
-      if (above.ok) cond_b = (above.kind == MB_IPCM) || above.luma_dc_cbf;
-    end else if (slot <= 5'd16) begin
-      b = 4'(slot - 1'b1);
-      x = {b[2], b[0]};
-      y = {b[3], b[1]};
-      if (x != 2'd0) begin
-        cond_a = flags[5'd1+5'(luma_blk_at(x-1'b1, y))];
-      end else if (left.ok) begin
-        cond_a = (left.kind == MB_IPCM) || left.luma_cbf[y];
-      end
-      if (y != 2'd0) begin
-        cond_b = flags[5'd1+5'(luma_blk_at(x, y-1'b1))];
-      end else if (above.ok) begin
-        cond_b = (above.kind == MB_IPCM) || above.luma_cbf[x];
-      end
-    end else if (slot <= 5'd18) begin
-      comp = (slot == 5'd18);
-      if (left.ok) cond_a = (left.kind == MB_IPCM) || left.chroma_dc_cbf[comp];
-      if (above.ok) cond_b = (above.kind == MB_IPCM) || above.chroma_dc_cbf[comp];
-    end else begin
-      comp = (slot >= 5'd23);
-      comp_base = 2'(slot - (comp ? 5'd23 : 5'd19));
-      x = {1'b0, comp_base[0]};
-      y = {1'b0, comp_base[1]};
-      if (x[0]) begin
-        cond_a = flags[slot-1'b1];
-      end else if (left.ok) begin
-        cond_a = (left.kind == MB_IPCM) || (comp ? left.cr_ac_cbf[y[0]] : left.cb_ac_cbf[y[0]]);
-      end
-      if (y[0]) begin
-        cond_b = flags[slot-5'd2];
-      end else if (above.ok) begin
-        cond_b = (above.kind == MB_IPCM) || (comp ? above.cr_ac_cbf[x[0]] : above.cb_ac_cbf[x[0]]);
-      end
-    end
-    return {cond_b, cond_a};
+  function automatic logic inter_kind(input mb_kind_e kind);
+    return (kind == MB_P) || (kind == MB_B);
   endfunction
 
   // request of the bin a state decodes (clause 9.3.3.1, table 9-34)
@@ -204,16 +169,38 @@ module hv_cabac_mb
     unique case (s.state)
       ST_SLICE_ALIGN: req.kind = BIN_ALIGN_ONES;
       ST_SLICE_INIT, ST_PCM_INIT: req.kind = BIN_INIT;
+      ST_SKIP: begin
+        req.kind = BIN_DECISION;
+        req.ctx = ((cfg.slice_type == SLICE_B) ? CTX_W'(24) : CTX_W'(11))
+            + CTX_W'(left.ok && !left.skip) + CTX_W'(above.ok && !above.skip);
+      end
+      ST_PB_TYPE: begin
+        req.kind = BIN_DECISION;
+        req.ctx = pb_type_ctx(
+            cfg.slice_type,
+            s.index[2:0],
+            s.bits[0],
+            {
+              above.ok && !above.direct_16x16, left.ok && !left.direct_16x16
+            }
+        );
+      end
       ST_TYPE: begin
         req.kind = BIN_DECISION;
-        req.ctx  = CTX_W'(3) + CTX_W'(not_nxn(left)) + CTX_W'(not_nxn(above));
+        req.ctx = intra_type_ctx(cfg.slice_type, 6'd3, 6'd17, 6'd32) +
+            CTX_W'(i_slice && not_nxn(left)) + CTX_W'(i_slice && not_nxn(above));
       end
       ST_TYPE_PCM, ST_END: req.kind = BIN_TERMINATE;
-      ST_TYPE_LUMA: req = '{kind: BIN_DECISION, ctx: CTX_W'(6)};
-      ST_TYPE_CHROMA: req = '{kind: BIN_DECISION, ctx: CTX_W'(7)};
-      ST_TYPE_CHROMA_TWO: req = '{kind: BIN_DECISION, ctx: CTX_W'(8)};
-      ST_TYPE_PRED_HIGH: req = '{kind: BIN_DECISION, ctx: CTX_W'(9)};
-      ST_TYPE_PRED_LOW: req = '{kind: BIN_DECISION, ctx: CTX_W'(10)};
+      ST_TYPE_LUMA:
+      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd6, 6'd18, 6'd33)};
+      ST_TYPE_CHROMA:
+      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd7, 6'd19, 6'd34)};
+      ST_TYPE_CHROMA_TWO:
+      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd8, 6'd19, 6'd34)};
+      ST_TYPE_PRED_HIGH:
+      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd9, 6'd20, 6'd35)};
+      ST_TYPE_PRED_LOW:
+      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd10, 6'd20, 6'd35)};
       ST_TRANSFORM: begin
         req.kind = BIN_DECISION;
         req.ctx = CTX_W'(399) + CTX_W'(left.ok && left.transform_8x8)
@@ -266,16 +253,26 @@ module hv_cabac_mb
     mb_state_t n;
     n = s;
     n.index = '0;
-    n.state = ({s.cbp_chroma, s.cbp_luma} == '0) ? ST_END : ST_QP_DELTA;
+    if ({s.cbp_chroma, s.cbp_luma} == '0) begin
+      n.state = ST_END;
+    end else if (inter_kind(
+            s.kind
+        ) && s.cbp_luma != '0 && cfg.transform_8x8_mode && !inter_small) begin
+      n.state = ST_TRANSFORM;
+    end else begin
+      n.state = ST_QP_DELTA;
+    end
     return n;
   endfunction
 
   // state after the bin in flight decodes as b
-  function automatic mb_state_t advance(input mb_state_t s, input logic decoded, input logic b,
-                                        input logic mb_take, input logic res_finish,
-                                        input logic out_finish);
+  function automatic mb_state_t advance(input mb_state_t s, input logic b, input logic res_finish,
+                                        input logic out_finish, input logic inter_take,
+                                        input logic inter_finish);
     mb_state_t n;
     logic last_mode;
+    logic pb_intra;
+    logic [4:0] pb_code;
     n = s;
     last_mode = (s.index == (s.transform_8x8 ? 6'd3 : 6'd15));
     unique case (s.state)
@@ -286,11 +283,43 @@ module hv_cabac_mb
         end
       end
       ST_SLICE_INIT: if (decoded) n.state = ST_MB_WAIT;
-      ST_MB_WAIT: if (mb_take) n.state = ST_MB_START;
       ST_MB_START: begin
         n = '0;
-        n.state = ST_TYPE;
+        n.state = i_slice ? ST_TYPE : ST_SKIP;
         n.kind = MB_I4X4;
+      end
+      ST_SKIP: begin
+        if (decoded) begin
+          if (b) begin
+            n.kind  = (cfg.slice_type == SLICE_B) ? MB_B_SKIP : MB_P_SKIP;
+            n.state = ST_END;
+          end else begin
+            n.state = ST_PB_TYPE;
+          end
+        end
+      end
+      ST_PB_TYPE: begin
+        if (decoded) begin
+          n.index = s.index + 1'b1;
+          n.bits  = {s.bits[2:0], b};
+          if (pb_type_done(cfg.slice_type, s.index[2:0], s.bits, b, pb_intra, pb_code)) begin
+            n.index = '0;
+            n.type_code = pb_code;
+            if (pb_intra) begin
+              n.state = ST_TYPE;
+            end else begin
+              n.kind  = (cfg.slice_type == SLICE_B) ? MB_B : MB_P;
+              n.state = ST_INTER;
+            end
+          end
+        end
+      end
+      ST_INTER: if (inter_take) n.state = ST_INTER_WAIT;
+      ST_INTER_WAIT: begin
+        if (inter_finish) begin
+          n.index = '0;
+          n.state = ST_CBP_LUMA;
+        end
       end
       ST_TYPE: begin
         if (decoded) begin
@@ -344,7 +373,10 @@ module hv_cabac_mb
         end
       end
       ST_TRANSFORM: begin
-        if (decoded) begin
+        if (decoded && inter_kind(s.kind)) begin
+          n.transform_8x8 = b;
+          n.state = ST_QP_DELTA;
+        end else if (decoded) begin
           n.transform_8x8 = b;
           n.kind = b ? MB_I8X8 : MB_I4X4;
           n.state = ST_PREV_MODE;
@@ -441,7 +473,7 @@ module hv_cabac_mb
       ST_PCM_ALIGN: begin
         if (decoded) begin
           n.index = '0;
-          n.sub = '0;
+          n.sub   = '0;
           n.state = ST_PCM;
         end
       end
@@ -470,9 +502,6 @@ module hv_cabac_mb
           n.state = ST_RECORD;
         end
       end
-      ST_RECORD: begin
-        if (rec_valid && rec_ready) n.state = s.end_of_slice ? ST_IDLE : ST_MB_WAIT;
-      end
       default: begin
       end
     endcase
@@ -489,117 +518,122 @@ module hv_cabac_mb
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // residual blocks in syntax order, slot 0 luma DC, 1-16 luma, 17-18 chroma DC, 19-26 chroma AC
-  logic [NUM_COEF_BLKS-1:0] blocks_left;
-  logic [4:0] slot;
-  logic [4:0] next_slot;
-  logic [NUM_COEF_BLKS-1:0] blocks_coded;
-
-  always_comb begin
-    blocks_coded = '0;
-    blocks_coded[0] = (cur.kind == MB_I16X16);
-    for (int quad = 0; quad < 4; quad++) begin
-      if (cur.transform_8x8) begin
-        blocks_coded[1+4*quad] = cur.cbp_luma[quad];
-      end else begin
-        blocks_coded[1+4*quad+:4] = {4{cur.cbp_luma[quad]}};
-      end
-    end
-    if (!cfg.mono) begin
-      blocks_coded[17+:2] = {2{cur.cbp_chroma != 2'd0}};
-      blocks_coded[19+:8] = {8{cur.cbp_chroma == 2'd2}};
-    end
-    next_slot = '0;
-    for (int s = NUM_COEF_BLKS - 1; s >= 0; s--) begin
-      if (blocks_left[s]) next_slot = 5'(s);
-    end
-  end
-
-  always_comb begin
-    job = '0;
-    job.field = cfg.field;
-    job.cbf_inc = cbf_inc(next_slot, cbf);
-    if (next_slot == 5'd0) begin
-      job.cat = CAT_LUMA_DC;
-      job.max_coeff = 7'd16;
-    end else if (next_slot <= 5'd16) begin
-      job.cat = cur.transform_8x8 ? CAT_LUMA_8X8 : (cur.kind == MB_I16X16) ? CAT_LUMA_AC : CAT_LUMA_4X4;
-      job.max_coeff = cur.transform_8x8 ? 7'd64 : (cur.kind == MB_I16X16) ? 7'd15 : 7'd16;
-    end else if (next_slot <= 5'd18) begin
-      job.cat = CAT_CHROMA_DC;
-      job.max_coeff = 7'd4;
-    end else begin
-      job.cat = CAT_CHROMA_AC;
-      job.max_coeff = 7'd15;
-    end
-  end
-
-  // block output, one 4x4 block a cycle
-  logic [1:0] out_count;
-  logic [1:0] out_last;
-  logic out_finish;
-  logic [63:0][PIX_W-1:0] strip;
-  logic [4:0] pcm_blk;
-
-  always_comb begin
-    blk_valid = 1'b0;
-    blk = '0;
-    out_last = '0;
-    if (cur.state == ST_RES_OUT) begin
-      blk_valid = res_coded;
-      out_last  = cur.transform_8x8 && slot >= 5'd1 && slot <= 5'd16 ? 2'd3 : 2'd0;
-      blk.coef  = res_levels[16*out_count+:16];
-      if (slot == 5'd0) begin
-        blk.blk = BLK_IDX_W'(BLK_LUMA_DC);
-      end else if (slot <= 5'd16) begin
-        blk.blk = BLK_IDX_W'(slot - 1'b1) + BLK_IDX_W'(out_count);
-      end else begin
-        blk.blk = BLK_IDX_W'(slot);
-      end
-    end else if (cur.state == ST_PCM_OUT) begin
-      blk_valid = 1'b1;
-      out_last  = (cur.sub == 2'd0) ? 2'd3 : 2'd1;
-      for (int row = 0; row < 4; row++) begin
-        for (int column = 0; column < 4; column++) begin
-          blk.coef[4*row+column] = COEF_W'(strip[16*row+4*out_count+column]);
-        end
-      end
-      blk.blk = pcm_blk;
-    end
-  end
-
-  // block of the PCM strip being sent
-  always_comb begin
-    if (cur.sub == 2'd0) begin
-      pcm_blk = 5'(luma_blk_at(out_count, pcm_row[3:2]));
-    end else begin
-      pcm_blk = ((cur.sub == 2'd1) ? 5'(BLK_CB_AC) : 5'(BLK_CR_AC)) + {3'b000, pcm_row[2], 1'b0}
-          + 5'(out_count);
-    end
-  end
-  assign out_finish = (!blk_valid || blk_ready) && (out_count == out_last);
-
-  // the engine is driven by the residual decoder while it owns the bins
-  logic mb_take;
+  // residual blocks and block output
   logic res_finish;
-  logic decoded;
+  logic out_finish;
+  logic [NUM_COEF_BLKS-1:0] cbf;
+  logic [NUM_COEF_BLKS-1:0] sent;
+
+  hv_cabac_blk u_blk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear || mb_error),
+      .mb_start     (mb_take),
+      .load         (cur.state == ST_QP_DELTA && decoded && !bin),
+      .kind         (cur.kind),
+      .transform_8x8(cur.transform_8x8),
+      .cbp_luma     (cur.cbp_luma),
+      .cbp_chroma   (cur.cbp_chroma),
+      .mono         (cfg.mono),
+      .field        (cfg.field),
+      .left         (left),
+      .above        (above),
+      .residual     (cur.state == ST_RESIDUAL),
+      .res_wait     (cur.state == ST_RES_WAIT),
+      .res_out      (cur.state == ST_RES_OUT),
+      .pcm_out      (cur.state == ST_PCM_OUT),
+      .pcm_write    (cur.state == ST_PCM && decoded),
+      .pcm_plane    (cur.sub),
+      .pcm_index    (cur.index),
+      .raw          (raw),
+      .step         (step),
+      .job_valid    (job_valid),
+      .job          (job),
+      .res_busy     (res_busy),
+      .res_done     (res_done),
+      .res_coded    (res_coded),
+      .res_levels   (res_levels),
+      .res_finish   (res_finish),
+      .out_finish   (out_finish),
+      .pcm_row      (pcm_row),
+      .blk_valid    (blk_valid),
+      .blk_ready    (blk_ready),
+      .blk          (blk),
+      .cbf          (cbf),
+      .sent         (sent)
+  );
+
+  // motion syntax after mb_type
+  logic inter_take;
+  logic inter_busy;
+  logic inter_done;
+  logic inter_finish;
+  logic inter_error;
+  bin_req_t [1:0] inter_req;
+  mb_inter_syn_t inter_syn;
+  logic [1:0][3:0] inter_ref_gt0;
+  logic [1:0][15:0][1:0][MVD_SAT_W-1:0] inter_abs_mvd;
+  inter_job_t inter_job;
+
+  assign inter_job = '{
+          b_slice: cfg.slice_type == SLICE_B,
+          type_code: cur.type_code,
+          num_ref_minus1: cfg.num_ref_minus1,
+          direct_8x8_inference: cfg.direct_8x8_inference
+      };
+  assign inter_take = (cur.state == ST_INTER) && !inter_busy && step;
+  assign inter_finish = (cur.state == ST_INTER_WAIT) && inter_done;
+
+  hv_cabac_inter u_inter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear || mb_error),
+      .mb_clear   (cur.state == ST_MB_START),
+      .job_valid  (inter_take),
+      .job        (inter_job),
+      .busy       (inter_busy),
+      .left       (left),
+      .above      (above),
+      .next_req   (inter_req),
+      .step       (step),
+      .bin_valid  (bin_valid),
+      .bin        (bin),
+      .done       (inter_done),
+      .error      (inter_error),
+      .small_parts(inter_small),
+      .syn        (inter_syn),
+      .ref_gt0    (inter_ref_gt0),
+      .abs_mvd    (inter_abs_mvd)
+  );
+
+  // the engine is driven by the residual or motion decoder while it owns the bins
   mb_state_t [1:0] succ;
   bin_req_t [1:0] mb_req;
   mb_state_t nxt;
 
   assign mb_ready = (cur.state == ST_MB_WAIT);
-  assign mb_take = (cur.state == ST_MB_WAIT) && mb_valid;
-  assign res_finish = (cur.state == ST_RESIDUAL && blocks_left == '0) || (cur.state == ST_RES_WAIT && res_done);
-  assign job_valid = (cur.state == ST_RESIDUAL) && (blocks_left != '0) && !res_busy && step;
-  assign decoded = step && bin_valid && !res_busy;
+  assign mb_take  = (cur.state == ST_MB_WAIT) && mb_valid;
+  assign decoded  = step && bin_valid && !res_busy && !inter_busy;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      succ[b]   = advance(cur, decoded, 1'(b), mb_take, res_finish, out_finish);
+      succ[b]   = advance(cur, 1'(b), res_finish, out_finish, inter_take, inter_finish);
       mb_req[b] = request(succ[b]);
     end
     nxt = bin ? succ[1] : succ[0];
-    next_req = (res_busy || job_valid) ? res_req : mb_req;
+
+    // The handshakes of the client move between states that issue no bin, so they are applied
+    // here and kept out of the request path that reaches the engine.
+    if (mb_take) nxt.state = ST_MB_START;
+    if (rec_valid && rec_ready) nxt.state = cur.end_of_slice ? ST_IDLE : ST_MB_WAIT;
+
+    if (res_busy || job_valid) begin
+      next_req = res_req;
+    end else if (inter_busy || inter_take) begin
+      next_req = inter_req;
+    end else begin
+      next_req = mb_req;
+    end
   end
 
   // record of the macroblock once its blocks have left
@@ -638,13 +672,17 @@ module hv_cabac_mb
       .qp           (qp),
       .cbf          (cbf),
       .sent         (sent),
+      .direct_16x16 (cur.kind == MB_B && cur.type_code == '0),
+      .inter_syn    (inter_syn),
+      .ref_gt0      (inter_ref_gt0),
+      .abs_mvd      (inter_abs_mvd),
       .rec          (rec),
       .left_next    (left_next)
   );
 
   // errors end the slice
   logic res_fail;
-  assign res_fail = res_error;
+  assign res_fail = res_error || inter_error;
   assign mb_error = (cur.state != ST_IDLE) && (cur.syntax_error || overrun || res_fail
       || mb_cycles >= LIMIT_W'(PARSE_MB_CYCLE_LIMIT_CABAC));
 
@@ -657,16 +695,9 @@ module hv_cabac_mb
       prev_ok <= 1'b0;
       prev_qp_nz <= 1'b0;
       qp <= '0;
-      cbf <= '0;
-      sent <= '0;
-      blocks_left <= '0;
-      slot <= '0;
-      out_count <= '0;
       mb_cycles <= '0;
-      pcm_row <= '0;
     end else if (clear || mb_error) begin
       cur <= '0;
-      out_count <= '0;
       mb_cycles <= '0;
     end else begin
       if (slice_go) begin
@@ -683,39 +714,14 @@ module hv_cabac_mb
         above <= above_in;
         left.ok <= mb_nbr.left_ok;
         prev_ok <= mb_nbr.prev_ok;
-        cbf <= '0;
-        sent <= '0;
         mb_cycles <= '0;
-        pcm_row <= '0;
       end else if (!(cur.state inside {ST_IDLE, ST_SLICE_ALIGN, ST_SLICE_INIT, ST_MB_WAIT, ST_RECORD})
           && mb_cycles < LIMIT_W'(PARSE_MB_CYCLE_LIMIT_CABAC)) begin
         mb_cycles <= mb_cycles + 1'b1;
       end
 
-      // residual blocks
       if (cur.state == ST_QP_DELTA && decoded && !bin) begin
-        blocks_left <= blocks_coded;
         qp <= qp_next;
-      end
-      if (job_valid) begin
-        slot <= next_slot;
-        blocks_left[next_slot] <= 1'b0;
-      end
-      if (cur.state == ST_RES_WAIT && res_done) begin
-        cbf[slot] <= res_coded;
-        if (cur.transform_8x8 && slot >= 5'd1 && slot <= 5'd16) begin
-          cbf[slot+:4] <= {4{res_coded}};
-        end
-      end
-      if (blk_valid && blk_ready) begin
-        sent[blk.blk] <= 1'b1;
-      end
-      if ((cur.state == ST_RES_OUT || cur.state == ST_PCM_OUT) && (!blk_valid || blk_ready)) begin
-        out_count <= out_finish ? '0 : out_count + 1'b1;
-      end
-
-      if (cur.state == ST_PCM_OUT && out_finish) begin
-        pcm_row <= (pcm_row == ((cur.sub == 2'd0) ? 4'd12 : 4'd4)) ? '0 : pcm_row + 4'd4;
       end
 
       // neighbours for the next macroblock
@@ -723,17 +729,6 @@ module hv_cabac_mb
         left <= left_next;
         prev_qp_nz <= (cur.kind != MB_IPCM) && (rec.cbp != '0 || cur.kind == MB_I16X16)
             && (qp_delta_bins != 6'd1);
-      end
-    end
-  end
-
-  // PCM samples
-  always_ff @(posedge clk) begin
-    if (cur.state == ST_PCM && decoded) begin
-      if (cur.sub == 2'd0) begin
-        strip[{cur.index[5:4], cur.index[3:0]}] <= raw;
-      end else begin
-        strip[{cur.index[4:3], 1'b0, cur.index[2:0]}] <= raw;
       end
     end
   end
@@ -751,7 +746,7 @@ module hv_cabac_mb
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_cfg;
-  assign unused_cfg = ^{cfg.slice_type, cfg.cabac_init_idc, cfg.slice_qp};
+  assign unused_cfg = ^{cfg.cabac_init_idc, cfg.slice_qp, cfg.mbaff};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

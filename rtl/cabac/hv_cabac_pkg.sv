@@ -64,7 +64,18 @@ package hv_cabac_pkg;
     logic            transform_8x8_mode;
     logic            mono;
     logic            field;
+    logic            mbaff;
+    logic [1:0][4:0] num_ref_minus1;
+    logic            direct_8x8_inference;
   } cabac_slice_t;
+
+  // inter prediction syntax of one macroblock after its mb_type
+  typedef struct packed {
+    logic            b_slice;
+    logic [4:0]      type_code;
+    logic [1:0][4:0] num_ref_minus1;
+    logic            direct_8x8_inference;
+  } inter_job_t;
 
   // neighbours of the next macroblock, the left one is kept by the syntax machine
   typedef struct packed {
@@ -74,18 +85,23 @@ package hv_cabac_pkg;
     nbr_syn_t above;
   } cabac_nbr_t;
 
-  // state of a neighbour that ctxIdxInc reads
+  // state of a neighbour that ctxIdxInc reads, ref_gt0 and abs_mvd along the shared edge
   typedef struct packed {
-    logic       ok;
-    mb_kind_e   kind;
-    logic       transform_8x8;
-    logic [5:0] cbp;
-    logic [1:0] chroma_mode;
-    logic       luma_dc_cbf;
-    logic [1:0] chroma_dc_cbf;
-    logic [3:0] luma_cbf;
-    logic [1:0] cb_ac_cbf;
-    logic [1:0] cr_ac_cbf;
+    logic                                ok;
+    mb_kind_e                            kind;
+    logic                                field;
+    logic                                skip;
+    logic                                direct_16x16;
+    logic [1:0][1:0]                     ref_gt0;
+    logic [1:0][3:0][1:0][MVD_SAT_W-1:0] abs_mvd;
+    logic                                transform_8x8;
+    logic [5:0]                          cbp;
+    logic [1:0]                          chroma_mode;
+    logic                                luma_dc_cbf;
+    logic [1:0]                          chroma_dc_cbf;
+    logic [3:0]                          luma_cbf;
+    logic [1:0]                          cb_ac_cbf;
+    logic [1:0]                          cr_ac_cbf;
   } cabac_side_t;
 
   // luma4x4BlkIdx from block coordinates
@@ -96,6 +112,7 @@ package hv_cabac_pkg;
   // syntax of one macroblock, its coded blocks go out ahead of it
   typedef struct packed {
     mb_kind_e                 kind;
+    logic                     field;
     logic                     transform_8x8;
     logic [1:0]               i16_mode;
     logic [15:0]              prev_flag;
@@ -106,8 +123,81 @@ package hv_cabac_pkg;
     logic [NUM_COEF_BLKS-1:0] coef_sent;
     logic [NUM_COEF_BLKS-1:0] cbf;
     logic                     end_of_slice;
+    mb_inter_syn_t            inter;
     nbr_cabac_t               nbr;
   } cabac_mb_t;
+
+  // the I types of P and B slices take their own contexts and no ctxIdxInc
+  function automatic logic [CTX_W-1:0] intra_type_ctx(
+      input slice_type_e slice_type, input logic [5:0] ctx_i, input logic [5:0] ctx_p,
+      input logic [5:0] ctx_b);
+    unique case (slice_type)
+      SLICE_P: return CTX_W'(ctx_p);
+      SLICE_B: return CTX_W'(ctx_b);
+      default: return CTX_W'(ctx_i);
+    endcase
+  endfunction
+
+  // context of mb_type bin index in P and B slices (table 9-39), last is the bin before it
+  function automatic logic [CTX_W-1:0] pb_type_ctx(input slice_type_e slice_type,
+                                                   input logic [2:0] index, input logic last,
+                                                   input logic [1:0] b_inc);
+    if (slice_type != SLICE_B) begin
+      if (index == 3'd2) return last ? CTX_W'(17) : CTX_W'(16);
+      return CTX_W'(14) + CTX_W'(index[0]);
+    end
+    unique case (index)
+      3'd0: return CTX_W'(27) + CTX_W'(b_inc[0]) + CTX_W'(b_inc[1]);
+      3'd1: return CTX_W'(30);
+      3'd2: return last ? CTX_W'(31) : CTX_W'(32);
+      default: return CTX_W'(32);
+    endcase
+  endfunction
+
+  // end of the mb_type bin string of a P or B slice (table 9-37), bits holds the latest bins
+  // before b, and an I type goes on with its suffix
+  function automatic logic pb_type_done(input slice_type_e slice_type, input logic [2:0] index,
+                                        input logic [3:0] bits, input logic b, output logic intra,
+                                        output logic [4:0] code);
+    intra = 1'b0;
+    code  = '0;
+    if (slice_type != SLICE_B) begin
+      unique case (index)
+        3'd0: begin
+          intra = b;
+          return b;
+        end
+        3'd1: return 1'b0;
+        default: begin
+          code = bits[0] ? (b ? 5'd1 : 5'd2) : (b ? 5'd3 : 5'd0);
+          return 1'b1;
+        end
+      endcase
+    end
+    unique case (index)
+      3'd0: return !b;
+      3'd2: begin
+        code = 5'd1 + 5'(b);
+        return !bits[0];
+      end
+      3'd5: begin
+        intra = ({bits[2:0], b} == 4'b1101);
+        unique case ({
+          bits[2:0], b
+        })
+          4'b1110: code = 5'd11;
+          4'b1111: code = 5'd22;
+          default: code = 5'd3 + {2'b00, bits[1:0], b};
+        endcase
+        return !bits[2] || (bits[2:0] == 3'b111) || intra;
+      end
+      3'd6: begin
+        code = {bits[3:0], b} - 5'd4;
+        return 1'b1;
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
 
   function automatic ctx_info_t ctx_lookup(input ctx_state_t ctx);
     ctx_info_t info;

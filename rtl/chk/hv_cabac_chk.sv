@@ -28,7 +28,10 @@ module hv_cabac_chk
     input logic                    ctx_init_busy,
     input logic                    slice_idle,
     input logic                    job_valid,
-    input logic                    res_busy
+    input logic                    res_busy,
+    input logic                    inter_job_valid,
+    input logic                    inter_busy,
+    input logic                    inter_done
 );
 
   // producers hold their payload until taken
@@ -65,6 +68,11 @@ module hv_cabac_chk
   a_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_init_busy |-> !ctx_wr_valid);
 
+  // no decision reads a context while the initialisation writes them
+  a_init_no_decision :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      ctx_init_busy |=> engine_kind != BIN_DECISION);
+
   // the contexts are initialised only for a slice that was taken
   a_init_for_slice :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
@@ -73,6 +81,15 @@ module hv_cabac_chk
   // a residual job starts only on an idle decoder and in a cycle the engine moves
   a_job_start :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !res_busy && engine_step);
+
+  // the motion decoder takes a job the same way and never shares the engine with the residual one
+  a_inter_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inter_job_valid |-> !inter_busy && !res_busy && engine_step);
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(inter_busy && res_busy));
+  a_inter_done :
+  assert property (@(posedge clk) disable iff (!rst_n) inter_done |-> !inter_busy);
 
 endmodule
 
@@ -99,6 +116,9 @@ bind hv_cabac hv_cabac_chk u_hv_cabac_chk (
     .ctx_init_busy          (init_busy),
     .slice_idle             (state == ST_IDLE),
     .job_valid              (job_valid),
-    .res_busy               (res_busy)
+    .res_busy               (res_busy),
+    .inter_job_valid        (u_mb.inter_take),
+    .inter_busy             (u_mb.inter_busy),
+    .inter_done             (u_mb.inter_done)
 );
 /* verilator lint_on SYNCASYNCNET */
