@@ -196,21 +196,17 @@ of a DPB buffer's planes, within the current picture's size, and a
 co-located read (ARID 3) inside the motion store of the buffer that
 D_COLOC names.
 
-The cases for P, B and CABAC pictures fall into these groups:
+The cases for P, B and CABAC pictures fall into these groups. Their
+CPU times were measured with the inter path and hv_cabac wired into
+`hv_top`.
 
-| Group | Cases | Macroblocks | Estimated CPU time |
+| Group | Cases | Macroblocks | CPU time |
 |---|---|---|---|
-| B-picture targets (`usage_t720`, `target_b2160`, `target_b352_scroll`) | 3 | 144,360 | 22 min |
-| CAVLC P and B clips of libx264 (`inter_*`) | 14 | 13,322 | 2 min |
-| CAVLC P and B streams of the stream writer (`gen_*`) | 9 | 1,480 | 15 s |
-| Inter corner cases, CAVLC and CABAC (`corner_*`, `cabac_corner_*`, `inter_two_streams`) | 14 | 7,478 | 1 min |
-| CABAC I clips and streams | 15 | 1,247 | 15 s |
-| CABAC P and B clips and streams | 18 | 8,567 | 80 s |
-
-The times assume 400 cycles per macroblock and the 47,000 simulated
-cycles per second measured on the 1280x720 intra clip. They are not
-measured, because the P, B and CABAC cases fail early until the inter
-path and hv_cabac are wired into `hv_top`.
+| `usage_t720` (12 pictures of 1280x720) | 1 | 43,200 | 263 s |
+| `target_b2160` (3 pictures of 3840x2160) | 1 | 97,200 | 513 s |
+| CAVLC P and B cases (`inter_*`, `gen_*`, `corner_*`, `target_b352_scroll`) | 29 | 21,038 | 110 s |
+| CABAC cases (`cabac_*`, `inter_two_streams`) | 38 | 13,438 | 156 s |
+| avc build (`avc_inter_*`, `avc_cabac_*`) | 4 | 2,370 | 59 s |
 
 `--perf-targets CYCLES:BYTES:BEATS` makes a run fail when a clip misses
 the B-picture targets. The harness prints, for every picture and for
@@ -218,10 +214,13 @@ every clip, the cycles per macroblock, the reference bytes read (ARID 4)
 per output luma pixel and the mean reference read burst in beats. The
 clip figures are totals over every decoded picture of the clip, I and P
 pictures included, and a clip without reference reads fails the check.
+The reference bytes per pixel of the B pictures alone are printed beside
+them but not checked.
 `usage_t720` runs the clip and simulator command of the requirements'
 usage section without its JPEG stream, which this build does not decode,
 and `target_b2160` uses the 434-cycle target of 3840x2160 at 30 frames
-per second. Cases tagged `long` start first and may run for an hour.
+per second. Cases tagged `long` start first and time out after an hour instead of
+15 minutes.
 
 The inter corner cases cover vectors several hundred pixels beyond each
 picture edge, explicit weights, offsets and denominators at the ends of
