@@ -109,9 +109,20 @@ bool H264Model::decode_inter_slice(BitReader& br, const JobSlice& s, int first, 
       err = "mb_skip_run past the end of the picture";
       return false;
     }
+    bool more = addr + (int)run < limit && (run == 0 || br.more_rbsp_data());
+    bool prev_skipped = run > 0;
     for (uint32_t k = 0; k < run; ++k) {
       MbRecord& mb = mbs_[addr];
       start(mb);
+      if (mbaff_) {
+        // a skipped top macroblock takes the flag that its bottom macroblock codes next
+        if (addr % 2 == 1)
+          mb.field = mbs_[addr - 1].field;
+        else if (k + 1 == run && more)
+          mb.field = br.peek(1) != 0;
+        else
+          mb.field = mbaff_inferred_field(mb);
+      }
       mb.kind = skip_kind;
       mb.partition = skip_kind == MB_B_SKIP ? 3 : 0;
       mb.qp_y = qp_pred;
@@ -128,11 +139,11 @@ bool H264Model::decode_inter_slice(BitReader& br, const JobSlice& s, int first, 
       err = "read past the end of the NAL unit";
       return false;
     }
-    if (addr >= limit) break;
-    if (run > 0 && !br.more_rbsp_data()) break;
+    if (!more) break;
 
     MbRecord& mb = mbs_[addr];
     start(mb);
+    if (mbaff_) mb.field = addr % 2 == 0 || prev_skipped ? br.u1() != 0 : mbs_[addr - 1].field;
     uint32_t mb_type = br.ue(lz);
     bool ok = !br.error();
     if (!ok) err = "mb_type: bad Exp-Golomb code";
@@ -175,7 +186,9 @@ bool H264Model::parse_inter_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
   const PictureJob& job = *job_;
   int lz = options.max_ue_leading_zeros;
   const bool b_slice = s.slice_type == SLICE_B;
-  const int num_ref[2] = {s.num_ref_l0_minus1 + 1, b_slice ? s.num_ref_l1_minus1 + 1 : 0};
+  // a field macroblock of an MBAFF frame indexes the fields of the list
+  const int fields = mbaff_ && mb.field ? 2 : 1;
+  const int num_ref[2] = {fields * (s.num_ref_l0_minus1 + 1), b_slice ? fields * (s.num_ref_l1_minus1 + 1) : 0};
   mb.kind = b_slice ? MB_B : MB_P;
   for (int l = 0; l < 2; ++l)
     for (int i = 0; i < 4; ++i) mb.ref_idx[l][i] = -1;
@@ -195,7 +208,7 @@ bool H264Model::parse_inter_mb(BitReader& br, const JobSlice& s, MbRecord& mb, i
     return true;
   };
   auto check_ref = [&](int l, int v) {
-    if (s.ref_list[l][v].valid) return true;
+    if (s.ref_list[l][v / fields].valid) return true;
     err = "ref_idx names an invalid reference";
     return false;
   };
@@ -354,6 +367,16 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
     if (n.ref_idx >= 0) {
       n.mv[0] = m.mv[l][b][0];
       n.mv[1] = m.mv[l][b][1];
+      // frame and field neighbours in MBAFF frames, clause 8.4.1.3.1
+      if (mbaff_ && m.field != mb.field) {
+        if (mb.field) {
+          n.mv[1] /= 2;
+          n.ref_idx *= 2;
+        } else {
+          n.mv[1] *= 2;
+          n.ref_idx >>= 1;
+        }
+      }
     }
     return n;
   };
@@ -391,10 +414,18 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
     for (int c = 0; c < 2; ++c) mvp[c] = median(n[0].mv[c], n[1].mv[c], n[2].mv[c]);
   };
 
+  const bool field_mb = mbaff_ && mb.field;
   auto set_block = [&](int b, int l, int ref_idx, int mvx, int mvy) {
     mb.mv[l][b][0] = ref_idx >= 0 ? mvx : 0;
     mb.mv[l][b][1] = ref_idx >= 0 ? mvy : 0;
-    mb.ref_pic[l][b] = ref_idx >= 0 ? s.ref_list[l][ref_idx].dpb : -1;
+    if (ref_idx < 0)
+      mb.ref_pic[l][b] = -1;
+    else if (field_mb)
+      mb.ref_pic[l][b] = s.ref_list[l][ref_idx >> 1].dpb | (((ref_idx & 1) ^ (mb.mb_y & 1) ? 2 : 1) << 5);
+    else if (job.field())
+      mb.ref_pic[l][b] = s.ref_list[l][ref_idx].dpb | (s.ref_list[l][ref_idx].parity << 5);
+    else
+      mb.ref_pic[l][b] = s.ref_list[l][ref_idx].dpb;
   };
   auto finish_part = [&](const Part& p) {
     for (int y = p.y; y < p.y + p.h; y += 4)
@@ -417,17 +448,51 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
   // co-located motion of 4x4 block b, clause 8.4.1.2.1
   const RefEntry& col_ref = s.ref_list[1][0];
   const std::vector<MbMotion>* col_store = nullptr;
-  if (s.slice_type == SLICE_B && col_ref.valid && motion_[col_ref.dpb].size() == mbs_.size())
+  if (s.slice_type == SLICE_B && col_ref.valid && motion_[col_ref.dpb].size() == (size_t)W_ * job.height_mbs)
     col_store = &motion_[col_ref.dpb];
+  // col_field is set when the co-located macroblock is a field macroblock of an MBAFF frame
+  bool col_field = false;
   auto colocated = [&](int b, int* mv_col, int& ref_idx_col, uint8_t& ref_col) {
     int cb = job.direct_8x8_inference ? 5 * quadrant(kBlkX[b], kBlkY[b]) : b;
     int cq = quadrant(kBlkX[cb], kBlkY[cb]);
     mv_col[0] = mv_col[1] = 0;
     ref_idx_col = -1;
     ref_col = 0;
+    col_field = false;
     if (!col_store) return;
-    const MbMotion& m = (*col_store)[mb.addr];
+    // The store holds a field macroblock in the frame row of its pair that
+    // matches its parity. Frame and field macroblocks meet as in clause
+    // 8.4.1.2.1, where direct_8x8_inference_flag is 1 in every interlaced stream.
+    int x8 = cq % 2, y8 = cq / 2;
+    int pos = mb.mb_y * W_ + mb.mb_x;
+    if (job.field()) {
+      int top_pos = 2 * mb.mb_y * W_ + mb.mb_x;
+      if (motion_fields_[col_ref.dpb]) {
+        pos = top_pos + (col_ref.parity == 2) * W_;
+      } else if ((*col_store)[top_pos].field) {
+        pos = top_pos + job.bottom() * W_;
+      } else {
+        pos = top_pos + y8 * W_;
+        cq = 2 * y8 + x8;
+        cb = blk_index(12 * x8, 8 * y8);
+      }
+    } else {
+      int top_pos = (mb.mb_y & ~1) * W_ + mb.mb_x;
+      bool col_pair_field = (*col_store)[top_pos].field;
+      if (!field_mb && col_pair_field) {
+        int parity = std::abs(col_ref.poc_top - job.poc) >= std::abs(col_ref.poc_bottom - job.poc) ? 1 : 0;
+        pos = top_pos + parity * W_;
+        cq = (mb.mb_y & 1) * 2 + x8;
+        cb = blk_index(12 * x8, 4 * ((mb.mb_y & 1) * 2 + y8));
+      } else if (field_mb && !col_pair_field) {
+        pos = top_pos + y8 * W_;
+        cq = 2 * y8 + x8;
+        cb = blk_index(12 * x8, 8 * y8);
+      }
+    }
+    const MbMotion& m = (*col_store)[pos];
     if (m.intra) return;
+    col_field = m.field;
     int l = m.ref_idx[0][cq] < 0 ? 1 : 0;
     mv_col[0] = m.mv[l][cb][0];
     mv_col[1] = m.mv[l][cb][1];
@@ -475,13 +540,30 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
     } else {
       // temporal direct, clause 8.4.1.2.3
       const int n0 = s.num_ref_l0_minus1 + 1;
+      const int parity = mb.mb_y & 1;
       for (int k = 0; k < 4; ++k) {
         int b = blk_index(x0 + (k % 2) * 4, y0 + (k / 2) * 4);
         int mv_col[2], ref_idx_col;
         uint8_t ref_col;
         colocated(b, mv_col, ref_idx_col, ref_col);
         int ref0 = 0;
-        if (ref_idx_col >= 0) {
+        if (ref_idx_col >= 0 && job.field()) {
+          // the same field, or the field of a frame with the parity of this picture
+          int want = col_field ? (ref_col >> 5) & 1 : job.bottom();
+          for (int i = 0; i < n0; ++i)
+            if (s.ref_list[0][i].valid && s.ref_list[0][i].dpb == (ref_col & 31) && (s.ref_list[0][i].parity == 2) == want) {
+              ref0 = i;
+              break;
+            }
+        } else if (ref_idx_col >= 0 && field_mb) {
+          // the lowest field index of the same field, or of the same-parity field of a frame
+          int want = col_field ? (ref_col >> 5) & 1 : parity;
+          for (int i = 0; i < 2 * n0; ++i)
+            if (s.ref_list[0][i >> 1].valid && s.ref_list[0][i >> 1].dpb == (ref_col & 31) && ((i & 1) ^ parity) == want) {
+              ref0 = i;
+              break;
+            }
+        } else if (ref_idx_col >= 0) {
           // the co-located map holds the lowest list 0 index of each DPB buffer
           for (int i = 0; i < n0; ++i)
             if (s.ref_list[0][i].valid && s.ref_list[0][i].dpb == (ref_col & 31)) {
@@ -489,16 +571,24 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
               break;
             }
         }
+        bool cur_field = field_mb || job.field();
+        if (col_field != cur_field && ref_idx_col >= 0) mv_col[1] = cur_field ? mv_col[1] / 2 : mv_col[1] * 2;
         mb.ref_idx[0][q] = ref0;
         mb.ref_idx[1][q] = 0;
-        const RefEntry& pic0 = s.ref_list[0][ref0];
-        int td = clip3(-128, 127, col_ref.poc - pic0.poc);
+        const RefEntry& pic0 = s.ref_list[0][field_mb ? ref0 >> 1 : ref0];
+        int poc0 = pic0.poc, poc1 = col_ref.poc, poc = job.poc;
+        if (field_mb) {
+          poc0 = ((ref0 & 1) ^ parity) ? pic0.poc_bottom : pic0.poc_top;
+          poc1 = parity ? col_ref.poc_bottom : col_ref.poc_top;
+          poc = parity ? job.poc_bottom : job.poc_top;
+        }
+        int td = clip3(-128, 127, poc1 - poc0);
         int mv0[2], mv1[2];
         if (pic0.long_term || td == 0) {
           mv0[0] = mv_col[0], mv0[1] = mv_col[1];
           mv1[0] = mv1[1] = 0;
         } else {
-          int tb = clip3(-128, 127, job.poc - pic0.poc);
+          int tb = clip3(-128, 127, poc - poc0);
           int tx = (16384 + std::abs(td / 2)) / td;
           int dsf = clip3(-1024, 1023, (tb * tx + 32) >> 6);
           for (int c = 0; c < 2; ++c) {
@@ -577,7 +667,16 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
 
 void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
   const PictureJob& job = *job_;
-  const int x0 = mb.mb_x * 16, y0 = mb.mb_y * 16;
+  // a field macroblock of an MBAFF frame predicts from fields, in field coordinates
+  const bool field_mb = mbaff_ && mb.field;
+  const int parity = mb.mb_y & 1;
+  const int x0 = mb.mb_x * 16, y0 = field_mb ? (mb.mb_y & ~1) * 8 : mb.mb_y * 16;
+  const int cur_poc = !field_mb ? job.poc : parity ? job.poc_bottom : job.poc_top;
+  auto ref_parity = [&](int ref_idx) { return (ref_idx & 1) ^ parity; };
+  auto ref_poc = [&](const RefEntry& e, int ref_idx) {
+    if (!field_mb) return e.poc;
+    return ref_parity(ref_idx) ? e.poc_bottom : e.poc_top;
+  };
   uint8_t pred_y[256], pred_c[2][64];
 
   // weights of a block, clause 8.4.2.3
@@ -589,21 +688,21 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
       for (int l = 0; l < 2; ++l) {
         int r = l ? ref1 : ref0;
         if (r < 0) continue;
-        const WeightEntry& e = s.weights[l][r];
+        const WeightEntry& e = s.weights[l][field_mb ? r >> 1 : r];
         int w = plane == 0 ? e.luma_weight : e.chroma_weight[plane - 1];
         int o = plane == 0 ? e.luma_offset : e.chroma_offset[plane - 1];
         (l ? wt.w1 : wt.w0) = w;
         (l ? wt.o1 : wt.o0) = o;
       }
     } else if (s.slice_type == SLICE_B && job.weighted_bipred_idc == 2 && ref0 >= 0 && ref1 >= 0) {
-      const RefEntry& pic0 = s.ref_list[0][ref0];
-      const RefEntry& pic1 = s.ref_list[1][ref1];
+      const RefEntry& pic0 = s.ref_list[0][field_mb ? ref0 >> 1 : ref0];
+      const RefEntry& pic1 = s.ref_list[1][field_mb ? ref1 >> 1 : ref1];
       wt.weighted = true;
       wt.log_wd = 5;
       wt.w0 = wt.w1 = 32;
-      int td = clip3(-128, 127, pic1.poc - pic0.poc);
+      int td = clip3(-128, 127, ref_poc(pic1, ref1) - ref_poc(pic0, ref0));
       if (td != 0 && !pic0.long_term && !pic1.long_term) {
-        int tb = clip3(-128, 127, job.poc - pic0.poc);
+        int tb = clip3(-128, 127, cur_poc - ref_poc(pic0, ref0));
         int tx = (16384 + std::abs(td / 2)) / td;
         int dsf = clip3(-1024, 1023, (tb * tx + 32) >> 6);
         if ((dsf >> 2) >= -64 && (dsf >> 2) <= 128) {
@@ -622,9 +721,17 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
     uint8_t luma[2][256], cb[2][64], cr[2][64];
     for (int l = 0; l < 2; ++l) {
       if (ref[l] < 0) continue;
-      const Frame& f = dpb_[s.ref_list[l][ref[l]].dpb];
-      bool present = f.width == job.width_mbs * 16 && f.height == job.height_mbs * 16;
+      const Frame& frame = dpb_[s.ref_list[l][field_mb ? ref[l] >> 1 : ref[l]].dpb];
+      bool present = frame.width == job.width_mbs * 16 && frame.height == job.height_mbs * 16;
+      const RefEntry& e = s.ref_list[l][field_mb ? ref[l] >> 1 : ref[l]];
+      int field_parity = field_mb ? ref_parity(ref[l]) : e.parity == 2;
+      bool field_ref = field_mb || job.field();
+      const Frame& f = field_ref && present ? reference_field(e.dpb, field_parity) : frame;
       int mvx = mb.mv[l][b][0], mvy = mb.mv[l][b][1];
+      // chroma offset between fields of opposite parity, clause 8.4.1.4
+      int cur_parity = field_mb ? parity : job.bottom();
+      int cmvy = mvy;
+      if (field_ref && field_parity != cur_parity) cmvy += cur_parity ? 2 : -2;
 
       int fx = mvx & 3, fy = mvy & 3;
       int rx = x0 + bx + (mvx >> 2) - (fx ? 2 : 0), ry = y0 + by + (mvy >> 2) - (fy ? 2 : 0);
@@ -636,8 +743,8 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
       pred_luma_rect(rect, rw, w, h, fx, fy, luma[l]);
 
       int cw = w / 2, ch = h / 2;
-      int cfx = mvx & 7, cfy = mvy & 7;
-      int cx = (x0 + bx) / 2 + (mvx >> 3), cy = (y0 + by) / 2 + (mvy >> 3);
+      int cfx = mvx & 7, cfy = cmvy & 7;
+      int cx = (x0 + bx) / 2 + (mvx >> 3), cy = (y0 + by) / 2 + (cmvy >> 3);
       int pairs = cw + (cfx ? 1 : 0), rows = ch + (cfy ? 1 : 0);
       uint8_t crect[2 * 9 * 9];
       for (int y = 0; y < rows; ++y)
@@ -732,14 +839,13 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
   for (int y = 0; y < 16; ++y)
     for (int x = 0; x < 16; ++x) {
       int v = clip1(pred_y[y * 16 + x] + rr[y * 16 + x]);
-      Y(x0 + x, y0 + y) = (uint8_t)v;
+      Ymb(mb, x, y) = (uint8_t)v;
       int b = blk_index(x, y), k = (y % 4) * 4 + x % 4;
       mb.res[b][k] = (int16_t)sat_res(rr[y * 16 + x]);
       mb.pix[b][k] = (uint8_t)v;
     }
 
   // chroma residual
-  int cx0 = mb.mb_x * 8, cy0 = mb.mb_y * 8;
   for (int c = 0; c < 2; ++c) {
     int crr[64] = {};
     if (job.chroma != 0) {
@@ -773,7 +879,7 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
     for (int y = 0; y < 8; ++y)
       for (int x = 0; x < 8; ++x) {
         int v = job.chroma == 0 ? 128 : clip1(pred_c[c][y * 8 + x] + crr[y * 8 + x]);
-        C(c, cx0 + x, cy0 + y) = (uint8_t)v;
+        Cmb(mb, c, x, y) = (uint8_t)v;
         int b = 2 * (y / 4) + x / 4, k = (y % 4) * 4 + x % 4;
         mb.res[BLK_CB + 4 * c + b][k] = (int16_t)sat_res(crr[y * 8 + x]);
         mb.pix[BLK_CB + 4 * c + b][k] = (uint8_t)v;
@@ -792,7 +898,11 @@ void H264Model::inter_edge_bs(const MbRecord& p, const MbRecord& q, int edge, bo
       bs[k] = 2;
       continue;
     }
-    auto far = [](const int* a, const int* b) { return std::abs(a[0] - b[0]) >= 4 || std::abs(a[1] - b[1]) >= 4; };
+    // vertical vectors of a field picture are in field samples
+    const int mvy_limit = job_->field() ? 2 : 4;
+    auto far = [&](const int* a, const int* b) {
+      return std::abs(a[0] - b[0]) >= 4 || std::abs(a[1] - b[1]) >= mvy_limit;
+    };
     int p0 = p.ref_pic[0][bp], p1 = p.ref_pic[1][bp], q0 = q.ref_pic[0][bq], q1 = q.ref_pic[1][bq];
     int np = (p0 >= 0) + (p1 >= 0), nq = (q0 >= 0) + (q1 >= 0);
     int v = 0;
@@ -818,20 +928,33 @@ void H264Model::inter_edge_bs(const MbRecord& p, const MbRecord& q, int edge, bo
   }
 }
 
-// Reference frame pictures keep their motion for the direct modes of later
-// pictures. Field pictures clear it, because their layout is not modelled.
+// Reference pictures keep their motion for the direct modes of later
+// pictures, by position in the frame. A field picture's macroblock takes the
+// frame row of its pair that matches its parity, as in an MBAFF field pair,
+// and the two fields of a frame fill the store together.
 void H264Model::store_motion() {
   const PictureJob& job = *job_;
-  std::vector<MbMotion>& store = motion_[job.target_dpb];
-  if (!job.reference || job.field() || job.mbaff()) {
+  const int dpb = job.target_dpb;
+  std::vector<MbMotion>& store = motion_[dpb];
+  if (!job.reference) {
     store.clear();
     return;
   }
-  store.assign(mbs_.size(), MbMotion());
+  const size_t frame_mbs = (size_t)W_ * job.height_mbs;
+  const int parity_bit = job.field() ? (job.bottom() ? 2 : 1) : 0;
+  bool keep = job.field() && motion_fields_[dpb] && store.size() == frame_mbs && motion_parities_[dpb] == (3 ^ parity_bit);
+  if (!keep) {
+    store.assign(frame_mbs, MbMotion());
+    motion_parities_[dpb] = 0;
+  }
+  motion_fields_[dpb] = job.field();
+  motion_parities_[dpb] |= parity_bit;
   for (size_t a = 0; a < mbs_.size(); ++a) {
     const MbRecord& mb = mbs_[a];
-    MbMotion& m = store[a];
-    m.field = mb.field;
+    int row = job.field() ? 2 * mb.mb_y + job.bottom() : mb.mb_y;
+    MbMotion& m = store[row * W_ + mb.mb_x];
+    m = MbMotion();
+    m.field = mb.field || job.field();
     m.intra = mb.intra();
     if (m.intra) continue;
     const JobSlice* s = nullptr;
@@ -846,8 +969,10 @@ void H264Model::store_motion() {
         int r = mb.ref_idx[l][q];
         m.ref_idx[l][q] = (int8_t)r;
         if (r < 0 || !s) continue;
-        const RefEntry& e = s->ref_list[l][r];
-        m.ref[l][q] = (uint8_t)((e.dpb & 31) | ((e.parity == 2) << 5) | (e.long_term << 6) | 0x80);
+        bool field_mb = mbaff_ && mb.field;
+        const RefEntry& e = s->ref_list[l][field_mb ? r >> 1 : r];
+        bool bottom = field_mb ? ((r & 1) ^ (mb.mb_y & 1)) != 0 : e.parity == 2;
+        m.ref[l][q] = (uint8_t)((e.dpb & 31) | (bottom << 5) | (e.long_term << 6) | 0x80);
       }
     }
   }
