@@ -75,6 +75,10 @@ module hv_dbf_nv12
   logic [ADDR_W-1:0] luma_row_base;
   logic [ADDR_W-1:0] chroma_row_base;
   logic [ADDR_W-1:0] pitch;
+  logic [ADDR_W-1:0] row_pitch;
+  logic field_rows;
+  logic bottom_field;
+  logic [3:0] field_lead;
   logic signed [POS_W-1:0] crop_col;
   logic shift_any;
   logic [3:0] shift;
@@ -135,9 +139,11 @@ module hv_dbf_nv12
   logic [2:0] out_count;
 
   assign pitch = ADDR_W'(pic_cfg.out_pitch);
+  assign field_lead = (pic_cfg.structure == PIC_TOP) ? 4'd8 : 4'd7;
 
   // crop geometry, and row bases of the first macroblock row (out_luma - (crop_y + 4) * pitch)
-  // formed by shift and add over 14 cycles
+  // formed by shift and add over 14 cycles. A field picture writes every second frame row,
+  // and its first entry is frame row 2 * -4 + parity.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_busy  <= 1'b0;
@@ -158,8 +164,17 @@ module hv_dbf_nv12
 
   always_ff @(posedge clk) begin
     if (pic_start) begin
-      mul_luma <= (PIX_DIM_W + 1)'(pic_cfg.crop_y) + (PIX_DIM_W + 1)'(4);
-      mul_chroma <= (PIX_DIM_W + 1)'(pic_cfg.crop_y >> 1) + (PIX_DIM_W + 1)'(4);
+      field_rows   <= (pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM);
+      bottom_field <= (pic_cfg.structure == PIC_BOTTOM);
+      if ((pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM)) begin
+        mul_luma   <= (PIX_DIM_W + 1)'(pic_cfg.crop_y) + (PIX_DIM_W + 1)'(field_lead);
+        mul_chroma <= (PIX_DIM_W + 1)'(pic_cfg.crop_y >> 1) + (PIX_DIM_W + 1)'(field_lead);
+        row_pitch  <= pitch << 1;
+      end else begin
+        mul_luma   <= (PIX_DIM_W + 1)'(pic_cfg.crop_y) + (PIX_DIM_W + 1)'(4);
+        mul_chroma <= (PIX_DIM_W + 1)'(pic_cfg.crop_y >> 1) + (PIX_DIM_W + 1)'(4);
+        row_pitch  <= pitch;
+      end
       mul_addend <= pitch;
       prod_luma <= '0;
       prod_chroma <= '0;
@@ -315,7 +330,11 @@ module hv_dbf_nv12
       end
       chroma_phase <= 1'b0;
       entry <= '0;
-      row_y <= $signed({3'b0, group.mb_y, 4'b0000}) - ROW_W'(4);
+      if (field_rows) begin
+        row_y <= $signed({2'b0, group.mb_y, 4'b0000, bottom_field}) - ROW_W'(8);
+      end else begin
+        row_y <= $signed({3'b0, group.mb_y, 4'b0000}) - ROW_W'(4);
+      end
       row_addr <= luma_row_base;
     end
     if (state == ST_ROW) begin
@@ -335,12 +354,16 @@ module hv_dbf_nv12
       end
     end
     if (state == ST_ADVANCE) begin
-      row_addr <= row_addr + pitch;
-      row_y <= row_y + ROW_W'(1);
+      row_addr <= row_addr + row_pitch;
+      row_y <= row_y + (field_rows ? ROW_W'(2) : ROW_W'(1));
       entry <= entry + 5'd1;
       if (!chroma_phase && (entry == 5'(LUMA_ENTRIES - 1))) begin
         chroma_phase <= 1'b1;
-        row_y <= $signed({4'b0, group.mb_y, 3'b000}) - ROW_W'(4);
+        if (field_rows) begin
+          row_y <= $signed({3'b0, group.mb_y, 3'b000, bottom_field}) - ROW_W'(8);
+        end else begin
+          row_y <= $signed({4'b0, group.mb_y, 3'b000}) - ROW_W'(4);
+        end
         row_addr <= chroma_row_base;
       end
     end
@@ -352,8 +375,8 @@ module hv_dbf_nv12
       luma_row_base   <= pic_cfg.out_luma - prod_luma;
       chroma_row_base <= pic_cfg.out_chroma - prod_chroma;
     end else if ((state == ST_FINISH) && group.row_end) begin
-      luma_row_base   <= luma_row_base + (pitch << 4);
-      chroma_row_base <= chroma_row_base + (pitch << 3);
+      luma_row_base   <= luma_row_base + (row_pitch << 4);
+      chroma_row_base <= chroma_row_base + (row_pitch << 3);
     end
   end
 

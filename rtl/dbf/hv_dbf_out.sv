@@ -25,7 +25,9 @@ module hv_dbf_out
     output logic                    idle
 );
 
-  localparam int unsigned DATA_DEPTH = 2 * MAX_BURST_BEATS;
+  // the data queue stays below the flop limit of hv_fifo (28 beats of 145 bits), because the
+  // ram form can drop out_valid for a cycle while it fetches, and write data must not gap in a burst
+  localparam int unsigned DATA_DEPTH = 28;
   localparam int unsigned REQ_DEPTH = 4;
   localparam int unsigned CREDIT_W = $clog2(DATA_DEPTH + 1);
   localparam int unsigned OUTSTANDING_W = 10;

@@ -58,7 +58,7 @@ module hv_dbf_wr
     ST_BUSY
   } state_e;
 
-  // tile parts, each one burst, or two field halves when interlaced
+  // tile parts, each one burst, or two halves when interlaced or a field picture
   localparam logic [1:0] PART_LUMA_ABOVE = 2'd0;
   localparam logic [1:0] PART_LUMA = 2'd1;
   localparam logic [1:0] PART_CHROMA_ABOVE = 2'd2;
@@ -80,6 +80,10 @@ module hv_dbf_wr
   logic [ADDR_W-1:0] tile_chroma_base;
   logic [ADDR_W-1:0] tile_luma_above;
   logic [ADDR_W-1:0] tile_chroma_above;
+  logic [ADDR_W-1:0] tile_luma_below;
+  logic [ADDR_W-1:0] tile_chroma_below;
+  logic [ADDR_W-1:0] row_luma_skip;
+  logic [ADDR_W-1:0] row_chroma_skip;
   logic [ADDR_W-1:0] row_luma_bytes;
   logic [ADDR_W-1:0] row_chroma_bytes;
 
@@ -95,6 +99,7 @@ module hv_dbf_wr
   logic [3:0] part_last_beat;
   logic part_chroma;
   logic part_above;
+  logic part_halves;
   logic [3:0] row;
   logic [3:0] slot;
   logic [4:0] buf_row;
@@ -105,12 +110,15 @@ module hv_dbf_wr
   logic last_beat;
   logic [MB_DIM_W-1:0] pic_rows;
   logic interlaced;
+  logic field_pic;
+  logic bottom_field;
 
   assign tiled_enable = (pic_cfg.out_fmt == OUT_TILED) || pic_cfg.is_reference;
   assign nv12_enable = (pic_cfg.out_fmt == OUT_NV12);
   assign interlaced = pic_cfg.interlaced;
-  assign pic_rows = ((pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM)) ?
-      (pic_cfg.height_mbs >> 1) : pic_cfg.height_mbs;
+  assign field_pic = (pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM);
+  assign bottom_field = (pic_cfg.structure == PIC_BOTTOM);
+  assign pic_rows = field_pic ? (pic_cfg.height_mbs >> 1) : pic_cfg.height_mbs;
   assign row_luma_bytes = ADDR_W'(pic_cfg.width_mbs) << $clog2(DPB_LUMA_MB_BYTES);
   assign row_chroma_bytes = ADDR_W'(pic_cfg.width_mbs) << $clog2(DPB_CHROMA_MB_BYTES);
 
@@ -167,12 +175,30 @@ module hv_dbf_wr
         part_rows = buf_last_row ? 5'd8 : 5'd4;
       end
     endcase
-    part_last_beat = interlaced ? 4'((part_rows >> 1) - 5'd1) : 4'(part_rows - 5'd1);
+    if (field_pic) begin
+      part_halves = (part == PART_LUMA) || ((part == PART_CHROMA) && buf_last_row);
+      if ((part == PART_LUMA) && (!half || buf_last_row)) begin
+        part_last_beat = 4'd7;
+      end else begin
+        part_last_beat = 4'd3;
+      end
+    end else if (interlaced) begin
+      part_halves = 1'b1;
+      part_last_beat = 4'((part_rows >> 1) - 5'd1);
+    end else begin
+      part_halves = 1'b0;
+      part_last_beat = 4'(part_rows - 5'd1);
+    end
   end
 
   // row of the tile for this beat, and its slot in the tile
   always_comb begin
-    if (interlaced) begin
+    // a field macroblock row splits at its eighth luma and fourth chroma row between two
+    // frame macroblocks, and only the slots of its own parity are written
+    if (field_pic) begin
+      row  = part_first_row + {half && !part_chroma, half && part_chroma, 2'b00} + beat;
+      slot = part_chroma ? {1'b0, bottom_field, row[1:0]} : {bottom_field, row[2:0]};
+    end else if (interlaced) begin
       row  = part_first_row + {3'b0, half} + {beat[2:0], 1'b0};
       slot = part_chroma ? {1'b0, half, row[2:1]} : {half, row[3:1]};
     end else begin
@@ -205,10 +231,12 @@ module hv_dbf_wr
 
   always_comb begin
     logic [ADDR_W-1:0] base;
-    if (part_chroma) begin
-      base = part_above ? tile_chroma_above : tile_chroma_base;
+    if (part_above) begin
+      base = part_chroma ? tile_chroma_above : tile_luma_above;
+    end else if (field_pic && half) begin
+      base = part_chroma ? tile_chroma_below : tile_luma_below;
     end else begin
-      base = part_above ? tile_luma_above : tile_luma_base;
+      base = part_chroma ? tile_chroma_base : tile_luma_base;
     end
     tile_addr = base + ADDR_W'({slot, 4'b0000});
   end
@@ -265,7 +293,7 @@ module hv_dbf_wr
             if (step) begin
               if (!part_valid || last_beat) begin
                 beat <= '0;
-                if (!part_valid || !interlaced || half) begin
+                if (!part_valid || !part_halves || half) begin
                   half <= 1'b0;
                   part <= part + 2'd1;
                   parts_done <= (part == PART_CHROMA);
@@ -289,28 +317,53 @@ module hv_dbf_wr
   assign job_done = (state == ST_BUSY) && job_started && parts_done && !nbr_pending;
   assign job_last_in_pic = buf_last_in_pic;
 
-  // tile addresses of the macroblock and of the one above, one macroblock further per job
+  // tile addresses of the macroblock and of the ones above and below, one macroblock
+  // further per job and past the second frame row at the end of a field row
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tile_luma_base    <= '0;
       tile_chroma_base  <= '0;
       tile_luma_above   <= '0;
       tile_chroma_above <= '0;
+      tile_luma_below   <= '0;
+      tile_chroma_below <= '0;
     end else if (clear) begin
       tile_luma_base    <= '0;
       tile_chroma_base  <= '0;
       tile_luma_above   <= '0;
       tile_chroma_above <= '0;
+      tile_luma_below   <= '0;
+      tile_chroma_below <= '0;
     end else if (pic_start) begin
       tile_luma_base    <= pic_cfg.target.luma;
       tile_chroma_base  <= pic_cfg.target.chroma;
       tile_luma_above   <= pic_cfg.target.luma - row_luma_bytes;
       tile_chroma_above <= pic_cfg.target.chroma - row_chroma_bytes;
+      tile_luma_below   <= pic_cfg.target.luma + row_luma_bytes;
+      tile_chroma_below <= pic_cfg.target.chroma + row_chroma_bytes;
     end else if (job_done) begin
-      tile_luma_base    <= tile_luma_base + ADDR_W'(DPB_LUMA_MB_BYTES);
-      tile_chroma_base  <= tile_chroma_base + ADDR_W'(DPB_CHROMA_MB_BYTES);
-      tile_luma_above   <= tile_luma_above + ADDR_W'(DPB_LUMA_MB_BYTES);
-      tile_chroma_above <= tile_chroma_above + ADDR_W'(DPB_CHROMA_MB_BYTES);
+      if (field_pic && buf_row_end) begin
+        tile_luma_base    <= tile_luma_base + row_luma_skip;
+        tile_chroma_base  <= tile_chroma_base + row_chroma_skip;
+        tile_luma_above   <= tile_luma_above + row_luma_skip;
+        tile_chroma_above <= tile_chroma_above + row_chroma_skip;
+        tile_luma_below   <= tile_luma_below + row_luma_skip;
+        tile_chroma_below <= tile_chroma_below + row_chroma_skip;
+      end else begin
+        tile_luma_base    <= tile_luma_base + ADDR_W'(DPB_LUMA_MB_BYTES);
+        tile_chroma_base  <= tile_chroma_base + ADDR_W'(DPB_CHROMA_MB_BYTES);
+        tile_luma_above   <= tile_luma_above + ADDR_W'(DPB_LUMA_MB_BYTES);
+        tile_chroma_above <= tile_chroma_above + ADDR_W'(DPB_CHROMA_MB_BYTES);
+        tile_luma_below   <= tile_luma_below + ADDR_W'(DPB_LUMA_MB_BYTES);
+        tile_chroma_below <= tile_chroma_below + ADDR_W'(DPB_CHROMA_MB_BYTES);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pic_start) begin
+      row_luma_skip   <= row_luma_bytes + ADDR_W'(DPB_LUMA_MB_BYTES);
+      row_chroma_skip <= row_chroma_bytes + ADDR_W'(DPB_CHROMA_MB_BYTES);
     end
   end
 

@@ -58,17 +58,21 @@ bool filter_line(int* p, int* q, bool chroma, int bs, int index_a, int index_b) 
   return true;
 }
 
-// 8.7.2.1, frame macroblocks of a frame picture
-static int derive_bs(const MbInfo& mp, int blk_p, const MbInfo& mq, int blk_q, bool mb_edge) {
-  if (is_intra(mp.kind) || is_intra(mq.kind)) return mb_edge ? 4 : 3;
+// 8.7.2.1, frame macroblocks of a frame picture or field macroblocks of a field picture.
+// In a field picture bS 4 is kept for vertical macroblock edges, and a vertical vector
+// difference of 2 quarter field samples counts as 4 quarter frame samples.
+static int derive_bs(const MbInfo& mp, int blk_p, const MbInfo& mq, int blk_q, bool mb_edge, bool vertical,
+                     bool field) {
+  if (is_intra(mp.kind) || is_intra(mq.kind)) return (mb_edge && (vertical || !field)) ? 4 : 3;
   if (mp.nz[blk_p] || mq.nz[blk_q]) return 2;
   const BlockMotion& a = mp.motion[blk_p];
   const BlockMotion& b = mq.motion[blk_q];
   const int na = a.valid[0] + a.valid[1];
   const int nb = b.valid[0] + b.valid[1];
   if (na != nb) return 1;
-  auto far = [](const BlockMotion& x, int lx, const BlockMotion& y, int ly) {
-    return std::abs(x.mv_x[lx] - y.mv_x[ly]) >= 4 || std::abs(x.mv_y[lx] - y.mv_y[ly]) >= 4;
+  const int limit_y = field ? 2 : 4;
+  auto far = [limit_y](const BlockMotion& x, int lx, const BlockMotion& y, int ly) {
+    return std::abs(x.mv_x[lx] - y.mv_x[ly]) >= 4 || std::abs(x.mv_y[lx] - y.mv_y[ly]) >= limit_y;
   };
   if (na == 1) {
     const int la = a.valid[0] ? 0 : 1;
@@ -128,7 +132,7 @@ static void filter_edge(Picture& pic, int mb_addr, int comp, bool vertical, int 
     if (vertical) pbx = mb_edge ? 3 : pbx - 1;
     else pby = mb_edge ? 3 : pby - 1;
     const int blk_p = blk_index(pbx, pby);
-    const int bs = derive_bs(mp, blk_p, mq, blk_q, mb_edge);
+    const int bs = derive_bs(mp, blk_p, mq, blk_q, mb_edge, vertical, pic.field);
     bs_lines[bs]++;
     int p[4], q[4];
     for (int i = 0; i < 4; i++) {

@@ -32,6 +32,7 @@ struct MbInfo {
 struct Picture {
   int width_mbs = 0, height_mbs = 0;
   bool mono = false;
+  bool field = false;  // a field picture, every macroblock a field macroblock
   int cb_qp_offset = 0, cr_qp_offset = 0;
   std::vector<uint8_t> luma;  // width_mbs*16 x height_mbs*16, raster
   std::vector<uint8_t> cb, cr;
@@ -54,7 +55,7 @@ struct LineTrace {
 };
 extern std::vector<LineTrace>* line_trace;
 
-// Deblocks a whole frame picture in place (frame macroblocks, no MBAFF).
+// Deblocks a whole frame or field picture in place (no MBAFF).
 void filter_picture(Picture& pic);
 
 }  // namespace dbf

@@ -61,6 +61,7 @@ struct Config {
   int w = 3, h = 3;
   bool mono = false;
   bool interlaced = false;
+  int structure = 0;  // 0 frame, 1 top field, 2 bottom field; h is the frame's
   bool nv12 = false;
   bool reference = false;
   bool inter = false;
@@ -365,9 +366,10 @@ void check_inter_cases(const std::vector<dbf::LineTrace>& trace) {
 }
 
 long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
-  const int w = cfg.w, h = cfg.h, n = w * h;
+  const int w = cfg.w, h = pic.height_mbs, n = w * h;
+  const int frame_h = cfg.h, frame_n = w * frame_h;
   const int crop_w = cfg.crop_w < 0 ? 16 * w - cfg.crop_x : cfg.crop_w;
-  const int crop_h = cfg.crop_h < 0 ? 16 * h - cfg.crop_y : cfg.crop_h;
+  const int crop_h = cfg.crop_h < 0 ? 16 * frame_h - cfg.crop_y : cfg.crop_h;
   const int pitch = cfg.pitch ? cfg.pitch : ((crop_w + 15) / 16) * 16;
   const bool tiled = !cfg.nv12 || cfg.reference;
   const int chroma_rows = (crop_h + 1) / 2;
@@ -376,8 +378,8 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
   // memory with the regions a write may touch
   std::vector<uint8_t> mem(kMemBytes, kFill), region(kMemBytes, R_NONE), writes(kMemBytes, 0);
   if (tiled) {
-    for (int i = 0; i < n * 256; i++) region[cfg.target_luma + i] = R_TILE;
-    for (int i = 0; i < n * 128; i++) region[cfg.target_chroma + i] = R_TILE;
+    for (int i = 0; i < frame_n * 256; i++) region[cfg.target_luma + i] = R_TILE;
+    for (int i = 0; i < frame_n * 128; i++) region[cfg.target_chroma + i] = R_TILE;
   }
   if (cfg.nv12) {
     for (int y = 0; y < crop_h; y++)
@@ -387,14 +389,14 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
   }
 
   // configuration
-  top_->cfg_structure = 0;
+  top_->cfg_structure = cfg.structure;
   top_->cfg_chroma = cfg.mono ? 0 : 1;
   top_->cfg_interlaced = cfg.interlaced;
   top_->cfg_is_reference = cfg.reference;
   top_->cfg_cb_qp_offset = cfg.cb_off & 0x1f;
   top_->cfg_cr_qp_offset = cfg.cr_off & 0x1f;
   top_->cfg_width_mbs = w;
-  top_->cfg_height_mbs = h;
+  top_->cfg_height_mbs = frame_h;
   top_->cfg_pic_mbs = n;
   top_->cfg_target_luma = cfg.target_luma;
   top_->cfg_target_chroma = cfg.target_chroma;
@@ -711,17 +713,34 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
   for (size_t i = 0; i < kMemBytes; i++) multi += writes[i] > 1;
   CHECK(multi == 0, "%s: %ld bytes written more than once", cfg.name.c_str(), multi);
 
+  // the frame as the picture leaves it, -1 where a field picture must not write: field row r
+  // is frame row 2r for a top field and 2r + 1 for a bottom field, in luma and in chroma
+  const int parity = cfg.structure == 2 ? 1 : 0;
+  const int row_scale = cfg.structure ? 2 : 1;
+  const int fls = 16 * w, fcs = 8 * w;
+  std::vector<int> frame_y(fls * 16 * frame_h, -1), frame_cb(fcs * 8 * frame_h, -1), frame_cr(fcs * 8 * frame_h, -1);
+  for (int r = 0; r < 16 * h; r++)
+    for (int x = 0; x < fls; x++) frame_y[(row_scale * r + parity) * fls + x] = golden.luma[r * golden.luma_stride() + x];
+  for (int r = 0; r < 8 * h; r++)
+    for (int x = 0; x < fcs; x++) {
+      frame_cb[(row_scale * r + parity) * fcs + x] = golden.cb[r * golden.chroma_stride() + x];
+      frame_cr[(row_scale * r + parity) * fcs + x] = golden.cr[r * golden.chroma_stride() + x];
+    }
+  auto matches = [&](uint64_t a, int exp) {
+    return exp < 0 ? (mem[a] == kFill && writes[a] == 0) : (mem[a] == exp && writes[a] == 1);
+  };
+
   // tiled buffer
   long tile_bad = 0, nv_bad = 0;
   if (tiled) {
-    for (int m = 0; m < n; m++) {
+    for (int m = 0; m < frame_n; m++) {
       const int mx = m % w, my = m / w;
       for (int k = 0; k < 16; k++) {
         const int r = cfg.interlaced ? (k < 8 ? 2 * k : 2 * (k - 8) + 1) : k;
         for (int c = 0; c < 16; c++) {
           const uint64_t a = cfg.target_luma + 256ull * m + 16 * k + c;
-          const int exp = golden.luma[(16 * my + r) * golden.luma_stride() + 16 * mx + c];
-          if (mem[a] != exp || writes[a] != 1) {
+          const int exp = frame_y[(16 * my + r) * fls + 16 * mx + c];
+          if (!matches(a, exp)) {
             if (tile_bad < 10)
               std::printf("ERROR: %s: tile luma mb %d row %d col %d got %d expected %d (writes %d)\n", cfg.name.c_str(),
                           m, r, c, mem[a], exp, writes[a]);
@@ -733,9 +752,9 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
         const int r = cfg.interlaced ? (k < 4 ? 2 * k : 2 * (k - 4) + 1) : k;
         for (int c = 0; c < 16; c++) {
           const uint64_t a = cfg.target_chroma + 128ull * m + 16 * k + c;
-          const std::vector<uint8_t>& plane = (c & 1) ? golden.cr : golden.cb;
-          const int exp = plane[(8 * my + r) * golden.chroma_stride() + 8 * mx + c / 2];
-          if (mem[a] != exp || writes[a] != 1) {
+          const std::vector<int>& plane = (c & 1) ? frame_cr : frame_cb;
+          const int exp = plane[(8 * my + r) * fcs + 8 * mx + c / 2];
+          if (!matches(a, exp)) {
             if (tile_bad < 10)
               std::printf("ERROR: %s: tile chroma mb %d row %d byte %d got %d expected %d (writes %d)\n",
                           cfg.name.c_str(), m, r, c, mem[a], exp, writes[a]);
@@ -749,8 +768,8 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
     for (int y = 0; y < crop_h; y++)
       for (int x = 0; x < crop_w; x++) {
         const uint64_t a = cfg.out_luma + uint64_t(y) * pitch + x;
-        const int exp = golden.luma[(cfg.crop_y + y) * golden.luma_stride() + cfg.crop_x + x];
-        if (mem[a] != exp || writes[a] != 1) {
+        const int exp = frame_y[(cfg.crop_y + y) * fls + cfg.crop_x + x];
+        if (!matches(a, exp)) {
           if (nv_bad < 10)
             std::printf("ERROR: %s: nv12 luma (%d,%d) got %d expected %d (writes %d)\n", cfg.name.c_str(), x, y,
                         mem[a], exp, writes[a]);
@@ -761,9 +780,9 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
       for (int x = 0; x < chroma_bytes; x++) {
         const uint64_t a = cfg.out_chroma + uint64_t(y) * pitch + x;
         const int cx = cfg.crop_x / 2 + x / 2, cy = cfg.crop_y / 2 + y;
-        const std::vector<uint8_t>& plane = (x & 1) ? golden.cr : golden.cb;
-        const int exp = plane[cy * golden.chroma_stride() + cx];
-        if (mem[a] != exp || writes[a] != 1) {
+        const std::vector<int>& plane = (x & 1) ? frame_cr : frame_cb;
+        const int exp = plane[cy * fcs + cx];
+        if (!matches(a, exp)) {
           if (nv_bad < 10)
             std::printf("ERROR: %s: nv12 chroma (%d,%d) got %d expected %d (writes %d)\n", cfg.name.c_str(), x, y,
                         mem[a], exp, writes[a]);
@@ -973,6 +992,132 @@ int main(int argc, char** argv) {
     cfgs.push_back(c);
   }
 
+  // field pictures, 48 wide and wider, at even and odd CROP_Y and with CROP_Y/2 odd. They draw
+  // from a generator of their own so the pictures and stalls of the cases above stay as they were.
+  const std::mt19937 frame_sequence = rng;
+  rng.seed(rng() ^ 0x6669656cu);
+  {
+    Config c;
+    c.name = "field_top_3x4";
+    c.w = 3;
+    c.h = 4;
+    c.structure = 1;
+    c.interlaced = true;
+    c.reference = true;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "field_bottom_3x4";
+    c.w = 3;
+    c.h = 4;
+    c.structure = 2;
+    c.interlaced = true;
+    c.reference = true;
+    c.inter = true;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "field_top_crop_9x6";
+    c.w = 9;
+    c.h = 6;
+    c.structure = 1;
+    c.interlaced = true;
+    c.nv12 = true;
+    c.reference = true;
+    c.inter = true;
+    c.crop_x = 6;
+    c.crop_y = 3;
+    c.crop_w = 130;
+    c.crop_h = 85;
+    c.pitch = 0xa0;
+    c.out_luma = 0x50ff0;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "field_bottom_crop_9x6";
+    c.w = 9;
+    c.h = 6;
+    c.structure = 2;
+    c.interlaced = true;
+    c.nv12 = true;
+    c.reference = true;
+    c.inter = true;
+    c.crop_x = 6;
+    c.crop_y = 3;
+    c.crop_w = 130;
+    c.crop_h = 85;
+    c.pitch = 0xa0;
+    c.out_chroma = 0x70ff0;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "field_top_nv12_12x4";
+    c.w = 12;
+    c.h = 4;
+    c.structure = 1;
+    c.interlaced = true;
+    c.nv12 = true;
+    c.crop_x = 20;
+    c.crop_y = 2;
+    c.crop_w = 160;
+    c.crop_h = 57;
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "field_bottom_nv12_12x4";
+    c.w = 12;
+    c.h = 4;
+    c.structure = 2;
+    c.interlaced = true;
+    c.nv12 = true;
+    c.crop_y = 6;
+    c.crop_h = 51;
+    cfgs.push_back(c);
+  }
+  for (int i = 0; i < 16; i++) {
+    Config c;
+    c.name = "field_random_" + std::to_string(i);
+    c.w = 3 + rnd(14);
+    c.h = 2 * (1 + rnd(4));
+    c.structure = 1 + (i & 1);
+    c.interlaced = true;
+    c.inter = chance(60);
+    c.mono = chance(10);
+    c.nv12 = chance(70);
+    c.reference = chance(50);
+    c.crop_x = 2 * rnd(8 * c.w);
+    c.crop_y = rnd(16 * c.h);
+    c.crop_w = 1 + rnd(16 * c.w - c.crop_x);
+    c.crop_h = 1 + rnd(16 * c.h - c.crop_y);
+    c.pitch = 16 * ((c.crop_w + 15) / 16 + rnd(3));
+    c.out_luma = 0x50000 + 16 * rnd(512);
+    c.out_chroma = 0x78000 + 16 * rnd(512);
+    c.cb_off = rnd(25) - 12;
+    c.cr_off = rnd(25) - 12;
+    c.stall = 10 + rnd(50);
+    cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "perf_field_ref_8x8";
+    c.w = 8;
+    c.h = 8;
+    c.structure = 1;
+    c.interlaced = true;
+    c.nv12 = true;
+    c.reference = true;
+    c.stall = 0;
+    c.max_latency = 20;
+    c.measure = true;
+    cfgs.push_back(c);
+  }
+  rng = frame_sequence;
+
   std::vector<std::string> perf;
   std::vector<dbf::LineTrace> trace;
   for (size_t i = 0; i < cfgs.size(); i++) {
@@ -982,7 +1127,10 @@ int main(int argc, char** argv) {
       trace.clear();
       dbf::line_trace = &trace;
     } else {
-      make_picture(cfgs[i], pic);
+      Config picture_cfg = cfgs[i];
+      if (picture_cfg.structure) picture_cfg.h /= 2;
+      make_picture(picture_cfg, pic);
+      pic.field = picture_cfg.structure != 0;
     }
     const long cycles = bench.run(cfgs[i], pic, golden);
     dbf::line_trace = nullptr;
@@ -990,7 +1138,7 @@ int main(int argc, char** argv) {
     if (cfgs[i].measure) {
       char line[160];
       std::snprintf(line, sizeof line, "performance %s: %.1f cycles per macroblock over the picture",
-                    cfgs[i].name.c_str(), double(cycles) / (cfgs[i].w * cfgs[i].h));
+                    cfgs[i].name.c_str(), double(cycles) / (cfgs[i].w * pic.height_mbs));
       perf.push_back(line);
     }
     if (i == 2) bench.eng_clear();
