@@ -3,21 +3,27 @@
 module hv_dbf_chk
   import hv_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       cmd_eng_clear,
-    input logic       dbf_nbr_flt_wr_valid,
-    input logic       nbr_dbf_flt_wr_ready,
-    input nbr_flt_t   dbf_nbr_flt_wr,
-    input logic       dbf_mif_wr_req_valid,
-    input logic       mif_dbf_wr_req_ready,
-    input mem_req_t   dbf_mif_wr_req,
-    input logic       dbf_mif_wr_data_valid,
-    input logic       mif_dbf_wr_data_ready,
-    input mem_wdata_t dbf_mif_wr_data,
-    input logic       dbf_cmd_pic_done,
-    input logic       patch_valid,
-    input logic       snap_ready
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    cmd_eng_clear,
+    input logic                    dbf_nbr_flt_wr_valid,
+    input logic                    nbr_dbf_flt_wr_ready,
+    input nbr_flt_t                dbf_nbr_flt_wr,
+    input logic                    dbf_mif_wr_req_valid,
+    input logic                    mif_dbf_wr_req_ready,
+    input mem_req_t                dbf_mif_wr_req,
+    input logic                    dbf_mif_wr_data_valid,
+    input logic                    mif_dbf_wr_data_ready,
+    input mem_wdata_t              dbf_mif_wr_data,
+    input logic                    dbf_cmd_pic_done,
+    input logic                    patch_valid,
+    input logic                    snap_ready,
+    // only the structure and the plane addresses are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pic_cfg_t                cmd_pic_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    tile_valid,
+    input logic       [ADDR_W-1:0] tile_addr
 );
 
   localparam int unsigned OWED_W = 12;
@@ -26,10 +32,23 @@ module hv_dbf_chk
   logic req_fire;
   logic data_fire;
   logic [8:0] req_end_beat;
+  logic field_pic;
+  // only the slot parity bit of each offset is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [7:0] luma_offset;
+  logic [6:0] chroma_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic tile_parity;
 
   assign req_fire = dbf_mif_wr_req_valid && mif_dbf_wr_req_ready;
   assign data_fire = dbf_mif_wr_data_valid && mif_dbf_wr_data_ready;
   assign req_end_beat = {1'b0, dbf_mif_wr_req.addr[11:4]} + {1'b0, dbf_mif_wr_req.len};
+
+  // parity of the tile row slot being written, the chroma plane lying above the luma plane
+  assign field_pic = (cmd_pic_cfg.structure == PIC_TOP) || (cmd_pic_cfg.structure == PIC_BOTTOM);
+  assign luma_offset = tile_addr[7:0] - cmd_pic_cfg.target.luma[7:0];
+  assign chroma_offset = tile_addr[6:0] - cmd_pic_cfg.target.chroma[6:0];
+  assign tile_parity = (tile_addr >= cmd_pic_cfg.target.chroma) ? chroma_offset[6] : luma_offset[7];
 
   // beats of accepted requests not yet sent
   always_ff @(posedge clk or negedge rst_n) begin
@@ -76,6 +95,12 @@ module hv_dbf_chk
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
       beats_owed != '0 |-> dbf_mif_wr_data_valid);
 
+  // a field picture writes only the row slots of its own parity
+  a_field_slots :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      tile_valid && field_pic && cmd_pic_cfg.interlaced |->
+      tile_parity == (cmd_pic_cfg.structure == PIC_BOTTOM));
+
   // pulses
   a_pic_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dbf_cmd_pic_done |=> !dbf_cmd_pic_done);
@@ -103,6 +128,9 @@ bind hv_dbf hv_dbf_chk u_hv_dbf_chk (
     .dbf_mif_wr_data      (dbf_mif_wr_data),
     .dbf_cmd_pic_done     (dbf_cmd_pic_done),
     .patch_valid          (patch_valid),
-    .snap_ready           (snap_ready)
+    .snap_ready           (snap_ready),
+    .cmd_pic_cfg          (cmd_pic_cfg),
+    .tile_valid           (tile_valid),
+    .tile_addr            (tile_addr)
 );
 /* verilator lint_on SYNCASYNCNET */
