@@ -909,6 +909,78 @@ intra 4x4, every block predicted from the top right, chroma plane  91
 bi-predicted 16x16 with all 24 blocks coded                        31
 ================================================================== ======
 
+Output writer
+-------------
+
+hv_dbf_wr takes each macroblock from the loop filter as 20 luma rows and
+12 chroma rows, which are the last four rows of the macroblock above and
+the macroblock's own rows. The four left columns are replaced once the
+left edge of the right neighbour has been filtered. Rows that the top
+edge of the macroblock below can still change are not written with their
+own macroblock, so every macroblock writes the final rows of the
+macroblock above (luma rows 12 to 15, chroma rows 4 to 7) and its own
+rows above them. The last macroblock row writes all its own rows.
+
+Each of the four parts (luma above, own luma, chroma above, own chroma)
+is sent to hv_dbf_out as one burst, or as two in the cases below, at one
+beat per cycle. With NV12 output every row also goes to the gather buffer
+of hv_dbf_nv12, which holds eight macroblock columns of 32 entries and
+writes the crop window row by row for groups of up to four columns.
+
+Field pictures
+~~~~~~~~~~~~~~
+
+A field picture (``structure`` ``PIC_TOP`` or ``PIC_BOTTOM``) has
+``height_mbs`` of the frame and is decoded as ``height_mbs/2`` macroblock
+rows. Field row ``i`` of macroblock (x, y) is frame row ``2(16y + i) + p``,
+where ``p`` is 0 for a top field and 1 for a bottom field, so rows 0 to 7
+belong to frame macroblock row ``2y`` and rows 8 to 15 to row ``2y + 1``.
+In the field-separated tile both land in the slots of parity ``p`` (luma
+slot ``8p + i mod 8``, chroma slot ``4p + i mod 4``), which are
+contiguous. A part of a field picture is therefore split where it
+crosses from one frame macroblock to the next, and each piece is one
+burst into the slots of its parity. The slots of the other parity are
+never written. The tile addresses advance by one macroblock per
+macroblock and by one more frame macroblock row at the end of each field
+row.
+
+Frame pictures of an interlaced stream, MBAFF frames included, keep the
+field-separated layout and write every part as two halves, the even rows
+and then the odd rows.
+
+====================== ============== ================ ================
+Part                   Progressive    Interlaced frame Field picture
+====================== ============== ================ ================
+luma above             4              2 + 2            4 (row ``2y - 1``)
+own luma               12             6 + 6            8 (row ``2y``) + 4 (row ``2y + 1``)
+own luma, last row     16             8 + 8            8 + 8
+chroma above           4              2 + 2            4 (row ``2y - 1``)
+own chroma             4              2 + 2            4 (row ``2y``)
+own chroma, last row   8              4 + 4            4 (row ``2y``) + 4 (row ``2y + 1``)
+====================== ============== ================ ================
+
+The table gives the beats of each burst, with the frame macroblock row
+that a field picture writes. Luma beats are 16 samples of one row and
+chroma beats 8 Cb/Cr pairs.
+
+hv_dbf_nv12 writes field row ``r`` of a field picture to frame row
+``2r + p`` of the NV12 image, and chroma row ``r`` to chroma row
+``2r + p``. The crop window is applied to these frame rows, so a luma row
+``Y`` of the window is written when ``CROP_Y + Y`` has the parity of the
+field and a chroma row ``Y`` when ``CROP_Y/2 + Y`` has it. The row address
+steps by twice the pitch. An odd ``CROP_Y``, which the descriptor check
+rejects, would be handled the same way.
+
+Write queue
+~~~~~~~~~~~
+
+hv_dbf_out merges the tile and NV12 beats into one write client. A
+request enters its queue with the last beat of its burst, so the whole
+burst is stored first. The data queue holds 28 beats and is kept in
+flops. The RAM form of ``hv_fifo`` can hold ``out_valid`` low for a cycle
+while a word is fetched, which would break ``wr_data_valid`` inside an
+accepted burst.
+
 Memory clients
 --------------
 
@@ -1170,7 +1242,7 @@ hv_itq   ``g_scale[0..1].u_scale``         28 x 32       896    flops
 hv_ipred ``u_res_ram``                     48 x 144      6,912  3 fakeregfile_64x64
 hv_dbf   ``u_filt.u_in.u_in_ram``          64 x 128      8,192  2 fakeregfile_64x64
 hv_dbf   ``u_nv12.u_gather_ram``           256 x 128     32,768 4 fakeregfile_128x64
-hv_dbf   ``u_out.u_data_fifo.g_ram.u_ram`` 32 x 145      4,640  4 fakeregfile_32x46
+hv_dbf   ``u_out.u_data_fifo``             28 x 145      4,060  flops
 hv_nbr   ``u_syn.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
 hv_nbr   ``u_unf.u_ra_ram``, ``u_wb_ram``  32 x 128      4,096  flops
 hv_nbr   ``u_flt.u_ra_ram``, ``u_wb_ram``  64 x 128      8,192  2 fakeregfile_64x64 each
