@@ -5,6 +5,8 @@ ipred/hv_ipred_pkg.sv
 itq/hv_itq_pkg.sv
 vld/hv_vld_pkg.sv
 bsf/hv_bsf_pkg.sv
+cabac/hv_cabac_tbl_pkg.sv
+cabac/hv_cabac_pkg.sv
 common/hv_fifo.sv
 common/hv_ram_1r1w.sv
 common/hv_ram_sp.sv
@@ -29,6 +31,14 @@ vld/hv_vld_res.sv
 vld/hv_vld_slice.sv
 vld/hv_vld_run_before.sv
 vld/hv_vld_total_zeros.sv
+vld/hv_vld_cabac.sv
+cabac/hv_cabac_bits.sv
+cabac/hv_cabac_ctx.sv
+cabac/hv_cabac_engine.sv
+cabac/hv_cabac_res.sv
+cabac/hv_cabac_rec.sv
+cabac/hv_cabac_mb.sv
+cabac/hv_cabac.sv
 itq/hv_itq.sv
 itq/hv_itq_dcs.sv
 itq/hv_itq_deq.sv

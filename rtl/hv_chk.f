@@ -1,6 +1,7 @@
 chk/hv_apb_chk.sv
 chk/hv_axi_chk.sv
 chk/hv_bsf_chk.sv
+chk/hv_cabac_chk.sv
 chk/hv_cmd_chk.sv
 chk/hv_dbf_chk.sv
 chk/hv_fifo_chk.sv

@@ -47,6 +47,17 @@ module hv_vld
 
   localparam int unsigned BLK_W = 16 * COEF_W;
 
+  // entropy coding of the picture
+  logic cabac_pic;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cabac_pic <= 1'b0;
+    end else if (cmd_pic_start) begin
+      cabac_pic <= cmd_pic_cfg.cabac;
+    end
+  end
+
   // residual decoder
   logic job_valid;
   res_job_t job;
@@ -59,6 +70,8 @@ module hv_vld
   logic res_consume_valid;
   logic [5:0] res_consume_bits;
   logic parse_abort;
+  logic cavlc_error;
+  logic cabac_error;
   logic op_valid;
   place_op_t op;
   logic [15:0][COEF_W-1:0] levels;
@@ -94,6 +107,9 @@ module hv_vld
   logic mb_corner_avail;
   logic ctx_mode_write;
   logic [1:0] ctx_mode_group;
+  logic ctx_mode_8x8;
+  logic [3:0] ctx_mode_flag;
+  logic [3:0][2:0] ctx_mode_rem;
   logic ctx_mb_finish;
   mb_kind_e ctx_mb_kind;
   logic [15:0][3:0] cur_modes;
@@ -124,9 +140,9 @@ module hv_vld
       .tc_value       (tc),
       .mode_write     (ctx_mode_write),
       .mode_group     (ctx_mode_group),
-      .mode_8x8       (mode_8x8),
-      .mode_flag      (mode_flag),
-      .mode_rem       (mode_rem),
+      .mode_8x8       (ctx_mode_8x8),
+      .mode_flag      (ctx_mode_flag),
+      .mode_rem       (ctx_mode_rem),
       .mb_finish      (ctx_mb_finish),
       .mb_kind        (ctx_mb_kind),
       .job_slot       (job_slot),
@@ -145,7 +161,10 @@ module hv_vld
   logic [1:0] pcm_plane;
   logic [5:0] pcm_index;
   logic bank;
+  logic bank_free;
   logic bank_clear;
+  logic cabac_blk_valid;
+  coef_blk_t cabac_blk;
   logic [1:0][NUM_COEF_BLKS-1:0] coef_sent;
   logic coef_idle;
   logic rd_en;
@@ -166,6 +185,9 @@ module hv_vld
       .pcm_plane     (pcm_plane),
       .pcm_index     (pcm_index),
       .pcm_bank      (bank),
+      .blk_valid     (cabac_blk_valid),
+      .blk           (cabac_blk),
+      .blk_bank      (bank),
       .bank_clear    (bank_clear),
       .bank_clear_sel(bank),
       .coef_sent     (coef_sent),
@@ -207,21 +229,32 @@ module hv_vld
   );
 
   // slices, concealment and the picture position
+  logic slice_start_valid;
   logic parse_go;
+  logic start_ok;
   logic [QP_W-1:0] slice_qp;
   slice_type_e slice_type;
+  logic [1:0] cabac_init_idc;
   logic [1:0][4:0] num_ref_minus1;
   logic [MB_ADDR_W-1:0] mbs_left;
   logic up_held;
   logic data_end;
+  logic cabac_slice_end;
+  logic cabac_unclean;
   logic last_mb;
   logic mb_begin;
   logic mb_complete;
+  logic cavlc_begin;
+  logic cavlc_complete;
+  logic cabac_begin;
+  logic cabac_complete;
   logic finish_done;
   logic concealing;
   logic conceal_begin;
   logic conceal_up_ready;
   logic mb_up_ready;
+  logic cabac_up_ready;
+  logic ctx_prev_ok;
   logic [MB_X_W-1:0] rec_mb_x;
   logic [MB_Y_W-1:0] rec_mb_y;
   logic [SLOT_W-1:0] rec_slot;
@@ -239,15 +272,16 @@ module hv_vld
       .cmd_vld_slice_valid    (cmd_vld_slice_valid),
       .vld_cmd_slice_ready    (vld_cmd_slice_ready),
       .cmd_vld_slice          (cmd_vld_slice),
-      .inter_enable           (cfg_vld_inter_enable),
+      .inter_enable           (cfg_vld_inter_enable && !cabac_pic),
       .vld_cmd_slot_free_valid(vld_cmd_slot_free_valid),
       .vld_cmd_slot_free      (vld_cmd_slot_free),
       .vld_cmd_result_valid   (vld_cmd_result_valid),
       .vld_cmd_result         (vld_cmd_result),
-      .vld_bsf_start_valid    (vld_bsf_start_valid),
-      .bsf_vld_start_ready    (bsf_vld_start_ready),
+      .vld_bsf_start_valid    (slice_start_valid),
+      .bsf_vld_start_ready    (bsf_vld_start_ready && start_ok),
       .vld_bsf_start          (vld_bsf_start),
-      .view_trailing          (data_end),
+      .view_trailing          (cabac_pic ? cabac_slice_end : data_end),
+      .data_error             (cabac_unclean),
       .push_valid             (push_valid),
       .push_ready             (push_ready),
       .vld_nbr_syn_wr_valid   (vld_nbr_syn_wr_valid),
@@ -259,6 +293,7 @@ module hv_vld
       .parse_go               (parse_go),
       .slice_qp               (slice_qp),
       .slice_type             (slice_type),
+      .cabac_init_idc         (cabac_init_idc),
       .num_ref_minus1         (num_ref_minus1),
       .mbs_left               (mbs_left),
       .up_held                (up_held),
@@ -271,6 +306,7 @@ module hv_vld
       .ctx_above_ok           (ctx_above_ok),
       .ctx_left_ok            (ctx_left_ok),
       .ctx_corner_ok          (ctx_corner_ok),
+      .ctx_prev_ok            (ctx_prev_ok),
       .rec_mb_x               (rec_mb_x),
       .rec_mb_y               (rec_mb_y),
       .rec_slot               (rec_slot),
@@ -283,14 +319,18 @@ module hv_vld
       .vld_cmd_idle           (vld_cmd_idle)
   );
 
-  // macroblock layer
-  mb_kind_e kind;
-  logic transform_8x8;
-  logic [1:0] i16_mode;
-  logic [1:0] chroma_mode;
-  logic [3:0] cbp_luma;
-  logic [1:0] cbp_chroma;
-  logic [QP_W-1:0] qp;
+  // CAVLC macroblock layer
+  logic cavlc_consume_valid;
+  logic [5:0] cavlc_consume_bits;
+  logic cavlc_mode_write;
+  logic [1:0] cavlc_mode_group;
+  mb_kind_e cavlc_kind;
+  logic cavlc_transform_8x8;
+  logic [1:0] cavlc_i16_mode;
+  logic [1:0] cavlc_chroma_mode;
+  logic [3:0] cavlc_cbp_luma;
+  logic [1:0] cavlc_cbp_chroma;
+  logic [QP_W-1:0] cavlc_qp;
   mb_inter_syn_t inter_syn;
 
   hv_vld_mb u_mb (
@@ -301,11 +341,11 @@ module hv_vld
       .cmd_eng_clear        (cmd_eng_clear),
       .bsf_vld_view_valid   (bsf_vld_view_valid),
       .bsf_vld_view         (bsf_vld_view),
-      .vld_bsf_consume_valid(vld_bsf_consume_valid),
-      .vld_bsf_consume_bits (vld_bsf_consume_bits),
+      .vld_bsf_consume_valid(cavlc_consume_valid),
+      .vld_bsf_consume_bits (cavlc_consume_bits),
       .nbr_vld_syn_up_valid (nbr_vld_syn_up_valid),
       .mb_up_ready          (mb_up_ready),
-      .parse_go             (parse_go),
+      .parse_go             (parse_go && !cabac_pic),
       .slice_qp             (slice_qp),
       .slice_type           (slice_type),
       .num_ref_minus1       (num_ref_minus1),
@@ -319,9 +359,9 @@ module hv_vld
       .concealing           (concealing),
       .push_valid           (push_valid),
       .push_ready           (push_ready),
-      .mb_begin             (mb_begin),
-      .mb_complete          (mb_complete),
-      .mb_error             (parse_abort),
+      .mb_begin             (cavlc_begin),
+      .mb_complete          (cavlc_complete),
+      .mb_error             (cavlc_error),
       .data_end             (data_end),
       .job_valid            (job_valid),
       .job                  (job),
@@ -334,8 +374,8 @@ module hv_vld
       .mb_left_avail        (mb_left_avail),
       .mb_above_avail       (mb_above_avail),
       .mb_corner_avail      (mb_corner_avail),
-      .ctx_mode_write       (ctx_mode_write),
-      .ctx_mode_group       (ctx_mode_group),
+      .ctx_mode_write       (cavlc_mode_write),
+      .ctx_mode_group       (cavlc_mode_group),
       .mode_8x8             (mode_8x8),
       .mode_flag            (mode_flag),
       .mode_rem             (mode_rem),
@@ -344,21 +384,129 @@ module hv_vld
       .pcm_plane            (pcm_plane),
       .pcm_index            (pcm_index),
       .bank                 (bank),
+      .bank_free            (bank_free),
       .bank_clear           (bank_clear),
       .coef_idle            (coef_idle),
       .bank_release         (bank_release),
-      .kind                 (kind),
-      .transform_8x8        (transform_8x8),
-      .i16_mode             (i16_mode),
-      .chroma_mode          (chroma_mode),
-      .cbp_luma             (cbp_luma),
-      .cbp_chroma           (cbp_chroma),
-      .qp                   (qp),
+      .kind                 (cavlc_kind),
+      .transform_8x8        (cavlc_transform_8x8),
+      .i16_mode             (cavlc_i16_mode),
+      .chroma_mode          (cavlc_chroma_mode),
+      .cbp_luma             (cavlc_cbp_luma),
+      .cbp_chroma           (cavlc_cbp_chroma),
+      .qp                   (cavlc_qp),
       .inter_syn            (inter_syn)
   );
 
+  // CABAC macroblock layer
+  logic cabac_consume_valid;
+  logic [5:0] cabac_consume_bits;
+  logic cabac_mode_write;
+  logic [1:0] cabac_mode_group;
+  logic cabac_mode_8x8;
+  logic [3:0] cabac_mode_flag;
+  logic [3:0][2:0] cabac_mode_rem;
+  mb_kind_e cabac_kind;
+  logic cabac_transform_8x8;
+  logic [1:0] cabac_i16_mode;
+  logic [1:0] cabac_chroma_mode;
+  logic [3:0] cabac_cbp_luma;
+  logic [1:0] cabac_cbp_chroma;
+  logic [QP_W-1:0] cabac_qp;
+  logic [NUM_COEF_BLKS-1:0] cabac_sent;
+  logic [NUM_COEF_BLKS-1:0] cabac_cbf;
+  nbr_cabac_t cabac_nbr;
+
+  hv_vld_cabac u_cabac (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cmd_pic_start          (cmd_pic_start),
+      .cmd_pic_cfg            (cmd_pic_cfg),
+      .cmd_eng_clear          (cmd_eng_clear),
+      .cabac_pic              (cabac_pic),
+      .parse_go               (parse_go),
+      .start_ok               (start_ok),
+      .slice_type             (slice_type),
+      .cabac_init_idc         (cabac_init_idc),
+      .slice_qp               (slice_qp),
+      .bsf_vld_view_valid     (bsf_vld_view_valid),
+      .bsf_vld_view           (bsf_vld_view),
+      .cabac_bsf_consume_valid(cabac_consume_valid),
+      .cabac_bsf_consume_bits (cabac_consume_bits),
+      .nbr_vld_syn_up_valid   (nbr_vld_syn_up_valid),
+      .up_above               (nbr_vld_syn_up.above),
+      .mb_up_ready            (cabac_up_ready),
+      .up_held                (up_held),
+      .ctx_above_ok           (ctx_above_ok),
+      .ctx_left_ok            (ctx_left_ok),
+      .ctx_prev_ok            (ctx_prev_ok),
+      .bank_free              (bank_free),
+      .last_mb                (last_mb),
+      .finish_done            (finish_done),
+      .mb_begin               (cabac_begin),
+      .mb_complete            (cabac_complete),
+      .mb_error               (cabac_error),
+      .slice_end              (cabac_slice_end),
+      .slice_unclean          (cabac_unclean),
+      .mode_bad               (mode_bad),
+      .mb_left_avail          (mb_left_avail),
+      .mb_above_avail         (mb_above_avail),
+      .mb_corner_avail        (mb_corner_avail),
+      .mode_write             (cabac_mode_write),
+      .mode_group             (cabac_mode_group),
+      .mode_8x8               (cabac_mode_8x8),
+      .mode_flag              (cabac_mode_flag),
+      .mode_rem               (cabac_mode_rem),
+      .blk_valid              (cabac_blk_valid),
+      .blk                    (cabac_blk),
+      .kind                   (cabac_kind),
+      .transform_8x8          (cabac_transform_8x8),
+      .i16_mode               (cabac_i16_mode),
+      .chroma_mode            (cabac_chroma_mode),
+      .cbp_luma               (cabac_cbp_luma),
+      .cbp_chroma             (cabac_cbp_chroma),
+      .qp                     (cabac_qp),
+      .coef_sent              (cabac_sent),
+      .cbf                    (cabac_cbf),
+      .nbr                    (cabac_nbr)
+  );
+
+  // the idle decoder consumes nothing, so the two consumes are merged without a select to keep
+  // the CAVLC window loop as short as it was
+  assign vld_bsf_consume_valid = cavlc_consume_valid || cabac_consume_valid;
+  assign vld_bsf_consume_bits = cavlc_consume_bits | cabac_consume_bits;
+  assign vld_bsf_start_valid = slice_start_valid && start_ok;
+
+  // one of the two macroblock layers drives the stage
+  mb_kind_e kind;
+  logic transform_8x8;
+  logic [1:0] i16_mode;
+  logic [1:0] chroma_mode;
+  logic [3:0] cbp_luma;
+  logic [1:0] cbp_chroma;
+  logic [QP_W-1:0] qp;
+  logic [1:0][NUM_COEF_BLKS-1:0] rec_sent;
+
+  assign kind = cabac_pic ? cabac_kind : cavlc_kind;
+  assign transform_8x8 = cabac_pic ? cabac_transform_8x8 : cavlc_transform_8x8;
+  assign i16_mode = cabac_pic ? cabac_i16_mode : cavlc_i16_mode;
+  assign chroma_mode = cabac_pic ? cabac_chroma_mode : cavlc_chroma_mode;
+  assign cbp_luma = cabac_pic ? cabac_cbp_luma : cavlc_cbp_luma;
+  assign cbp_chroma = cabac_pic ? cabac_cbp_chroma : cavlc_cbp_chroma;
+  assign qp = cabac_pic ? cabac_qp : cavlc_qp;
+  assign rec_sent = cabac_pic ? {2{cabac_sent}} : coef_sent;
+
+  assign mb_begin = cavlc_begin || cabac_begin;
+  assign mb_complete = cavlc_complete || cabac_complete;
+  assign parse_abort = cavlc_error || cabac_error;
+  assign ctx_mode_write = cavlc_mode_write || cabac_mode_write;
+  assign ctx_mode_group = cabac_pic ? cabac_mode_group : cavlc_mode_group;
+  assign ctx_mode_8x8 = cabac_pic ? cabac_mode_8x8 : mode_8x8;
+  assign ctx_mode_flag = cabac_pic ? cabac_mode_flag : mode_flag;
+  assign ctx_mode_rem = cabac_pic ? cabac_mode_rem : mode_rem;
+
   // upper-row bundles are taken by a macroblock start or by concealment
-  assign vld_nbr_syn_up_ready = mb_up_ready || conceal_up_ready;
+  assign vld_nbr_syn_up_ready = mb_up_ready || cabac_up_ready || conceal_up_ready;
   assign ctx_mb_begin = mb_begin || conceal_begin;
   assign ctx_mb_finish = finish_done;
   assign ctx_mb_kind = concealing ? MB_CONCEAL : kind;
@@ -388,8 +536,11 @@ module hv_vld
       .luma_dc_coded  (luma_dc_coded),
       .chroma_dc_coded(chroma_dc_coded),
       .bank           (bank),
-      .coef_sent      (coef_sent),
+      .coef_sent      (rec_sent),
       .inter_syn      (inter_syn),
+      .cabac          (cabac_pic),
+      .cabac_cbf      (cabac_cbf),
+      .cabac_nbr      (cabac_nbr),
       .push_entry     (push_entry),
       .nbr_entry      (vld_nbr_syn_wr)
   );

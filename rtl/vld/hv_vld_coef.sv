@@ -22,6 +22,10 @@ module hv_vld_coef
     input logic [ 5:0] pcm_index,
     input logic        pcm_bank,
 
+    input logic      blk_valid,
+    input coef_blk_t blk,
+    input logic      blk_bank,
+
     input  logic                          bank_clear,
     input  logic                          bank_clear_sel,
     output logic [1:0][NUM_COEF_BLKS-1:0] coef_sent,
@@ -311,6 +315,13 @@ module hv_vld_coef
         ram_write_addr[ram] = {write_bank, write_blk[quad][4:2]};
         ram_write_data[ram] = collect[16*quad+:16];
       end
+    end
+
+    // whole blocks of the CABAC decoder, never at the same time as the collection
+    if (blk_valid) begin
+      ram_write[blk.blk[1:0]] = 1'b1;
+      ram_write_addr[blk.blk[1:0]] = {blk_bank, blk.blk[4:2]};
+      ram_write_data[blk.blk[1:0]] = blk.coef;
     end
   end
 

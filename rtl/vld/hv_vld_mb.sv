@@ -58,6 +58,7 @@ module hv_vld_mb
     output logic [ 1:0] pcm_plane,
     output logic [ 5:0] pcm_index,
     output logic        bank,
+    output logic        bank_free,
     output logic        bank_clear,
     input  logic        coef_idle,
     input  logic [ 1:0] bank_release,
@@ -435,6 +436,8 @@ module hv_vld_mb
   assign pcm_index = pcm_count;
   assign pcm_plane = pcm_plane_q;
 
+
+  assign bank_free = !bank_busy[bank];
 
   // a bank is busy from the hand-over until the output stage has read it
   always_ff @(posedge clk or negedge rst_n) begin

@@ -29,6 +29,10 @@ module hv_vld_rec
 
     input mb_inter_syn_t inter_syn,
 
+    input logic                     cabac,
+    input logic [NUM_COEF_BLKS-1:0] cabac_cbf,
+    input nbr_cabac_t               cabac_nbr,
+
     output out_entry_t push_entry,
     output nbr_syn_t   nbr_entry
 );
@@ -36,6 +40,11 @@ module hv_vld_rec
   localparam logic [3:0] MODE_DC = 4'd2;
 
   logic [15:0] luma_nz;
+  logic [15:0] luma_coded;
+  logic luma_dc_nz;
+  logic [1:0] chroma_dc_nz;
+  logic [3:0] cb_ac_nz;
+  logic [3:0] cr_ac_nz;
   mb_info_t info;
   nbr_syn_t nbr_rec;
   mb_inter_syn_t inter;
@@ -48,15 +57,27 @@ module hv_vld_rec
     end
   end
 
+  // coded blocks from the CAVLC totals or the CABAC coded_block_flag
+  always_comb begin
+    for (int blk = 0; blk < 16; blk++) begin
+      luma_coded[blk] = cabac ? cabac_cbf[blk] : (cur_luma_tc[blk] != '0);
+    end
+    luma_dc_nz = cabac ? cabac_cbf[BLK_LUMA_DC] : luma_dc_coded;
+    chroma_dc_nz = cabac ? {cabac_cbf[BLK_CR_DC], cabac_cbf[BLK_CB_DC]} : chroma_dc_coded;
+    for (int blk = 0; blk < 4; blk++) begin
+      cb_ac_nz[blk] = cabac ? cabac_cbf[BLK_CB_AC+blk] : (cur_cb_tc[blk] != '0);
+      cr_ac_nz[blk] = cabac ? cabac_cbf[BLK_CR_AC+blk] : (cur_cr_tc[blk] != '0);
+    end
+  end
+
   always_comb begin
     for (int blk = 0; blk < 16; blk++) begin
       if (kind == MB_IPCM) begin
         luma_nz[blk] = 1'b1;
       end else if (transform_8x8) begin
-        luma_nz[blk] = (cur_luma_tc[4*(blk/4)] != '0) || (cur_luma_tc[4*(blk/4)+1] != '0)
-            || (cur_luma_tc[4*(blk/4)+2] != '0) || (cur_luma_tc[4*(blk/4)+3] != '0);
+        luma_nz[blk] = |luma_coded[4*(blk/4)+:4];
       end else begin
-        luma_nz[blk] = (cur_luma_tc[blk] != '0) || ((kind == MB_I16X16) && luma_dc_coded);
+        luma_nz[blk] = luma_coded[blk] || ((kind == MB_I16X16) && luma_dc_nz);
       end
     end
   end
@@ -84,12 +105,10 @@ module hv_vld_rec
       info.cbp = (kind == MB_IPCM) ? '0 : {cbp_chroma, cbp_luma};
       info.qp_y = qp;
       info.luma_nz = luma_nz;
-      info.luma_dc_nz = (kind == MB_I16X16) && luma_dc_coded;
-      info.chroma_dc_nz = (kind == MB_IPCM) ? 2'b11 : chroma_dc_coded;
-      for (int blk = 0; blk < 4; blk++) begin
-        info.cb_ac_nz[blk] = (kind == MB_IPCM) || (cur_cb_tc[blk] != '0);
-        info.cr_ac_nz[blk] = (kind == MB_IPCM) || (cur_cr_tc[blk] != '0);
-      end
+      info.luma_dc_nz = (kind == MB_I16X16) && luma_dc_nz;
+      info.chroma_dc_nz = (kind == MB_IPCM) ? 2'b11 : chroma_dc_nz;
+      info.cb_ac_nz = (kind == MB_IPCM) ? 4'hf : cb_ac_nz;
+      info.cr_ac_nz = (kind == MB_IPCM) ? 4'hf : cr_ac_nz;
     end
   end
 
@@ -102,6 +121,7 @@ module hv_vld_rec
       nbr_rec.intra_modes = {4{MODE_DC}};
     end else begin
       nbr_rec.kind = kind;
+      nbr_rec.cabac.own = cabac_nbr;
       nbr_rec.transform_8x8 = transform_8x8;
       nbr_rec.cbp = info.cbp;
       nbr_rec.chroma_mode = chroma_mode;

@@ -21,6 +21,7 @@ module hv_vld_slice
     input  logic       bsf_vld_start_ready,
     output bsf_start_t vld_bsf_start,
     input  logic       view_trailing,
+    input  logic       data_error,
 
     output logic     push_valid,
     input  logic     push_ready,
@@ -34,6 +35,7 @@ module hv_vld_slice
     output logic                             parse_go,
     output logic        [     QP_W-1:0]      slice_qp,
     output slice_type_e                      slice_type,
+    output logic        [               1:0] cabac_init_idc,
     output logic        [          1:0][4:0] num_ref_minus1,
     output logic        [MB_ADDR_W-1:0]      mbs_left,
     output logic                             up_held,
@@ -47,6 +49,7 @@ module hv_vld_slice
     output logic ctx_above_ok,
     output logic ctx_left_ok,
     output logic ctx_corner_ok,
+    output logic ctx_prev_ok,
 
     output logic          [     MB_X_W-1:0] rec_mb_x,
     output logic          [     MB_Y_W-1:0] rec_mb_y,
@@ -110,6 +113,7 @@ module hv_vld_slice
       || !first_valid;
   assign slice_qp = slice.cfg.slice_qp;
   assign slice_type = slice.cfg.slice_type;
+  assign cabac_init_idc = slice.cfg.cabac_init_idc;
   assign num_ref_minus1 = {slice.cfg.num_ref_l1_minus1, slice.cfg.num_ref_l0_minus1};
   assign mbs_left = cmd_pic_cfg.pic_mbs - cur_mb;
 
@@ -142,6 +146,7 @@ module hv_vld_slice
   assign ctx_left_ok = !concealing && (mb_x != '0) && (cur_mb > slice_first_mb) && left_decoded;
   assign ctx_corner_ok = !concealing && (mb_x != '0)
       && ({1'b0, cur_mb} > {1'b0, slice_first_mb} + (MB_ADDR_W + 1)'(cmd_pic_cfg.width_mbs));
+  assign ctx_prev_ok = !concealing && (cur_mb > slice_first_mb) && left_decoded;
 
   // bitstream start and commands
   assign vld_bsf_start_valid = (state == ST_SLICE_START);
@@ -223,6 +228,9 @@ module hv_vld_slice
     end else begin
       if (pic_done) begin
         done_seen <= 1'b1;
+      end
+      if (data_error) begin
+        parse_error <= 1'b1;
       end
 
       // handshakes of a finished macroblock

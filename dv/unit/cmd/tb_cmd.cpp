@@ -1356,7 +1356,7 @@ void test_desc_errors(Bench& b) {
        [](Pic& p) { p.desc[HV_D_OUT_PITCH] = 3; p.desc[HV_D_OUT_LUMA_LO] |= 1; }},
       {"field", si, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_STRUCTURE(HV_STRUCT_BOTTOM); }},
       {"mbaff", si, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_STRUCTURE(HV_STRUCT_MBAFF); }},
-      {"cabac", sn, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_CABAC; }},
+      {"cabac", sn, HV_CODE_OK, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_CABAC; }},
       {"422", sn, HV_CODE_UNSUPPORTED,
        [](Pic& p) { p.desc[HV_D_CTRL] = (p.desc[HV_D_CTRL] & ~(3u << 8)) | HV_D_CTRL_CHROMA(HV_CHROMA_422); }},
       {"444", sn, HV_CODE_UNSUPPORTED,

@@ -1,0 +1,283 @@
+module hv_vld_cabac
+  import hv_pkg::*;
+  import hv_cabac_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input logic     cmd_pic_start,
+    input pic_cfg_t cmd_pic_cfg,
+    input logic     cmd_eng_clear,
+    input logic     cabac_pic,
+
+    input  logic                   parse_go,
+    output logic                   start_ok,
+    input  slice_type_e            slice_type,
+    input  logic        [     1:0] cabac_init_idc,
+    input  logic        [QP_W-1:0] slice_qp,
+
+    input  logic            bsf_vld_view_valid,
+    input  bsf_view_t       bsf_vld_view,
+    output logic            cabac_bsf_consume_valid,
+    output logic      [5:0] cabac_bsf_consume_bits,
+
+    input  logic     nbr_vld_syn_up_valid,
+    input  nbr_syn_t up_above,
+    output logic     mb_up_ready,
+    input  logic     up_held,
+    input  logic     ctx_above_ok,
+    input  logic     ctx_left_ok,
+    input  logic     ctx_prev_ok,
+    input  logic     bank_free,
+    input  logic     last_mb,
+    input  logic     finish_done,
+    output logic     mb_begin,
+    output logic     mb_complete,
+    output logic     mb_error,
+    output logic     slice_end,
+    output logic     slice_unclean,
+
+    input  logic            mode_bad,
+    input  logic            mb_left_avail,
+    input  logic            mb_above_avail,
+    input  logic            mb_corner_avail,
+    output logic            mode_write,
+    output logic [1:0]      mode_group,
+    output logic            mode_8x8,
+    output logic [3:0]      mode_flag,
+    output logic [3:0][2:0] mode_rem,
+
+    output logic      blk_valid,
+    output coef_blk_t blk,
+
+    output mb_kind_e                       kind,
+    output logic                           transform_8x8,
+    output logic       [              1:0] i16_mode,
+    output logic       [              1:0] chroma_mode,
+    output logic       [              3:0] cbp_luma,
+    output logic       [              1:0] cbp_chroma,
+    output logic       [         QP_W-1:0] qp,
+    output logic       [NUM_COEF_BLKS-1:0] coef_sent,
+    output logic       [NUM_COEF_BLKS-1:0] cbf,
+    output nbr_cabac_t                     nbr
+);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_MB_START,
+    ST_FAIL,
+    ST_MB,
+    ST_MODES,
+    ST_MB_END
+  } state_e;
+
+  state_e state;
+  logic mono;
+  assign mono = (cmd_pic_cfg.chroma == CHROMA_MONO);
+
+  // slice decoder
+  logic slice_abort;
+  logic slice_ready;
+  logic slice_done;
+  logic slice_clean;
+  logic slice_error;
+  logic cabac_idle;
+  logic view_valid;
+  logic consume_valid;
+  logic [5:0] consume_bits;
+  logic mb_valid;
+  logic mb_ready;
+  cabac_nbr_t mb_nbr;
+  logic rec_valid;
+  logic rec_ready;
+  cabac_mb_t rec;
+  cabac_slice_t slice;
+
+  assign slice = '{
+          slice_type: slice_type,
+          cabac_init_idc: cabac_init_idc,
+          slice_qp: slice_qp,
+          transform_8x8_mode: cmd_pic_cfg.transform_8x8_mode,
+          mono: mono,
+          field: (cmd_pic_cfg.structure != PIC_FRAME)
+      };
+
+  // the bit buffer refills whenever it sees a view, so it only sees one in CABAC pictures
+  assign view_valid = bsf_vld_view_valid && cabac_pic;
+  assign cabac_bsf_consume_valid = consume_valid && cabac_pic;
+  assign cabac_bsf_consume_bits = (consume_valid && cabac_pic) ? consume_bits : '0;
+
+  assign mb_nbr = '{
+          above_ok: ctx_above_ok,
+          left_ok: ctx_left_ok,
+          prev_ok: ctx_prev_ok,
+          above: up_above
+      };
+
+  hv_cabac u_cabac (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cmd_eng_clear          (cmd_eng_clear),
+      .cabac_idle             (cabac_idle),
+      .slice_abort            (slice_abort),
+      .slice_valid            (parse_go && cabac_pic),
+      .slice_ready            (slice_ready),
+      .slice                  (slice),
+      .slice_done             (slice_done),
+      .slice_clean            (slice_clean),
+      .slice_error            (slice_error),
+      .bsf_cabac_view_valid   (view_valid),
+      .bsf_cabac_view         (bsf_vld_view),
+      .cabac_bsf_consume_valid(consume_valid),
+      .cabac_bsf_consume_bits (consume_bits),
+      .mb_valid               (mb_valid),
+      .mb_ready               (mb_ready),
+      .mb_nbr                 (mb_nbr),
+      .cabac_coef_valid       (blk_valid),
+      .coef_cabac_ready       (state == ST_MB),
+      .cabac_coef             (blk),
+      .cabac_mb_valid         (rec_valid),
+      .mb_cabac_ready         (rec_ready),
+      .cabac_mb               (rec)
+  );
+
+  // the bitstream restarts only once the previous slice has checked the end of its data
+  assign start_ok = !cabac_pic || slice_ready;
+
+  // Intra16x16 and chroma modes that need a missing neighbour
+  function automatic logic planar_missing(input logic [1:0] mode, input logic [1:0] vertical,
+                                          input logic [1:0] horizontal);
+    if (mode == vertical) begin
+      return !mb_above_avail;
+    end else if (mode == horizontal) begin
+      return !mb_left_avail;
+    end else if (mode == 2'd3) begin
+      return !(mb_above_avail && mb_left_avail && mb_corner_avail);
+    end
+    return 1'b0;
+  endfunction
+
+  // prediction mode groups of the record, one per cycle
+  logic [1:0] group;
+  logic [1:0] last_group;
+  logic nxn;
+  logic modes_done;
+  logic planar_bad;
+  logic record_bad;
+
+  assign nxn = (rec.kind == MB_I4X4) || (rec.kind == MB_I8X8);
+  assign last_group = rec.transform_8x8 ? 2'd0 : 2'd3;
+  assign modes_done = !nxn || (group == last_group);
+  assign planar_bad = ((rec.kind == MB_I16X16) && planar_missing(rec.i16_mode, 2'd0, 2'd1))
+      || (!mono && (rec.kind inside {MB_I4X4, MB_I8X8, MB_I16X16})
+          && planar_missing(rec.chroma_mode, 2'd2, 2'd1));
+  assign record_bad = (state == ST_MODES) && ((mode_write && mode_bad) || planar_bad);
+
+  assign mode_write = (state == ST_MODES) && nxn;
+  assign mode_group = group;
+  assign mode_8x8 = rec.transform_8x8;
+  assign mode_flag = rec.prev_flag[4*group+:4];
+  assign mode_rem = rec.rem_mode[4*group+:4];
+
+  // macroblock hand-over
+  logic done_seen;
+  logic clean_seen;
+
+  assign mb_valid = (state == ST_MB_START) && bank_free && (nbr_vld_syn_up_valid || up_held);
+  assign mb_begin = mb_valid && mb_ready;
+  assign mb_up_ready = (mb_begin || ((state == ST_FAIL) && nbr_vld_syn_up_valid)) && !up_held;
+  assign rec_ready = (state == ST_MODES) && modes_done && !record_bad && !slice_error;
+
+  // a slice error reported after the record was taken still belongs to its macroblock
+  assign mb_error = ((state == ST_FAIL) && (nbr_vld_syn_up_valid || up_held))
+      || ((state inside {ST_MB, ST_MODES, ST_MB_END}) && slice_error) || (record_bad && !slice_error);
+  assign mb_complete = (state == ST_MB_END) && !slice_error && (!slice_end || done_seen);
+  assign slice_unclean = mb_complete && finish_done && slice_end && !clean_seen;
+  assign slice_abort = cmd_pic_start || mb_error || (mb_complete && finish_done && last_mb);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      group <= '0;
+      done_seen <= 1'b0;
+      clean_seen <= 1'b0;
+    end else if (cmd_eng_clear || cmd_pic_start || mb_error) begin
+      state <= ST_IDLE;
+      done_seen <= 1'b0;
+    end else begin
+      if (slice_done) begin
+        done_seen  <= 1'b1;
+        clean_seen <= slice_clean;
+      end
+      unique case (state)
+        ST_IDLE: begin
+          if (parse_go && cabac_pic) begin
+            done_seen <= 1'b0;
+            state <= ST_MB_START;
+          end
+        end
+        ST_MB_START: begin
+          if (slice_error) begin
+            state <= ST_FAIL;
+          end else if (mb_begin) begin
+            state <= ST_MB;
+          end
+        end
+        ST_MB: begin
+          if (rec_valid) begin
+            group <= '0;
+            state <= ST_MODES;
+          end
+        end
+        ST_MODES: begin
+          if (rec_ready) begin
+            state <= ST_MB_END;
+          end else if (mode_write) begin
+            group <= group + 1'b1;
+          end
+        end
+        ST_MB_END: begin
+          if (mb_complete && finish_done) begin
+            state <= (last_mb || slice_end) ? ST_IDLE : ST_MB_START;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // record of the macroblock until it is finished
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind <= MB_I4X4;
+      transform_8x8 <= 1'b0;
+      i16_mode <= '0;
+      chroma_mode <= '0;
+      cbp_luma <= '0;
+      cbp_chroma <= '0;
+      qp <= '0;
+      coef_sent <= '0;
+      cbf <= '0;
+      nbr <= '0;
+      slice_end <= 1'b0;
+    end else if (rec_valid && rec_ready) begin
+      kind <= rec.kind;
+      transform_8x8 <= rec.transform_8x8;
+      i16_mode <= rec.i16_mode;
+      chroma_mode <= rec.chroma_mode;
+      cbp_luma <= rec.cbp[3:0];
+      cbp_chroma <= rec.cbp[5:4];
+      qp <= rec.qp_y;
+      coef_sent <= rec.coef_sent;
+      cbf <= rec.cbf;
+      nbr <= rec.nbr;
+      slice_end <= rec.end_of_slice;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{cabac_idle, cmd_pic_cfg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
