@@ -22,6 +22,8 @@ vld/hv_vld_coeff_token.sv
 vld/hv_vld_ctx.sv
 vld/hv_vld_cbp.sv
 vld/hv_vld_inter.sv
+vld/hv_vld_pred.sv
+vld/hv_vld_blocks.sv
 vld/hv_vld_mb.sv
 vld/hv_vld_out.sv
 vld/hv_vld_rec.sv

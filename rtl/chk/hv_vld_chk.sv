@@ -42,7 +42,12 @@ module hv_vld_chk
     input logic [         17:0]                res_level_magnitude,
     input logic [          2:0]                res_next_suffix_len,
     input logic                                skip_pending,
-    input logic                                inter_slice
+    input logic                                inter_slice,
+    input logic                                cavlc_consume_valid,
+    input logic                                cabac_consume_valid,
+    input logic                                cabac_blk_valid,
+    input logic [BLK_IDX_W-1:0]                cabac_blk_idx,
+    input logic                                bank_free
 );
 
   // producers hold their payload until taken
@@ -102,6 +107,16 @@ module hv_vld_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       vld_bsf_consume_valid |-> bsf_vld_view_valid && vld_bsf_consume_bits != '0
           && vld_bsf_consume_bits <= 6'd32);
+
+  // only one macroblock layer reads the view, and CABAC blocks go to a free bank with the
+  // collection writer idle
+  a_one_consumer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cavlc_consume_valid && cabac_consume_valid));
+  a_cabac_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cabac_blk_valid |-> bank_free && cabac_blk_idx < BLK_IDX_W'(NUM_COEF_BLKS)
+          && coef_write_pending == '0 && !coef_write_start);
 
   // a record can leave before its last block reaches the ram, so that write must finish in its
   // first cycle, must survive an abort of the next macroblock and must precede every read
@@ -185,6 +200,11 @@ bind hv_vld hv_vld_chk u_hv_vld_chk (
     .res_level_magnitude(u_res.u_level.level_magnitude),
     .res_next_suffix_len(u_res.next_suffix_len),
     .skip_pending(u_mb.skip_left != '0),
-    .inter_slice(u_mb.inter_slice)
+    .inter_slice(u_mb.inter_slice),
+    .cavlc_consume_valid(cavlc_consume_valid),
+    .cabac_consume_valid(cabac_consume_valid),
+    .cabac_blk_valid(cabac_blk_valid),
+    .cabac_blk_idx(cabac_blk.blk),
+    .bank_free(bank_free)
 );
 /* verilator lint_on SYNCASYNCNET */

@@ -130,7 +130,7 @@ module hv_cmd_desc
             (raster_out && (d_out_luma[3:0] != '0 || d_out_chroma[3:0] != '0 ||
                             d_pitch[3:0] != '0)) ||
             (d_std == STD_JPEG && (d_quant == '0 || d_huff == '0));
-        unsupported_s1 <= (d_std != STD_H264) || (d_structure != PIC_FRAME) ||
+        unsupported_s1 <= (d_std != STD_H264) || d_ctrl[26] || (d_structure != PIC_FRAME) ||
             (d_chroma != CHROMA_MONO && d_chroma != CHROMA_420);
         raster_out_s1 <= raster_out;
         jpeg_s1 <= d_std == STD_JPEG;

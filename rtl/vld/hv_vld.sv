@@ -474,8 +474,8 @@ module hv_vld
   // the idle decoder consumes nothing, so the two consumes are merged without a select to keep
   // the CAVLC window loop as short as it was
   assign vld_bsf_consume_valid = cavlc_consume_valid || cabac_consume_valid;
-  assign vld_bsf_consume_bits = cavlc_consume_bits | cabac_consume_bits;
-  assign vld_bsf_start_valid = slice_start_valid && start_ok;
+  assign vld_bsf_consume_bits  = cavlc_consume_bits | cabac_consume_bits;
+  assign vld_bsf_start_valid   = slice_start_valid && start_ok;
 
   // one of the two macroblock layers drives the stage
   mb_kind_e kind;
@@ -537,7 +537,7 @@ module hv_vld
       .chroma_dc_coded(chroma_dc_coded),
       .bank           (bank),
       .coef_sent      (rec_sent),
-      .inter_syn      (inter_syn),
+      .inter_syn      (cabac_pic ? '0 : inter_syn),
       .cabac          (cabac_pic),
       .cabac_cbf      (cabac_cbf),
       .cabac_nbr      (cabac_nbr),

@@ -71,7 +71,7 @@ module hv_vld_cabac
   } state_e;
 
   state_e state;
-  logic mono;
+  logic   mono;
   assign mono = (cmd_pic_cfg.chroma == CHROMA_MONO);
 
   // slice decoder
@@ -164,19 +164,24 @@ module hv_vld_cabac
   logic planar_bad;
   logic record_bad;
 
-  assign nxn = (rec.kind == MB_I4X4) || (rec.kind == MB_I8X8);
-  assign last_group = rec.transform_8x8 ? 2'd0 : 2'd3;
+  logic [15:0] prev_flag;
+  logic [15:0][2:0] rem_mode;
+
+  assign nxn = (kind == MB_I4X4) || (kind == MB_I8X8);
+  assign last_group = transform_8x8 ? 2'd0 : 2'd3;
   assign modes_done = !nxn || (group == last_group);
-  assign planar_bad = ((rec.kind == MB_I16X16) && planar_missing(rec.i16_mode, 2'd0, 2'd1))
-      || (!mono && (rec.kind inside {MB_I4X4, MB_I8X8, MB_I16X16})
-          && planar_missing(rec.chroma_mode, 2'd2, 2'd1));
+  assign planar_bad = ((kind == MB_I16X16) && planar_missing(
+      i16_mode, 2'd0, 2'd1
+  )) || (!mono && (kind inside {MB_I4X4, MB_I8X8, MB_I16X16}) && planar_missing(
+      chroma_mode, 2'd2, 2'd1
+  ));
   assign record_bad = (state == ST_MODES) && ((mode_write && mode_bad) || planar_bad);
 
   assign mode_write = (state == ST_MODES) && nxn;
   assign mode_group = group;
-  assign mode_8x8 = rec.transform_8x8;
-  assign mode_flag = rec.prev_flag[4*group+:4];
-  assign mode_rem = rec.rem_mode[4*group+:4];
+  assign mode_8x8 = transform_8x8;
+  assign mode_flag = prev_flag[4*group+:4];
+  assign mode_rem = rem_mode[4*group+:4];
 
   // macroblock hand-over
   logic done_seen;
@@ -185,11 +190,11 @@ module hv_vld_cabac
   assign mb_valid = (state == ST_MB_START) && bank_free && (nbr_vld_syn_up_valid || up_held);
   assign mb_begin = mb_valid && mb_ready;
   assign mb_up_ready = (mb_begin || ((state == ST_FAIL) && nbr_vld_syn_up_valid)) && !up_held;
-  assign rec_ready = (state == ST_MODES) && modes_done && !record_bad && !slice_error;
+  assign rec_ready = (state == ST_MB);
 
   // a slice error reported after the record was taken still belongs to its macroblock
   assign mb_error = ((state == ST_FAIL) && (nbr_vld_syn_up_valid || up_held))
-      || ((state inside {ST_MB, ST_MODES, ST_MB_END}) && slice_error) || (record_bad && !slice_error);
+      || ((state inside {ST_MB, ST_MODES, ST_MB_END}) && slice_error) || record_bad;
   assign mb_complete = (state == ST_MB_END) && !slice_error && (!slice_end || done_seen);
   assign slice_unclean = mb_complete && finish_done && slice_end && !clean_seen;
   assign slice_abort = cmd_pic_start || mb_error || (mb_complete && finish_done && last_mb);
@@ -229,9 +234,9 @@ module hv_vld_cabac
           end
         end
         ST_MODES: begin
-          if (rec_ready) begin
+          if (modes_done) begin
             state <= ST_MB_END;
-          end else if (mode_write) begin
+          end else begin
             group <= group + 1'b1;
           end
         end
@@ -246,7 +251,8 @@ module hv_vld_cabac
     end
   end
 
-  // record of the macroblock until it is finished
+  // the record is taken at once and kept until the macroblock is finished, so the decoder never
+  // holds it through an error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kind <= MB_I4X4;
@@ -256,6 +262,8 @@ module hv_vld_cabac
       cbp_luma <= '0;
       cbp_chroma <= '0;
       qp <= '0;
+      prev_flag <= '0;
+      rem_mode <= '0;
       coef_sent <= '0;
       cbf <= '0;
       nbr <= '0;
@@ -268,6 +276,8 @@ module hv_vld_cabac
       cbp_luma <= rec.cbp[3:0];
       cbp_chroma <= rec.cbp[5:4];
       qp <= rec.qp_y;
+      prev_flag <= rec.prev_flag;
+      rem_mode <= rec.rem_mode;
       coef_sent <= rec.coef_sent;
       cbf <= rec.cbf;
       nbr <= rec.nbr;

@@ -148,36 +148,16 @@ module hv_vld_mb
   assign i16_type  = type_code - 5'd1;
   assign i16_group = i16_type[4:2];
 
-  // four prediction mode elements, each a flag or a flag and three bits, matched against the
-  // sixteen flag patterns so that no element waits for the length of the one before
+  // prediction mode elements of one group
   logic [5:0] mode_bits;
   assign mode_8x8 = transform_8x8;
 
-  always_comb begin
-    mode_bits = '0;
-    mode_flag = '0;
-    mode_rem  = '0;
-    for (int pattern = 0; pattern < 16; pattern++) begin
-      int offset;
-      logic match;
-      logic [3:0][2:0] rem;
-      offset = 0;
-      match = 1'b1;
-      rem = '0;
-      for (int member = 0; member < 4; member++) begin
-        match = match && (view.window[63-offset] == pattern[member]);
-        if (!pattern[member]) begin
-          rem[member] = view.window[62-offset-:3];
-        end
-        offset = offset + (pattern[member] ? 1 : 4);
-      end
-      if (match) begin
-        mode_bits = mode_bits | 6'(offset);
-        mode_flag = mode_flag | 4'(pattern);
-        mode_rem  = mode_rem | rem;
-      end
-    end
-  end
+  hv_vld_pred u_pred (
+      .window   (view.window[63:48]),
+      .mode_bits(mode_bits),
+      .mode_flag(mode_flag),
+      .mode_rem (mode_rem)
+  );
 
   // mb_qp_delta and the wrap of QPY (ITU-T H.264, 7.4.5)
   logic signed [7:0] qp_sum;
@@ -199,7 +179,7 @@ module hv_vld_mb
     end
   end
 
-  // residual blocks in syntax order, slot 0 luma DC, 1-16 luma, 17-18 chroma DC, 19-26 chroma AC
+  // residual block order
   logic [NUM_COEF_BLKS-1:0] blocks_coded;
   logic [NUM_COEF_BLKS-1:0] blocks_after;
   logic [4:0] first_slot;
@@ -244,56 +224,21 @@ module hv_vld_mb
       .syn                 (inter_syn)
   );
 
-  always_comb begin
-    blocks_coded = '0;
-    blocks_coded[0] = (kind == MB_I16X16);
-    for (int quad = 0; quad < 4; quad++) begin
-      blocks_coded[1+4*quad+:4] = {4{cbp_luma[quad]}};
-    end
-    if (!mono) begin
-      blocks_coded[17+:2] = {2{cbp_chroma != 2'd0}};
-      blocks_coded[19+:8] = {8{cbp_chroma == 2'd2}};
-    end
-    blocks_after = blocks_left & ~(NUM_COEF_BLKS'(1) << job_slot);
-    first_slot = '0;
-    next_slot = '0;
-    for (int slot = NUM_COEF_BLKS - 1; slot >= 0; slot--) begin
-      if (blocks_coded[slot]) first_slot = 5'(slot);
-      if (blocks_after[slot]) next_slot = 5'(slot);
-    end
-  end
-
-  always_comb begin
-    job = '0;
-    job.bank = bank;
-    job.max_coeff = 5'd16;
-    if (job_slot == 5'd0) begin
-      job.blk  = BLK_IDX_W'(BLK_LUMA_DC);
-      job.scan = SCAN_4X4;
-    end else if (job_slot <= 5'd16) begin
-      job.blk = job_slot - 1'b1;
-      if (transform_8x8) begin
-        job.scan = SCAN_8X8;
-        job.blk  = {job_slot - 1'b1} & 5'b11100;
-        job.sub  = 2'(job_slot - 1'b1);
-      end else if (kind == MB_I16X16) begin
-        job.scan = SCAN_4X4;
-        job.max_coeff = 5'd15;
-        job.start = 1'b1;
-      end else begin
-        job.scan = SCAN_4X4;
-      end
-    end else if (job_slot <= 5'd18) begin
-      job.blk = job_slot;
-      job.scan = SCAN_2X2;
-      job.max_coeff = 5'd4;
-    end else begin
-      job.blk = job_slot;
-      job.scan = SCAN_4X4;
-      job.max_coeff = 5'd15;
-      job.start = 1'b1;
-    end
-  end
+  hv_vld_blocks u_blocks (
+      .kind         (kind),
+      .transform_8x8(transform_8x8),
+      .mono         (mono),
+      .cbp_luma     (cbp_luma),
+      .cbp_chroma   (cbp_chroma),
+      .bank         (bank),
+      .blocks_left  (blocks_left),
+      .job_slot     (job_slot),
+      .blocks_coded (blocks_coded),
+      .blocks_after (blocks_after),
+      .first_slot   (first_slot),
+      .next_slot    (next_slot),
+      .job          (job)
+  );
 
   assign job_valid = (state == ST_RESIDUAL);
 

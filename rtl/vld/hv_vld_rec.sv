@@ -29,9 +29,9 @@ module hv_vld_rec
 
     input mb_inter_syn_t inter_syn,
 
-    input logic                     cabac,
-    input logic [NUM_COEF_BLKS-1:0] cabac_cbf,
-    input nbr_cabac_t               cabac_nbr,
+    input logic                           cabac,
+    input logic       [NUM_COEF_BLKS-1:0] cabac_cbf,
+    input nbr_cabac_t                     cabac_nbr,
 
     output out_entry_t push_entry,
     output nbr_syn_t   nbr_entry
@@ -62,7 +62,7 @@ module hv_vld_rec
     for (int blk = 0; blk < 16; blk++) begin
       luma_coded[blk] = cabac ? cabac_cbf[blk] : (cur_luma_tc[blk] != '0);
     end
-    luma_dc_nz = cabac ? cabac_cbf[BLK_LUMA_DC] : luma_dc_coded;
+    luma_dc_nz   = cabac ? cabac_cbf[BLK_LUMA_DC] : luma_dc_coded;
     chroma_dc_nz = cabac ? {cabac_cbf[BLK_CR_DC], cabac_cbf[BLK_CB_DC]} : chroma_dc_coded;
     for (int blk = 0; blk < 4; blk++) begin
       cb_ac_nz[blk] = cabac ? cabac_cbf[BLK_CB_AC+blk] : (cur_cb_tc[blk] != '0);

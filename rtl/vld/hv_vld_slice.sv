@@ -35,7 +35,7 @@ module hv_vld_slice
     output logic                             parse_go,
     output logic        [     QP_W-1:0]      slice_qp,
     output slice_type_e                      slice_type,
-    output logic        [               1:0] cabac_init_idc,
+    output logic        [          1:0]      cabac_init_idc,
     output logic        [          1:0][4:0] num_ref_minus1,
     output logic        [MB_ADDR_W-1:0]      mbs_left,
     output logic                             up_held,

@@ -112,6 +112,7 @@ module tb_vld;
     output int refs_l0,
     output int refs_l1
   );
+  import "DPI-C" function int tb_inter_cabac_init(input int k);
   import "DPI-C" function int tb_inter_ref_valid(
     input int k,
     input int list,
@@ -501,6 +502,7 @@ module tb_vld;
     cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
     cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
     cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
+    cmd_pic_cfg.cabac = inter_mode && (tb_inter_cabac_init(0) >= 0);
     cmd_pic_start = 1'b1;
     start = cycle;
     @(negedge clk);
@@ -570,6 +572,7 @@ module tb_vld;
           cmd_vld_slice.cfg.beta_offset_div2 = 4'(beta);
           cmd_vld_slice.cfg.num_ref_l0_minus1 = 5'(refs_l0);
           cmd_vld_slice.cfg.num_ref_l1_minus1 = 5'(refs_l1);
+          if (inter_mode && cmd_pic_cfg.cabac) cmd_vld_slice.cfg.cabac_init_idc = 2'(tb_inter_cabac_init(k));
           // ready only changes at a clock edge, so a high ready here is taken at the next one
           cmd_vld_slice_valid = 1'b1;
           while (!vld_cmd_slice_ready) @(negedge clk);
@@ -654,6 +657,7 @@ module tb_vld;
     cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
     cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
     cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
+    cmd_pic_cfg.cabac = (tb_inter_cabac_init(0) >= 0);
     cmd_pic_start = 1'b1;
     @(negedge clk);
     cmd_pic_start = 1'b0;
@@ -682,6 +686,7 @@ module tb_vld;
     cmd_vld_slice.cfg.slice_qp = QP_W'(qp);
     cmd_vld_slice.cfg.num_ref_l0_minus1 = 5'(refs_l0);
     cmd_vld_slice.cfg.num_ref_l1_minus1 = 5'(refs_l1);
+    if (cmd_pic_cfg.cabac) cmd_vld_slice.cfg.cabac_init_idc = 2'(tb_inter_cabac_init(0));
     cmd_vld_slice_valid = 1'b1;
     while (!vld_cmd_slice_ready) @(negedge clk);
     @(negedge clk);

@@ -45,6 +45,7 @@ int errors = 0;
 int records_checked = 0, blocks_checked = 0;
 int seen[9] = {};
 int seen_sub8x8 = 0, seen_ref_error = 0, seen_bi = 0;
+int cabac_pictures = 0, cabac_records = 0;
 
 bool read_file(const char* path, std::vector<uint8_t>& out) {
   FILE* f = fopen(path, "rb");
@@ -153,8 +154,9 @@ void tb_inter_picture(int index, int* width, int* height, int* mono, int* t8, in
   *t8 = j.transform_8x8_mode;
   *inference = j.direct_8x8_inference;
   *count = (int)j.slices.size();
-  if (j.cabac || j.structure != hv::PIC_FRAME) {
-    printf("ERROR: picture %d is not a CAVLC frame\n", index);
+  if (j.cabac) cabac_pictures++;
+  if (j.structure != hv::PIC_FRAME) {
+    printf("ERROR: picture %d is not a frame\n", index);
     errors++;
   }
 }
@@ -180,6 +182,9 @@ void tb_inter_entry(int k, int* slice_num, int* last, int* entry_error, int* fir
   *refs_l0 = s.num_ref_l0_minus1;
   *refs_l1 = s.num_ref_l1_minus1;
 }
+
+// cabac_init_idc of slice k, or -1 in a CAVLC picture
+int tb_inter_cabac_init(int k) { return pic().job.cabac ? pic().job.slices[k].cabac_init_idc : -1; }
 
 int tb_inter_ref_valid(int k, int list, int idx) { return pic().job.slices[k].ref_list[list][idx].valid; }
 
@@ -215,6 +220,7 @@ int tb_inter_check(int mb_x, int mb_y, int slice_num, int kind, int t8, int cbp,
   }
   const hv::MbRecord& e = p.mbs[idx];
   int want_kind = e.kind;
+  if (p.job.cabac) cabac_records++;
   expect("mb_x", mb_x, e.mb_x);
   expect("mb_y", mb_y, e.mb_y);
   expect("kind", kind, want_kind);
@@ -334,12 +340,13 @@ int tb_inter_records() { return next_record; }
 
 int tb_inter_summary(int want_errors) {
   printf("inter: %d records, %d blocks checked, P %d, B %d, P_Skip %d, B_Skip %d, intra %d, concealed %d, "
-         "sub-8x8 partitions %d, bi-predicted partitions %d, reference errors %d\n",
+         "sub-8x8 partitions %d, bi-predicted partitions %d, reference errors %d, CABAC pictures %d records %d\n",
          records_checked, blocks_checked, seen[hv::MB_P], seen[hv::MB_B], seen[hv::MB_P_SKIP], seen[hv::MB_B_SKIP],
-         seen[0] + seen[1] + seen[2] + seen[3], seen[hv::MB_CONCEAL], seen_sub8x8, seen_bi, seen_ref_error);
+         seen[0] + seen[1] + seen[2] + seen[3], seen[hv::MB_CONCEAL], seen_sub8x8, seen_bi, seen_ref_error,
+         cabac_pictures, cabac_records);
   bool ok = errors == 0 && seen[hv::MB_P] > 0 && seen[hv::MB_B] > 0 && seen[hv::MB_P_SKIP] > 0 &&
             seen[hv::MB_B_SKIP] > 0 && seen_sub8x8 > 0 && seen_bi > 0 && blocks_checked > 100 &&
-            (!want_errors || seen_ref_error > 0);
+            (!want_errors || seen_ref_error > 0) && (cabac_pictures == 0 || cabac_records > 0);
   if (!ok && errors == 0) printf("coverage of the inter cases is incomplete\n");
   return ok;
 }
