@@ -8,6 +8,7 @@
 #include "hv_apb.h"
 #include "hv_axi_slave.h"
 #include "hv_dev_model.h"
+#include "hv_perf.h"
 #include "hv_drv.h"
 #include "hv_mem.h"
 #include "model_adapter.h"
@@ -375,6 +376,56 @@ static void test_serialiser() {
   uint32_t sl = word(e, HV_E_SLICE);
   expect((sl & 3) == 2 && ((sl >> 2) & 63) == 51 && ((sl >> 21) & 3) == 2, "entry slice type, QP, filter idc");
   expect(((sl >> 23) & 15) == 10 && ((sl >> 27) & 15) == 6, "entry filter offsets in 4-bit two's complement");
+  expect(word(out.desc.data(), HV_D_COLOC) == 0, "D_COLOC of an I picture");
+
+  // co-located picture of P and B pictures
+  job.slices[0].slice_type = hv::SLICE_P;
+  job.slices[0].ref_list[0][0].valid = true;
+  job.slices[0].ref_list[0][0].dpb = 4;
+  job.slices[0].ref_list[1][0] = job.slices[0].ref_list[0][0];
+  serialise_job(job, place, out);
+  expect(word(out.desc.data(), HV_D_COLOC) == 0, "D_COLOC of a P picture");
+  hv::JobSlice b = job.slices[0];
+  b.slice_type = hv::SLICE_B;
+  b.ref_list[1][0].dpb = 11;
+  b.ref_list[1][0].parity = 2;
+  job.slices.push_back(b);
+  job.slices.push_back(b);
+  serialise_job(job, place, out);
+  expect(word(out.desc.data(), HV_D_COLOC) == (HV_D_COLOC_DPB(11) | HV_D_COLOC_BOTTOM | HV_D_COLOC_VALID),
+         "D_COLOC names RefPicList1[0] of the B slices");
+  uint32_t colocated = 0;
+  expect(hv::colocated_word(job, colocated), "B slices with one co-located picture are accepted");
+  job.slices[2].ref_list[1][0].dpb = 12;
+  expect(!hv::colocated_word(job, colocated) && colocated == (11u | HV_D_COLOC_BOTTOM | HV_D_COLOC_VALID),
+         "B slices naming different co-located pictures are reported");
+}
+
+static void test_perf_targets() {
+  PerfTargets target;
+  target.cycles_per_mb = 400;
+  target.ref_bytes_per_pixel = 3.0;
+  target.ref_burst_beats = 4;
+
+  // an I picture and a B picture of 3600 macroblocks
+  ClipPerf clip;
+  expect(clip.misses(target).size() == 1, "a clip without pictures has nothing to measure");
+  clip.add(3600 * 100, 3600, 1280 * 720, 0, 0, 0);
+  expect(clip.misses(target).size() == 1, "a clip without reference reads has nothing to measure");
+  clip.add(3600 * 700, 3600, 1280 * 720, 6 * 1280 * 720, 1000, 4000);
+  expect(clip.cycles_per_mb() == 400.0 && clip.ref_bytes_per_pixel() == 3.0 && clip.ref_burst_beats() == 4.0,
+         "clip averages run over every picture");
+  expect(clip.misses(target).empty(), "a clip exactly on every target passes");
+
+  ClipPerf slow = clip;
+  slow.cycles++;
+  expect(slow.misses(target).size() == 1, "one cycle over 400 per macroblock misses");
+  ClipPerf heavy = clip;
+  heavy.ref_bytes++;
+  expect(heavy.misses(target).size() == 1, "one byte over 3.0 per pixel misses");
+  ClipPerf short_bursts = clip;
+  short_bursts.ref_bursts++;
+  expect(short_bursts.misses(target).size() == 1, "a mean burst below 4 beats misses");
 }
 
 int main() {
@@ -386,6 +437,7 @@ int main() {
   test_apb();
   test_driver();
   test_serialiser();
+  test_perf_targets();
   printf("%d passed, %d failed\n", g_pass, g_fail);
   return g_fail ? 1 : 0;
 }
