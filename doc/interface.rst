@@ -416,9 +416,9 @@ of the last one, and every slice entry must lie inside that range. A slice entry
 current macroblock (the last macroblock decoded or concealed) is skipped
 and counts as an error, so no macroblock is decoded twice.
 
-The build decodes H.264 CAVLC I slices of 4:2:0 and monochrome frame
-pictures today. A descriptor that needs anything else (another standard,
-CABAC, a field or MBAFF structure, 4:2:2 or 4:4:4, TRANSFORM_BYPASS)
+The build decodes H.264 CAVLC and CABAC I slices of 4:2:0 and monochrome
+frame pictures today. A descriptor that needs anything else (another
+standard, a field or MBAFF structure, 4:2:2 or 4:4:4, TRANSFORM_BYPASS)
 completes with
 UNSUPPORTED without any write. A P or B slice entry is concealed like a
 damaged slice, and its picture completes with UNSUPPORTED.

@@ -960,10 +960,8 @@ hv_cabac decodes the slice data of CABAC slices. It is made of an
 arithmetic decoding engine (``hv_cabac_engine``), a bit buffer in front of
 hv_bsf (``hv_cabac_bits``), the context memory (``hv_cabac_ctx``), a
 residual block decoder (``hv_cabac_res``) and the macroblock syntax machine
-(``hv_cabac_mb``), whose record is assembled by ``hv_cabac_rec``. I slices are decoded today. P and B syntax elements and
-the connection into the parse stage beside hv_vld are not built yet, so
-hv_cabac delivers its own macroblock record (``cabac_mb_t``) and takes its
-neighbours from its client.
+(``hv_cabac_mb``), whose record is assembled by ``hv_cabac_rec``. It is
+placed in the parse stage beside the CAVLC macroblock layer.
 
 Engine
 ~~~~~~
@@ -1114,10 +1112,92 @@ Errors
 A slice ends with ``slice_error`` on a cabac_alignment_one_bit of 0, a
 pcm_alignment_zero_bit of 1, an mb_qp_delta outside -26 to 25, a
 coeff_abs_level_minus1 whose Exp-Golomb suffix has more than 14 leading
-ones, a read past the end of the NAL unit, or a macroblock that takes more than the parse stage's limit
-of cycles (``PARSE_MB_CYCLE_LIMIT``). Note that conforming libx264
-macroblocks at QP 4 and below can need more than 4,096 bins, so this limit
-rejects them.
+ones, a read past the end of the NAL unit, or a macroblock that takes more
+than ``PARSE_MB_CYCLE_LIMIT_CABAC`` (16,384) cycles from its start to its
+record.
+
+Parse stage
+~~~~~~~~~~~
+
+hv_vld samples ``cabac`` of ``cmd_pic_cfg`` at ``cmd_pic_start``, and
+``hv_vld_cabac`` then drives the picture in place of the CAVLC macroblock
+layer (``hv_vld_mb``). The slice sequencing, concealment, coefficient store,
+neighbour context and output stage are shared, so hv_itq, hv_nbr and the
+stages after them receive the same records in both cases.
+
+The slice header is parsed by hv_cmd as for CAVLC, and the slice entry's
+data address and bit offset point at cabac_alignment_one_bit, which
+hv_cabac reads itself. The start of hv_bsf for a slice is held until
+hv_cabac is idle, because its bit buffer checks the end of the previous
+slice's data through the same view. hv_cabac then takes the slice
+(slice type, cabac_init_idc, SliceQPY, ``transform_8x8_mode``) in the
+cycle hv_bsf takes its start.
+
+For each macroblock hv_vld_cabac waits for a free coefficient bank and the
+upper-row bundle, and hands hv_cabac the upper record with the
+availability of the upper, left and previous macroblock. The blocks of the
+macroblock are written straight into the coefficient bank, one per cycle,
+because hv_cabac sends them in the layout of the store. The record is taken
+in the cycle it is offered and converted as follows:
+
+=========================== ===============================================
+``mb_syn_t`` field          Source
+=========================== ===============================================
+kind, 8x8 transform, CBP,   the ``cabac_mb_t`` fields of the same name
+Intra16x16 and chroma mode,
+QPY, sent blocks
+``intra_modes``             prediction flags and remainders, derived by the
+                            neighbour context of hv_vld one group of four
+                            blocks per cycle (one cycle for I_NxN with 8x8
+                            transform)
+non-zero flags              coded_block_flag by block index, with the rules
+                            of the CAVLC path for I_PCM, Intra16x16 and 8x8
+                            blocks
+=========================== ===============================================
+
+The upper-row record takes the ``nbr_cabac_t`` fields of ``cabac_mb_t`` as
+``cabac.own`` and the CAVLC coefficient totals as zero.
+
+The two consumes of hv_bsf are merged by an OR, because the idle side
+consumes nothing, and hv_cabac sees the view only in CABAC pictures. This
+keeps the CAVLC window loop free of a select.
+
+A CABAC picture ends its slices and reports errors as follows:
+
+* end_of_slice_flag equal to 1 ends the slice once hv_cabac has checked the
+  rest of the NAL unit. Data other than zero bytes after the stop bit marks
+  the picture concealed, but keeps the slice's macroblocks.
+* end_of_slice_flag equal to 0 at the picture's last macroblock marks the
+  picture concealed, and the slice is aborted.
+* A ``slice_error`` of hv_cabac, or an intra prediction mode, Intra16x16
+  mode or chroma mode that needs an unavailable neighbour, is a syntax
+  error of the current macroblock. The rest of the slice is concealed as in
+  CAVLC.
+
+In P and B slices the record's ``inter`` field becomes ``mb_syn_t.inter``
+unchanged, and skipped macroblocks arrive as records of kind MB_P_SKIP or
+MB_B_SKIP. hv_cabac rejects a ref_idx at or above the active count and an
+mvd outside [-32768, 32767] itself. hv_vld_cabac then rejects a reference
+index in use whose list entry is not valid in the slot's table, as
+hv_vld_inter does for CAVLC. The lists in use follow from ``partition`` and
+``sub_type`` as described under vector prediction, and direct and skipped
+blocks are not checked. With ``cfg_vld_inter_enable`` low, P and B slices
+of CABAC pictures are concealed as in CAVLC.
+
+The figures below are the mean cycles per macroblock that the top-level
+testbench prints for the tests of ``dv/tests/top_tests.txt`` in the full
+build. They include the start and end of each picture, which dominate in
+small pictures, and the context initialisation of every slice.
+
+======================== ============== ======================
+Test                     Bytes per MB   Cycles per macroblock
+======================== ============== ======================
+cabac_i48_q26            104            966
+cabac_w4096_slice1mb     24             189
+cabac_hd720_q16_rate     150            1,672
+cabac_i64_i8x8           212            2,320
+cabac_i64_q1_noise       583            9,881
+======================== ============== ======================
 
 Errors in the pipeline
 ----------------------

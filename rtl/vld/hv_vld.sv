@@ -272,7 +272,7 @@ module hv_vld
       .cmd_vld_slice_valid    (cmd_vld_slice_valid),
       .vld_cmd_slice_ready    (vld_cmd_slice_ready),
       .cmd_vld_slice          (cmd_vld_slice),
-      .inter_enable           (cfg_vld_inter_enable && !cabac_pic),
+      .inter_enable           (cfg_vld_inter_enable),
       .vld_cmd_slot_free_valid(vld_cmd_slot_free_valid),
       .vld_cmd_slot_free      (vld_cmd_slot_free),
       .vld_cmd_result_valid   (vld_cmd_result_valid),
@@ -332,6 +332,7 @@ module hv_vld
   logic [1:0] cavlc_cbp_chroma;
   logic [QP_W-1:0] cavlc_qp;
   mb_inter_syn_t inter_syn;
+  logic [1:0][31:0] slot_ref_valid;
 
   hv_vld_mb u_mb (
       .clk                  (clk),
@@ -395,7 +396,8 @@ module hv_vld
       .cbp_luma             (cavlc_cbp_luma),
       .cbp_chroma           (cavlc_cbp_chroma),
       .qp                   (cavlc_qp),
-      .inter_syn            (inter_syn)
+      .inter_syn            (inter_syn),
+      .slot_ref_valid       (slot_ref_valid)
   );
 
   // CABAC macroblock layer
@@ -416,6 +418,7 @@ module hv_vld
   logic [NUM_COEF_BLKS-1:0] cabac_sent;
   logic [NUM_COEF_BLKS-1:0] cabac_cbf;
   nbr_cabac_t cabac_nbr;
+  mb_inter_syn_t cabac_inter_syn;
 
   hv_vld_cabac u_cabac (
       .clk                    (clk),
@@ -429,6 +432,8 @@ module hv_vld
       .slice_type             (slice_type),
       .cabac_init_idc         (cabac_init_idc),
       .slice_qp               (slice_qp),
+      .num_ref_minus1         (num_ref_minus1),
+      .slot_ref_valid         (slot_ref_valid),
       .bsf_vld_view_valid     (bsf_vld_view_valid),
       .bsf_vld_view           (bsf_vld_view),
       .cabac_bsf_consume_valid(cabac_consume_valid),
@@ -468,7 +473,8 @@ module hv_vld
       .qp                     (cabac_qp),
       .coef_sent              (cabac_sent),
       .cbf                    (cabac_cbf),
-      .nbr                    (cabac_nbr)
+      .nbr                    (cabac_nbr),
+      .inter_syn              (cabac_inter_syn)
   );
 
   // the idle decoder consumes nothing, so the two consumes are merged without a select to keep
@@ -537,7 +543,7 @@ module hv_vld
       .chroma_dc_coded(chroma_dc_coded),
       .bank           (bank),
       .coef_sent      (rec_sent),
-      .inter_syn      (cabac_pic ? '0 : inter_syn),
+      .inter_syn      (cabac_pic ? cabac_inter_syn : inter_syn),
       .cabac          (cabac_pic),
       .cabac_cbf      (cabac_cbf),
       .cabac_nbr      (cabac_nbr),

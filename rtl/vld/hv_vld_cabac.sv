@@ -9,11 +9,13 @@ module hv_vld_cabac
     input logic     cmd_eng_clear,
     input logic     cabac_pic,
 
-    input  logic                   parse_go,
-    output logic                   start_ok,
-    input  slice_type_e            slice_type,
-    input  logic        [     1:0] cabac_init_idc,
-    input  logic        [QP_W-1:0] slice_qp,
+    input  logic                         parse_go,
+    output logic                         start_ok,
+    input  slice_type_e                  slice_type,
+    input  logic        [     1:0]       cabac_init_idc,
+    input  logic        [QP_W-1:0]       slice_qp,
+    input  logic        [     1:0][ 4:0] num_ref_minus1,
+    input  logic        [     1:0][31:0] slot_ref_valid,
 
     input  logic            bsf_vld_view_valid,
     input  bsf_view_t       bsf_vld_view,
@@ -49,16 +51,17 @@ module hv_vld_cabac
     output logic      blk_valid,
     output coef_blk_t blk,
 
-    output mb_kind_e                       kind,
-    output logic                           transform_8x8,
-    output logic       [              1:0] i16_mode,
-    output logic       [              1:0] chroma_mode,
-    output logic       [              3:0] cbp_luma,
-    output logic       [              1:0] cbp_chroma,
-    output logic       [         QP_W-1:0] qp,
-    output logic       [NUM_COEF_BLKS-1:0] coef_sent,
-    output logic       [NUM_COEF_BLKS-1:0] cbf,
-    output nbr_cabac_t                     nbr
+    output mb_kind_e                          kind,
+    output logic                              transform_8x8,
+    output logic          [              1:0] i16_mode,
+    output logic          [              1:0] chroma_mode,
+    output logic          [              3:0] cbp_luma,
+    output logic          [              1:0] cbp_chroma,
+    output logic          [         QP_W-1:0] qp,
+    output logic          [NUM_COEF_BLKS-1:0] coef_sent,
+    output logic          [NUM_COEF_BLKS-1:0] cbf,
+    output nbr_cabac_t                        nbr,
+    output mb_inter_syn_t                     inter_syn
 );
 
   typedef enum logic [2:0] {
@@ -98,7 +101,10 @@ module hv_vld_cabac
           slice_qp: slice_qp,
           transform_8x8_mode: cmd_pic_cfg.transform_8x8_mode,
           mono: mono,
-          field: (cmd_pic_cfg.structure != PIC_FRAME)
+          field: (cmd_pic_cfg.structure == PIC_TOP) || (cmd_pic_cfg.structure == PIC_BOTTOM),
+          mbaff: (cmd_pic_cfg.structure == PIC_MBAFF),
+          num_ref_minus1: num_ref_minus1,
+          direct_8x8_inference: cmd_pic_cfg.direct_8x8_inference
       };
 
   // the bit buffer refills whenever it sees a view, so it only sees one in CABAC pictures
@@ -156,6 +162,38 @@ module hv_vld_cabac
     return 1'b0;
   endfunction
 
+  // lists of the 8x8 blocks of a P or B macroblock, none for direct blocks and skipped ones
+  localparam logic [12:0][1:0] B_SUB_LISTS = {
+    2'd3, 2'd2, 2'd1, 2'd3, 2'd3, 2'd2, 2'd2, 2'd1, 2'd1, 2'd3, 2'd2, 2'd1, 2'd0
+  };
+
+  logic [3:0][1:0] block_lists;
+  logic ref_bad;
+
+  always_comb begin
+    block_lists = '0;
+    for (int quad = 0; quad < 4; quad++) begin
+      logic [1:0] part;
+      part = (inter_syn.partition == 2'd1) ? 2'(quad / 2) : (inter_syn.partition == 2'd2) ? 2'(quad % 2) : 2'd0;
+      if (kind == MB_P) begin
+        block_lists[quad] = 2'd1;
+      end else if (kind == MB_B && inter_syn.partition == 2'd3) begin
+        block_lists[quad] = B_SUB_LISTS[inter_syn.sub_type[quad]];
+      end else if (kind == MB_B) begin
+        block_lists[quad] = inter_syn.sub_type[part][1:0];
+      end
+    end
+  end
+
+  // a reference index in use whose list entry is not valid
+  always_comb begin
+    ref_bad = 1'b0;
+    for (int quad = 0; quad < 4; quad++) begin
+      if (block_lists[quad][0] && !slot_ref_valid[0][inter_syn.ref_idx_l0[quad]]) ref_bad = 1'b1;
+      if (block_lists[quad][1] && !slot_ref_valid[1][inter_syn.ref_idx_l1[quad]]) ref_bad = 1'b1;
+    end
+  end
+
   // prediction mode groups of the record, one per cycle
   logic [1:0] group;
   logic [1:0] last_group;
@@ -175,7 +213,7 @@ module hv_vld_cabac
   )) || (!mono && (kind inside {MB_I4X4, MB_I8X8, MB_I16X16}) && planar_missing(
       chroma_mode, 2'd2, 2'd1
   ));
-  assign record_bad = (state == ST_MODES) && ((mode_write && mode_bad) || planar_bad);
+  assign record_bad = (state == ST_MODES) && ((mode_write && mode_bad) || planar_bad || ref_bad);
 
   assign mode_write = (state == ST_MODES) && nxn;
   assign mode_group = group;
@@ -197,7 +235,20 @@ module hv_vld_cabac
       || ((state inside {ST_MB, ST_MODES, ST_MB_END}) && slice_error) || record_bad;
   assign mb_complete = (state == ST_MB_END) && !slice_error && (!slice_end || done_seen);
   assign slice_unclean = mb_complete && finish_done && slice_end && !clean_seen;
-  assign slice_abort = cmd_pic_start || mb_error || (mb_complete && finish_done && last_mb);
+
+  // the abort after an error or the last macroblock is registered to keep the clear of the
+  // decoder off the error paths, and the decoder offers nothing in that cycle
+  logic abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= mb_error || (mb_complete && finish_done && last_mb);
+    end
+  end
+
+  assign slice_abort = cmd_pic_start || abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,6 +318,7 @@ module hv_vld_cabac
       coef_sent <= '0;
       cbf <= '0;
       nbr <= '0;
+      inter_syn <= '0;
       slice_end <= 1'b0;
     end else if (rec_valid && rec_ready) begin
       kind <= rec.kind;
@@ -281,13 +333,14 @@ module hv_vld_cabac
       coef_sent <= rec.coef_sent;
       cbf <= rec.cbf;
       nbr <= rec.nbr;
+      inter_syn <= rec.inter;
       slice_end <= rec.end_of_slice;
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{cabac_idle, cmd_pic_cfg};
+  assign unused_inputs = ^{cabac_idle, cmd_pic_cfg, rec.field};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

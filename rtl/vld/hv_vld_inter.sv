@@ -20,13 +20,14 @@ module hv_vld_inter
     input logic                        step,
     input bsf_view_t                   view,
 
-    output logic                consume_valid,
-    output logic          [5:0] consume_bits,
-    output logic                finished,
-    output logic                inter_error,
-    output logic                no_8x8_transform,
-    output logic                type_error,
-    output mb_inter_syn_t       syn
+    output logic                      consume_valid,
+    output logic          [5:0]       consume_bits,
+    output logic                      finished,
+    output logic                      inter_error,
+    output logic                      no_8x8_transform,
+    output logic                      type_error,
+    output mb_inter_syn_t             syn,
+    output logic          [1:0][31:0] slot_ref_valid
 );
 
   localparam int unsigned NUM_B_TYPES = 23;
@@ -85,6 +86,8 @@ module hv_vld_inter
 
   // valid flags of the reference lists, snooped from the table writes
   logic [NUM_SLOTS-1:0][1:0][31:0] ref_valid;
+
+  assign slot_ref_valid = ref_valid[slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -63,14 +63,15 @@ module hv_vld_mb
     input  logic        coef_idle,
     input  logic [ 1:0] bank_release,
 
-    output mb_kind_e                 kind,
-    output logic                     transform_8x8,
-    output logic          [     1:0] i16_mode,
-    output logic          [     1:0] chroma_mode,
-    output logic          [     3:0] cbp_luma,
-    output logic          [     1:0] cbp_chroma,
-    output logic          [QP_W-1:0] qp,
-    output mb_inter_syn_t            inter_syn
+    output mb_kind_e                       kind,
+    output logic                           transform_8x8,
+    output logic          [     1:0]       i16_mode,
+    output logic          [     1:0]       chroma_mode,
+    output logic          [     3:0]       cbp_luma,
+    output logic          [     1:0]       cbp_chroma,
+    output logic          [QP_W-1:0]       qp,
+    output mb_inter_syn_t                  inter_syn,
+    output logic          [     1:0][31:0] slot_ref_valid
 );
 
   typedef enum logic [3:0] {
@@ -221,7 +222,8 @@ module hv_vld_mb
       .inter_error         (inter_error),
       .no_8x8_transform    (no_8x8_transform),
       .type_error          (inter_type_error),
-      .syn                 (inter_syn)
+      .syn                 (inter_syn),
+      .slot_ref_valid      (slot_ref_valid)
   );
 
   hv_vld_blocks u_blocks (
