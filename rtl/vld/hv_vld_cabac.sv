@@ -90,6 +90,7 @@ module hv_vld_cabac
   logic mb_valid;
   logic mb_ready;
   cabac_nbr_t mb_nbr;
+  logic coef_valid;
   logic rec_valid;
   logic rec_ready;
   cabac_mb_t rec;
@@ -138,7 +139,7 @@ module hv_vld_cabac
       .mb_valid               (mb_valid),
       .mb_ready               (mb_ready),
       .mb_nbr                 (mb_nbr),
-      .cabac_coef_valid       (blk_valid),
+      .cabac_coef_valid       (coef_valid),
       .coef_cabac_ready       (state == ST_MB),
       .cabac_coef             (blk),
       .cabac_mb_valid         (rec_valid),
@@ -146,8 +147,10 @@ module hv_vld_cabac
       .cabac_mb               (rec)
   );
 
+  assign blk_valid = coef_valid && (state == ST_MB);
+
   // the bitstream restarts only once the previous slice has checked the end of its data
-  assign start_ok = !cabac_pic || slice_ready;
+  assign start_ok  = !cabac_pic || slice_ready;
 
   // Intra16x16 and chroma modes that need a missing neighbour
   function automatic logic planar_missing(input logic [1:0] mode, input logic [1:0] vertical,
@@ -174,7 +177,11 @@ module hv_vld_cabac
     block_lists = '0;
     for (int quad = 0; quad < 4; quad++) begin
       logic [1:0] part;
-      part = (inter_syn.partition == 2'd1) ? 2'(quad / 2) : (inter_syn.partition == 2'd2) ? 2'(quad % 2) : 2'd0;
+      unique case (inter_syn.partition)
+        2'd1: part = 2'(quad / 2);
+        2'd2: part = 2'(quad % 2);
+        default: part = 2'd0;
+      endcase
       if (kind == MB_P) begin
         block_lists[quad] = 2'd1;
       end else if (kind == MB_B && inter_syn.partition == 2'd3) begin
@@ -200,6 +207,8 @@ module hv_vld_cabac
   logic nxn;
   logic modes_done;
   logic planar_bad;
+  logic i16_bad;
+  logic chroma_bad;
   logic record_bad;
 
   logic [15:0] prev_flag;
@@ -208,11 +217,11 @@ module hv_vld_cabac
   assign nxn = (kind == MB_I4X4) || (kind == MB_I8X8);
   assign last_group = transform_8x8 ? 2'd0 : 2'd3;
   assign modes_done = !nxn || (group == last_group);
-  assign planar_bad = ((kind == MB_I16X16) && planar_missing(
-      i16_mode, 2'd0, 2'd1
-  )) || (!mono && (kind inside {MB_I4X4, MB_I8X8, MB_I16X16}) && planar_missing(
+  assign planar_bad = i16_bad || chroma_bad;
+  assign i16_bad = (kind == MB_I16X16) && planar_missing(i16_mode, 2'd0, 2'd1);
+  assign chroma_bad = !mono && (kind inside {MB_I4X4, MB_I8X8, MB_I16X16}) && planar_missing(
       chroma_mode, 2'd2, 2'd1
-  ));
+  );
   assign record_bad = (state == ST_MODES) && ((mode_write && mode_bad) || planar_bad || ref_bad);
 
   assign mode_write = (state == ST_MODES) && nxn;
