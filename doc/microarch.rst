@@ -1166,8 +1166,9 @@ data address and bit offset point at cabac_alignment_one_bit, which
 hv_cabac reads itself. The start of hv_bsf for a slice is held until
 hv_cabac is idle, because its bit buffer checks the end of the previous
 slice's data through the same view. hv_cabac then takes the slice
-(slice type, cabac_init_idc, SliceQPY, ``transform_8x8_mode``) in the
-cycle hv_bsf takes its start.
+(slice type, cabac_init_idc, SliceQPY, ``transform_8x8_mode``, the active
+reference counts and ``direct_8x8_inference``) in the cycle hv_bsf takes
+its start.
 
 For each macroblock hv_vld_cabac waits for a free coefficient bank and the
 upper-row bundle, and hands hv_cabac the upper record with the

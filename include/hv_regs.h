@@ -126,6 +126,7 @@
 #define HV_D_CTRL_CONCEAL_REF_VALID (1u << 14)
 #define HV_D_CTRL_TARGET_DPB(v) (((v) & 0x1Fu) << 16)
 #define HV_D_CTRL_CONCEAL_REF_DPB(v) (((v) & 0x1Fu) << 21)
+#define HV_D_CTRL_TRANSFORM_BYPASS (1u << 26)
 
 #define HV_D_COLOC_DPB(v) ((v) & 0x1Fu)
 #define HV_D_COLOC_BOTTOM (1u << 5)

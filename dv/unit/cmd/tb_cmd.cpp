@@ -612,7 +612,7 @@ class Bench {
     }
     bad |= ((d[HV_D_COLOC] >> 7) & 1) && (d[HV_D_COLOC] & 0x1F) >= n_dpb;
     if (bad) return HV_CODE_DESC_ERROR;
-    if (std_code != HV_STD_H264 || (ctrl & HV_D_CTRL_CABAC) || structure != HV_STRUCT_FRAME ||
+    if (std_code != HV_STD_H264 || (ctrl & HV_D_CTRL_TRANSFORM_BYPASS) || structure != HV_STRUCT_FRAME ||
         chroma > HV_CHROMA_420) {
       return HV_CODE_UNSUPPORTED;
     }
@@ -1457,6 +1457,7 @@ void test_desc_errors(Bench& b) {
       {"field", si, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_STRUCTURE(HV_STRUCT_BOTTOM); }},
       {"mbaff", si, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_STRUCTURE(HV_STRUCT_MBAFF); }},
       {"cabac", sn, HV_CODE_OK, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_CABAC; }},
+      {"transform bypass", sn, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_TRANSFORM_BYPASS; }},
       {"422", sn, HV_CODE_UNSUPPORTED,
        [](Pic& p) { p.desc[HV_D_CTRL] = (p.desc[HV_D_CTRL] & ~(3u << 8)) | HV_D_CTRL_CHROMA(HV_CHROMA_422); }},
       {"444", sn, HV_CODE_UNSUPPORTED,
