@@ -1223,7 +1223,7 @@ of CABAC pictures are concealed as in CAVLC.
 
 The figures below are the mean cycles per macroblock that the top-level
 testbench prints for the tests of ``dv/tests/top_tests.txt`` in the full
-build. They include the start and end of each picture, which dominate in
+build, with the inter path placed. They include the start and end of each picture, which dominate in
 small pictures, and the context initialisation of every slice.
 
 ======================== ============== ======================
@@ -1234,6 +1234,8 @@ cabac_w4096_slice1mb     24             189
 cabac_hd720_q16_rate     150            1,672
 cabac_i64_i8x8           212            2,320
 cabac_i64_q1_noise       583            9,881
+cabac_p_qcif             16             203
+cabac_pb_pyramid         12             179
 ======================== ============== ======================
 
 Errors in the pipeline
