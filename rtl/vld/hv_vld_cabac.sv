@@ -234,7 +234,21 @@ module hv_vld_cabac
   logic done_seen;
   logic clean_seen;
 
-  assign mb_valid = (state == ST_MB_START) && bank_free && (nbr_vld_syn_up_valid || up_held);
+  // the bundle is offered from a register because a take of hv_cabac reaches its bin loop, and a
+  // bundle seen in the previous cycle is still valid as it has not been taken
+  logic up_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_seen <= 1'b0;
+    end else if (cmd_eng_clear || cmd_pic_start || mb_error) begin
+      up_seen <= 1'b0;
+    end else begin
+      up_seen <= (state == ST_MB_START) && nbr_vld_syn_up_valid && !mb_begin;
+    end
+  end
+
+  assign mb_valid = (state == ST_MB_START) && bank_free && (up_seen || up_held);
   assign mb_begin = mb_valid && mb_ready;
   assign mb_up_ready = (mb_begin || ((state == ST_FAIL) && nbr_vld_syn_up_valid)) && !up_held;
   assign rec_ready = (state == ST_MB);
