@@ -1172,7 +1172,9 @@ its start.
 
 For each macroblock hv_vld_cabac waits for a free coefficient bank and the
 upper-row bundle, and hands hv_cabac the upper record with the
-availability of the upper, left and previous macroblock. The blocks of the
+availability of the upper, left and previous macroblock. The bundle is
+offered one cycle after it arrives, from a register, because the take of
+hv_cabac reaches its bin loop. The blocks of the
 macroblock are written straight into the coefficient bank, one per cycle,
 because hv_cabac sends them in the layout of the store. The record is taken
 in the cycle it is offered and converted as follows:
