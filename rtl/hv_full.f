@@ -45,6 +45,7 @@ ipred/hv_ipred_seq.sv
 dbf/hv_dbf.sv
 dbf/hv_dbf_bs.sv
 dbf/hv_dbf_edge.sv
+dbf/hv_dbf_work.sv
 dbf/hv_dbf_filt.sv
 dbf/hv_dbf_in.sv
 dbf/hv_dbf_nv12.sv

@@ -37,10 +37,6 @@ module hv_dbf_filt
     output logic                                      idle
 );
 
-  // work areas hold 4 rows above and 4 columns left of the macroblock
-  localparam int unsigned LUMA_EXT = 20;
-  localparam int unsigned CHROMA_EXT = 12;
-  localparam int unsigned EXT = 4;
   localparam int unsigned NUM_BLKS = NUM_PIX_BLKS;
   localparam int unsigned LOAD_CYCLES = NUM_BLKS + 1;
   localparam int unsigned NUM_SEGS = 48;
@@ -146,10 +142,6 @@ module hv_dbf_filt
   logic [BLK_IDX_W-1:0] blk_rd_idx;
   logic [4:0] load_blk;
   logic load_write;
-
-  logic [LUMA_EXT-1:0][LUMA_EXT-1:0][PIX_W-1:0] luma_work;
-  logic [CHROMA_EXT-1:0][CHROMA_EXT-1:0][PIX_W-1:0] cb_work;
-  logic [CHROMA_EXT-1:0][CHROMA_EXT-1:0][PIX_W-1:0] cr_work;
 
   // neighbour state
   logic above_avail;
@@ -453,25 +445,6 @@ module hv_dbf_filt
         // chroma edge e follows luma edge 2e, chroma line l follows luma block row l/2
         issue_bs[line] = mono ? 3'd0 : bs_store[issue_seg.horizontal][{issue_seg.edge_idx[0], 1'b0}][pos];
       end
-      for (int sample = 0; sample < 8; sample ++) begin
-        logic [4:0] across;
-        logic [4:0] along;
-        across = 5'({issue_seg.edge_idx, 2'b00}) + 5'(sample);
-        along  = 5'(EXT) + 5'({issue_seg.seg, 2'b00}) + 5'(line);
-        unique case (issue_seg.comp)
-          COMP_CB: begin
-            issue_pix[line][sample] = issue_seg.horizontal ? cb_work[4'(across)][4'(along)] :
-                cb_work[4'(along)][4'(across)];
-          end
-          COMP_CR: begin
-            issue_pix[line][sample] = issue_seg.horizontal ? cr_work[4'(across)][4'(along)] :
-                cr_work[4'(along)][4'(across)];
-          end
-          default: begin
-            issue_pix[line][sample] = issue_seg.horizontal ? luma_work[across][along] : luma_work[along][across];
-          end
-        endcase
-      end
     end
   end
 
@@ -515,114 +488,34 @@ module hv_dbf_filt
       .out_pix  (edge_out_pix)
   );
 
-  // work area updates: load, write-back, shift of the left columns
-  always_ff @(posedge clk) begin
-    if (start) begin
-      for (int row = 0; row < 4; row++) begin
-        for (int col = 0; col < 16; col++) begin
-          luma_work[row][EXT+col] <= up.above.luma[4+row][col];
-        end
-        for (int col = 0; col < 8; col++) begin
-          cb_work[row][EXT+col] <= up.above.chroma[row][2*col];
-          cr_work[row][EXT+col] <= up.above.chroma[row][2*col+1];
-        end
-      end
-    end
-
-    if (load_write) begin
-      for (int row = 0; row < 4; row++) begin
-        for (int col = 0; col < 4; col++) begin
-          logic [PIX_W-1:0] value;
-          value = blk_rd_data[4*row+col];
-          if (load_blk < 5'(BLK_CB)) begin
-            luma_work[EXT+4*{load_blk[3], load_blk[1]}+row][EXT+4*{load_blk[2], load_blk[0]}+col] <= value;
-          end else if (load_blk < 5'(BLK_CR)) begin
-            cb_work[EXT+4*load_blk[1]+row][EXT+4*load_blk[0]+col] <= value;
-          end else begin
-            cr_work[EXT+4*load_blk[1]+row][EXT+4*load_blk[0]+col] <= value;
-          end
-        end
-      end
-    end
-
-    if (edge_out_valid) begin
-      for (int line = 0; line < 4; line++) begin
-        for (int sample = 1; sample < 7; sample ++) begin
-          logic [4:0] across;
-          logic [4:0] along;
-          across = 5'({edge_out_seg.edge_idx, 2'b00}) + 5'(sample);
-          along  = 5'(EXT) + 5'({edge_out_seg.seg, 2'b00}) + 5'(line);
-          unique case (edge_out_seg.comp)
-            COMP_CB: begin
-              if (sample == 3 || sample == 4) begin
-                if (edge_out_seg.horizontal) begin
-                  cb_work[4'(across)][4'(along)] <= edge_out_pix[line][sample];
-                end else begin
-                  cb_work[4'(along)][4'(across)] <= edge_out_pix[line][sample];
-                end
-              end
-            end
-            COMP_CR: begin
-              if (sample == 3 || sample == 4) begin
-                if (edge_out_seg.horizontal) begin
-                  cr_work[4'(across)][4'(along)] <= edge_out_pix[line][sample];
-                end else begin
-                  cr_work[4'(along)][4'(across)] <= edge_out_pix[line][sample];
-                end
-              end
-            end
-            default: begin
-              if (edge_out_seg.horizontal) begin
-                luma_work[across][along] <= edge_out_pix[line][sample];
-              end else begin
-                luma_work[along][across] <= edge_out_pix[line][sample];
-              end
-            end
-          endcase
-        end
-      end
-    end
-
-    if (snap_take) begin
-      for (int row = EXT; row < LUMA_EXT; row++) begin
-        for (int col = 0; col < EXT; col++) begin
-          luma_work[row][col] <= luma_work[row][16+col];
-        end
-      end
-      for (int row = EXT; row < CHROMA_EXT; row++) begin
-        for (int col = 0; col < EXT; col++) begin
-          cb_work[row][col] <= cb_work[row][8+col];
-          cr_work[row][col] <= cr_work[row][8+col];
-        end
-      end
-    end
-  end
-
-  // snapshot toward the writer
-  always_comb begin
-    for (int row = 0; row < LUMA_EXT; row++) begin
-      for (int col = 0; col < 16; col++) begin
-        snap_luma[row][col] = luma_work[row][EXT+col];
-      end
-    end
-    for (int row = 0; row < CHROMA_EXT; row++) begin
-      for (int col = 0; col < 8; col++) begin
-        snap_cb[row][col] = cb_work[row][EXT+col];
-        snap_cr[row][col] = cr_work[row][EXT+col];
-      end
-    end
-    for (int row = 0; row < 16; row++) begin
-      for (int col = 0; col < 4; col++) begin
-        patch_luma[row][col] = luma_work[EXT+row][col];
-      end
-    end
-    for (int row = 0; row < 8; row++) begin
-      for (int col = 0; col < 4; col++) begin
-        patch_cb[row][col] = cb_work[EXT+row][col];
-        patch_cr[row][col] = cr_work[EXT+row][col];
-      end
-    end
-  end
+  // work areas
+  hv_dbf_work u_work (
+      .clk          (clk),
+      .load_above   (start),
+      .above_luma   (up.above.luma[7:4]),
+      .above_chroma (up.above.chroma),
+      .load_write   (load_write),
+      .load_blk     (load_blk),
+      .load_data    (blk_rd_data),
+      .rd_comp      (issue_seg.comp),
+      .rd_horizontal(issue_seg.horizontal),
+      .rd_edge      (issue_seg.edge_idx),
+      .rd_seg       (issue_seg.seg),
+      .rd_pix       (issue_pix),
+      .wb_valid     (edge_out_valid),
+      .wb_comp      (edge_out_seg.comp),
+      .wb_horizontal(edge_out_seg.horizontal),
+      .wb_edge      (edge_out_seg.edge_idx),
+      .wb_seg       (edge_out_seg.seg),
+      .wb_pix       (edge_out_pix),
+      .shift        (snap_take),
+      .snap_luma    (snap_luma),
+      .snap_cb      (snap_cb),
+      .snap_cr      (snap_cr),
+      .patch_luma   (patch_luma),
+      .patch_cb     (patch_cb),
+      .patch_cr     (patch_cr)
+  );
 
   always_comb begin
     snap_record = '0;
