@@ -55,6 +55,8 @@ dbf/hv_dbf_tbl.sv
 dbf/hv_dbf_wr.sv
 nbr/hv_nbr.sv
 nbr/hv_nbr_ctx.sv
+nbr/hv_nbr_bundle.sv
+nbr/hv_nbr_port.sv
 nbr/hv_nbr_col.sv
 nbr/hv_nbr_store.sv
 nbr/hv_nbr_walk.sv
