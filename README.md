@@ -134,9 +134,8 @@ RTL before the latest window and bsf changes.
   earlier RTL.
 - hv_vld takes up to 368 cycles for a B_8x8 macroblock of bi-predicted
   4x4 blocks with every block coded, above the stage budget of 300.
-- Five files are past the split point of about 600 lines:
-  hv_cabac_mb.sv (757), hv_mvp_derive.sv (732), hv_dbf_filt.sv (671),
-  hv_vld_mb.sv (649) and hv_nbr.sv (639).
+- Two files are past the split point of about 600 lines:
+  hv_cabac_mb.sv (757) and hv_vld_mb.sv (649).
 - hv_vld parses CAVLC P and B slices at unit level only. The top keeps
   `cfg_vld_inter_enable` low, so P and B slice entries are still
   concealed.
