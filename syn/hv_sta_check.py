@@ -49,13 +49,16 @@ def main():
         slack = report["setup"][0]
         print(f"{design:<16} {'all':<10} {report['cells'][0]:>8} {area:>10.1f} "
               f"{report['macros'][0]:>6} {slack:>9}")
+        # an instance that the netlist lacks is listed and fails the check
         for unit in units:
-            if unit not in report["unit"]:
-                sys.exit(f"{path}: no slack for {unit}")
-            print(f"{design:<16} {unit:<10} {'':>8} {'':>10} {'':>6} {report['unit'][unit]:>9}")
-        slacks = [slack, *report["unit"].values(), *report["class"]]
+            slack = report["unit"].get(unit, "not placed")
+            print(f"{design:<16} {unit:<10} {'':>8} {'':>10} {'':>6} {slack:>9}")
+        missing = [unit for unit in units if unit not in report["unit"]]
+        if missing:
+            failures.append(f"{design}: not in the netlist: {' '.join(missing)}")
+        slacks = [report["setup"][0], *report["unit"].values(), *report["class"]]
         if any(value != "none" and float(value) < 0 for value in slacks):
-            failures.append(f"{design}: worst setup slack {slack} ps, "
+            failures.append(f"{design}: worst setup slack {report['setup'][0]} ps, "
                             f"{report['from'][0]} to {report['to'][0]}")
     for failure in failures:
         print(f"FAIL {failure}", file=sys.stderr)
