@@ -15,7 +15,7 @@ includes. They are not part of `make ci`. `FLOW_HOME` must point at the
 
 | Target | Action |
 |---|---|
-| `synth` | synthesis and timing of `hv_top` for every build in `SYN_TOP_BUILDS`, one after the other, then the report check |
+| `synth` | synthesis and timing of `hv_top` for every build in `SYN_TOP_BUILDS`, then the report check |
 | `syn_top_<build>` | synthesis and timing of one build without the check |
 | `synth_unit UNIT=<unit>` | lint, synthesis, timing and report check of `hv_<unit>` |
 | `place_unit UNIT=<unit>` | as above, then ORFS floorplan and placement, timed with estimated wires |
@@ -27,13 +27,17 @@ includes. They are not part of `make ci`. `FLOW_HOME` must point at the
 |---|---|---|
 | `SYN_CORES` | 2 | threads given to Yosys and OpenROAD |
 | `SYN_TOP_BUILDS` | full avc | builds that `synth` runs |
+| `SYN_TOP_UNITS` | every unit instance of `hv_top` | instances that the top check requires |
+| `SYN_UNITS` | every unit | units that `syn_summary` reads |
 | `SYN_BUILD` | build/syn | ORFS work folder |
 | `SYN_NOABC` | 1 | 0 drops `-noabc` and writes to the `abc` variant folder |
 
 Yosys runs single-threaded for most of a run, and a flat run of the full
 build holds about 4 GB for more than an hour of CPU time, most of it in
 the liberty mapping by ABC, so `synth` should be started in the
-background.
+background. The builds of `synth` are prerequisites of the check, so
+they run one after the other unless make is given `-j2`, which runs them
+side by side and needs about twice the memory.
 
 A unit with its own list (`rtl/<unit>/hv_<unit>.f`) is read from that
 list after `hv_pkg` and the common files. Without one, `syn/hv_flist.py`
@@ -115,8 +119,12 @@ exception above. The report gives:
 
 `syn/hv_sta_check.py` reads the reports, prints the table, and fails when
 a report or one of its lines is missing, when a line cannot be parsed or
-when any setup slack is negative. At the top it also requires a line for
-every unit in `SYN_TOP_UNITS`.
+when any setup slack is negative. At the top it also needs a line for
+every instance in `SYN_TOP_UNITS`. An instance that the netlist lacks,
+such as a unit that is not yet wired into `hv_top`, is printed as `not
+placed` and fails the check with its own message, apart from any timing
+failure. A build that leaves a unit out therefore never passes as
+complete, and the list is not shortened to make it pass.
 
 Port paths of a unit run depend on the 30 % budgets, which are an
 assumption about the neighbouring unit. They are settled by the top run,
@@ -130,43 +138,50 @@ the RTL.
 
 ### Units
 
-Measured with `make synth_unit UNIT=<unit>`. The internal column covers
-register and macro to register and macro paths, and the path is the
-worst one over all classes.
+Measured with `make synth_unit UNIT=<unit>` on the RTL of this branch.
+The internal column covers register and macro to register and macro
+paths, and the worst path is the worst one over all classes. Time is the
+wall and CPU time of the ORFS steps in minutes, and memory is the peak
+resident size of any step in GB. The runs shared the machine with other
+synthesis jobs at a load of 14 to 29 on 8 cores, and Yosys runs under
+`nice`, so the wall times are three to six times the CPU times.
 
-| Unit | Standard cells | Macros | Area | Worst slack | Internal | in2reg | reg2out | in2out | Failing endpoints | Worst path |
-|---|---|---|---|---|---|---|---|---|---|---|
-| hv_itq | 72,223 | 12 | 10,518 | 501.4 | 501.4 | 957.7 | 966.0 | none | 0 | `u_deq.level_s3[3][8]` to `u_deq.product_s4[0][119]` |
-| hv_ipred | 63,720 | 3 | 8,563 | 475.9 | 972.3 | 1016.3 | 791.7 | 475.9 | 0 | `nbr_ipred_unf_up_valid` to `ipred_nbr_unf_up_ready` |
-| hv_dbf | 139,348 | 10 | 19,934 | 322.3 | 888.7 | 322.3 | 997.8 | 460.1 | 0 | `cmd_pic_cfg[346]` to `u_wr.tile_chroma_above[39]` |
-| hv_mif | 15,791 | 0 | 2,166 | 396.1 | 1196.3 | 588.8 | 938.7 | 396.1 | 0 | `cmd_mif_drain` to `mif_cli_rd_req_ready[2]` |
-| hv_nbr | 135,130 | 4 | 19,588 | 442.0 | 872.1 | 715.2 | 442.0 | none | 0 | `u_flt.b_done[1]` to `nbr_dbf_flt_wr_ready` |
-| hv_cmd | 78,221 | 5 | 12,270 | 777.7 | 777.7 | 877.7 | 1158.7 | none | 0 | `u_fetch.fetch_pic_next[411]` to `u_ctx.ctx_seq[510]` |
-| hv_bsf | 9,401 | 2 | 1,612 | -143.9 | 507.4 | -143.9 | 253.5 | none | 1 | `vld_bsf_start[2]` to `u_fetch.active` |
-| hv_vld | 129,491 | 0 | 17,302 | -701.1 | 533.8 | -125.2 | 44.0 | -701.1 | 1477 | `bsf_vld_view[66]` to `vld_bsf_consume_bits[2]` |
+| Unit | Standard cells | Macros | Area | Worst slack | Internal | in2reg | reg2out | in2out | Failing endpoints | Worst path | Time, wall / CPU | Memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| hv_bsf | 21,382 | 2 | 2,999 | 274.0 | 465.6 | 274.0 | 357.6 | none | 0 | `vld_bsf_consume_bits[0]` to `u_window.bits_left[33]` (26 levels) | 15.6 / 2.4 | 0.4 |
+| hv_vld | 161,865 | 28 | 24,506 | -630.1 | -3.2 | -630.1 | -22.8 | -495.6 | 612 | `cmd_pic_cfg[328]` to `u_out.u_entries.g_ram.stored[1]` (24 levels) | 47.9 / 15.3 | 0.8 |
+| hv_cabac | 59,152 | 0 | 7,483 | 27.4 | 488.0 | 27.4 | 967.9 | 224.3 | 0 | `mb_cabac_ready` to `u_engine.cur[34]` (32 levels) | 23.5 / 8.4 | 0.5 |
+| hv_itq | 72,223 | 12 | 10,518 | 501.4 | 501.4 | 957.7 | 966.0 | none | 0 | `u_deq.level_s3[3][8]` to `u_deq.product_s4[0][119]` (35 levels) | 28.6 / 6.3 | 0.5 |
+| hv_ipred | 74,905 | 3 | 10,307 | 411.2 | 1058.0 | 1037.8 | 612.7 | 411.2 | 0 | `nbr_ipred_unf_up_valid` to `ipred_nbr_unf_up_ready` (8 levels) | 10.0 / 4.8 | 0.5 |
+| hv_dbf | 135,793 | 10 | 19,642 | 293.9 | 905.7 | 293.9 | 992.8 | 456.4 | 0 | `cmd_pic_cfg[352]` to `u_wr.tile_chroma_above[39]` (20 levels) | 89.9 / 26.7 | 1.6 |
+| hv_mif | 15,791 | 0 | 2,166 | 396.1 | 1196.3 | 588.8 | 938.7 | 396.1 | 0 | `cmd_mif_drain` to `mif_cli_rd_req_ready[2]` (9 levels) | 3.0 / 1.4 | 0.3 |
+| hv_nbr | 197,802 | 6 | 29,073 | 228.5 | 772.3 | 408.4 | 228.5 | none | 0 | `u_mot.b_done[1]` to `nbr_mvp_mot_wr_ready` (24 levels) | 28.1 / 8.7 | 0.9 |
+| hv_mvp | 101,527 | 5 | 15,349 | 246.7 | 771.8 | 870.3 | 851.4 | 246.7 | 0 | `vld_mvp_mb[1251]` to `mvp_vld_mb_ready` (12 levels) | 21.6 / 6.5 | 0.6 |
 
-The rows above for hv_bsf, hv_vld, hv_ipred and hv_nbr were measured on
-the RTL before the bitstream window rework, the marker search and the
-inter links. The later runs of the same target are below. Cell counts
-are standard cells.
+The runs of hv_cmd and hv_mcf and hv_interp had not finished when these figures were taken. Their worst slack on earlier RTL was 777.7 ps and 392.9 ps and 949.2 ps.
 
-| Unit | Standard cells | Macros | Worst slack | Failing endpoints | Worst path |
-|---|---|---|---|---|---|
-| hv_bsf | 17,460 | 2 | 338.8 | 0 | |
-| hv_vld | | 0 | -524.7 | | `bsf_vld_view` to `vld_bsf_consume_bits` |
-| hv_ipred | 74,500 | 3 | 413.9 | 0 | `interp_ipred_pred_valid` to `ipred_interp_pred_ready` |
-| hv_nbr | 194,918 | 6 | 285.5 | 0 | `u_unf.b_done` to `nbr_ipred_unf_wr_ready` |
-| hv_cabac | 59,488 | 0 | 50.6 | 0 | an input to a register (register to register 501.8) |
-| hv_mvp | 101,481 | 5 | 313.7 | 0 | port to port (register to register 676.7) |
-| hv_mcf | 120,789 | 16 | 392.9 | 0 | an input to a register (register to register 616.5) |
-| hv_interp | 144,106 | 0 | 949.2 | 0 | in the vertical filter |
+Every unit except hv_vld meets timing. The paths of hv_vld that fail are
+listed below with the worst path of each class.
 
-`make synth_unit` fails for hv_vld, and failed for hv_bsf before the
-marker search registered its start. Both failures lie on the
-bitstream window loop, from the view of hv_bsf through the decoders of
-hv_vld to `vld_bsf_consume_bits` and back into the window and fetch
-state of hv_bsf. At unit level the loop also carries both 706 ps port
-budgets.
+| Class | Slack | Start point | End point | Levels |
+|---|---|---|---|---|
+| in2reg | -630.1 | `cmd_pic_cfg[328]` | `u_out.u_entries.g_ram.stored[1]` | 24 |
+| in2out | -495.6 | `bsf_vld_view[316]` | `vld_bsf_consume_bits[0]` | 28 |
+| reg2out | -22.8 | `u_res.zeros_left[1]` | `vld_bsf_consume_bits[0]` | 31 |
+| internal | -3.2 | `u_slice.cur_mb[1]` | `u_out.u_entries.g_ram.stored[1]` | 24 |
+
+The in2out and reg2out paths lie on the bitstream window loop, from the
+view of hv_bsf through the decoders of hv_vld to `vld_bsf_consume_bits`,
+and at unit level they carry one or both 706 ps port budgets. The
+internal and in2reg paths end in the entry store of `u_out`, and 926 ps
+of each is one inverter that drives 30 loads (141.5 fF), among them the
+28 fakeregfile macros of that store (net `g_row[0].wr_hit` of `hv_ram_1r1w`). The netlist has no buffers on such
+nets before placement, so these two paths are pessimistic, but they
+count as failures until a run with buffering shows otherwise.
+
+The worst paths of hv_nbr, hv_mvp, hv_cabac, hv_ipred and hv_mif are
+port paths, so their margin depends on the port budgets and is settled
+by the top run.
 
 `make ram_check` passes for every RAM size in `SYN_RAM_CHECKS` and every
 FIFO size in `SYN_FIFO_CHECKS`, with and without the macros.
@@ -176,7 +191,8 @@ FIFO size in `SYN_FIFO_CHECKS`, with and without the macros.
 Measured with `make syn_top_full`, the first half of `make synth`, on the
 RTL before `hv_fifo` moved storage above 4,096 bits into `hv_ram_1r1w`.
 That run still holds the 4,640-bit write-data FIFO of hv_dbf in flops, so
-it has 32 macros where the current RTL has 36.
+it has 32 macros where the later RTL has 36. It also predates the inter
+units, so hv_cabac, hv_mvp, hv_mcf and hv_interp are not in it.
 
 | Build | Standard cells | Macros | Area | Worst slack | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|
@@ -191,5 +207,13 @@ The internal paths give the worst slack, and the port classes of the
 full build have 1206.5 ps (in2reg) and 1152.3 ps (reg2out). The bitstream
 window loop, which fails at unit level under the two port budgets, meets
 timing in the flat netlist. Yosys took 2 h 19 min of wall time and
-68 min of CPU time on a shared machine and peaked at 4.0 GB. The avc
-build was not run, so `make synth` as a whole has not completed.
+68 min of CPU time on a shared machine and peaked at 4.0 GB.
+
+A later `make -j2 synth` on the current RTL, with both builds side by
+side, was stopped after 66 min of wall time. Each Yosys process had used
+18 min of CPU time and 2.6 GB and was still in the resource sharing pass
+before mapping, and at that rate the run needed about three more hours.
+There are therefore no top figures for the current RTL, and the avc
+build has never been synthesised. Until hv_top instantiates the inter
+units, the check of `make synth` also fails on `u_cabac`, `u_mvp`,
+`u_mcf` and `u_interp` as not placed.
