@@ -144,7 +144,7 @@ paths, and the worst path is the worst one over all classes. Time is the
 wall and CPU time of the ORFS steps in minutes, and memory is the peak
 resident size of any step in GB. The runs shared the machine with other
 synthesis jobs at a load of 14 to 29 on 8 cores, and Yosys runs under
-`nice`, so the wall times are three to six times the CPU times.
+`nice`, so the wall times run up to six times the CPU times.
 
 | Unit | Standard cells | Macros | Area | Worst slack | Internal | in2reg | reg2out | in2out | Failing endpoints | Worst path | Time, wall / CPU | Memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -156,9 +156,10 @@ synthesis jobs at a load of 14 to 29 on 8 cores, and Yosys runs under
 | hv_dbf | 135,793 | 10 | 19,642 | 293.9 | 905.7 | 293.9 | 992.8 | 456.4 | 0 | `cmd_pic_cfg[352]` to `u_wr.tile_chroma_above[39]` (20 levels) | 89.9 / 26.7 | 1.6 |
 | hv_mif | 15,791 | 0 | 2,166 | 396.1 | 1196.3 | 588.8 | 938.7 | 396.1 | 0 | `cmd_mif_drain` to `mif_cli_rd_req_ready[2]` (9 levels) | 3.0 / 1.4 | 0.3 |
 | hv_nbr | 197,802 | 6 | 29,073 | 228.5 | 772.3 | 408.4 | 228.5 | none | 0 | `u_mot.b_done[1]` to `nbr_mvp_mot_wr_ready` (24 levels) | 28.1 / 8.7 | 0.9 |
+| hv_cmd | 77,729 | 5 | 12,236 | 556.6 | 556.6 | 645.3 | 1171.0 | none | 0 | `u_fetch.fetch_pic_next[410]` to `u_ctx.ctx_seq[159]` (26 levels) | 5.8 / 5.4 | 0.6 |
 | hv_mvp | 101,527 | 5 | 15,349 | 246.7 | 771.8 | 870.3 | 851.4 | 246.7 | 0 | `vld_mvp_mb[1251]` to `mvp_vld_mb_ready` (12 levels) | 21.6 / 6.5 | 0.6 |
-
-The runs of hv_cmd and hv_mcf and hv_interp had not finished when these figures were taken. Their worst slack on earlier RTL was 777.7 ps and 392.9 ps and 949.2 ps.
+| hv_mcf | 120,569 | 16 | 19,814 | 357.4 | 357.4 | 396.3 | 646.4 | 587.7 | 0 | `_208839_/Q` to `u_data.read_error` (24 levels) | 64.8 / 26.6 | 0.6 |
+| hv_interp | 142,759 | 0 | 19,237 | 897.6 | 897.6 | 1019.0 | 1080.7 | none | 0 | `u_vfilt.mid_half_s3[114]` to `u_vfilt.half_j_s4[166]` (23 levels) | 8.9 / 8.8 | 0.7 |
 
 Every unit except hv_vld meets timing. The paths of hv_vld that fail are
 listed below with the worst path of each class.
@@ -175,9 +176,10 @@ view of hv_bsf through the decoders of hv_vld to `vld_bsf_consume_bits`,
 and at unit level they carry one or both 706 ps port budgets. The
 internal and in2reg paths end in the entry store of `u_out`, and 926 ps
 of each is one inverter that drives 30 loads (141.5 fF), among them the
-28 fakeregfile macros of that store (net `g_row[0].wr_hit` of `hv_ram_1r1w`). The netlist has no buffers on such
-nets before placement, so these two paths are pessimistic, but they
-count as failures until a run with buffering shows otherwise.
+28 fakeregfile macros of that store (net `g_row[0].wr_hit` of
+`hv_ram_1r1w`). The netlist has no buffers on such nets before
+placement, so these two paths are pessimistic, but they count as
+failures until a run with buffering shows otherwise.
 
 The worst paths of hv_nbr, hv_mvp, hv_cabac, hv_ipred and hv_mif are
 port paths, so their margin depends on the port budgets and is settled
