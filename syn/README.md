@@ -144,7 +144,7 @@ paths, and the worst path is the worst one over all classes. Time is the
 wall and CPU time of the ORFS steps in minutes, and memory is the peak
 resident size of any step in GB. The runs shared the machine with other
 synthesis jobs at a load of 14 to 29 on 8 cores, and Yosys runs under
-`nice`, so the wall times run up to six times the CPU times.
+`nice`, so the wall times run up to seven times the CPU times.
 
 | Unit | Standard cells | Macros | Area | Worst slack | Internal | in2reg | reg2out | in2out | Failing endpoints | Worst path | Time, wall / CPU | Memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
