@@ -60,6 +60,7 @@ ipred/hv_ipred_seq.sv
 dbf/hv_dbf.sv
 dbf/hv_dbf_bs.sv
 dbf/hv_dbf_edge.sv
+dbf/hv_dbf_work.sv
 dbf/hv_dbf_filt.sv
 dbf/hv_dbf_in.sv
 dbf/hv_dbf_nv12.sv
@@ -69,6 +70,8 @@ dbf/hv_dbf_tbl.sv
 dbf/hv_dbf_wr.sv
 nbr/hv_nbr.sv
 nbr/hv_nbr_ctx.sv
+nbr/hv_nbr_bundle.sv
+nbr/hv_nbr_port.sv
 nbr/hv_nbr_col.sv
 nbr/hv_nbr_store.sv
 nbr/hv_nbr_walk.sv
