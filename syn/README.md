@@ -125,6 +125,9 @@ such as a unit that is not yet wired into `hv_top`, is printed as `not
 placed` and fails the check with its own message, apart from any timing
 failure. A build that leaves a unit out therefore never passes as
 complete, and the list is not shortened to make it pass.
+hv_cabac is placed inside hv_vld (`u_vld.u_cabac.u_cabac`), so its
+paths count towards `u_vld` at the top and it is timed on its own by
+`synth_unit UNIT=cabac`.
 
 Port paths of a unit run depend on the 30 % budgets, which are an
 assumption about the neighbouring unit. They are settled by the top run,
@@ -216,6 +219,7 @@ side, was stopped after 66 min of wall time. Each Yosys process had used
 18 min of CPU time and 2.6 GB and was still in the resource sharing pass
 before mapping, and at that rate the run needed about three more hours.
 There are therefore no top figures for the current RTL, and the avc
-build has never been synthesised. Until hv_top instantiates the inter
-units, the check of `make synth` also fails on `u_cabac`, `u_mvp`,
-`u_mcf` and `u_interp` as not placed.
+build has never been synthesised. A second `make -j2 synth`, on the RTL
+with the inter units and hv_cabac placed, had run for more than three
+hours of wall time without reaching the liberty mapping of either build
+when the figures above were written.
