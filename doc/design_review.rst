@@ -56,7 +56,7 @@ Findings
      - Errors on ring, descriptor, slice-list or table reads complete the
        picture at once with AXI_ERROR and no writes. Slice-entry and
        reference-table errors conceal the slice. Only data reads continue.
-     - ``unit_cmd`` (errors on ring, descriptor, slice-list and table reads) and the top-level tests ``err_read_arid0_*``, ``err_read_arid1``, ``err_read_arid2`` and ``err_write``. The tests for ARID 3 and 4 cannot fire until those readers exist and are listed as known failures.
+     - ``unit_cmd`` (errors on ring, descriptor, slice-list and table reads) and the top-level tests ``err_read_arid0_*``, ``err_read_arid1``, ``err_read_arid2`` and ``err_write``. ``err_read_arid3`` and ``err_read_arid4`` inject errors on the co-located and reference-pixel reads of B and P clips, and the picture completes with AXI_ERROR while decoding goes on.
    * - DR-5
      - major
      - Backward slice entries were decoded again, putting two records per
@@ -83,8 +83,11 @@ Findings
      - Pixel classes store the pair's last rows in frame order with the
        field flag. The left pair's 32-row column is kept for the whole
        current pair.
-     - None yet. The record layout has the room (``nbr_unf_t``,
-       ``nbr_flt_t``), MBAFF decoding is not built.
+     - None in the design yet. The record layout has the room
+       (``nbr_unf_t``, ``nbr_flt_t``), MBAFF decoding is not built. The
+       reference model decodes the MBAFF clips of
+       ``dv/tests/cases/mbaff_clips.txt`` bit-exact to ffmpeg, mixed
+       frame and field pairs included.
    * - DR-8
      - critical
      - MPEG-4 had no row scratch, so vector prediction and AC/DC
@@ -107,8 +110,9 @@ Findings
        range minus rLPS formed for all four quarters.
      - ``unit_cabac`` streams residual blocks through the engine and fails
        below 0.99 bins per cycle (it measures 1.000). ``synth_unit
-       UNIT=cabac`` meets 2,353 ps with 200 ps uncertainty (+50.6 ps).
-       hv_cabac is not yet in the top.
+       UNIT=cabac`` meets 2,353 ps with 200 ps uncertainty (+333.3 ps
+       with the P and B elements). The CABAC cases of ``test_top``
+       decode through hv_vld at the top.
    * - DR-11
      - major
      - Whole 16x4 line fills put bi-predicted macroblocks at about 4.5
@@ -116,15 +120,21 @@ Findings
      - A valid bit per 16-byte row of each line. Misses fetch only the
        needed rows, merged into runs.
      - ``unit_mcf`` and ``perf_mcf`` (bytes per output sample and mean
-       burst on synthetic 720p streams). The B-clip figure at the top
-       waits for the inter path.
+       burst on synthetic 720p streams). At the top, ``usage_t720``,
+       ``target_b2160`` and ``target_b352_scroll`` fail above 3.0
+       reference bytes per output pixel or below a mean burst of 4 beats
+       (measured 2.05, 1.36 and 2.35 bytes, 7.76, 9.79 and 6.72 beats).
    * - DR-12
      - major
      - Field lines in a frame-tiled macroblock are every other beat, so
        field accesses read twice the bytes or use one-beat bursts.
      - Interlaced streams store macroblock rows field-separated.
-     - The layout is specified in the Interface Specification and the
-       writer's address mapping has it. Field decoding is not built.
+     - The layout is specified in the Interface Specification. The
+       reference model writes it for frame, MBAFF and field pictures
+       (``hv_model --hw-view`` in ``dv/model/run_field_clips.sh``), and
+       ``unit_dbf`` checks the writer's field-picture bursts and row
+       slots against a model of the layout. Field decoding at the top is
+       not built.
 
 Second review
 -------------

@@ -758,11 +758,8 @@ four-stage unit: POC distances, clipping and the reciprocal
 (``hv_mvp_recip``, written by ``gen_hv_mvp_recip.py``), the product with
 tb, and rounding and clipping.
 
-A prediction command carries the phases of list 0, or of list 1 when
-list 0 is unused. ``pred_cmd_t`` has a single set of phases, so a
-bi-predicted command whose lists have different phases is predicted
-wrongly by hv_interp. ``pred_cmd_t`` and hv_interp need a second set of
-phases for list 1 before B pictures can be decoded. Weights and offsets
+A prediction command carries the luma and chroma phases of each list
+it uses, and the phases of an unused list are zero. Weights and offsets
 of an unused list are zero, and with default weighting every weight,
 offset and denominator is zero.
 

@@ -14,11 +14,9 @@ registers and one interrupt signals completions.
              |                                                 ^      ^       ^
              v                                                 |      |       |
   hv_bsf -> hv_vld -> hv_itq -> hv_ipred (+ reconstruction) -> hv_dbf (+ writer)
-     (parse stage)                  \            |             /
-                                     `------- hv_nbr (upper-row context in memory)
-
-  built and unit-tested, not yet placed in hv_top:
-  hv_cabac (parse stage)   hv_mvp -> hv_mcf (reference cache) -> hv_interp -> hv_ipred
+     (parse stage,     |             ^                \
+      CAVLC and        v             |                 `--- hv_nbr (upper-row context, motion store,
+      hv_cabac)     hv_mvp -> hv_mcf (reference cache) -> hv_interp       co-located motion)
 ```
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
@@ -31,132 +29,133 @@ which the testbench's driver includes.
 
 | Build | AXI data | Standards decoded at the top level | File list |
 |---|---|---|---|
-| full | 128 bits | H.264 CAVLC intra | `rtl/hv_full.f` |
-| avc | 64 bits | H.264 CAVLC intra | `rtl/hv_avc.f` |
+| full | 128 bits | H.264 CAVLC and CABAC I, P and B frame pictures | `rtl/hv_full.f` |
+| avc | 64 bits | H.264 CAVLC and CABAC I, P and B frame pictures | `rtl/hv_avc.f` |
 
 ## Features that work now
 
-- H.264 High profile CAVLC I pictures, 4:2:0 and monochrome, frame
-  pictures from 48 to 4096 pixels wide and high: every intra macroblock
+- H.264 High profile frame pictures, 4:2:0 and monochrome, from 48 to
+  4096 pixels wide and high, in CAVLC and CABAC: every intra macroblock
   type including I_PCM, the 8x8 transform, scaling matrices, constrained
-  intra prediction, QP 0 to 51 with both chroma offsets, any slice layout
-  and the loop filter with all its controls. Output is bit-exact to ffmpeg
-  on every clip of the test list.
+  intra prediction, QP 0 to 51 with both chroma offsets, any slice
+  layout and the loop filter with all its controls.
+- P and B slices: every partition and sub-partition shape, P_Skip,
+  B_Skip, spatial and temporal direct, 1 to 16 references per list,
+  long-term references, explicit, implicit and default weighted
+  prediction, quarter-sample luma and eighth-sample chroma interpolation
+  through a 16 KB reference cache, the motion store of reference
+  pictures and the co-located read of B pictures.
+- Output is bit-exact to the reference model, and to ffmpeg where the
+  case names its clip, on every case of the top-level list, including
+  the t720 command of the requirements' usage section (without its JPEG
+  stream).
 - Tiled output into DPB buffers and NV12 raster output with cropping.
 - 16 streams with descriptor rings, doorbells, round-robin scheduling,
-  descriptor and table prefetch, completion FIFOs, the interrupt, close
-  and reopen, and the engine reset.
-- Descriptor validation, the write fence, AXI error handling and
-  concealment of damaged, truncated and backward slices with the concealed
-  count reported.
+  descriptor and table prefetch, reference tables loaded per slice,
+  completion FIFOs, the interrupt, close and reopen, and the engine
+  reset.
+- Descriptor validation, the write fence, AXI error handling on every
+  read client (ARID 0 to 4) and the write path, and concealment of
+  damaged, truncated and backward slices with the concealed count
+  reported. Concealed macroblocks are copied from the descriptor's
+  concealment reference when it names one, and DC predicted otherwise.
 - hv_bsf finds MPEG-2 slice start codes, MPEG-4 start codes and resync
   markers and JPEG markers (unit level, no parser uses the search yet).
-- hv_nbr serves the motion class, writes the motion store and prefetches
-  co-located motion (unit level, tied off at the top).
-
-Units built and tested on their own, but not yet wired into `hv_top`:
-
-- hv_cabac: the arithmetic decoder at one bin per cycle, the 460 contexts
-  in flops with their initialisation, and the syntax machine for I
-  slices, compared bin by bin and block by block with the reference
-  model on libx264 CABAC clips.
-- hv_mvp: H.264 vector prediction for every partition shape, P_Skip,
-  spatial and temporal direct, explicit and implicit weights, fetch and
-  prediction commands, for frame pictures.
-- hv_mcf: the 16 KB 4-way reference cache with per-row valid bits,
-  merged fills, 32 outstanding fills, pinning and clamping.
-- hv_interp: quarter-sample luma, eighth-sample chroma and weighted
-  prediction.
-- The inter path of hv_ipred (built in, disabled at the top by its
-  `INTER_EN` parameter).
+- hv_dbf writes field pictures into the field-separated tiled layout and
+  into every other NV12 row (unit level, field decoding is not built).
 
 The reference model (`dv/model`) decodes CAVLC and CABAC I, P and B
-frame pictures bit-exact to ffmpeg on every clip of its lists, including
-the usage clip of the requirements.
+pictures bit-exact to ffmpeg on every clip of its lists, frame, field
+and MBAFF pictures included (`dv/model/run_field_clips.sh` for the
+interlaced lists).
 
 ## Measured results
 
-| Quantity | Result | Target | Make target |
-|---|---|---|---|
-| Stream switch, last write response to next slice-data read | 75 to 78 cycles | at most 2,000 | `test_top` |
-| Cycles per macroblock, 1280x720 intra, AXI latency 1 to 20 | 83.2 | (B-picture target not measurable yet) | `test_top` |
-| Cycles per macroblock, 4096x48 and 48x4096 intra | 79.1 to 95.6 | | `test_top` |
-| Mean read burst, 1280x720 intra | 8.9 beats | at least 4 | `test_top` |
-| hv_itq, every block coded (I4x4, I8x8, I16x16) | 77, 108, 85 cycles | at most 300 | `unit_itq` |
-| hv_ipred, worst intra 4x4 / bi-predicted 16x16 macroblock | 91 / 31 cycles | at most 300 | `unit_ipred` |
-| hv_dbf, steady state | 78 cycles | at most 300 | `unit_dbf` |
-| hv_vld, intra 4x4 with all 384 coefficients | 267 to 269 cycles, 283 at most | at most 300 | `unit_vld` |
-| hv_vld, intra 4x4 with every block coded | 194 to 203 cycles, 296 at most | at most 300 | `unit_vld` |
-| hv_vld, B_8x8 of bi-predicted 4x4 blocks, every block coded | 278 to 289 cycles, 368 at most | at most 300 | `unit_vld` |
-| hv_cabac, bins per cycle inside coefficient blocks | 1.000 | 1 | `unit_cabac` |
-| hv_cabac, slice start (context initialisation) | 60 cycles | about 64 | `unit_cabac` |
-| hv_mvp, bi-predicted 16x16 / 4 x 8x8 / 16 x 4x4 / B_Skip temporal | 9 / 30 / 114 / 178 cycles | at most 300 | `unit_mvp_perf` |
-| hv_interp, bi-predicted 16x16 / 4 x 8x8 / 16 x 4x4 | 60 / 144 / 384 cycles | at most 300 for 16x16 | `unit_interp` |
-| hv_mcf, bytes per output luma sample on synthetic 720p streams | 1.85 to 4.91 | at most 3.0 on B clips | `perf_mcf` |
-| hv_mcf, mean read burst on the same streams | 5.1 to 7.5 beats | at least 4 | `perf_mcf` |
-| Top-level cases | 81 pass, 77 known failures (P, B and CABAC not wired) | | `test_top` |
-| Mutants (deliberate test bugs), units in the run | 30 of 30 run killed, 2 proved equivalent, 2 waived, 4 not yet run | every one killed or proved | `mutants` |
+The top-level figures come from `make test_top`, with the case named.
+
+| Quantity | Result | Target |
+|---|---|---|
+| Cycles per macroblock, usage clip t720 (1280x720 CABAC B, AXI latency 60 to 300, `usage_t720`) | 160.7 | at most 400 |
+| Cycles per macroblock, 3840x2160 CABAC B clip, 3 pictures (`target_b2160`) | 159.2 | at most 434 |
+| Cycles per macroblock, 352x288 CAVLC B clip (`target_b352_scroll`) | 134.1 | at most 400 |
+| Reference bytes per output pixel, same three clips | 2.05, 1.36, 2.35 (B pictures alone 2.80, 2.58, 2.88) | at most 3.0 |
+| Mean reference read burst, same three clips | 7.76, 9.79, 6.72 beats | at least 4 |
+| Stream switch, last write response to next slice-data read | 75 to 79 cycles on intra streams, 1,384 at most with P/B table loads (`usage_t720`) | at most 2,000 |
+| Cycles per macroblock, CAVLC B clips of libx264 (`inter_b*`) | 98.2 to 120.4 | |
+| Cycles per macroblock, 1280x720 CAVLC intra (`clip_hd720_slice40`) | 102.1 | |
+| Cycles per macroblock, 1280x720 CABAC intra at 150 bytes per macroblock (`cabac_hd720_q16_rate`) | 1,672.8 | |
+| hv_itq, every block coded (I4x4, I8x8, I16x16), `unit_itq` | 77, 108, 85 cycles | at most 300 |
+| hv_ipred, worst intra 4x4 / bi-predicted 16x16 macroblock, `unit_ipred` | 91 / 31 cycles | at most 300 |
+| hv_dbf, tiled / NV12 / field picture, `unit_dbf` | 80.8 / 87.8 / 87.6 cycles | at most 300 |
+| hv_vld, intra 4x4 with all 384 coefficients, `unit_vld` | 267 to 269 cycles, 283 at most | at most 300 |
+| hv_vld, intra 4x4 with every block coded, `unit_vld` | 194 to 203 cycles, 296 at most | at most 300 |
+| hv_vld, B_8x8 of bi-predicted 4x4 blocks, every block coded, `unit_vld` | 273 to 306 cycles, 375 at most | at most 300 |
+| hv_cabac, bins per cycle inside coefficient blocks, `unit_cabac` | 1.000 | 1 |
+| hv_cabac, slice start (context initialisation), `unit_cabac` | 60 cycles | about 64 |
+| hv_mvp, bi-predicted 16x16 / 4 x 8x8 / 16 x 4x4 / B_Skip temporal, `unit_mvp_perf` | 9 / 30 / 114 / 178 cycles | at most 300 |
+| hv_interp, bi-predicted 16x16 / 4 x 8x8 / 16 x 4x4, `unit_interp` | 60 / 80 / 224 cycles | at most 300 |
+| hv_interp, predicted luma samples per cycle on 8x8 partitions, `unit_interp` | 9.1 | at least 8 |
+| hv_mcf, rows per cycle on 13x13 rectangles (two 13-sample rows per transfer), `unit_mcf` | 1.63 | at least 8 samples per cycle |
+| Top-level cases, `test_top` | 159 pass, no known failures | |
+| Mutants (deliberate test bugs) of the units in the run, `mutants` | MUTANT_RESULT | every one killed or proved |
 
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
 setup uncertainty, is in `syn/README.md` with its make targets. Every
-unit meets it except hv_vld, and the full build met it (+154.8 ps) on the
-RTL before the latest window and bsf changes.
+unit meets it at unit level except hv_vld.
 
 ## Known issues
 
-- Not built at the top level: CABAC, inter prediction (hv_mvp, hv_mcf
-  and hv_interp are not placed in `hv_top`, hv_cmd does not load
-  reference tables into slots, the descriptor has no co-located DPB
-  field), B pictures, direct and weighted prediction, field and MBAFF
-  pictures, MPEG-2, MPEG-4 and JPEG. Their descriptors complete with
-  UNSUPPORTED, and P or B slices are concealed with UNSUPPORTED. The avc
-  build therefore lacks JPEG as well.
-- Not built in the units: CABAC P and B syntax elements and MBAFF in
-  hv_cabac, field and MBAFF prediction in hv_mvp, MPEG half-sample paths
-  in hv_interp, the MPEG-4 data-partitioning cursors in hv_bsf.
-- Copy concealment from the descriptor's concealment reference is built
-  in hv_ipred but not reachable, so concealed macroblocks are DC
-  predicted and the test `unsupported_p_slices` fails.
-- `err_read_arid3` and `err_read_arid4` cannot inject an error, because
-  nothing at the top reads co-located motion or reference pixels yet.
-- The targets for B-picture clips (400 cycles per macroblock, 3.0
-  reference bytes per output pixel, mean burst of 4 beats) cannot be
-  measured until inter prediction runs at the top. On synthetic streams
-  hv_mcf reads 4.0 to 4.9 bytes per output luma sample where blocks
-  change vector and reference at random, within 3% of the bound for no
-  reuse between macroblock rows.
-- hv_vld misses 425 MHz at unit level by 525 ps on the bitstream window
-  loop (`bsf_vld_view` to `vld_bsf_consume_bits`, `synth_unit UNIT=vld`,
-  with the port budgets of both sides in one path). Two restructuring
-  attempts brought it to 421 ps, and the P and B syntax added 103 ps.
-  Unit netlists joined under the top wiring gave 506 ps on the same loop
-  (timed by hand, no make target), while the flat full build met it on
-  earlier RTL.
-- hv_vld takes up to 368 cycles for a B_8x8 macroblock of bi-predicted
-  4x4 blocks with every block coded, above the stage budget of 300.
-- Two files are past the split point of about 600 lines:
-  hv_cabac_mb.sv (757) and hv_vld_mb.sv (649).
-- hv_vld parses CAVLC P and B slices at unit level only. The top keeps
-  `cfg_vld_inter_enable` low, so P and B slice entries are still
-  concealed.
-- hv_interp reaches 4.9 luma samples per cycle on 8x8 partitions with
-  both phases fractional, below the eight asked for, because one 24-sample
-  reference row arrives per cycle.
+- Not built at the top level: field and MBAFF pictures, MPEG-2, MPEG-4,
+  JPEG, TRANSFORM_BYPASS and 4:2:2 or 4:4:4. Their descriptors complete
+  with UNSUPPORTED. The avc build therefore lacks JPEG as well.
+- Interlaced decoding exists in the reference model and in the output
+  writer of hv_dbf only. Not built: mb_field_decoding_flag in hv_vld and
+  hv_cabac, the MBAFF neighbour rules of every unit, field references in
+  hv_mvp and hv_mcf, the field placement of the motion store, and the
+  acceptance of field structures in hv_cmd. The model shows that the
+  saturated absolute mvd of the CABAC neighbour fields must hold values
+  up to 66 for MBAFF, where it now stops at 63.
+- Not built in the units: MPEG half-sample interpolation in hv_interp
+  and the MPEG-4 data-partitioning cursors in hv_bsf.
+- A picture whose D_COLOC is valid must contain B slices only, because
+  hv_mvp takes co-located records for B macroblocks alone.
+- hv_vld misses 425 MHz at unit level (`synth_unit UNIT=vld`, figures
+  in `syn/README.md`). Two restructuring attempts on the bitstream window
+  loop left it failing under the two port budgets of a unit run, and the
+  entry store of `u_out` fails through one unbuffered net that drives 28
+  macros. The whole design has no timing figure on the current RTL,
+  because `make synth` needs more than three hours per build on this
+  machine, and the avc build has never completed.
+- hv_vld takes up to 375 cycles for a B_8x8 macroblock of bi-predicted
+  4x4 blocks with every block coded, above the stage budget of 300. No
+  attempt has been made to shorten it.
+- hv_mcf looks up one cache line per cycle, so a bi-predicted macroblock
+  of sixteen 4x4 partitions can take about 320 cycles in the cache
+  against 224 in hv_interp, above the stage budget in that worst case.
+- The RAM form of `hv_fifo` can drop `out_valid` for a cycle while it
+  fetches. The write-data queue of hv_dbf now sits in flops because a
+  memory-client burst must not pause. Other users of the RAM form have
+  not been checked against the burst rule.
+- Single B pictures of the 352x288 target clip read up to 3.23 reference
+  bytes per output pixel. The target holds for the clip average (2.35).
+- Engine reset and close-and-reopen are tested on intra streams only.
+  The harness resubmits an aborted picture after later ones, so in P and
+  B streams it expects references that the block never wrote. Two probes
+  showed such differences (stream b176_bf3 with `--eng-reset-at 30000`,
+  seed 301, and b176_temporal with `--close-at 20000:0`, seed 304).
+- `gen_explicit_b_mono`, a monochrome stream with explicit B weights,
+  matches the model, while its chroma differs from ffmpeg's output.
 - hv_mcf does not check `dpb_valid`, so a command naming an unassigned
   buffer would read near address 0 (the parse stage rejects such a
   reference index first).
-- `make synth` has run the full build only, on earlier RTL. The avc build
-  has not been synthesised.
+- hv_cmd's cache invalidate strobe is not connected. hv_mcf empties
+  itself at every picture start, which is the same boundary.
 - A slice whose data starts at address 0 or 1 is untested: hv_bsf fetches
   from two bytes before the data address to learn the emulation-prevention
   state, and below address 0 that lead-in is not defined.
-- The mutants of hv_interp and hv_cabac are drawn (m33, m36, m37, m40)
-  but not yet run by `make mutants`. m33 and m36 are killed. m37 and m40
-  push a write one past the end of an array, which simulation ignores,
-  and their eqy proofs did not finish in time (`dv/mutants/README.md`).
-- `make ci` (through `.ci/run` on a clean clone) took 9 min 52 s on 8
-  cores. Its 65 minutes of CPU time mean about 35 minutes on 2 cores,
-  which is estimated from the CPU time and not measured.
+- Two files are past the split point of about 600 lines: hv_cabac_mb.sv
+  (752, about 600 without its port lists) and hv_cabac_inter.sv (653).
+- CI_TIME
 
 ## Testing
 
@@ -229,7 +228,9 @@ followed by a 48-wide one at 200 to 300 cycles of AXI latency, and two
 interleaved streams mix CAVLC and CABAC. The errors on ARID 3 and ARID 4
 are injected into B and P clips.
 
-`make unit_cabac_clips` runs hv_cabac on libx264 CABAC intra clips
-against the model, and `make perf_mcf` measures the cache. Neither is in
-`make ci`. Synthesis and timing (`make synth`, `make synth_unit
+`make unit_cabac_clips` and `make unit_cabac_pb_clips` run hv_cabac on
+libx264 CABAC intra and P/B clips against the model,
+`dv/model/run_field_clips.sh` checks the model's MBAFF and field-picture
+decoding against ffmpeg, and `make perf_mcf` measures the cache. None of
+them is in `make ci`. Synthesis and timing (`make synth`, `make synth_unit
 UNIT=<unit>`) are described in `syn/README.md`.
