@@ -1,23 +1,24 @@
 module hv_fifo_check_tb #(
-    parameter int unsigned WIDTH = 145,
-    parameter int unsigned DEPTH = 32,
-    parameter int unsigned CYCLES = 20000,
+    parameter  int unsigned WIDTH   = 145,
+    parameter  int unsigned DEPTH   = 32,
+    parameter  int unsigned CYCLES  = 20000,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 );
 
-  logic               clk;
-  logic               rst_n;
-  logic               clear;
-  logic               in_valid;
-  logic               in_ready;
-  logic [  WIDTH-1:0] in_data;
-  logic               out_valid;
-  logic               out_ready;
-  logic [  WIDTH-1:0] out_data;
-  logic [COUNT_W-1:0] count;
-  int unsigned        errors;
-  int unsigned        popped;
-  logic [  WIDTH-1:0] expect_queue[$];
+  logic                      clk;
+  logic                      rst_n;
+  logic                      clear;
+  logic                      in_valid;
+  logic                      in_ready;
+  logic        [  WIDTH-1:0] in_data;
+  logic                      out_valid;
+  logic                      out_ready;
+  logic        [  WIDTH-1:0] out_data;
+  logic        [COUNT_W-1:0] count;
+  int unsigned               errors;
+  int unsigned               popped;
+  int unsigned               gaps;
+  logic        [  WIDTH-1:0] expect_queue[$];
 
   initial begin
     clk = 1'b0;
@@ -37,6 +38,7 @@ module hv_fifo_check_tb #(
   initial begin
     errors = 0;
     popped = 0;
+    gaps = 0;
     rst_n = 1'b0;
     clear = 1'b0;
     in_valid = 1'b0;
@@ -49,7 +51,7 @@ module hv_fifo_check_tb #(
       @(negedge clk);
       if (!in_valid || in_ready) begin
         in_valid = ((cycle / 500) % 3 == 1) ? 1'b0 : ($urandom_range(3, 0) != 0);
-        in_data = random_word();
+        in_data  = random_word();
       end
       out_ready = ((cycle / 700) % 3 == 2) ? 1'b0 : ($urandom_range(3, 0) != 0);
       clear = ($urandom_range(4999, 0) == 0);
@@ -59,8 +61,9 @@ module hv_fifo_check_tb #(
     end
 
     repeat (2) @(negedge clk);
-    if (errors != 0 || popped < CYCLES / 4) begin
-      $display("FAIL %0d mismatches, %0d words, fifo %0d x %0d", errors, popped, DEPTH, WIDTH);
+    if (errors != 0 || gaps != 0 || popped < CYCLES / 4) begin
+      $display("FAIL %0d mismatches, %0d gaps in out_valid, %0d words, fifo %0d x %0d", errors,
+               gaps, popped, DEPTH, WIDTH);
       $fatal(1);
     end
     $display("PASS fifo %0d x %0d, %0d words", DEPTH, WIDTH, popped);
@@ -74,6 +77,9 @@ module hv_fifo_check_tb #(
     end else if (rst_n) begin
       if (count != COUNT_W'(expect_queue.size())) begin
         errors <= errors + 1;
+      end
+      if (out_valid != (expect_queue.size() != 0)) begin
+        gaps <= gaps + 1;
       end
       if (out_valid && out_ready) begin
         popped <= popped + 1;

@@ -78,24 +78,25 @@ module hv_fifo #(
     end
   end else begin : g_ram
     // three output slots cover the two-cycle fetch, so a word can be fetched every cycle
-    // without a path from out_ready to the ram. a word that finds the ram empty and a slot
-    // free goes straight to the slots, which keeps the latency of the flop form.
+    // without a path from out_ready to the ram. a push goes straight to the slots whenever the
+    // ram holds nothing older and the slots have room beside a fetch on its way, which keeps
+    // out_valid equal to count != 0 as in the flop form.
     localparam int unsigned SLOTS = 3;
 
     logic [COUNT_W-1:0] stored;
     logic arriving;
+    logic room;
     logic bypass;
-    logic enter;
-    logic [WIDTH-1:0] enter_data;
     logic [1:0] held;
+    logic [1:0] fill;
+    logic [1:0] behind;
     logic [SLOTS-1:0][WIDTH-1:0] slot;
     logic [WIDTH-1:0] ram_data;
 
-    assign bypass = (stored == '0) && !arriving && (held != 2'(SLOTS));
+    assign room = ({1'b0, held} + 3'(arriving) < 3'(SLOTS));
+    assign bypass = push && (stored == '0) && room;
     assign write = push && !bypass;
-    assign read = (stored != '0) && ({1'b0, held} + 3'(arriving) <= 3'd2);
-    assign enter = arriving || (push && bypass);
-    assign enter_data = arriving ? ram_data : in_data;
+    assign read = (stored != '0) && room;
     assign out_valid = (held != '0);
     assign out_data = slot[0];
 
@@ -127,18 +128,18 @@ module hv_fifo #(
           stored <= write ? stored + 1'b1 : stored - 1'b1;
         end
         arriving <= read;
-        if (enter != pop) begin
-          held <= enter ? held + 1'b1 : held - 1'b1;
-        end
+        held <= held + 2'(arriving) + 2'(bypass) - 2'(pop);
       end
     end
 
-    // slot 0 is the head, an entering word lands behind the last held one
+    // slot 0 is the head. a fetched word lands behind the last held one and a bypassed push
+    // behind that, because the fetch is always the older of the two.
+    assign fill   = held - 2'(pop);
+    assign behind = fill + 2'(arriving);
+
     for (genvar index = 0; index < SLOTS; index++) begin : g_slot
-      logic [1:0] fill;
       logic [WIDTH-1:0] next;
 
-      assign fill = pop ? held - 1'b1 : held;
       if (index < SLOTS - 1) begin : g_shift
         assign next = slot[index+1];
       end else begin : g_last
@@ -146,8 +147,10 @@ module hv_fifo #(
       end
 
       always_ff @(posedge clk) begin
-        if (enter && (fill == 2'(index))) begin
-          slot[index] <= enter_data;
+        if (arriving && (fill == 2'(index))) begin
+          slot[index] <= ram_data;
+        end else if (bypass && (behind == 2'(index))) begin
+          slot[index] <= in_data;
         end else if (pop) begin
           slot[index] <= next;
         end
