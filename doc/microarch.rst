@@ -1489,11 +1489,21 @@ model.
 
 ``hv_fifo`` keeps its storage in flops up to 4,096 bits. A larger FIFO
 stores its words in ``hv_ram_1r1w`` in every build and reads them ahead
-into three output registers, so its output comes from flops and a word
-can leave every cycle. A word that finds the RAM empty and an output
-register free is written straight to the output registers, so a word
-written to an empty FIFO is offered in the next cycle, as in the flop
-form. ``make ram_check`` also runs this form against a reference queue.
+into three output registers, so its output comes from flops and
+``out_ready`` has no path to the RAM. A word can enter and leave in every
+cycle. A fetch is started when the RAM holds a word and the output
+registers have room for it beside any fetch already in flight. A written
+word bypasses the RAM when the RAM holds no older word and the output
+registers have room, also while a fetch is in flight, in which case the
+fetched word is placed first and the written word behind it.
+
+In both forms ``out_valid`` is asserted exactly when ``count`` is non-zero.
+A word written to an empty FIFO is therefore offered in the next cycle,
+and ``out_valid`` never falls while a word is stored, which a memory
+client needs to keep a write burst free of gaps. ``hv_fifo_chk`` asserts
+this rule, and ``make ram_check`` runs both forms with the checker bound
+against a reference queue that also counts every cycle in which
+``out_valid`` disagrees with it.
 
 The RAM instances are the same in the full and AVC builds.
 
