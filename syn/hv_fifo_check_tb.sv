@@ -18,6 +18,7 @@ module hv_fifo_check_tb #(
   int unsigned               errors;
   int unsigned               popped;
   int unsigned               gaps;
+  logic                      in_taken;
   logic        [  WIDTH-1:0] expect_queue[$];
 
   initial begin
@@ -49,7 +50,7 @@ module hv_fifo_check_tb #(
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      if (!in_valid || in_ready) begin
+      if (!in_valid || in_taken) begin
         in_valid = ((cycle / 500) % 3 == 1) ? 1'b0 : ($urandom_range(3, 0) != 0);
         in_data  = random_word();
       end
@@ -68,6 +69,12 @@ module hv_fifo_check_tb #(
     end
     $display("PASS fifo %0d x %0d, %0d words", DEPTH, WIDTH, popped);
     $finish;
+  end
+
+  // the producer moves on only after a handshake at the clock edge, because in_ready can rise
+  // between edges after a pop
+  always @(posedge clk) begin
+    in_taken <= in_valid && in_ready;
   end
 
   // reference queue
