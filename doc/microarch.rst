@@ -1068,9 +1068,7 @@ Write queue
 hv_dbf_out merges the tile and NV12 beats into one write client. A
 request enters its queue with the last beat of its burst, so the whole
 burst is stored first. The data queue holds 28 beats and is kept in
-flops. The RAM form of ``hv_fifo`` can hold ``out_valid`` low for a cycle
-while a word is fetched, which would break ``wr_data_valid`` inside an
-accepted burst.
+flops.
 
 Memory clients
 --------------
@@ -1512,6 +1510,7 @@ Unit     Instance                          Depth x width Bits   Implementation
 ======== ================================= ============= ====== ========================
 hv_bsf   ``u_fetch.u_buffer``              64 x 128      8,192  2 fakeregfile_64x64
 hv_vld   ``u_coef.g_ram[0..3].u_blocks``   16 x 256      4,096  flops
+hv_vld   ``u_out.u_entries``               4 x 1273      5,092  28 fakeregfile_32x46
 hv_itq   ``u_bank_even``                   32 x 256      8,192  6 fakeregfile_32x46
 hv_itq   ``u_bank_odd``                    32 x 256      8,192  6 fakeregfile_32x46
 hv_itq   ``g_scale[0..1].u_scale``         28 x 32       896    flops
@@ -1528,6 +1527,8 @@ hv_cmd   ``u_regs.u_dpb_hi``               272 x 8       2,176  flops
 hv_cmd   ``u_fetch.u_tbl_ram``             14 x 128      1,792  flops
 ======== ================================= ============= ====== ========================
 
-No unit instantiates ``hv_ram_sp``. hv_itq splits its coefficient blocks
+The RAMs of hv_mvp, hv_mcf and hv_interp, the co-located buffer of
+hv_nbr and the reference-table buffer of hv_cmd are described with their
+units and are not yet listed here. No unit instantiates ``hv_ram_sp``. hv_itq splits its coefficient blocks
 over two banks so that one cycle reads an even and an odd block, because
 a fakeregfile has one read port.
