@@ -132,10 +132,6 @@ unit meets it at unit level except hv_vld.
 - hv_mcf looks up one cache line per cycle, so a bi-predicted macroblock
   of sixteen 4x4 partitions can take about 320 cycles in the cache
   against 224 in hv_interp, above the stage budget in that worst case.
-- The RAM form of `hv_fifo` can drop `out_valid` for a cycle while it
-  fetches. The write-data queue of hv_dbf now sits in flops because a
-  memory-client burst must not pause. Other users of the RAM form have
-  not been checked against the burst rule.
 - Single B pictures of the 352x288 target clip read up to 3.23 reference
   bytes per output pixel. The target holds for the clip average (2.35).
 - Engine reset and close-and-reopen are tested on intra streams only.
