@@ -38,9 +38,11 @@ cabac/hv_cabac_bits.sv
 cabac/hv_cabac_ctx.sv
 cabac/hv_cabac_engine.sv
 cabac/hv_cabac_res.sv
+cabac/hv_cabac_inter_type.sv
 cabac/hv_cabac_inter.sv
 cabac/hv_cabac_rec.sv
 cabac/hv_cabac_blk.sv
+cabac/hv_cabac_mb_ctx.sv
 cabac/hv_cabac_mb.sv
 cabac/hv_cabac.sv
 itq/hv_itq.sv

@@ -5,7 +5,9 @@ rtl/cabac/hv_cabac_ctx.sv
 rtl/cabac/hv_cabac_engine.sv
 rtl/cabac/hv_cabac_res.sv
 rtl/cabac/hv_cabac_rec.sv
+rtl/cabac/hv_cabac_inter_type.sv
 rtl/cabac/hv_cabac_inter.sv
 rtl/cabac/hv_cabac_blk.sv
+rtl/cabac/hv_cabac_mb_ctx.sv
 rtl/cabac/hv_cabac_mb.sv
 rtl/cabac/hv_cabac.sv

@@ -28,60 +28,7 @@ module hv_cabac_inter
     output logic          [1:0][15:0][1:0][MVD_SAT_W-1:0] abs_mvd
 );
 
-  localparam int unsigned NUM_B_TYPES = 23;
-  localparam int unsigned NUM_B_SUB_TYPES = 13;
   localparam int unsigned MAG_W = 16;
-
-  typedef enum logic [1:0] {
-    SHAPE_8X8 = 2'd0,
-    SHAPE_8X4 = 2'd1,
-    SHAPE_4X8 = 2'd2,
-    SHAPE_4X4 = 2'd3
-  } sub_shape_e;
-
-  // B macroblock types 0 to 22, partition then the lists of partitions 1 and 0
-  localparam logic [NUM_B_TYPES-1:0][5:0] B_TYPES = {
-    {2'd3, 2'd0, 2'd0},
-    {2'd2, 2'd3, 2'd3},
-    {2'd1, 2'd3, 2'd3},
-    {2'd2, 2'd2, 2'd3},
-    {2'd1, 2'd2, 2'd3},
-    {2'd2, 2'd1, 2'd3},
-    {2'd1, 2'd1, 2'd3},
-    {2'd2, 2'd3, 2'd2},
-    {2'd1, 2'd3, 2'd2},
-    {2'd2, 2'd3, 2'd1},
-    {2'd1, 2'd3, 2'd1},
-    {2'd2, 2'd1, 2'd2},
-    {2'd1, 2'd1, 2'd2},
-    {2'd2, 2'd2, 2'd1},
-    {2'd1, 2'd2, 2'd1},
-    {2'd2, 2'd2, 2'd2},
-    {2'd1, 2'd2, 2'd2},
-    {2'd2, 2'd1, 2'd1},
-    {2'd1, 2'd1, 2'd1},
-    {2'd0, 2'd0, 2'd3},
-    {2'd0, 2'd0, 2'd2},
-    {2'd0, 2'd0, 2'd1},
-    {2'd3, 2'd0, 2'd0}
-  };
-
-  // B sub-macroblock types 0 to 12, shape then lists, type 0 is direct
-  localparam logic [NUM_B_SUB_TYPES-1:0][3:0] B_SUB_TYPES = {
-    {SHAPE_4X4, 2'd3},
-    {SHAPE_4X4, 2'd2},
-    {SHAPE_4X4, 2'd1},
-    {SHAPE_4X8, 2'd3},
-    {SHAPE_8X4, 2'd3},
-    {SHAPE_4X8, 2'd2},
-    {SHAPE_8X4, 2'd2},
-    {SHAPE_4X8, 2'd1},
-    {SHAPE_8X4, 2'd1},
-    {SHAPE_8X8, 2'd3},
-    {SHAPE_8X8, 2'd2},
-    {SHAPE_8X8, 2'd1},
-    {SHAPE_8X8, 2'd0}
-  };
 
   typedef enum logic [3:0] {
     PH_IDLE,
@@ -139,15 +86,6 @@ module hv_cabac_inter
 
   assign cfg_now = (job_valid && cur.phase == PH_IDLE) ? job : cfg;
   assign busy = (cur.phase != PH_IDLE);
-
-  // sub_mb_type fields of a code
-  function automatic logic [1:0] sub_shape(input logic b_slice, input logic [3:0] code);
-    return b_slice ? B_SUB_TYPES[code][3:2] : code[1:0];
-  endfunction
-
-  function automatic logic [1:0] sub_lists(input logic b_slice, input logic [3:0] code);
-    return b_slice ? B_SUB_TYPES[code][1:0] : 2'b01;
-  endfunction
 
   // 4x4 blocks and 8x8 blocks of a partition from its first block
   function automatic logic [15:0] blk_cover(input logic [1:0] partition, input logic [1:0] shape,
@@ -293,62 +231,11 @@ module hv_cabac_inter
     return n;
   endfunction
 
-  // sub_mb_type from its bins (table 9-38), code valid when the string is complete
-  function automatic logic sub_complete(input logic b_slice, input logic [2:0] index,
-                                        input logic [2:0] bits, input logic b,
-                                        output logic [3:0] code);
-    code = '0;
-    if (!b_slice) begin
-      unique case (index)
-        3'd0: begin
-          code = 4'd0;
-          return b;
-        end
-        3'd1: begin
-          code = 4'd1;
-          return !b;
-        end
-        default: begin
-          code = b ? 4'd2 : 4'd3;
-          return 1'b1;
-        end
-      endcase
-    end
-    unique case (index)
-      3'd0: begin
-        code = 4'd0;
-        return !b;
-      end
-      3'd1: return 1'b0;
-      3'd2: begin
-        code = 4'd1 + 4'(b);
-        return !bits[0];
-      end
-      3'd3: begin
-        code = 4'd11;
-        return 1'b0;
-      end
-      3'd4: begin
-        if (bits[1:0] == 2'b11) begin
-          code = 4'd11 + 4'(b);
-          return 1'b1;
-        end
-        code = 4'd3 + {2'b00, bits[0], b};
-        return !bits[1];
-      end
-      default: begin
-        code = 4'd7 + {2'b00, bits[0], b};
-        return 1'b1;
-      end
-    endcase
-  endfunction
-
   // state after the bin in flight decodes as b
-  function automatic inter_state_t advance(input inter_state_t s, input inter_job_t c,
-                                           input logic start, input logic decoded, input logic b,
-                                           output inter_effect_t fx);
+  function automatic inter_state_t advance(
+      input inter_state_t s, input inter_job_t c, input logic start, input logic decoded,
+      input logic b, input logic sub_done, input logic [3:0] sub_code, output inter_effect_t fx);
     inter_state_t n;
-    logic [3:0] code;
     n  = s;
     fx = '0;
     unique case (s.phase)
@@ -363,9 +250,9 @@ module hv_cabac_inter
         if (decoded) begin
           n.index = s.index + 1'b1;
           n.bits  = {s.bits[1:0], b};
-          if (sub_complete(c.b_slice, s.index, s.bits, b, code)) begin
+          if (sub_done) begin
             fx.sub_write = 1'b1;
-            fx.sub_code = code;
+            fx.sub_code = sub_code;
             n.index = '0;
             n.bits = '0;
             n.sub_count = s.sub_count + 1'b1;
@@ -448,7 +335,7 @@ module hv_cabac_inter
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // both successors and their requests
+  // bin in flight
   logic start;
   logic decoded;
   logic moving;
@@ -461,9 +348,35 @@ module hv_cabac_inter
   assign decoded = step && bin_valid && (cur.phase != PH_IDLE);
   assign moving  = decoded || (step && (cur.phase inside {PH_LOAD, PH_WAIT, PH_NEXT}));
 
+  // mb_type and sub_mb_type tables
+  logic [1:0] sub_done;
+  logic [1:0][3:0] sub_code;
+  logic [1:0] type_partition;
+  logic [1:0][1:0] type_lists;
+  logic type_direct;
+  logic [1:0] write_shape;
+  logic [1:0] write_lists;
+
+  hv_cabac_inter_type u_type (
+      .job           (job),
+      .sub_b_slice   (cfg_now.b_slice),
+      .sub_index     (cur.index),
+      .sub_bits      (cur.bits),
+      .sub_done      (sub_done),
+      .sub_code      (sub_code),
+      .type_partition(type_partition),
+      .type_lists    (type_lists),
+      .type_direct   (type_direct),
+      .write_b_slice (cfg.b_slice),
+      .write_code    (fx.sub_code),
+      .write_shape   (write_shape),
+      .write_lists   (write_lists)
+  );
+
+  // both successors and their requests
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      succ[b] = advance(cur, cfg_now, start, decoded, 1'(b), effect[b]);
+      succ[b] = advance(cur, cfg_now, start, decoded, 1'(b), sub_done[b], sub_code[b], effect[b]);
       next_req[b] = request(succ[b], cfg_now);
     end
     nxt = bin ? succ[1] : succ[0];
@@ -490,22 +403,6 @@ module hv_cabac_inter
       if (mvd_mask[pick_list_next][blk]) pick_blk_next = 4'(blk);
     end
     if (pick_ref_next) pick_blk_next = {quad, 2'b00};
-  end
-
-  // macroblock type, lists of partitions 0 and 1
-  logic [1:0] type_partition;
-  logic [1:0][1:0] type_lists;
-  logic type_direct;
-
-  always_comb begin
-    if (job.b_slice) begin
-      type_partition = B_TYPES[job.type_code][5:4];
-      type_lists = B_TYPES[job.type_code][3:0];
-    end else begin
-      type_partition = (job.type_code == 5'd3) ? 2'd3 : job.type_code[1:0];
-      type_lists = {(job.type_code != 5'd0) ? 2'b01 : 2'b00, 2'b01};
-    end
-    type_direct = job.b_slice && (job.type_code == 5'd0);
   end
 
   // value of the element that ends
@@ -592,18 +489,16 @@ module hv_cabac_inter
       // sub-macroblock types and the elements they bring
       if (decoded && fx.sub_write) begin
         syn.sub_type[cur.sub_count] <= fx.sub_code;
-        shapes[cur.sub_count] <= sub_shape(cfg.b_slice, fx.sub_code);
+        shapes[cur.sub_count] <= write_shape;
         if (cfg.b_slice && fx.sub_code == '0) begin
           small_parts <= small_parts || !cfg.direct_8x8_inference;
         end else begin
-          if (sub_shape(cfg.b_slice, fx.sub_code) != SHAPE_8X8) small_parts <= 1'b1;
+          if (write_shape != SHAPE_8X8) small_parts <= 1'b1;
           for (int lst = 0; lst < 2; lst++) begin
-            if (sub_lists(cfg.b_slice, fx.sub_code) [lst]) begin
+            if (write_lists[lst]) begin
               ref_mask[lst][cur.sub_count] <= (cfg.num_ref_minus1[lst] != '0);
               mvd_mask[lst][{cur.sub_count, 2'b00}] <= 1'b1;
-              unique case (sub_shape(
-                  cfg.b_slice, fx.sub_code
-              ))
+              unique case (write_shape)
                 SHAPE_8X4: mvd_mask[lst][{cur.sub_count, 2'b10}] <= 1'b1;
                 SHAPE_4X8: mvd_mask[lst][{cur.sub_count, 2'b01}] <= 1'b1;
                 SHAPE_4X4: begin

@@ -40,65 +40,12 @@ module hv_cabac_mb
     output logic slice_end
 );
 
-  typedef enum logic [5:0] {
-    ST_IDLE,
-    ST_SLICE_ALIGN,
-    ST_SLICE_INIT,
-    ST_MB_WAIT,
-    ST_MB_START,
-    ST_SKIP,
-    ST_PB_TYPE,
-    ST_INTER,
-    ST_INTER_WAIT,
-    ST_TYPE,
-    ST_TYPE_PCM,
-    ST_TYPE_LUMA,
-    ST_TYPE_CHROMA,
-    ST_TYPE_CHROMA_TWO,
-    ST_TYPE_PRED_HIGH,
-    ST_TYPE_PRED_LOW,
-    ST_TRANSFORM,
-    ST_PREV_MODE,
-    ST_REM_MODE,
-    ST_CHROMA_MODE,
-    ST_CBP_LUMA,
-    ST_CBP_CHROMA,
-    ST_QP_DELTA,
-    ST_RESIDUAL,
-    ST_RES_WAIT,
-    ST_RES_OUT,
-    ST_PCM_ALIGN,
-    ST_PCM,
-    ST_PCM_OUT,
-    ST_PCM_INIT,
-    ST_END,
-    ST_RECORD
-  } state_e;
-
-  typedef struct packed {
-    state_e           state;
-    logic [5:0]       index;
-    logic [1:0]       sub;
-    logic [3:0]       bits;
-    logic [4:0]       type_code;
-    mb_kind_e         kind;
-    logic             transform_8x8;
-    logic [1:0]       i16_mode;
-    logic [15:0]      prev_flag;
-    logic [15:0][2:0] rem_mode;
-    logic [1:0]       chroma_mode;
-    logic [3:0]       cbp_luma;
-    logic [1:0]       cbp_chroma;
-    logic             end_of_slice;
-    logic             syntax_error;
-  } mb_state_t;
-
   localparam int unsigned LIMIT_W = $clog2(PARSE_MB_CYCLE_LIMIT_CABAC + 1);
   // mb_qp_delta codes 51 (+26) and above 52 (-26) are out of range
   localparam logic [5:0] QP_DELTA_HIGH = 6'd51;
   localparam logic [5:0] QP_DELTA_LOW = 6'd52;
 
-  mb_state_t cur;
+  cabac_mb_state_t cur;
   cabac_slice_t cfg;
   logic i_slice;
   logic inter_small;
@@ -135,170 +82,66 @@ module hv_cabac_mb
           cr_ac_cbf: mb_nbr.above.cabac.own.cr_ac_cbf
       };
 
-  // the functions read only some fields of the records they are given
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // condTermFlagN of ctxIdxInc, clause 9.3.3.1.1
-  function automatic logic not_nxn(input cabac_side_t n);
-    return n.ok && (n.kind != MB_I4X4) && (n.kind != MB_I8X8);
-  endfunction
-
-  function automatic logic chroma_nz(input cabac_side_t n);
-    return n.ok && (n.kind != MB_IPCM) && (n.chroma_mode != 2'd0);
-  endfunction
-
-  function automatic logic luma_zero(input cabac_side_t n, input logic [1:0] b8);
-    return n.ok && (n.kind != MB_IPCM) && !n.cbp[{1'b0, b8}];
-  endfunction
-
-  function automatic logic chroma_coded(input cabac_side_t n, input logic two);
-    return n.ok && ((n.kind == MB_IPCM) || (two ? (n.cbp[5:4] == 2'd2) : (n.cbp[5:4] != 2'd0)));
-  endfunction
-
   function automatic logic inter_kind(input mb_kind_e kind);
     return (kind == MB_P) || (kind == MB_B);
   endfunction
 
-  // request of the bin a state decodes (clause 9.3.3.1, table 9-34)
-  function automatic bin_req_t request(input mb_state_t s);
-    bin_req_t req;
-    logic [1:0] b8;
-    logic cond_a;
-    logic cond_b;
-    req = '{kind: BIN_NONE, ctx: '0};
-    unique case (s.state)
-      ST_SLICE_ALIGN: req.kind = BIN_ALIGN_ONES;
-      ST_SLICE_INIT, ST_PCM_INIT: req.kind = BIN_INIT;
-      ST_SKIP: begin
-        req.kind = BIN_DECISION;
-        req.ctx = ((cfg.slice_type == SLICE_B) ? CTX_W'(24) : CTX_W'(11))
-            + CTX_W'(left.ok && !left.skip) + CTX_W'(above.ok && !above.skip);
-      end
-      ST_PB_TYPE: begin
-        req.kind = BIN_DECISION;
-        req.ctx = pb_type_ctx(
-            cfg.slice_type,
-            s.index[2:0],
-            s.bits[0],
-            {
-              above.ok && !above.direct_16x16, left.ok && !left.direct_16x16
-            }
-        );
-      end
-      ST_TYPE: begin
-        req.kind = BIN_DECISION;
-        req.ctx = intra_type_ctx(cfg.slice_type, 6'd3, 6'd17, 6'd32) +
-            CTX_W'(i_slice && not_nxn(left)) + CTX_W'(i_slice && not_nxn(above));
-      end
-      ST_TYPE_PCM, ST_END: req.kind = BIN_TERMINATE;
-      ST_TYPE_LUMA:
-      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd6, 6'd18, 6'd33)};
-      ST_TYPE_CHROMA:
-      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd7, 6'd19, 6'd34)};
-      ST_TYPE_CHROMA_TWO:
-      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd8, 6'd19, 6'd34)};
-      ST_TYPE_PRED_HIGH:
-      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd9, 6'd20, 6'd35)};
-      ST_TYPE_PRED_LOW:
-      req = '{kind: BIN_DECISION, ctx: intra_type_ctx(cfg.slice_type, 6'd10, 6'd20, 6'd35)};
-      ST_TRANSFORM: begin
-        req.kind = BIN_DECISION;
-        req.ctx = CTX_W'(399) + CTX_W'(left.ok && left.transform_8x8)
-            + CTX_W'(above.ok && above.transform_8x8);
-      end
-      ST_PREV_MODE: req = '{kind: BIN_DECISION, ctx: CTX_W'(68)};
-      ST_REM_MODE: req = '{kind: BIN_DECISION, ctx: CTX_W'(69)};
-      ST_CHROMA_MODE: begin
-        req.kind = BIN_DECISION;
-        req.ctx = (s.index == '0) ?
-            CTX_W'(64) + CTX_W'(chroma_nz(left)) + CTX_W'(chroma_nz(above)) : CTX_W'(67);
-      end
-      ST_CBP_LUMA: begin
-        b8 = s.index[1:0];
-        cond_a = b8[0] ? !s.cbp_luma[{b8[1], 1'b0}] : luma_zero(left, {b8[1], 1'b1});
-        cond_b = b8[1] ? !s.cbp_luma[{1'b0, b8[0]}] : luma_zero(above, {1'b1, b8[0]});
-        req = '{kind: BIN_DECISION, ctx: CTX_W'(73) + CTX_W'({cond_b, cond_a})};
-      end
-      ST_CBP_CHROMA: begin
-        cond_a   = chroma_coded(left, s.index[0]);
-        cond_b   = chroma_coded(above, s.index[0]);
-        req.kind = BIN_DECISION;
-        req.ctx  = CTX_W'(77) + (s.index[0] ? CTX_W'(4) : CTX_W'(0)) + CTX_W'({cond_b, cond_a});
-      end
-      ST_QP_DELTA: begin
-        req.kind = BIN_DECISION;
-        if (s.index == '0) begin
-          req.ctx = CTX_W'(60) + CTX_W'(prev_ok && prev_qp_nz);
-        end else begin
-          req.ctx = (s.index == 6'd1) ? CTX_W'(62) : CTX_W'(63);
-        end
-      end
-      ST_PCM_ALIGN: req.kind = BIN_ALIGN;
-      ST_PCM: req.kind = BIN_RAW8;
-      default: begin
-      end
-    endcase
-    return req;
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // after the prediction modes
-  function automatic state_e after_modes();
-    return cfg.mono ? ST_CBP_LUMA : ST_CHROMA_MODE;
+  function automatic cabac_mb_state_e after_modes();
+    return cfg.mono ? MB_ST_CBP_LUMA : MB_ST_CHROMA_MODE;
   endfunction
 
   // after the macroblock prediction, where a zero pattern skips mb_qp_delta
-  function automatic mb_state_t after_cbp(input mb_state_t s);
-    mb_state_t n;
+  function automatic cabac_mb_state_t after_cbp(input cabac_mb_state_t s);
+    cabac_mb_state_t n;
     n = s;
     n.index = '0;
     if ({s.cbp_chroma, s.cbp_luma} == '0) begin
-      n.state = ST_END;
+      n.state = MB_ST_END;
     end else if (inter_kind(
             s.kind
         ) && s.cbp_luma != '0 && cfg.transform_8x8_mode && !inter_small) begin
-      n.state = ST_TRANSFORM;
+      n.state = MB_ST_TRANSFORM;
     end else begin
-      n.state = ST_QP_DELTA;
+      n.state = MB_ST_QP_DELTA;
     end
     return n;
   endfunction
 
   // state after the bin in flight decodes as b
-  function automatic mb_state_t advance(input mb_state_t s, input logic b, input logic res_finish,
-                                        input logic out_finish, input logic inter_take,
-                                        input logic inter_finish);
-    mb_state_t n;
+  function automatic cabac_mb_state_t advance(input cabac_mb_state_t s, input logic b,
+                                              input logic res_finish, input logic out_finish,
+                                              input logic inter_take, input logic inter_finish);
+    cabac_mb_state_t n;
     logic last_mode;
     logic pb_intra;
     logic [4:0] pb_code;
     n = s;
     last_mode = (s.index == (s.transform_8x8 ? 6'd3 : 6'd15));
     unique case (s.state)
-      ST_SLICE_ALIGN: begin
+      MB_ST_SLICE_ALIGN: begin
         if (decoded) begin
           n.syntax_error = b;
-          n.state = ST_SLICE_INIT;
+          n.state = MB_ST_SLICE_INIT;
         end
       end
-      ST_SLICE_INIT: if (decoded) n.state = ST_MB_WAIT;
-      ST_MB_START: begin
+      MB_ST_SLICE_INIT: if (decoded) n.state = MB_ST_MB_WAIT;
+      MB_ST_MB_START: begin
         n = '0;
-        n.state = i_slice ? ST_TYPE : ST_SKIP;
+        n.state = i_slice ? MB_ST_TYPE : MB_ST_SKIP;
         n.kind = MB_I4X4;
       end
-      ST_SKIP: begin
+      MB_ST_SKIP: begin
         if (decoded) begin
           if (b) begin
             n.kind  = (cfg.slice_type == SLICE_B) ? MB_B_SKIP : MB_P_SKIP;
-            n.state = ST_END;
+            n.state = MB_ST_END;
           end else begin
-            n.state = ST_PB_TYPE;
+            n.state = MB_ST_PB_TYPE;
           end
         end
       end
-      ST_PB_TYPE: begin
+      MB_ST_PB_TYPE: begin
         if (decoded) begin
           n.index = s.index + 1'b1;
           n.bits  = {s.bits[2:0], b};
@@ -306,88 +149,88 @@ module hv_cabac_mb
             n.index = '0;
             n.type_code = pb_code;
             if (pb_intra) begin
-              n.state = ST_TYPE;
+              n.state = MB_ST_TYPE;
             end else begin
               n.kind  = (cfg.slice_type == SLICE_B) ? MB_B : MB_P;
-              n.state = ST_INTER;
+              n.state = MB_ST_INTER;
             end
           end
         end
       end
-      ST_INTER: if (inter_take) n.state = ST_INTER_WAIT;
-      ST_INTER_WAIT: begin
+      MB_ST_INTER: if (inter_take) n.state = MB_ST_INTER_WAIT;
+      MB_ST_INTER_WAIT: begin
         if (inter_finish) begin
           n.index = '0;
-          n.state = ST_CBP_LUMA;
+          n.state = MB_ST_CBP_LUMA;
         end
       end
-      ST_TYPE: begin
+      MB_ST_TYPE: begin
         if (decoded) begin
           if (b) begin
-            n.state = ST_TYPE_PCM;
+            n.state = MB_ST_TYPE_PCM;
           end else begin
-            n.state = cfg.transform_8x8_mode ? ST_TRANSFORM : ST_PREV_MODE;
+            n.state = cfg.transform_8x8_mode ? MB_ST_TRANSFORM : MB_ST_PREV_MODE;
           end
         end
       end
-      ST_TYPE_PCM: begin
+      MB_ST_TYPE_PCM: begin
         if (decoded) begin
           if (b) begin
             n.kind  = MB_IPCM;
-            n.state = ST_PCM_ALIGN;
+            n.state = MB_ST_PCM_ALIGN;
           end else begin
             n.kind  = MB_I16X16;
-            n.state = ST_TYPE_LUMA;
+            n.state = MB_ST_TYPE_LUMA;
           end
         end
       end
-      ST_TYPE_LUMA: begin
+      MB_ST_TYPE_LUMA: begin
         if (decoded) begin
           n.cbp_luma = {4{b}};
-          n.state = ST_TYPE_CHROMA;
+          n.state = MB_ST_TYPE_CHROMA;
         end
       end
-      ST_TYPE_CHROMA: begin
+      MB_ST_TYPE_CHROMA: begin
         if (decoded) begin
           n.cbp_chroma = {1'b0, b};
-          n.state = b ? ST_TYPE_CHROMA_TWO : ST_TYPE_PRED_HIGH;
+          n.state = b ? MB_ST_TYPE_CHROMA_TWO : MB_ST_TYPE_PRED_HIGH;
         end
       end
-      ST_TYPE_CHROMA_TWO: begin
+      MB_ST_TYPE_CHROMA_TWO: begin
         if (decoded) begin
           n.cbp_chroma = b ? 2'd2 : 2'd1;
-          n.state = ST_TYPE_PRED_HIGH;
+          n.state = MB_ST_TYPE_PRED_HIGH;
         end
       end
-      ST_TYPE_PRED_HIGH: begin
+      MB_ST_TYPE_PRED_HIGH: begin
         if (decoded) begin
           n.i16_mode[1] = b;
-          n.state = ST_TYPE_PRED_LOW;
+          n.state = MB_ST_TYPE_PRED_LOW;
         end
       end
-      ST_TYPE_PRED_LOW: begin
+      MB_ST_TYPE_PRED_LOW: begin
         if (decoded) begin
           n.i16_mode[0] = b;
           n.index = '0;
-          n.state = cfg.mono ? ST_QP_DELTA : ST_CHROMA_MODE;
+          n.state = cfg.mono ? MB_ST_QP_DELTA : MB_ST_CHROMA_MODE;
         end
       end
-      ST_TRANSFORM: begin
+      MB_ST_TRANSFORM: begin
         if (decoded && inter_kind(s.kind)) begin
           n.transform_8x8 = b;
-          n.state = ST_QP_DELTA;
+          n.state = MB_ST_QP_DELTA;
         end else if (decoded) begin
           n.transform_8x8 = b;
           n.kind = b ? MB_I8X8 : MB_I4X4;
-          n.state = ST_PREV_MODE;
+          n.state = MB_ST_PREV_MODE;
         end
       end
-      ST_PREV_MODE: begin
+      MB_ST_PREV_MODE: begin
         if (decoded) begin
           n.prev_flag[s.index[3:0]] = b;
           n.sub = '0;
           if (!b) begin
-            n.state = ST_REM_MODE;
+            n.state = MB_ST_REM_MODE;
           end else if (last_mode) begin
             n.index = '0;
             n.state = after_modes();
@@ -396,7 +239,7 @@ module hv_cabac_mb
           end
         end
       end
-      ST_REM_MODE: begin
+      MB_ST_REM_MODE: begin
         if (decoded) begin
           n.rem_mode[s.index[3:0]][s.sub] = b;
           n.sub = s.sub + 1'b1;
@@ -406,40 +249,40 @@ module hv_cabac_mb
               n.state = after_modes();
             end else begin
               n.index = s.index + 1'b1;
-              n.state = ST_PREV_MODE;
+              n.state = MB_ST_PREV_MODE;
             end
           end
         end
       end
-      ST_CHROMA_MODE: begin
+      MB_ST_CHROMA_MODE: begin
         if (decoded) begin
           if (!b || s.index == 6'd2) begin
             n.chroma_mode = 2'(s.index) + 2'(b);
             n.index = '0;
             if (s.kind == MB_I16X16) begin
-              n.state = ST_QP_DELTA;
+              n.state = MB_ST_QP_DELTA;
             end else begin
-              n.state = ST_CBP_LUMA;
+              n.state = MB_ST_CBP_LUMA;
             end
           end else begin
             n.index = s.index + 1'b1;
           end
         end
       end
-      ST_CBP_LUMA: begin
+      MB_ST_CBP_LUMA: begin
         if (decoded) begin
           n.cbp_luma[s.index[1:0]] = b;
           n.index = s.index + 1'b1;
           if (s.index == 6'd3) begin
             n.index = '0;
-            n.state = ST_CBP_CHROMA;
+            n.state = MB_ST_CBP_CHROMA;
             if (cfg.mono) begin
               n = after_cbp(n);
             end
           end
         end
       end
-      ST_CBP_CHROMA: begin
+      MB_ST_CBP_CHROMA: begin
         if (decoded) begin
           if (s.index == '0 && !b) begin
             n.cbp_chroma = 2'd0;
@@ -452,54 +295,55 @@ module hv_cabac_mb
           end
         end
       end
-      ST_QP_DELTA: begin
+      MB_ST_QP_DELTA: begin
         if (decoded) begin
           n.index = s.index + 1'b1;
           if (!b) begin
-            n.state = ST_RESIDUAL;
+            n.state = MB_ST_RESIDUAL;
             n.syntax_error = (s.index == QP_DELTA_HIGH);
           end else if (s.index == QP_DELTA_LOW) begin
             n.syntax_error = 1'b1;
           end
         end
       end
-      ST_RESIDUAL: begin
-        if (res_finish) n.state = ST_END;
-        else if (job_valid) n.state = ST_RES_WAIT;
+      MB_ST_RESIDUAL: begin
+        if (res_finish) n.state = MB_ST_END;
+        else if (job_valid) n.state = MB_ST_RES_WAIT;
       end
-      ST_RES_WAIT: if (res_finish) n.state = ST_RES_OUT;
-      ST_RES_OUT: if (out_finish) n.state = ST_RESIDUAL;
+      MB_ST_RES_WAIT: if (res_finish) n.state = MB_ST_RES_OUT;
+      MB_ST_RES_OUT: if (out_finish) n.state = MB_ST_RESIDUAL;
       // libx264 sets one of these bits, so their values are not checked
-      ST_PCM_ALIGN: begin
+      MB_ST_PCM_ALIGN: begin
         if (decoded) begin
           n.index = '0;
           n.sub   = '0;
-          n.state = ST_PCM;
+          n.state = MB_ST_PCM;
         end
       end
-      ST_PCM: begin
+      // PCM samples come in plane raster order, a strip of four rows makes whole 4x4 blocks
+      MB_ST_PCM: begin
         if (decoded) begin
           n.index = s.index + 1'b1;
-          if (pcm_strip_end(s)) begin
+          if (s.index == ((s.sub == 2'd0) ? 6'd63 : 6'd31)) begin
             n.index = '0;
-            n.state = ST_PCM_OUT;
+            n.state = MB_ST_PCM_OUT;
           end
         end
       end
-      ST_PCM_OUT: begin
+      MB_ST_PCM_OUT: begin
         if (out_finish) begin
-          n.state = ST_PCM;
+          n.state = MB_ST_PCM;
           if (pcm_row == ((s.sub == 2'd0) ? 4'd12 : 4'd4)) begin
             n.sub = s.sub + 1'b1;
-            if (s.sub == (cfg.mono ? 2'd0 : 2'd2)) n.state = ST_PCM_INIT;
+            if (s.sub == (cfg.mono ? 2'd0 : 2'd2)) n.state = MB_ST_PCM_INIT;
           end
         end
       end
-      ST_PCM_INIT: if (decoded) n.state = ST_END;
-      ST_END: begin
+      MB_ST_PCM_INIT: if (decoded) n.state = MB_ST_END;
+      MB_ST_END: begin
         if (decoded) begin
           n.end_of_slice = b;
-          n.state = ST_RECORD;
+          n.state = MB_ST_RECORD;
         end
       end
       default: begin
@@ -507,16 +351,6 @@ module hv_cabac_mb
     endcase
     return n;
   endfunction
-
-  // PCM samples come in plane raster order, a strip of four rows makes whole 4x4 blocks
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic pcm_strip_end(input mb_state_t s);
-    if (s.sub == 2'd0) begin
-      return (s.index == 6'd63);
-    end
-    return (s.index == 6'd31);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // residual blocks and block output
   logic res_finish;
@@ -529,7 +363,7 @@ module hv_cabac_mb
       .rst_n        (rst_n),
       .clear        (clear || mb_error),
       .mb_start     (mb_take),
-      .load         (cur.state == ST_QP_DELTA && decoded && !bin),
+      .load         (cur.state == MB_ST_QP_DELTA && decoded && !bin),
       .kind         (cur.kind),
       .transform_8x8(cur.transform_8x8),
       .cbp_luma     (cur.cbp_luma),
@@ -538,11 +372,11 @@ module hv_cabac_mb
       .field        (cfg.field),
       .left         (left),
       .above        (above),
-      .residual     (cur.state == ST_RESIDUAL),
-      .res_wait     (cur.state == ST_RES_WAIT),
-      .res_out      (cur.state == ST_RES_OUT),
-      .pcm_out      (cur.state == ST_PCM_OUT),
-      .pcm_write    (cur.state == ST_PCM && decoded),
+      .residual     (cur.state == MB_ST_RESIDUAL),
+      .res_wait     (cur.state == MB_ST_RES_WAIT),
+      .res_out      (cur.state == MB_ST_RES_OUT),
+      .pcm_out      (cur.state == MB_ST_PCM_OUT),
+      .pcm_write    (cur.state == MB_ST_PCM && decoded),
       .pcm_plane    (cur.sub),
       .pcm_index    (cur.index),
       .raw          (raw),
@@ -581,14 +415,14 @@ module hv_cabac_mb
           num_ref_minus1: cfg.num_ref_minus1,
           direct_8x8_inference: cfg.direct_8x8_inference
       };
-  assign inter_take = (cur.state == ST_INTER) && !inter_busy && step;
-  assign inter_finish = (cur.state == ST_INTER_WAIT) && inter_done;
+  assign inter_take = (cur.state == MB_ST_INTER) && !inter_busy && step;
+  assign inter_finish = (cur.state == MB_ST_INTER_WAIT) && inter_done;
 
   hv_cabac_inter u_inter (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (clear || mb_error),
-      .mb_clear   (cur.state == ST_MB_START),
+      .mb_clear   (cur.state == MB_ST_MB_START),
       .job_valid  (inter_take),
       .job        (inter_job),
       .busy       (inter_busy),
@@ -607,26 +441,37 @@ module hv_cabac_mb
   );
 
   // the engine is driven by the residual or motion decoder while it owns the bins
-  mb_state_t [1:0] succ;
+  cabac_mb_state_t [1:0] succ;
   bin_req_t [1:0] mb_req;
-  mb_state_t nxt;
+  cabac_mb_state_t nxt;
 
-  assign mb_ready = (cur.state == ST_MB_WAIT);
-  assign mb_take  = (cur.state == ST_MB_WAIT) && mb_valid;
+  assign mb_ready = (cur.state == MB_ST_MB_WAIT);
+  assign mb_take  = (cur.state == MB_ST_MB_WAIT) && mb_valid;
   assign decoded  = step && bin_valid && !res_busy && !inter_busy;
+
+  hv_cabac_mb_ctx u_mb_ctx (
+      .slice_type(cfg.slice_type),
+      .left      (left),
+      .above     (above),
+      .prev_ok   (prev_ok),
+      .prev_qp_nz(prev_qp_nz),
+      .succ      (succ),
+      .next_req  (mb_req)
+  );
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      succ[b]   = advance(cur, 1'(b), res_finish, out_finish, inter_take, inter_finish);
-      mb_req[b] = request(succ[b]);
+      succ[b] = advance(cur, 1'(b), res_finish, out_finish, inter_take, inter_finish);
     end
     nxt = bin ? succ[1] : succ[0];
 
     // The handshakes of the client move between states that issue no bin, so they are applied
     // here and kept out of the request path that reaches the engine.
-    if (mb_take) nxt.state = ST_MB_START;
-    if (rec_valid && rec_ready) nxt.state = cur.end_of_slice ? ST_IDLE : ST_MB_WAIT;
+    if (mb_take) nxt.state = MB_ST_MB_START;
+    if (rec_valid && rec_ready) nxt.state = cur.end_of_slice ? MB_ST_IDLE : MB_ST_MB_WAIT;
+  end
 
+  always_comb begin
     if (res_busy || job_valid) begin
       next_req = res_req;
     end else if (inter_busy || inter_take) begin
@@ -643,7 +488,7 @@ module hv_cabac_mb
   logic signed [7:0] qp_sum;
   logic [LIMIT_W-1:0] mb_cycles;
 
-  assign rec_valid = (cur.state == ST_RECORD) && !blk_valid;
+  assign rec_valid = (cur.state == MB_ST_RECORD) && !blk_valid;
   assign slice_end = rec_valid && rec_ready && cur.end_of_slice;
 
   // mb_qp_delta from its unary code k, (-1)^(k+1) * Ceil(k / 2)
@@ -683,7 +528,7 @@ module hv_cabac_mb
   // errors end the slice
   logic res_fail;
   assign res_fail = res_error || inter_error;
-  assign mb_error = (cur.state != ST_IDLE) && (cur.syntax_error || overrun || res_fail
+  assign mb_error = (cur.state != MB_ST_IDLE) && (cur.syntax_error || overrun || res_fail
       || mb_cycles >= LIMIT_W'(PARSE_MB_CYCLE_LIMIT_CABAC));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -705,22 +550,22 @@ module hv_cabac_mb
         qp <= slice.slice_qp;
         left <= '0;
         cur <= '0;
-        cur.state <= ST_SLICE_ALIGN;
+        cur.state <= MB_ST_SLICE_ALIGN;
       end else if (step) begin
         cur <= nxt;
       end
 
-      if (cur.state == ST_MB_WAIT && mb_valid) begin
+      if (cur.state == MB_ST_MB_WAIT && mb_valid) begin
         above <= above_in;
         left.ok <= mb_nbr.left_ok;
         prev_ok <= mb_nbr.prev_ok;
         mb_cycles <= '0;
-      end else if (!(cur.state inside {ST_IDLE, ST_SLICE_ALIGN, ST_SLICE_INIT, ST_MB_WAIT, ST_RECORD})
+      end else if (!(cur.state inside {MB_ST_IDLE, MB_ST_SLICE_ALIGN, MB_ST_SLICE_INIT, MB_ST_MB_WAIT, MB_ST_RECORD})
           && mb_cycles < LIMIT_W'(PARSE_MB_CYCLE_LIMIT_CABAC)) begin
         mb_cycles <= mb_cycles + 1'b1;
       end
 
-      if (cur.state == ST_QP_DELTA && decoded && !bin) begin
+      if (cur.state == MB_ST_QP_DELTA && decoded && !bin) begin
         qp <= qp_next;
       end
 
@@ -737,9 +582,9 @@ module hv_cabac_mb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qp_delta_bins <= '0;
-    end else if (cur.state == ST_MB_START) begin
+    end else if (cur.state == MB_ST_MB_START) begin
       qp_delta_bins <= '0;
-    end else if (cur.state == ST_QP_DELTA && decoded) begin
+    end else if (cur.state == MB_ST_QP_DELTA && decoded) begin
       qp_delta_bins <= cur.index + 1'b1;
     end
   end

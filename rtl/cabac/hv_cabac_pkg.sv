@@ -127,6 +127,68 @@ package hv_cabac_pkg;
     nbr_cabac_t               nbr;
   } cabac_mb_t;
 
+  // sub-macroblock partition shapes
+  typedef enum logic [1:0] {
+    SHAPE_8X8 = 2'd0,
+    SHAPE_8X4 = 2'd1,
+    SHAPE_4X8 = 2'd2,
+    SHAPE_4X4 = 2'd3
+  } sub_shape_e;
+
+  // macroblock layer parse states
+  typedef enum logic [5:0] {
+    MB_ST_IDLE,
+    MB_ST_SLICE_ALIGN,
+    MB_ST_SLICE_INIT,
+    MB_ST_MB_WAIT,
+    MB_ST_MB_START,
+    MB_ST_SKIP,
+    MB_ST_PB_TYPE,
+    MB_ST_INTER,
+    MB_ST_INTER_WAIT,
+    MB_ST_TYPE,
+    MB_ST_TYPE_PCM,
+    MB_ST_TYPE_LUMA,
+    MB_ST_TYPE_CHROMA,
+    MB_ST_TYPE_CHROMA_TWO,
+    MB_ST_TYPE_PRED_HIGH,
+    MB_ST_TYPE_PRED_LOW,
+    MB_ST_TRANSFORM,
+    MB_ST_PREV_MODE,
+    MB_ST_REM_MODE,
+    MB_ST_CHROMA_MODE,
+    MB_ST_CBP_LUMA,
+    MB_ST_CBP_CHROMA,
+    MB_ST_QP_DELTA,
+    MB_ST_RESIDUAL,
+    MB_ST_RES_WAIT,
+    MB_ST_RES_OUT,
+    MB_ST_PCM_ALIGN,
+    MB_ST_PCM,
+    MB_ST_PCM_OUT,
+    MB_ST_PCM_INIT,
+    MB_ST_END,
+    MB_ST_RECORD
+  } cabac_mb_state_e;
+
+  typedef struct packed {
+    cabac_mb_state_e  state;
+    logic [5:0]       index;
+    logic [1:0]       sub;
+    logic [3:0]       bits;
+    logic [4:0]       type_code;
+    mb_kind_e         kind;
+    logic             transform_8x8;
+    logic [1:0]       i16_mode;
+    logic [15:0]      prev_flag;
+    logic [15:0][2:0] rem_mode;
+    logic [1:0]       chroma_mode;
+    logic [3:0]       cbp_luma;
+    logic [1:0]       cbp_chroma;
+    logic             end_of_slice;
+    logic             syntax_error;
+  } cabac_mb_state_t;
+
   // the I types of P and B slices take their own contexts and no ctxIdxInc
   function automatic logic [CTX_W-1:0] intra_type_ctx(
       input slice_type_e slice_type, input logic [5:0] ctx_i, input logic [5:0] ctx_p,

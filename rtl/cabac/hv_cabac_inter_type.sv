@@ -1,0 +1,158 @@
+module hv_cabac_inter_type
+  import hv_pkg::*;
+  import hv_cabac_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    input inter_job_t job,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic            sub_b_slice,
+    input  logic [2:0]      sub_index,
+    input  logic [2:0]      sub_bits,
+    output logic [1:0]      sub_done,
+    output logic [1:0][3:0] sub_code,
+
+    output logic [1:0]      type_partition,
+    output logic [1:0][1:0] type_lists,
+    output logic            type_direct,
+
+    input  logic       write_b_slice,
+    input  logic [3:0] write_code,
+    output logic [1:0] write_shape,
+    output logic [1:0] write_lists
+);
+
+  localparam int unsigned NUM_B_TYPES = 23;
+  localparam int unsigned NUM_B_SUB_TYPES = 13;
+
+  // B macroblock types 0 to 22, partition then the lists of partitions 1 and 0
+  localparam logic [NUM_B_TYPES-1:0][5:0] B_TYPES = {
+    {2'd3, 2'd0, 2'd0},
+    {2'd2, 2'd3, 2'd3},
+    {2'd1, 2'd3, 2'd3},
+    {2'd2, 2'd2, 2'd3},
+    {2'd1, 2'd2, 2'd3},
+    {2'd2, 2'd1, 2'd3},
+    {2'd1, 2'd1, 2'd3},
+    {2'd2, 2'd3, 2'd2},
+    {2'd1, 2'd3, 2'd2},
+    {2'd2, 2'd3, 2'd1},
+    {2'd1, 2'd3, 2'd1},
+    {2'd2, 2'd1, 2'd2},
+    {2'd1, 2'd1, 2'd2},
+    {2'd2, 2'd2, 2'd1},
+    {2'd1, 2'd2, 2'd1},
+    {2'd2, 2'd2, 2'd2},
+    {2'd1, 2'd2, 2'd2},
+    {2'd2, 2'd1, 2'd1},
+    {2'd1, 2'd1, 2'd1},
+    {2'd0, 2'd0, 2'd3},
+    {2'd0, 2'd0, 2'd2},
+    {2'd0, 2'd0, 2'd1},
+    {2'd3, 2'd0, 2'd0}
+  };
+
+  // B sub-macroblock types 0 to 12, shape then lists, type 0 is direct
+  localparam logic [NUM_B_SUB_TYPES-1:0][3:0] B_SUB_TYPES = {
+    {SHAPE_4X4, 2'd3},
+    {SHAPE_4X4, 2'd2},
+    {SHAPE_4X4, 2'd1},
+    {SHAPE_4X8, 2'd3},
+    {SHAPE_8X4, 2'd3},
+    {SHAPE_4X8, 2'd2},
+    {SHAPE_8X4, 2'd2},
+    {SHAPE_4X8, 2'd1},
+    {SHAPE_8X4, 2'd1},
+    {SHAPE_8X8, 2'd3},
+    {SHAPE_8X8, 2'd2},
+    {SHAPE_8X8, 2'd1},
+    {SHAPE_8X8, 2'd0}
+  };
+
+  // sub_mb_type fields of a code
+  function automatic logic [1:0] sub_shape(input logic b_slice, input logic [3:0] code);
+    return b_slice ? B_SUB_TYPES[code][3:2] : code[1:0];
+  endfunction
+
+  function automatic logic [1:0] sub_lists(input logic b_slice, input logic [3:0] code);
+    return b_slice ? B_SUB_TYPES[code][1:0] : 2'b01;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // sub_mb_type from its bins (table 9-38), code valid when the string is complete
+  function automatic logic sub_complete(input logic b_slice, input logic [2:0] index,
+                                        input logic [2:0] bits, input logic b,
+                                        output logic [3:0] code);
+    code = '0;
+    if (!b_slice) begin
+      unique case (index)
+        3'd0: begin
+          code = 4'd0;
+          return b;
+        end
+        3'd1: begin
+          code = 4'd1;
+          return !b;
+        end
+        default: begin
+          code = b ? 4'd2 : 4'd3;
+          return 1'b1;
+        end
+      endcase
+    end
+    unique case (index)
+      3'd0: begin
+        code = 4'd0;
+        return !b;
+      end
+      3'd1: return 1'b0;
+      3'd2: begin
+        code = 4'd1 + 4'(b);
+        return !bits[0];
+      end
+      3'd3: begin
+        code = 4'd11;
+        return 1'b0;
+      end
+      3'd4: begin
+        if (bits[1:0] == 2'b11) begin
+          code = 4'd11 + 4'(b);
+          return 1'b1;
+        end
+        code = 4'd3 + {2'b00, bits[0], b};
+        return !bits[1];
+      end
+      default: begin
+        code = 4'd7 + {2'b00, bits[0], b};
+        return 1'b1;
+      end
+    endcase
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // both values of the bin in flight
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      sub_done[b] = sub_complete(sub_b_slice, sub_index, sub_bits, 1'(b), sub_code[b]);
+    end
+  end
+
+  // macroblock type, lists of partitions 0 and 1
+  always_comb begin
+    if (job.b_slice) begin
+      type_partition = B_TYPES[job.type_code][5:4];
+      type_lists = B_TYPES[job.type_code][3:0];
+    end else begin
+      type_partition = (job.type_code == 5'd3) ? 2'd3 : job.type_code[1:0];
+      type_lists = {(job.type_code != 5'd0) ? 2'b01 : 2'b00, 2'b01};
+    end
+    type_direct = job.b_slice && (job.type_code == 5'd0);
+  end
+
+  // code being written
+  assign write_shape = sub_shape(write_b_slice, write_code);
+  assign write_lists = sub_lists(write_b_slice, write_code);
+
+endmodule
