@@ -1124,8 +1124,10 @@ hv_cabac decodes the slice data of CABAC I, P and B slices. It is made of an ari
 (``hv_cabac_bits``), the context memory (``hv_cabac_ctx``), a residual
 block decoder (``hv_cabac_res``), a motion syntax decoder
 (``hv_cabac_inter``) and the macroblock syntax machine (``hv_cabac_mb``).
-The syntax machine schedules and sends the residual blocks through
-``hv_cabac_blk`` and assembles its record in ``hv_cabac_rec``. hv_cabac
+The motion syntax decoder takes the mb_type and sub_mb_type tables from
+``hv_cabac_inter_type``. The syntax machine selects the context of each of
+its bins in ``hv_cabac_mb_ctx``, schedules and sends the residual blocks
+through ``hv_cabac_blk`` and assembles its record in ``hv_cabac_rec``. hv_cabac
 delivers its own macroblock record (``cabac_mb_t``) and takes its upper
 neighbours from its client. MBAFF frames are not decoded. It is placed in the parse stage beside
 the CAVLC macroblock layer.

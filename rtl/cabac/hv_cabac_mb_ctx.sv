@@ -120,6 +120,7 @@ module hv_cabac_mb_ctx
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // requests of both successors
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       next_req[b] = request(succ[b]);
