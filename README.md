@@ -149,8 +149,6 @@ unit meets it at unit level except hv_vld.
 - A slice whose data starts at address 0 or 1 is untested: hv_bsf fetches
   from two bytes before the data address to learn the emulation-prevention
   state, and below address 0 that lead-in is not defined.
-- Two files are past the split point of about 600 lines: hv_cabac_mb.sv
-  (752, about 600 without its port lists) and hv_cabac_inter.sv (653).
 - CI_TIME
 
 ## Testing
