@@ -219,7 +219,7 @@ side, was stopped after 66 min of wall time. Each Yosys process had used
 18 min of CPU time and 2.6 GB and was still in the resource sharing pass
 before mapping, and at that rate the run needed about three more hours.
 There are therefore no top figures for the current RTL, and the avc
-build has never been synthesised. A second `make -j2 synth`, on the RTL
-with the inter units and hv_cabac placed, had run for more than three
-hours of wall time without reaching the liberty mapping of either build
-when the figures above were written.
+build has never been synthesised. A second `make -j2 synth`, on an
+early merge of the inter units and hv_cabac into hv_top, was stopped
+after 2 h 34 min of wall time, with both builds in the liberty mapping
+by ABC (about 5.5 GB each).
