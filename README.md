@@ -97,11 +97,11 @@ The top-level figures come from `make test_top`, with the case named.
 | hv_interp, predicted luma samples per cycle on 8x8 partitions, `unit_interp` | 9.1 | at least 8 |
 | hv_mcf, rows per cycle on 13x13 rectangles (two 13-sample rows per transfer), `unit_mcf` | 1.63 | at least 8 samples per cycle |
 | Top-level cases, `test_top` | 159 pass, no known failures | |
-| Mutants (deliberate test bugs) of the units in the run, `mutants` | MUTANT_RESULT | every one killed or proved |
+| Mutants (deliberate test bugs), all twelve units in the run, `mutants` | 32 of 32 run killed, 4 proved equivalent, 2 waived (38 rows) | every one killed or proved |
 
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
 setup uncertainty, is in `syn/README.md` with its make targets. Every
-unit meets it at unit level except hv_vld.
+unit meets it at unit level except hv_vld (-775.5 ps).
 
 ## Known issues
 
@@ -119,11 +119,12 @@ unit meets it at unit level except hv_vld.
   and the MPEG-4 data-partitioning cursors in hv_bsf.
 - A picture whose D_COLOC is valid must contain B slices only, because
   hv_mvp takes co-located records for B macroblocks alone.
-- hv_vld misses 425 MHz at unit level (`synth_unit UNIT=vld`, figures
-  in `syn/README.md`). Two restructuring attempts on the bitstream window
-  loop left it failing under the two port budgets of a unit run, and the
-  entry store of `u_out` fails through one unbuffered net that drives 28
-  macros. The whole design has no timing figure on the current RTL,
+- hv_vld misses 425 MHz at unit level by 775.5 ps (`synth_unit
+  UNIT=vld`, figures in `syn/README.md`). Two restructuring attempts on
+  the bitstream window loop left it failing by 547.7 ps under the two
+  port budgets of a unit run, the entry store of `u_out` fails through
+  one unbuffered net that drives 28 macros, and internal paths of
+  `u_res`, `u_mb` and `u_coef` fail by up to 219.1 ps. The whole design has no timing figure on the current RTL,
   because `make synth` needs more than three hours per build on this
   machine, and the avc build has never completed.
 - hv_vld takes up to 375 cycles for a B_8x8 macroblock of bi-predicted
@@ -149,7 +150,11 @@ unit meets it at unit level except hv_vld.
 - A slice whose data starts at address 0 or 1 is untested: hv_bsf fetches
   from two bytes before the data address to learn the emulation-prevention
   state, and below address 0 that lead-in is not defined.
-- CI_TIME
+- `make ci` (through `.ci/run` on a clean clone) took 16 min 3 s on 8
+  cores and 96 minutes of CPU time, so about 50 minutes on 2 cores
+  (estimated from the CPU time, not measured), above the ten minutes
+  that CI aims at. The two largest top-level cases (`target_b2160` and
+  `usage_t720`) take about 13 minutes of it on one core.
 
 ## Testing
 

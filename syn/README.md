@@ -164,6 +164,16 @@ synthesis jobs at a load of 14 to 29 on 8 cores, and Yosys runs under
 | hv_mcf | 120,569 | 16 | 19,814 | 357.4 | 357.4 | 396.3 | 646.4 | 587.7 | 0 | `_208839_/Q` to `u_data.read_error` (24 levels) | 64.8 / 26.6 | 0.6 |
 | hv_interp | 142,759 | 0 | 19,237 | 897.6 | 897.6 | 1019.0 | 1080.7 | none | 0 | `u_vfilt.mid_half_s3[114]` to `u_vfilt.half_j_s4[166]` (23 levels) | 8.9 / 8.8 | 0.7 |
 
+The hv_vld row predates hv_cabac in the parse stage. On the merged RTL,
+with hv_cabac inside hv_vld and the `hv_fifo` output rule,
+`make synth_unit UNIT=vld` gives 238,919 cells, 28 macros and -775.5 ps
+with 2,478 failing endpoints: in2reg -775.5 (`cmd_pic_cfg[327]` to the
+entry store of `u_out`), in2out -547.7 (the window loop), internal
+-115.0 and reg2out -13.0, and by instance `u_out` -775.5, `u_res`
+-219.1, `u_mb` -133.8, `u_coef` -103.6, `u_slice` -41.8, `u_ctx`
++141.5 and `u_cabac` +214.6. hv_cabac on its own
+(`synth_unit UNIT=cabac`) has +332.4 ps on the merged RTL.
+
 Every unit except hv_vld meets timing. The paths of hv_vld that fail are
 listed below with the worst path of each class.
 
