@@ -39,6 +39,7 @@ module hv_cmd_desc
   localparam int unsigned W_OUT_PITCH = 23;
   localparam int unsigned W_STD0 = 24;
   localparam int unsigned W_COLOC = 28;
+  localparam int unsigned W_FIELD_POC = 29;
 
   localparam logic [MB_DIM_W-1:0] MIN_DIM_MBS = MB_DIM_W'(3);
   localparam int unsigned PROD_W = 2 * MB_DIM_W;
@@ -169,7 +170,9 @@ module hv_cmd_desc
             conceal_ref_dpb: d_ctrl[25:21],
             col_valid: d_coloc[7],
             col_dpb: d_coloc[4:0],
+            col_bottom: d_coloc[5],
             poc: fetch_desc_words[W_POC],
+            field_poc_delta: fetch_desc_words[W_FIELD_POC],
             n_dpb: fetch_desc_stream_sw.n_dpb,
             out_fmt: fetch_desc_stream_sw.out_fmt,
             out_luma: d_out_luma,

@@ -409,6 +409,8 @@ module hv_cmd_pic
             conceal_ref_dpb: fetch_pic_next.conceal_ref_dpb,
             col_valid: fetch_pic_next.col_valid,
             col_dpb: fetch_pic_next.col_dpb,
+            col_bottom: fetch_pic_next.col_bottom,
+            field_poc_delta: fetch_pic_next.field_poc_delta,
             out_fmt: fetch_pic_next.out_fmt,
             out_luma: fetch_pic_next.out_luma,
             out_chroma: fetch_pic_next.out_chroma,

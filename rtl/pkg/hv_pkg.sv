@@ -190,6 +190,8 @@ package hv_pkg;
     logic [DPB_IDX_W-1:0] conceal_ref_dpb;
     logic                 col_valid;
     logic [DPB_IDX_W-1:0] col_dpb;
+    logic                 col_bottom;
+    logic signed [31:0]   field_poc_delta;
     out_fmt_e             out_fmt;
     logic [ADDR_W-1:0]    out_luma;
     logic [ADDR_W-1:0]    out_chroma;
