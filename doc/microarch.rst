@@ -1000,6 +1000,82 @@ intra 4x4, every block predicted from the top right, chroma plane  91
 bi-predicted 16x16 with all 24 blocks coded                        31
 ================================================================== ======
 
+Loop filter
+-----------
+
+hv_dbf_filt filters one macroblock at a time in decoding order. The
+record and the 24 pixel blocks of a macroblock wait in one of the two
+banks of hv_dbf_in. When the filtered-row bundle of the macroblock has
+arrived, the blocks are copied into the work area of hv_dbf_work, a
+20 x 20 luma array and two 12 x 12 chroma arrays that also hold the four
+rows above the macroblock (from the bundle) and the four columns to its
+left (kept from the previous macroblock). The filter parameters of each
+component and edge side and the bS of the eight luma edges are derived
+while the blocks are copied. The edges are then filtered in 48 segments
+of four lines, vertical edges before horizontal ones, and in each
+direction in the order luma edge 0, Cb 0, Cr 0, luma 1, Cb 1, Cr 1,
+luma 2, luma 3. hv_dbf_edge takes one segment per cycle.
+
+The bS of each pair of 4x4 blocks is derived in two stages by
+hv_dbf_bs, following clause 8.7.2.1:
+
+========================================================= ===
+Condition (first that holds)                              bS
+========================================================= ===
+intra side, vertical macroblock edge                      4
+intra side, horizontal macroblock edge, frame macroblocks 4
+intra side, any other edge                                3
+non-zero coefficients in either 4x4 block                 2
+different references or number of vectors                1
+a vector component differing by the limit or more         1
+otherwise                                                 0
+========================================================= ===
+
+The limit is 4 quarter samples, and 2 for the vertical component of
+field macroblocks. Chroma lines take the bS of the luma lines at the same
+position, and I_PCM macroblocks filter with QP 0.
+
+References are compared through ``ref_pic`` of ``mb_motion_t``, for
+equality only and whichever list names them. ``ref_pic`` must therefore
+have one value per reference picture of the picture being filtered. In
+field pictures the references are fields, and the two fields of one frame
+must carry different values.
+
+Field picture filtering
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A field picture (``structure`` ``PIC_TOP`` or ``PIC_BOTTOM``) is
+filtered as a picture of ``height_mbs/2`` macroblock rows, so the
+macroblock above is the one of the previous row of the same field, which
+is what hv_nbr delivers. Every macroblock is filtered as a field
+macroblock, either from the structure or from the ``field`` bit of its
+record. This gives bS 3 instead of 4 on horizontal macroblock edges with
+an intra side and the vertical vector limit of 2. bS 4 stays on vertical
+macroblock edges.
+
+``make unit_dbf`` checks the unit against its own reference filter
+(``dbf_golden``) on random frame and field pictures, and against the
+reference model on the frame and field pictures of the writer streams of
+``field_clips.txt``. The model decodes each stream, and every picture is
+driven into the unit with its records and unfiltered samples. Both
+written outputs must equal the model's filtered picture, and the
+reference filter must agree with the model. In these pictures the
+testbench numbers the references per picture, with the two fields of a
+frame apart. The run reports how many lines each field rule decides.
+
+================================== ============ =======================
+Case (``make unit_dbf``, no stall) Cycles/MB    Budget
+================================== ============ =======================
+tiled frame, 8 x 4                 80.8         300
+NV12 and tiled frame, 8 x 4        87.8         300
+NV12 and tiled top field, 8 x 8    87.6         300
+================================== ============ =======================
+
+The figures count from the picture start to ``dbf_cmd_pic_done``. In the
+steady state one macroblock takes 78 cycles.
+
+MBAFF frames are not filtered.
+
 Output writer
 -------------
 

@@ -8,6 +8,8 @@ namespace dbf {
 
 long bs_lines[5] = {0, 0, 0, 0, 0};
 std::vector<LineTrace>* line_trace = nullptr;
+long field_rule_lines[3] = {0, 0, 0};
+const std::vector<int>* ref_frame = nullptr;
 
 static int clip3(int lo, int hi, int v) { return v < lo ? lo : (v > hi ? hi : v); }
 
@@ -61,36 +63,46 @@ bool filter_line(int* p, int* q, bool chroma, int bs, int index_a, int index_b) 
 // 8.7.2.1, frame macroblocks of a frame picture or field macroblocks of a field picture.
 // In a field picture bS 4 is kept for vertical macroblock edges, and a vertical vector
 // difference of 2 quarter field samples counts as 4 quarter frame samples.
-static int derive_bs(const MbInfo& mp, int blk_p, const MbInfo& mq, int blk_q, bool mb_edge, bool vertical,
-                     bool field) {
-  if (is_intra(mp.kind) || is_intra(mq.kind)) return (mb_edge && (vertical || !field)) ? 4 : 3;
-  if (mp.nz[blk_p] || mq.nz[blk_q]) return 2;
-  const BlockMotion& a = mp.motion[blk_p];
-  const BlockMotion& b = mq.motion[blk_q];
+static int motion_bs(const BlockMotion& a, const BlockMotion& b, int limit_y, const std::vector<int>* frame_of) {
+  auto ref = [frame_of](const BlockMotion& m, int l) { return frame_of ? (*frame_of)[m.ref[l]] : m.ref[l]; };
   const int na = a.valid[0] + a.valid[1];
   const int nb = b.valid[0] + b.valid[1];
   if (na != nb) return 1;
-  const int limit_y = field ? 2 : 4;
   auto far = [limit_y](const BlockMotion& x, int lx, const BlockMotion& y, int ly) {
     return std::abs(x.mv_x[lx] - y.mv_x[ly]) >= 4 || std::abs(x.mv_y[lx] - y.mv_y[ly]) >= limit_y;
   };
   if (na == 1) {
     const int la = a.valid[0] ? 0 : 1;
     const int lb = b.valid[0] ? 0 : 1;
-    if (a.ref[la] != b.ref[lb]) return 1;
+    if (ref(a, la) != ref(b, lb)) return 1;
     return far(a, la, b, lb) ? 1 : 0;
   }
   if (na == 2) {
-    const bool same_pairs = (a.ref[0] == b.ref[0] && a.ref[1] == b.ref[1]) ||
-                            (a.ref[0] == b.ref[1] && a.ref[1] == b.ref[0]);
+    const int a0 = ref(a, 0), a1 = ref(a, 1), b0 = ref(b, 0), b1 = ref(b, 1);
+    const bool same_pairs = (a0 == b0 && a1 == b1) || (a0 == b1 && a1 == b0);
     if (!same_pairs) return 1;
-    if (a.ref[0] != a.ref[1]) {
-      if (a.ref[0] == b.ref[0]) return (far(a, 0, b, 0) || far(a, 1, b, 1)) ? 1 : 0;
+    if (a0 != a1) {
+      if (a0 == b0) return (far(a, 0, b, 0) || far(a, 1, b, 1)) ? 1 : 0;
       return (far(a, 0, b, 1) || far(a, 1, b, 0)) ? 1 : 0;
     }
     return ((far(a, 0, b, 0) || far(a, 1, b, 1)) && (far(a, 0, b, 1) || far(a, 1, b, 0))) ? 1 : 0;
   }
   return 0;
+}
+
+static int derive_bs(const MbInfo& mp, int blk_p, const MbInfo& mq, int blk_q, bool mb_edge, bool vertical,
+                     bool field) {
+  if (is_intra(mp.kind) || is_intra(mq.kind)) {
+    if (field && mb_edge && !vertical) field_rule_lines[0]++;
+    return (mb_edge && (vertical || !field)) ? 4 : 3;
+  }
+  if (mp.nz[blk_p] || mq.nz[blk_q]) return 2;
+  const BlockMotion& a = mp.motion[blk_p];
+  const BlockMotion& b = mq.motion[blk_q];
+  const int bs = motion_bs(a, b, field ? 2 : 4, nullptr);
+  if (field && bs != motion_bs(a, b, 4, nullptr)) field_rule_lines[1]++;
+  if (field && ref_frame && bs != motion_bs(a, b, 2, ref_frame)) field_rule_lines[2]++;
+  return bs;
 }
 
 static int chroma_qp(int qp, int offset) { return hv::kChromaQp[clip3(0, 51, qp + offset)]; }

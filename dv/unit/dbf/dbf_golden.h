@@ -55,6 +55,12 @@ struct LineTrace {
 };
 extern std::vector<LineTrace>* line_trace;
 
+// Lines of field pictures where a field rule decides bS: [0] bS 3 on a horizontal macroblock
+// edge with an intra side, [1] a vertical vector difference of 2 or 3, [2] two fields of one
+// frame. The last needs ref_frame, which maps a reference identity to its frame.
+extern long field_rule_lines[3];
+extern const std::vector<int>* ref_frame;
+
 // Deblocks a whole frame or field picture in place (no MBAFF).
 void filter_picture(Picture& pic);
 

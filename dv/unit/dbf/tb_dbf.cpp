@@ -9,6 +9,9 @@
 
 #include "Vtb_hv_dbf.h"
 #include "dbf_golden.h"
+#include "hv_driver.h"
+#include "hv_model.h"
+#include "hv_syntax.h"
 #include "verilated.h"
 
 namespace {
@@ -76,6 +79,7 @@ struct Config {
   bool measure = false;
   int abort_at = -1;      // records taken before an engine clear ends the picture
   bool inter_cases = false;
+  bool clip = false;      // a picture of a stream decoded by the reference model
 };
 
 constexpr size_t kMemBytes = 0x100000;
@@ -119,7 +123,7 @@ class Bench {
   }
 
   // Returns cycles from the start pulse to pic_done.
-  long run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden);
+  long run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, const dbf::Picture* model_out = nullptr);
 
  private:
   void clear_inputs() {
@@ -365,7 +369,7 @@ void check_inter_cases(const std::vector<dbf::LineTrace>& trace) {
     CHECK(lines[m] == 48, "inter case %s: %d luma lines checked in macroblock %zu", cases[m / 2].name, lines[m], m);
 }
 
-long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
+long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, const dbf::Picture* model_out) {
   const int w = cfg.w, h = pic.height_mbs, n = w * h;
   const int frame_h = cfg.h, frame_n = w * frame_h;
   const int crop_w = cfg.crop_w < 0 ? 16 * w - cfg.crop_x : cfg.crop_w;
@@ -447,6 +451,16 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
   golden = pic;
   dbf::filter_picture(golden);
 
+  // a decoded picture is checked against the model's own filter, which must agree with the reference above
+  if (model_out) {
+    long differ = 0;
+    for (size_t i = 0; i < golden.luma.size(); i++) differ += golden.luma[i] != model_out->luma[i];
+    for (size_t i = 0; i < golden.cb.size(); i++)
+      differ += (golden.cb[i] != model_out->cb[i]) + (golden.cr[i] != model_out->cr[i]);
+    CHECK(differ == 0, "%s: %ld samples of the reference filter differ from the model", cfg.name.c_str(), differ);
+    golden = *model_out;
+  }
+
   // start
   top_->pic_start = 1;
   tick_raw();
@@ -506,6 +520,8 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
         top_->mb_last_in_slice = m == n - 1 || pic.mbs[m + 1].slice_num != mb.slice_num;
         top_->mb_last_in_pic = m == n - 1;
         top_->mb_kind = mb.kind;
+        top_->mb_field = pic.field;
+        top_->mb_bottom = 0;
         top_->mb_transform_8x8 = mb.transform_8x8;
         top_->mb_qp_y = mb.qp;
         uint32_t nz = 0, v0 = 0, v1 = 0;
@@ -809,6 +825,140 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
               cfg.name.c_str(), w, h, cycles, double(cycles) / n, interval, changed, changed_c, requests,
               (tile_bad || nv_bad) ? " MISMATCH" : "");
   return cycles;
+}
+
+// pictures of a stream as the model decodes them: the records and samples that reach the loop
+// filter, and the model's filtered picture
+struct ClipPicture {
+  Config cfg;
+  dbf::Picture pic;
+  dbf::Picture filtered;
+  std::vector<int> frames;  // DPB index of each reference identity
+};
+
+bool read_stream(const char* path, std::vector<uint8_t>& out) {
+  FILE* f = std::fopen(path, "rb");
+  if (!f) return false;
+  uint8_t buf[65536];
+  size_t n;
+  while ((n = std::fread(buf, 1, sizeof buf, f)) > 0) out.insert(out.end(), buf, buf + n);
+  std::fclose(f);
+  return true;
+}
+
+void copy_planes(const hv::Frame& frame, dbf::Picture& pic) {
+  pic.luma = frame.y;
+  pic.cb = frame.cb;
+  pic.cr = frame.cr;
+}
+
+// Reference identities are renumbered per picture so that a field (DPB index and parity) keeps
+// its own value in the 5-bit ref_pic of the record.
+void add_clip_picture(const std::string& name, const hv::PictureJob& job, const hv::H264Model& model,
+                      std::vector<ClipPicture>& out) {
+  ClipPicture cp;
+  Config& c = cp.cfg;
+  c.name = "clip_" + name + "_" + std::to_string(job.seq);
+  c.clip = true;
+  c.w = job.width_mbs;
+  c.h = job.height_mbs;
+  c.structure = job.structure;
+  c.interlaced = job.interlaced;
+  c.mono = job.chroma == 0;
+  c.nv12 = true;
+  c.reference = true;
+  c.crop_x = job.crop_x;
+  c.crop_y = job.crop_y;
+  c.crop_w = job.crop_width;
+  c.crop_h = job.crop_height;
+  c.cb_off = job.cb_qp_offset;
+  c.cr_off = job.cr_qp_offset;
+  c.stall = 20;
+
+  dbf::Picture& pic = cp.pic;
+  pic.width_mbs = job.width_mbs;
+  pic.height_mbs = job.field() ? job.height_mbs / 2 : job.height_mbs;
+  pic.mono = c.mono;
+  pic.field = job.field();
+  pic.cb_qp_offset = job.cb_qp_offset;
+  pic.cr_qp_offset = job.cr_qp_offset;
+  copy_planes(model.unfiltered(), pic);
+  cp.filtered = pic;
+  copy_planes(model.filtered(), cp.filtered);
+
+  std::vector<int> identities;
+  auto identity = [&](int ref_pic) {
+    auto it = std::find(identities.begin(), identities.end(), ref_pic);
+    if (it != identities.end()) return static_cast<int>(it - identities.begin());
+    identities.push_back(ref_pic);
+    return static_cast<int>(identities.size()) - 1;
+  };
+  const std::vector<hv::MbRecord>& records = model.records();
+  CHECK(records.size() == static_cast<size_t>(pic.width_mbs * pic.height_mbs), "%s: %zu records", c.name.c_str(),
+        records.size());
+  pic.mbs.assign(records.size(), dbf::MbInfo());
+  for (size_t m = 0; m < records.size(); m++) {
+    const hv::MbRecord& r = records[m];
+    dbf::MbInfo& mb = pic.mbs[m];
+    mb.kind = r.kind;
+    mb.qp = r.qp_y;
+    mb.transform_8x8 = r.transform_8x8;
+    mb.slice_num = r.slice_num;
+    mb.idc = r.deblock_idc;
+    mb.alpha_offset_div2 = r.alpha_offset_div2;
+    mb.beta_offset_div2 = r.beta_offset_div2;
+    for (int b = 0; b < 16; b++) {
+      mb.nz[b] = (r.luma_nz >> b) & 1;
+      for (int l = 0; l < 2; l++) {
+        dbf::BlockMotion& bm = mb.motion[b];
+        bm.valid[l] = r.ref_pic[l][b] >= 0;
+        bm.ref[l] = bm.valid[l] ? identity(r.ref_pic[l][b]) : 0;
+        bm.mv_x[l] = bm.valid[l] ? r.mv[l][b][0] : 0;
+        bm.mv_y[l] = bm.valid[l] ? r.mv[l][b][1] : 0;
+      }
+    }
+  }
+  CHECK(identities.size() <= 32, "%s: %zu reference identities", c.name.c_str(), identities.size());
+  for (int ref_pic : identities) cp.frames.push_back(ref_pic & 31);
+  out.push_back(std::move(cp));
+}
+
+// decodes a stream with the model and keeps its frame and field pictures, MBAFF frames apart
+bool load_clip(const char* path, std::vector<ClipPicture>& pictures, std::vector<ClipPicture>* mbaff) {
+  std::vector<uint8_t> data;
+  if (!read_stream(path, data)) return false;
+  std::string name = path;
+  name = name.substr(name.find_last_of('/') + 1);
+  name = name.substr(0, name.find('.'));
+  const uint64_t base = 0x10000;
+  hv::SpanMem mem(data.data(), data.size(), base);
+  std::vector<hv::NalUnit> nals = hv::split_annexb(data.data(), data.size(), base);
+  hv::H264Driver driver;
+  hv::H264Model model;
+  model.options.inter_slices = true;
+  model.options.hw_cabac = true;
+  model.options.hw_interlaced = true;
+  auto process = [&]() {
+    while (!driver.events.empty()) {
+      hv::DriverEvent ev = driver.events.front();
+      driver.events.pop_front();
+      if (ev.kind != hv::DriverEvent::DECODE) continue;
+      const hv::PictureResult r = model.decode_picture(ev.job, mem);
+      CHECK(!r.parse_error && r.concealed == 0, "%s: picture %u not decoded cleanly", name.c_str(), ev.job.seq);
+      if (ev.job.mbaff()) {
+        if (mbaff) add_clip_picture(name, ev.job, model, *mbaff);
+      } else {
+        add_clip_picture(name, ev.job, model, pictures);
+      }
+    }
+  };
+  for (const hv::NalUnit& n : nals) {
+    driver.push_nal(mem, n);
+    process();
+  }
+  driver.flush();
+  process();
+  return true;
 }
 
 }  // namespace
@@ -1143,6 +1293,33 @@ int main(int argc, char** argv) {
     }
     if (i == 2) bench.eng_clear();
   }
+
+  // pictures of the streams named on the command line, against the model's filter
+  int streams = 0;
+  long clip_pictures = 0, clip_fields = 0;
+  for (int a = 1; a < argc; a++) {
+    if (argv[a][0] == '+') continue;
+    std::vector<ClipPicture> pictures;
+    CHECK(load_clip(argv[a], pictures, nullptr), "cannot read stream %s", argv[a]);
+    CHECK(!pictures.empty(), "no pictures in stream %s", argv[a]);
+    streams++;
+    for (ClipPicture& cp : pictures) {
+      dbf::Picture golden;
+      dbf::ref_frame = &cp.frames;
+      bench.run(cp.cfg, cp.pic, golden, &cp.filtered);
+      dbf::ref_frame = nullptr;
+      clip_pictures++;
+      clip_fields += cp.pic.field;
+    }
+  }
+  std::printf("streams: %d, %ld pictures, %ld of them fields\n", streams, clip_pictures, clip_fields);
+  std::printf("field picture lines decided by bS 3 on horizontal edges %ld, by the field vector limit %ld, by the "
+              "field parity of a reference %ld\n",
+              dbf::field_rule_lines[0], dbf::field_rule_lines[1], dbf::field_rule_lines[2]);
+  if (streams) {
+    for (int k = 0; k < 3; k++) CHECK(dbf::field_rule_lines[k] > 100, "field rule %d barely exercised", k);
+  }
+
   for (const std::string& line : perf) std::printf("%s\n", line.c_str());
   std::printf("edge lines per bS in the reference: %ld %ld %ld %ld %ld\n", dbf::bs_lines[0], dbf::bs_lines[1],
               dbf::bs_lines[2], dbf::bs_lines[3], dbf::bs_lines[4]);

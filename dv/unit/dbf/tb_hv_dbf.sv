@@ -38,6 +38,8 @@ module tb_hv_dbf
     input  logic                                                 mb_last_in_slice,
     input  logic                                                 mb_last_in_pic,
     input  logic        [             3:0]                       mb_kind,
+    input  logic                                                 mb_field,
+    input  logic                                                 mb_bottom,
     input  logic                                                 mb_transform_8x8,
     input  logic        [        QP_W-1:0]                       mb_qp_y,
     input  logic        [            15:0]                       mb_luma_nz,
@@ -123,6 +125,8 @@ module tb_hv_dbf
     rec.info.last_in_slice = mb_last_in_slice;
     rec.info.last_in_pic = mb_last_in_pic;
     rec.info.kind = mb_kind_e'(mb_kind);
+    rec.info.field = mb_field;
+    rec.info.bottom = mb_bottom;
     rec.info.transform_8x8 = mb_transform_8x8;
     rec.info.qp_y = mb_qp_y;
     rec.info.luma_nz = mb_luma_nz;
