@@ -10,6 +10,7 @@ long bs_lines[5] = {0, 0, 0, 0, 0};
 std::vector<LineTrace>* line_trace = nullptr;
 long field_rule_lines[3] = {0, 0, 0};
 const std::vector<int>* ref_frame = nullptr;
+long mbaff_lines[4] = {0, 0, 0, 0};
 
 static int clip3(int lo, int hi, int v) { return v < lo ? lo : (v > hi ? hi : v); }
 
@@ -175,8 +176,174 @@ static void filter_edge(Picture& pic, int mb_addr, int comp, bool vertical, int 
   }
 }
 
+// 8.7.2.1 in an MBAFF frame. mixedModeEdgeFlag is set when one side is a field macroblock
+// and the other a frame macroblock, and vertical vectors of field macroblocks are in field units.
+static int mbaff_bs(const MbInfo& p, int blk_p, const MbInfo& q, int blk_q, bool mb_edge, bool vertical) {
+  if (is_intra(p.kind) || is_intra(q.kind)) return (mb_edge && (vertical || (!p.field && !q.field))) ? 4 : 3;
+  if (p.nz[blk_p] || q.nz[blk_q]) return 2;
+  if (p.field != q.field) return 1;
+  return motion_bs(p.motion[blk_p], q.motion[blk_q], q.field ? 2 : 4, nullptr);
+}
+
+namespace {
+
+struct MbaffFrame {
+  Picture& pic;
+  int w;
+
+  // picture row of row y of macroblock m, luma (rows 16) or chroma (rows 8)
+  int row(int m, int y, int rows) const {
+    const int pair_row = (m / 2) / w;
+    return pic.mbs[m].field ? 2 * rows * pair_row + (m & 1) + 2 * y : 2 * rows * pair_row + rows * (m & 1) + y;
+  }
+  // macroblock of pair holding row r of the pair, and the row inside that macroblock
+  int holder(int pair, int r, int rows, int& local) const {
+    if (pic.mbs[2 * pair].field) {
+      local = r / 2;
+      return 2 * pair + (r & 1);
+    }
+    local = r % rows;
+    return 2 * pair + r / rows;
+  }
+  int qp(int m, int comp) const {
+    const MbInfo& mb = pic.mbs[m];
+    const int qpy = mb.kind == IPCM ? 0 : mb.qp;
+    if (comp == 0) return qpy;
+    return chroma_qp(qpy, comp == 1 ? pic.cb_qp_offset : pic.cr_qp_offset);
+  }
+  uint8_t* plane(int comp) { return comp == 0 ? pic.luma.data() : (comp == 1 ? pic.cb.data() : pic.cr.data()); }
+  int stride(int comp) const { return comp == 0 ? pic.luma_stride() : pic.chroma_stride(); }
+
+  // one line across an edge, q0 at (x, y), p0 one sample left or `step` rows up
+  void line(int comp, int x, int y, bool vertical, int step, int bs, int p_mb, int q_mb) {
+    bs_lines[bs]++;
+    if (bs == 0) return;
+    const bool chroma = comp != 0;
+    const int s = stride(comp);
+    uint8_t* pl = plane(comp);
+    auto at = [&](bool q_side, int i) -> uint8_t& {
+      if (vertical) return pl[y * s + (q_side ? x + i : x - 1 - i)];
+      return pl[(q_side ? y + step * i : y - step * (i + 1)) * s + x];
+    };
+    const int qpav = (qp(p_mb, comp) + qp(q_mb, comp) + 1) >> 1;
+    const MbInfo& q = pic.mbs[q_mb];
+    const int index_a = clip3(0, 51, qpav + 2 * q.alpha_offset_div2);
+    const int index_b = clip3(0, 51, qpav + 2 * q.beta_offset_div2);
+    const int reach = chroma ? 2 : 4;
+    int p[4] = {0, 0, 0, 0}, qs[4] = {0, 0, 0, 0};
+    for (int i = 0; i < reach; i++) {
+      p[i] = at(false, i);
+      qs[i] = at(true, i);
+    }
+    if (!filter_line(p, qs, chroma, bs, index_a, index_b)) return;
+    for (int i = 0; i < (chroma ? 1 : 3); i++) {
+      at(false, i) = static_cast<uint8_t>(p[i]);
+      at(true, i) = static_cast<uint8_t>(qs[i]);
+    }
+  }
+
+  void filter_mb(int m) {
+    const MbInfo& q = pic.mbs[m];
+    if (q.idc == 1) return;
+    const int pair = m / 2, px = pair % w, py = pair / w;
+    const bool top = (m & 1) == 0;
+    const bool chroma = !pic.mono;
+    auto same_slice = [&](int other) { return q.idc != 2 || pic.mbs[other].slice_num == q.slice_num; };
+    const bool left = px > 0 && same_slice(2 * (pair - 1));
+    const bool internal_top = !q.field && !top;
+    const bool above = internal_top || (py > 0 && same_slice(2 * (pair - w)));
+    const int step = q.field ? 2 : 1;
+    const int pair_y = 32 * py, pair_cy = 16 * py;
+
+    // left macroblock edge, p taken per line from the macroblock that holds p0
+    if (left) {
+      int line_bs[16];
+      const bool mixed = pic.mbs[2 * (pair - 1)].field != q.field;
+      for (int y = 0; y < 16; y++) {
+        const int r = row(m, y, 16);
+        int local;
+        const int p_mb = holder(pair - 1, r - pair_y, 16, local);
+        line_bs[y] = mbaff_bs(pic.mbs[p_mb], blk_index(3, local / 4), q, blk_index(0, y / 4), true, true);
+        if (mixed) mbaff_lines[0]++;
+        line(0, 16 * px, r, true, 1, line_bs[y], p_mb, m);
+      }
+      if (chroma) {
+        for (int k = 0; k < 8; k++) {
+          // a frame macroblock takes the luma line of the same p macroblock, as ffmpeg does
+          const int luma_line = q.field ? 2 * k : 4 * (k / 2) + k % 2;
+          const int r = row(m, k, 8);
+          int local;
+          const int p_mb = holder(pair - 1, r - pair_cy, 8, local);
+          for (int comp = 1; comp < 3; comp++) line(comp, 8 * px, r, true, 1, line_bs[luma_line], p_mb, m);
+        }
+      }
+    }
+
+    // internal vertical edges
+    for (int e = 1; e < 4; e++) {
+      if (q.transform_8x8 && (e & 1)) continue;
+      int line_bs[16];
+      for (int y = 0; y < 16; y++) {
+        line_bs[y] = mbaff_bs(q, blk_index(e - 1, y / 4), q, blk_index(e, y / 4), false, true);
+        line(0, 16 * px + 4 * e, row(m, y, 16), true, 1, line_bs[y], m, m);
+      }
+      if (chroma && e == 2)
+        for (int k = 0; k < 8; k++)
+          for (int comp = 1; comp < 3; comp++) line(comp, 8 * px + 4, row(m, k, 8), true, 1, line_bs[2 * k], m, m);
+    }
+
+    // top macroblock edge, twice with field steps for a frame macroblock under a field pair
+    if (above) {
+      const bool upper_field = !internal_top && pic.mbs[2 * (pair - w)].field;
+      const bool two_fields = !q.field && top && upper_field;
+      const int edge_step = two_fields ? 2 : step;
+      for (int pass = 0; pass < (two_fields ? 2 : 1); pass++) {
+        const int q0 = row(m, 0, 16) + pass;
+        const int p0 = q0 - edge_step;
+        int local = 15;
+        const int p_mb = internal_top ? m - 1 : holder(pair - w, p0 - (pair_y - 32), 16, local);
+        int column_bs[16];
+        for (int x = 0; x < 16; x++) {
+          column_bs[x] = mbaff_bs(pic.mbs[p_mb], blk_index(x / 4, local / 4), q, blk_index(x / 4, 0), true, false);
+          if (two_fields) mbaff_lines[1]++;
+          else if (!internal_top && q.field && !upper_field) mbaff_lines[2]++;
+          else if (!internal_top && q.field) mbaff_lines[3]++;
+          line(0, 16 * px + x, q0, false, edge_step, column_bs[x], p_mb, m);
+        }
+        if (chroma) {
+          const int cq0 = row(m, 0, 8) + pass;
+          int clocal = 7;
+          const int cp_mb = internal_top ? m - 1 : holder(pair - w, cq0 - edge_step - (pair_cy - 16), 8, clocal);
+          for (int k = 0; k < 8; k++)
+            for (int comp = 1; comp < 3; comp++) line(comp, 8 * px + k, cq0, false, edge_step, column_bs[2 * k], cp_mb, m);
+        }
+      }
+    }
+
+    // internal horizontal edges
+    for (int e = 1; e < 4; e++) {
+      if (q.transform_8x8 && (e & 1)) continue;
+      int column_bs[16];
+      for (int x = 0; x < 16; x++) {
+        column_bs[x] = mbaff_bs(q, blk_index(x / 4, e - 1), q, blk_index(x / 4, e), false, false);
+        line(0, 16 * px + x, row(m, 4 * e, 16), false, step, column_bs[x], m, m);
+      }
+      if (chroma && e == 2)
+        for (int k = 0; k < 8; k++)
+          for (int comp = 1; comp < 3; comp++) line(comp, 8 * px + k, row(m, 4, 8), false, step, column_bs[2 * k], m, m);
+    }
+  }
+};
+
+}  // namespace
+
 // 8.7, macroblocks in address order, luma before chroma, vertical before horizontal
 void filter_picture(Picture& pic) {
+  if (pic.mbaff) {
+    MbaffFrame frame{pic, pic.width_mbs};
+    for (int m = 0; m < pic.width_mbs * pic.height_mbs; m++) frame.filter_mb(m);
+    return;
+  }
   const int w = pic.width_mbs;
   for (int addr = 0; addr < w * pic.height_mbs; addr++) {
     const MbInfo& mb = pic.mbs[addr];

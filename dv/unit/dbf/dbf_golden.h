@@ -27,12 +27,14 @@ struct MbInfo {
   int slice_num = 0;
   int idc = 0;
   int alpha_offset_div2 = 0, beta_offset_div2 = 0;
+  bool field = false;  // a field macroblock of an MBAFF frame
 };
 
 struct Picture {
   int width_mbs = 0, height_mbs = 0;
   bool mono = false;
   bool field = false;  // a field picture, every macroblock a field macroblock
+  bool mbaff = false;  // an MBAFF frame, macroblock 2p + b is the bottom (b 1) or top of pair p
   int cb_qp_offset = 0, cr_qp_offset = 0;
   std::vector<uint8_t> luma;  // width_mbs*16 x height_mbs*16, raster
   std::vector<uint8_t> cb, cr;
@@ -61,7 +63,12 @@ extern std::vector<LineTrace>* line_trace;
 extern long field_rule_lines[3];
 extern const std::vector<int>* ref_frame;
 
-// Deblocks a whole frame or field picture in place (no MBAFF).
+// Lines of MBAFF frames on the edges that only MBAFF has: [0] left edges between a frame and
+// a field pair, [1] top edges of a frame macroblock under a field pair (two field edges),
+// [2] top edges of a field macroblock under a frame pair, [3] top edges between field pairs.
+extern long mbaff_lines[4];
+
+// Deblocks a whole frame, field or MBAFF picture in place.
 void filter_picture(Picture& pic);
 
 }  // namespace dbf

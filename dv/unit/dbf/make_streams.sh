@@ -10,6 +10,8 @@ writer=$out/hv_fieldgen
 ${CXX:-g++} -std=c++17 -O2 -I"$root/dv/model" "$root/dv/tb/hv_fieldgen.cpp" "$root/dv/model/hv_tables.cpp" \
   "$root/dv/model/hv_cabac.cpp" "$root/dv/model/hv_syntax.cpp" -o "$writer" || exit 1
 cd "$root" || exit 1
+# lines that rewrite an earlier stream name it under $clips
+clips=$out
 status=0
 for list in "$@"; do
   while IFS= read -r line; do

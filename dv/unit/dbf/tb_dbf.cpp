@@ -80,6 +80,7 @@ struct Config {
   int abort_at = -1;      // records taken before an engine clear ends the picture
   bool inter_cases = false;
   bool clip = false;      // a picture of a stream decoded by the reference model
+  int cycles_per_mb = 4000;  // before the picture counts as hung
 };
 
 constexpr size_t kMemBytes = 0x100000;
@@ -369,6 +370,24 @@ void check_inter_cases(const std::vector<dbf::LineTrace>& trace) {
     CHECK(lines[m] == 48, "inter case %s: %d luma lines checked in macroblock %zu", cases[m / 2].name, lines[m], m);
 }
 
+// position of macroblock m in the record (pair row doubled plus the bottom flag in MBAFF frames)
+// and the picture row of its row y, which interleaves for a field macroblock of an MBAFF frame
+int record_y(const dbf::Picture& pic, int m) {
+  return pic.mbaff ? 2 * ((m / 2) / pic.width_mbs) + (m & 1) : m / pic.width_mbs;
+}
+int record_x(const dbf::Picture& pic, int m) { return pic.mbaff ? (m / 2) % pic.width_mbs : m % pic.width_mbs; }
+int picture_row(const dbf::Picture& pic, int m, int y, int rows) {
+  if (!pic.mbaff) return rows * (m / pic.width_mbs) + y;
+  const int pair_row = (m / 2) / pic.width_mbs;
+  return pic.mbs[m].field ? 2 * rows * pair_row + (m & 1) + 2 * y : 2 * rows * pair_row + rows * (m & 1) + y;
+}
+// record whose bundle serves macroblock m, -1 in the first row: the bottom macroblock of the pair above in MBAFF
+int above_record(const dbf::Picture& pic, int m) {
+  if (!pic.mbaff) return m - pic.width_mbs;
+  const int pair = m / 2 - pic.width_mbs;
+  return pair < 0 ? -1 : 2 * pair + 1;
+}
+
 long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, const dbf::Picture* model_out) {
   const int w = cfg.w, h = pic.height_mbs, n = w * h;
   const int frame_h = cfg.h, frame_n = w * frame_h;
@@ -417,7 +436,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
   std::deque<Item> items;
   std::vector<int> expected_slots;
   for (int m = 0; m < n; m++) {
-    const int mx = m % w, my = m / w;
+    const int mx = record_x(pic, m);
     std::vector<int> order(24);
     for (int i = 0; i < 24; i++) order[i] = i;
     std::shuffle(order.begin(), order.end(), rng);
@@ -430,11 +449,11 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
         const int r = k / 4, c = k % 4;
         if (b < 16) {
           const int bx = ((b >> 2) & 1) * 2 + (b & 1), by = (b >> 3) * 2 + ((b >> 1) & 1);
-          it.pix[k] = pic.luma[(16 * my + 4 * by + r) * pic.luma_stride() + 16 * mx + 4 * bx + c];
+          it.pix[k] = pic.luma[picture_row(pic, m, 4 * by + r, 16) * pic.luma_stride() + 16 * mx + 4 * bx + c];
         } else {
           const int j = (b - 16) & 3;
           const std::vector<uint8_t>& plane = b < 20 ? pic.cb : pic.cr;
-          it.pix[k] = plane[(8 * my + 4 * (j >> 1) + r) * pic.chroma_stride() + 8 * mx + 4 * (j & 1) + c];
+          it.pix[k] = plane[picture_row(pic, m, 4 * (j >> 1) + r, 8) * pic.chroma_stride() + 8 * mx + 4 * (j & 1) + c];
         }
       }
       items.push_back(it);
@@ -482,7 +501,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
   int pic_done_count = 0;
   uint64_t done_cycle = 0;
   std::vector<uint64_t> record_accept_cycles;
-  const uint64_t limit = start_cycle + 4000ull * n + 20000;
+  const uint64_t limit = start_cycle + uint64_t(cfg.cycles_per_mb) * n + 20000;
   const int stall = cfg.stall;
   bool aborting = false;
   uint64_t abort_cycle = 0;
@@ -513,15 +532,15 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
       } else {
         const int m = it.mb;
         top_->mb_valid = 1;
-        top_->mb_x = m % w;
-        top_->mb_y = m / w;
+        top_->mb_x = record_x(pic, m);
+        top_->mb_y = record_y(pic, m);
         top_->mb_slot = mb.slice_num & 3;
         top_->mb_slice_num = mb.slice_num;
         top_->mb_last_in_slice = m == n - 1 || pic.mbs[m + 1].slice_num != mb.slice_num;
         top_->mb_last_in_pic = m == n - 1;
         top_->mb_kind = mb.kind;
-        top_->mb_field = pic.field;
-        top_->mb_bottom = 0;
+        top_->mb_field = pic.field || mb.field;
+        top_->mb_bottom = pic.mbaff && (m & 1);
         top_->mb_transform_8x8 = mb.transform_8x8;
         top_->mb_qp_y = mb.qp;
         uint32_t nz = 0, v0 = 0, v1 = 0;
@@ -542,7 +561,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
 
     // hv_nbr: a bundle is served once its record has been written, after a delay
     if (!aborting && !bundle_offered && bundle_next < n) {
-      const int above = bundle_next - w;
+      const int above = above_record(pic, bundle_next);
       if (above < 0) {
         bundle_offered = !chance(stall);
       } else if (above < records_written && cycle_ >= record_cycle[above] + 3 + (stall ? rnd(20) : 0)) {
@@ -551,7 +570,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
     }
     top_->flt_up_valid = bundle_offered;
     if (bundle_offered) {
-      const int above = bundle_next - w;
+      const int above = above_record(pic, bundle_next);
       top_->flt_up_avail = above >= 0;
       if (above >= 0) {
         for (int i = 0; i < 64; i++) top_->flt_up_raw[i] = records[above][i];
@@ -614,7 +633,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
                   "%s: record %d motion %d", cfg.name.c_str(), m, c);
         }
         // the last macroblock row is final in the record
-        if (m / w == h - 1) {
+        if (!pic.mbaff && m / w == h - 1) {
           for (int r = 0; r < 4; r++)
             for (int c = 0; c < 16; c++) {
               const int got = static_cast<int>(get_bits(top_->flt_wr_luma, ((4 + r) * 16 + c) * 8, 8));
@@ -732,7 +751,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
   // the frame as the picture leaves it, -1 where a field picture must not write: field row r
   // is frame row 2r for a top field and 2r + 1 for a bottom field, in luma and in chroma
   const int parity = cfg.structure == 2 ? 1 : 0;
-  const int row_scale = cfg.structure ? 2 : 1;
+  const int row_scale = (cfg.structure == 1 || cfg.structure == 2) ? 2 : 1;
   const int fls = 16 * w, fcs = 8 * w;
   std::vector<int> frame_y(fls * 16 * frame_h, -1), frame_cb(fcs * 8 * frame_h, -1), frame_cr(fcs * 8 * frame_h, -1);
   for (int r = 0; r < 16 * h; r++)
@@ -878,6 +897,7 @@ void add_clip_picture(const std::string& name, const hv::PictureJob& job, const 
   dbf::Picture& pic = cp.pic;
   pic.width_mbs = job.width_mbs;
   pic.height_mbs = job.field() ? job.height_mbs / 2 : job.height_mbs;
+  pic.mbaff = job.mbaff();
   pic.mono = c.mono;
   pic.field = job.field();
   pic.cb_qp_offset = job.cb_qp_offset;
@@ -901,6 +921,7 @@ void add_clip_picture(const std::string& name, const hv::PictureJob& job, const 
     const hv::MbRecord& r = records[m];
     dbf::MbInfo& mb = pic.mbs[m];
     mb.kind = r.kind;
+    mb.field = job.mbaff() && r.field;
     mb.qp = r.qp_y;
     mb.transform_8x8 = r.transform_8x8;
     mb.slice_num = r.slice_num;
@@ -970,6 +991,55 @@ int main(int argc, char** argv) {
   Vtb_hv_dbf* top = new Vtb_hv_dbf;
   Bench bench(top);
   bench.reset();
+
+  // MBAFF frames of the streams named on the command line, against the model's filter
+  if (Verilated::commandArgsPlusMatch("mbaff")[0]) {
+    const bool golden_only = Verilated::commandArgsPlusMatch("golden_only")[0];
+    int streams = 0;
+    long frames = 0, failed = 0, golden_differs = 0;
+    for (int a = 1; a < argc; a++) {
+      if (argv[a][0] == '+') continue;
+      std::vector<ClipPicture> pictures, mbaff;
+      CHECK(load_clip(argv[a], pictures, &mbaff), "cannot read stream %s", argv[a]);
+      CHECK(!mbaff.empty(), "no MBAFF frames in stream %s", argv[a]);
+      streams++;
+      for (ClipPicture& cp : mbaff) {
+        dbf::Picture golden = cp.pic;
+        dbf::filter_picture(golden);
+        long differ = 0;
+        for (size_t i = 0; i < golden.luma.size(); i++) differ += golden.luma[i] != cp.filtered.luma[i];
+        for (size_t i = 0; i < golden.cb.size(); i++)
+          differ += (golden.cb[i] != cp.filtered.cb[i]) + (golden.cr[i] != cp.filtered.cr[i]);
+        if (differ) std::printf("ERROR: %s: %ld samples of the reference filter differ from the model\n", cp.cfg.name.c_str(), differ);
+        golden_differs += differ != 0;
+        frames++;
+        if (golden_only) continue;
+        const long errors = g_errors;
+        cp.cfg.cycles_per_mb = 600;
+        // the run filters the picture again, which must not count twice
+        long lines[4];
+        std::copy(dbf::mbaff_lines, dbf::mbaff_lines + 4, lines);
+        dbf::ref_frame = &cp.frames;
+        bench.run(cp.cfg, cp.pic, golden, &cp.filtered);
+        dbf::ref_frame = nullptr;
+        std::copy(lines, lines + 4, dbf::mbaff_lines);
+        failed += g_errors != errors;
+        // a picture cut short leaves the unit busy, so the next one starts from reset
+        if (!top->idle) bench.reset();
+      }
+    }
+    std::printf("streams: %d, %ld MBAFF frames, %ld of them wrong, %ld where the reference filter differs from the model\n",
+                streams, frames, failed, golden_differs);
+    CHECK(golden_differs == 0, "the reference filter differs from the model");
+    std::printf("MBAFF lines on mixed left edges %ld, frame macroblock under a field pair %ld, field macroblock "
+                "under a frame pair %ld, between field pairs %ld\n",
+                dbf::mbaff_lines[0], dbf::mbaff_lines[1], dbf::mbaff_lines[2], dbf::mbaff_lines[3]);
+    CHECK(streams > 0, "no streams given");
+    for (int k = 0; k < 4; k++) CHECK(dbf::mbaff_lines[k] > 100, "MBAFF edge %d barely exercised", k);
+    delete top;
+    std::printf("unit_dbf_mbaff: %s\n", g_errors ? "FAIL" : "PASS");
+    return g_errors ? 1 : 0;
+  }
 
   std::vector<Config> cfgs;
   {
