@@ -12,8 +12,9 @@ module hv_dbf_bs
     input  logic                         in_enable,
     input  logic                         in_mb_edge,
     input  logic                         in_vertical,
-    input  logic                         in_field,
-    input  logic                         in_p_intra,
+    input  logic        [PAIRS-1:0]      in_p_field,
+    input  logic                         in_q_field,
+    input  logic        [PAIRS-1:0]      in_p_intra,
     input  logic                         in_q_intra,
     input  logic        [PAIRS-1:0]      in_p_nz,
     input  logic        [PAIRS-1:0]      in_q_nz,
@@ -40,6 +41,7 @@ module hv_dbf_bs
     logic       intra;
     logic       edge_strong;
     logic       coded;
+    logic       mixed;
     logic       count_differs;
     logic       single;
     logic       dual;
@@ -90,24 +92,25 @@ module hv_dbf_bs
       p_list = !p_valid[0];
       q_list = !q_valid[0];
       pair_s1_next[pair].enable = in_enable;
-      pair_s1_next[pair].intra = in_p_intra || in_q_intra;
-      pair_s1_next[pair].edge_strong = in_mb_edge && (in_vertical || !in_field);
+      pair_s1_next[pair].intra = in_p_intra[pair] || in_q_intra;
+      pair_s1_next[pair].edge_strong = in_mb_edge && (in_vertical || !(in_p_field[pair] || in_q_field));
       pair_s1_next[pair].coded = in_p_nz[pair] || in_q_nz[pair];
+      pair_s1_next[pair].mixed = in_p_field[pair] != in_q_field;
       pair_s1_next[pair].count_differs = (2'(p_valid[0]) + 2'(p_valid[1])) != (2'(q_valid[0]) + 2'(q_valid[1]));
       pair_s1_next[pair].single = (p_valid[0] != p_valid[1]);
       pair_s1_next[pair].dual = (p_valid == 2'b11);
       pair_s1_next[pair].single_ref_differs = in_p_motion[pair][p_list].ref_pic != in_q_motion[pair][q_list].ref_pic;
       pair_s1_next[pair].single_far =
-          far_apart(in_p_motion[pair][p_list], in_q_motion[pair][q_list], in_field);
+          far_apart(in_p_motion[pair][p_list], in_q_motion[pair][q_list], in_q_field);
       pair_s1_next[pair].dual_refs_equal_p = (p0.ref_pic == p1.ref_pic);
       pair_s1_next[pair].ref_equal[L00] = (p0.ref_pic == q0.ref_pic);
       pair_s1_next[pair].ref_equal[L11] = (p1.ref_pic == q1.ref_pic);
       pair_s1_next[pair].ref_equal[L01] = (p0.ref_pic == q1.ref_pic);
       pair_s1_next[pair].ref_equal[L10] = (p1.ref_pic == q0.ref_pic);
-      pair_s1_next[pair].apart[L00] = far_apart(p0, q0, in_field);
-      pair_s1_next[pair].apart[L11] = far_apart(p1, q1, in_field);
-      pair_s1_next[pair].apart[L01] = far_apart(p0, q1, in_field);
-      pair_s1_next[pair].apart[L10] = far_apart(p1, q0, in_field);
+      pair_s1_next[pair].apart[L00] = far_apart(p0, q0, in_q_field);
+      pair_s1_next[pair].apart[L11] = far_apart(p1, q1, in_q_field);
+      pair_s1_next[pair].apart[L01] = far_apart(p0, q1, in_q_field);
+      pair_s1_next[pair].apart[L10] = far_apart(p1, q0, in_q_field);
     end
   end
 
@@ -156,7 +159,7 @@ module hv_dbf_bs
           out_bs[pair] <= s1.edge_strong ? 3'd4 : 3'd3;
         end else if (s1.coded) begin
           out_bs[pair] <= 3'd2;
-        end else if (s1.count_differs) begin
+        end else if (s1.mixed || s1.count_differs) begin
           out_bs[pair] <= 3'd1;
         end else if (s1.single) begin
           out_bs[pair] <= 3'(s1.single_ref_differs || s1.single_far);

@@ -178,7 +178,7 @@ static void filter_edge(Picture& pic, int mb_addr, int comp, bool vertical, int 
 
 // 8.7.2.1 in an MBAFF frame. mixedModeEdgeFlag is set when one side is a field macroblock
 // and the other a frame macroblock, and vertical vectors of field macroblocks are in field units.
-static int mbaff_bs(const MbInfo& p, int blk_p, const MbInfo& q, int blk_q, bool mb_edge, bool vertical) {
+int mbaff_bs(const MbInfo& p, int blk_p, const MbInfo& q, int blk_q, bool mb_edge, bool vertical) {
   if (is_intra(p.kind) || is_intra(q.kind)) return (mb_edge && (vertical || (!p.field && !q.field))) ? 4 : 3;
   if (p.nz[blk_p] || q.nz[blk_q]) return 2;
   if (p.field != q.field) return 1;

@@ -44,6 +44,10 @@ struct Picture {
 };
 
 bool is_intra(int kind);
+
+// bS between block blk_p of p and blk_q of q in an MBAFF frame, with the field flags of
+// both macroblocks. Field pictures give the same result with both flags set.
+int mbaff_bs(const MbInfo& p, int blk_p, const MbInfo& q, int blk_q, bool mb_edge, bool vertical);
 int blk_index(int bx, int by);  // 4x4 block coordinates -> luma4x4BlkIdx
 
 // Count of luma and chroma lines filtered per bS, for coverage reports.
