@@ -6,6 +6,11 @@ module hv_dbf_chk
     input logic                    clk,
     input logic                    rst_n,
     input logic                    cmd_eng_clear,
+    input logic                    ipred_dbf_mb_valid,
+    // only the field flag of the record is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mb_rec_t                 ipred_dbf_mb,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    dbf_nbr_flt_wr_valid,
     input logic                    nbr_dbf_flt_wr_ready,
     input nbr_flt_t                dbf_nbr_flt_wr,
@@ -101,6 +106,14 @@ module hv_dbf_chk
       tile_valid && field_pic && cmd_pic_cfg.interlaced |->
       tile_parity == (cmd_pic_cfg.structure == PIC_BOTTOM));
 
+  // every record of a field picture is a field macroblock, and none of a frame picture
+  a_field_record :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      ipred_dbf_mb_valid && field_pic |-> ipred_dbf_mb.info.field);
+  a_frame_record :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      ipred_dbf_mb_valid && (cmd_pic_cfg.structure == PIC_FRAME) |-> !ipred_dbf_mb.info.field);
+
   // pulses
   a_pic_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dbf_cmd_pic_done |=> !dbf_cmd_pic_done);
@@ -117,6 +130,8 @@ bind hv_dbf hv_dbf_chk u_hv_dbf_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .cmd_eng_clear        (cmd_eng_clear),
+    .ipred_dbf_mb_valid   (ipred_dbf_mb_valid),
+    .ipred_dbf_mb         (ipred_dbf_mb),
     .dbf_nbr_flt_wr_valid (dbf_nbr_flt_wr_valid),
     .nbr_dbf_flt_wr_ready (nbr_dbf_flt_wr_ready),
     .dbf_nbr_flt_wr       (dbf_nbr_flt_wr),
