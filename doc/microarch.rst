@@ -1026,7 +1026,7 @@ intra side, vertical macroblock edge                      4
 intra side, horizontal macroblock edge, frame macroblocks 4
 intra side, any other edge                                3
 non-zero coefficients in either 4x4 block                 2
-different references or number of vectors                1
+different references or number of vectors                 1
 a vector component differing by the limit or more         1
 otherwise                                                 0
 ========================================================= ===
@@ -1074,7 +1074,84 @@ NV12 and tiled top field, 8 x 8    87.6         300
 The figures count from the picture start to ``dbf_cmd_pic_done``. In the
 steady state one macroblock takes 78 cycles.
 
-MBAFF frames are not filtered.
+MBAFF frames
+~~~~~~~~~~~~
+
+hv_dbf does not filter MBAFF frames yet. Of the rules below only the bS
+rule is built (hv_dbf_bs takes the field flag of each p block and of the
+q macroblock, and ``make unit_dbf`` checks it with random blocks against
+``dbf_golden``). The rest is what ``make unit_dbf_mbaff`` checks and the
+unit must do.
+
+Records arrive in pair order, the top macroblock and then the bottom one,
+with ``mb_x`` the pair column, ``mb_y`` twice the pair row plus
+``bottom``, and ``field`` set for a field pair. Row ``y`` of a macroblock
+is row ``16b + y`` of its pair for a frame macroblock and row ``2y + b``
+for a field macroblock, where ``b`` is 1 for the bottom macroblock.
+Samples are always filtered at their picture positions, so only the
+choice of the p macroblock and the row step depend on the structure of
+the two pairs. The p macroblock of a line is the one that holds its p0
+sample, and it gives the QP and the 4x4 block for bS of that line.
+
+===================================== ========================== ========
+Edge                                  p rows                     Row step
+===================================== ========================== ========
+left edge                             the same picture rows      \-
+top of a bottom frame MB              15 to 13 of the top MB     1
+top of a top frame MB, frame above    31 to 29 of the pair above 1
+top of a top frame MB, field above    30, 28, 26 for q rows 0,   2
+                                      2, 4, then 31, 29, 27 for
+                                      q rows 1, 3, 5
+top of a top field MB                 30, 28, 26 of the pair     2
+                                      above
+top of a bottom field MB              31, 29, 27 of the pair     2
+                                      above
+internal edges of a field MB          its own field rows         2
+===================================== ========================== ========
+
+A top frame macroblock under a field pair therefore filters its top edge
+twice, once per field, and the p macroblock of each pass is the field
+macroblock of that parity. On a left edge between a frame and a field
+pair the p macroblock changes from line to line. On such an edge chroma
+line ``k`` of a frame macroblock takes the bS of luma line
+``4(k/2) + k%2``, which has the same p macroblock, and chroma line ``k``
+of a field macroblock takes luma line ``2k``. This follows ffmpeg and the
+reference model.
+
+In the first pair row only a bottom frame macroblock filters a top edge,
+and ``deblock_idc`` 2 compares the slice of the left or upper pair.
+
+bS follows the table under Loop filter with the field flags of both
+sides. When one side is a field macroblock and the other a frame
+macroblock (mixedModeEdgeFlag), an edge that is neither intra nor coded
+gets bS 1. An intra side gives bS 4 on a horizontal macroblock edge only
+between two frame macroblocks. The vertical vector limit is 2 when the q
+macroblock is a field macroblock. References of field macroblocks are
+fields and follow the rule for field pictures.
+
+The unit needs the following neighbour state, which the current
+interfaces do not carry:
+
+* above: luma rows 24 to 31 and chroma rows 12 to 15 of the pair above
+  in picture order, which ``nbr_flt_t`` holds, and the kind, QP,
+  non-zero flags and motion of the bottom 4x4 blocks of both macroblocks
+  of that pair. ``nbr_flt_t`` holds one macroblock and has 176 bits
+  left, so hv_nbr must deliver the record of the top macroblock of the
+  pair above as well.
+* left: the four right columns of the left pair, 32 luma rows and 16
+  chroma rows in picture order, with the kind, QP, non-zero flags and
+  motion of the right 4x4 blocks of both macroblocks. This is kept in
+  the unit.
+
+Both input banks are needed to hold a pair, so the unit filters the top
+macroblock and then the bottom one in a work area of the whole pair (8
+rows above, 32 rows and 4 columns to the left for luma, 4 rows above and
+16 rows for each chroma component) and hands the writer the pair in
+picture order. The writer then writes rows 24 to 31 of the pair above,
+which are final, and rows 0 to 23 of the pair, the last pair row all 32
+rows. Because the rows are in picture order, the rows of a field
+macroblock land in the field rows of its pair, and the pair fills
+macroblock rows ``2y`` and ``2y + 1`` of the field-separated tile.
 
 Output writer
 -------------
