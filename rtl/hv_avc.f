@@ -63,6 +63,8 @@ dbf/hv_dbf.sv
 dbf/hv_dbf_bs.sv
 dbf/hv_dbf_edge.sv
 dbf/hv_dbf_work.sv
+dbf/hv_dbf_pair.sv
+dbf/hv_dbf_side.sv
 dbf/hv_dbf_filt.sv
 dbf/hv_dbf_in.sv
 dbf/hv_dbf_nv12.sv

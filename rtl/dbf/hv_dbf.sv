@@ -39,19 +39,20 @@ module hv_dbf
 
   logic snap_valid;
   logic snap_ready;
-  logic [19:0][15:0][PIX_W-1:0] snap_luma;
-  logic [11:0][7:0][PIX_W-1:0] snap_cb;
-  logic [11:0][7:0][PIX_W-1:0] snap_cr;
+  logic [39:0][15:0][PIX_W-1:0] snap_luma;
+  logic [19:0][7:0][PIX_W-1:0] snap_cb;
+  logic [19:0][7:0][PIX_W-1:0] snap_cr;
   nbr_flt_t snap_record;
+  nbr_flt_t snap_record_top;
   logic [MB_X_W-1:0] snap_mb_x;
   logic [MB_Y_W-1:0] snap_mb_y;
   logic snap_above;
   logic snap_row_end;
   logic snap_last_in_pic;
   logic patch_valid;
-  logic [15:0][3:0][PIX_W-1:0] patch_luma;
-  logic [7:0][3:0][PIX_W-1:0] patch_cb;
-  logic [7:0][3:0][PIX_W-1:0] patch_cr;
+  logic [31:0][3:0][PIX_W-1:0] patch_luma;
+  logic [15:0][3:0][PIX_W-1:0] patch_cb;
+  logic [15:0][3:0][PIX_W-1:0] patch_cr;
 
   logic tile_valid;
   logic tile_ready;
@@ -108,6 +109,7 @@ module hv_dbf
       .snap_cb         (snap_cb),
       .snap_cr         (snap_cr),
       .snap_record     (snap_record),
+      .snap_record_top (snap_record_top),
       .snap_mb_x       (snap_mb_x),
       .snap_mb_y       (snap_mb_y),
       .snap_above      (snap_above),
@@ -132,6 +134,7 @@ module hv_dbf
       .snap_cb         (snap_cb),
       .snap_cr         (snap_cr),
       .snap_record     (snap_record),
+      .snap_record_top (snap_record_top),
       .snap_mb_x       (snap_mb_x),
       .snap_mb_y       (snap_mb_y),
       .snap_above      (snap_above),

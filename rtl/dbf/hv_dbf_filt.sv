@@ -21,38 +21,43 @@ module hv_dbf_filt
     output logic        [SLOT_W-1:0]                  slot_free,
     output logic                                      snap_valid,
     input  logic                                      snap_ready,
-    output logic        [      19:0][15:0][PIX_W-1:0] snap_luma,
-    output logic        [      11:0][ 7:0][PIX_W-1:0] snap_cb,
-    output logic        [      11:0][ 7:0][PIX_W-1:0] snap_cr,
+    output logic        [      39:0][15:0][PIX_W-1:0] snap_luma,
+    output logic        [      19:0][ 7:0][PIX_W-1:0] snap_cb,
+    output logic        [      19:0][ 7:0][PIX_W-1:0] snap_cr,
     output nbr_flt_t                                  snap_record,
+    output nbr_flt_t                                  snap_record_top,
     output logic        [MB_X_W-1:0]                  snap_mb_x,
     output logic        [MB_Y_W-1:0]                  snap_mb_y,
     output logic                                      snap_above,
     output logic                                      snap_row_end,
     output logic                                      snap_last_in_pic,
     output logic                                      patch_valid,
-    output logic        [      15:0][ 3:0][PIX_W-1:0] patch_luma,
-    output logic        [       7:0][ 3:0][PIX_W-1:0] patch_cb,
-    output logic        [       7:0][ 3:0][PIX_W-1:0] patch_cr,
+    output logic        [      31:0][ 3:0][PIX_W-1:0] patch_luma,
+    output logic        [      15:0][ 3:0][PIX_W-1:0] patch_cb,
+    output logic        [      15:0][ 3:0][PIX_W-1:0] patch_cr,
     output logic                                      idle
 );
 
   localparam int unsigned NUM_BLKS = NUM_PIX_BLKS;
   localparam int unsigned LOAD_CYCLES = NUM_BLKS + 1;
-  localparam int unsigned NUM_SEGS = 48;
+  localparam int unsigned NUM_SEGS = 56;
   localparam int unsigned EDGE_LATENCY = 3;
-  localparam int unsigned LAST_SLOT = NUM_SEGS + EDGE_LATENCY - 1;
+  // the work area is final one slot after the last write-back
+  localparam int unsigned FILTER_END = NUM_SEGS + EDGE_LATENCY;
   // the left edge segments are issued in slots 0 to 7 and written back by slot 10
   localparam int unsigned PATCH_SLOT = 12;
-  localparam int unsigned PARAM_CYCLES = 12;
-  localparam int unsigned BS_CYCLES = 8;
+  localparam int unsigned PARAM_CYCLES = 24;
+  localparam int unsigned BS_CYCLES = 12;
 
   localparam logic [1:0] COMP_LUMA = 2'd0;
   localparam logic [1:0] COMP_CB = 2'd1;
   localparam logic [1:0] COMP_CR = 2'd2;
-  localparam logic [1:0] SIDE_LEFT = 2'd0;
-  localparam logic [1:0] SIDE_TOP = 2'd1;
-  localparam logic [1:0] SIDE_INTERNAL = 2'd2;
+  localparam logic [2:0] SIDE_LEFT_TOP = 3'd0;
+  localparam logic [2:0] SIDE_LEFT_BOTTOM = 3'd1;
+  localparam logic [2:0] SIDE_TOP0 = 3'd2;
+  localparam logic [2:0] SIDE_TOP1 = 3'd3;
+  localparam logic [2:0] SIDE_INTERNAL = 3'd4;
+  localparam int unsigned NUM_SIDES = 5;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -66,6 +71,7 @@ module hv_dbf_filt
     logic       horizontal;
     logic [1:0] edge_idx;
     logic [1:0] seg;
+    logic       pass;
   } seg_t;
 
   typedef struct packed {
@@ -74,39 +80,75 @@ module hv_dbf_filt
     logic [2:0][4:0] tc0;
   } param_t;
 
+  // Per direction the order is luma edge 0, Cb 0, Cr 0, luma 1, Cb 1, Cr 1, luma 2, luma 3.
+  // Horizontal edge 0 has a second pass for the other field of a frame macroblock under a
+  // field pair, and its segments are issued only then.
   function automatic seg_t schedule(input logic [5:0] slot);
     seg_t seg;
     logic [4:0] pos;
     seg.horizontal = (slot >= 6'd24);
     pos = seg.horizontal ? 5'(slot - 6'd24) : slot[4:0];
-    // per direction the order is luma edge 0, Cb 0, Cr 0, luma 1, Cb 1, Cr 1, luma 2, luma 3
-    if (pos < 5'd4) begin
+    seg.pass = 1'b0;
+    if (!seg.horizontal) begin
+      if (pos < 5'd4) begin
+        seg.comp = COMP_LUMA;
+        seg.edge_idx = 2'd0;
+        seg.seg = pos[1:0];
+      end else if (pos < 5'd6) begin
+        seg.comp = COMP_CB;
+        seg.edge_idx = 2'd0;
+        seg.seg = {1'b0, pos[0]};
+      end else if (pos < 5'd8) begin
+        seg.comp = COMP_CR;
+        seg.edge_idx = 2'd0;
+        seg.seg = {1'b0, pos[0]};
+      end else if (pos < 5'd12) begin
+        seg.comp = COMP_LUMA;
+        seg.edge_idx = 2'd1;
+        seg.seg = pos[1:0];
+      end else if (pos < 5'd14) begin
+        seg.comp = COMP_CB;
+        seg.edge_idx = 2'd1;
+        seg.seg = {1'b0, pos[0]};
+      end else if (pos < 5'd16) begin
+        seg.comp = COMP_CR;
+        seg.edge_idx = 2'd1;
+        seg.seg = {1'b0, pos[0]};
+      end else begin
+        seg.comp = COMP_LUMA;
+        seg.edge_idx = (pos < 5'd20) ? 2'd2 : 2'd3;
+        seg.seg = pos[1:0];
+      end
+    end else if (pos < 5'd8) begin
       seg.comp = COMP_LUMA;
       seg.edge_idx = 2'd0;
       seg.seg = pos[1:0];
-    end else if (pos < 5'd6) begin
+      seg.pass = pos[2];
+    end else if (pos < 5'd12) begin
       seg.comp = COMP_CB;
       seg.edge_idx = 2'd0;
       seg.seg = {1'b0, pos[0]};
-    end else if (pos < 5'd8) begin
+      seg.pass = pos[1];
+    end else if (pos < 5'd16) begin
       seg.comp = COMP_CR;
       seg.edge_idx = 2'd0;
       seg.seg = {1'b0, pos[0]};
-    end else if (pos < 5'd12) begin
+      seg.pass = pos[1];
+    end else if (pos < 5'd20) begin
       seg.comp = COMP_LUMA;
       seg.edge_idx = 2'd1;
       seg.seg = pos[1:0];
-    end else if (pos < 5'd14) begin
+    end else if (pos < 5'd22) begin
       seg.comp = COMP_CB;
       seg.edge_idx = 2'd1;
       seg.seg = {1'b0, pos[0]};
-    end else if (pos < 5'd16) begin
+    end else if (pos < 5'd24) begin
       seg.comp = COMP_CR;
       seg.edge_idx = 2'd1;
       seg.seg = {1'b0, pos[0]};
     end else begin
       seg.comp = COMP_LUMA;
-      seg.edge_idx = (pos < 5'd20) ? 2'd2 : 2'd3;
+      seg.edge_idx = (pos < 5'd28) ? 2'd2 : 2'd3;
       seg.seg = pos[1:0];
     end
     return seg;
@@ -114,6 +156,12 @@ module hv_dbf_filt
 
   function automatic logic [3:0] blk_index(input logic [1:0] bx, input logic [1:0] by);
     return {by[1], bx[1], by[0], bx[0]};
+  endfunction
+
+  // line y of left edge segment seg, even and odd rows apart beside a field pair
+  function automatic logic [3:0] left_line(input logic permute, input logic [1:0] seg,
+                                           input logic [1:0] line);
+    return permute ? {seg[1], line, seg[0]} : {seg, line};
   endfunction
 
   function automatic logic is_intra(input mb_kind_e kind);
@@ -128,6 +176,8 @@ module hv_dbf_filt
   state_e state;
   logic [5:0] count;
   logic in_partial;
+  logic mbaff;
+  logic second;
 
   logic rec_valid;
   logic rec_pop;
@@ -145,41 +195,47 @@ module hv_dbf_filt
 
   // neighbour state
   logic above_avail;
-  mb_kind_e above_kind;
-  logic [QP_W-1:0] above_qp;
   logic [SLICE_NUM_W-1:0] above_slice;
-  logic [3:0] above_nz;
-  logic [3:0][1:0] above_mv_valid;
-  blk_motion_t [3:0][1:0] above_motion;
-  mb_kind_e left_kind;
-  logic [QP_W-1:0] left_qp;
+  logic left_field;
   logic [SLICE_NUM_W-1:0] left_slice;
-  logic [3:0] left_nz;
-  logic [3:0][1:0] left_mv_valid;
-  blk_motion_t [3:0][1:0] left_motion;
+  nbr_flt_t top_record;
 
   logic left_enable;
   logic top_enable;
+  logic internal_top;
   logic internal_enable;
   logic field_mode;
   logic mono;
+  logic left_permute;
+  logic top_double;
 
-  // strengths [horizontal][edge][position along the edge]
+  // strengths [horizontal][edge][position along the edge], the second top pass and the left
+  // edge per macroblock row
   logic [1:0][3:0][3:0][2:0] bs_store;
-  param_t [2:0][2:0] param_store;
+  logic [3:0][2:0] top_pass_bs;
+  logic [15:0][2:0] left_bs;
+  param_t [2:0][NUM_SIDES-1:0] param_store;
 
   logic param_in_valid;
   logic [1:0] param_in_comp;
-  logic [1:0] param_in_side;
+  logic [2:0] param_in_side;
+  mb_kind_e param_p_kind;
+  logic [QP_W-1:0] param_p_qp;
   logic param_out_valid;
-  logic [3:0] param_out_tag;
+  logic [4:0] param_out_tag;
   param_t param_out;
 
   logic bs_in_valid;
-  logic bs_in_horizontal;
-  logic [1:0] bs_in_edge;
+  logic [3:0] bs_cycle;
   logic bs_in_enable;
-  logic bs_p_intra;
+  logic bs_mb_edge;
+  logic bs_vertical;
+  // only the low bit is read, an odd internal edge
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] bs_edge;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [3:0] bs_p_field;
+  logic [3:0] bs_p_intra;
   logic [3:0] bs_p_nz;
   logic [3:0] bs_q_nz;
   logic [3:0][1:0] bs_p_mv_valid;
@@ -187,7 +243,7 @@ module hv_dbf_filt
   blk_motion_t [3:0][1:0] bs_p_motion;
   blk_motion_t [3:0][1:0] bs_q_motion;
   logic bs_out_valid;
-  logic [2:0] bs_out_tag;
+  logic [3:0] bs_out_tag;
   logic [3:0][2:0] bs_out;
 
   seg_t issue_seg;
@@ -198,16 +254,37 @@ module hv_dbf_filt
   param_t rd_param;
   logic [3:0][7:0][PIX_W-1:0] rd_pix;
   logic [3:0][2:0] issue_bs;
+  logic [2:0] issue_side;
   logic [3:0][7:0][PIX_W-1:0] issue_pix;
   logic edge_out_valid;
   seg_t edge_out_seg;
   logic [3:0][7:0][PIX_W-1:0] edge_out_pix;
 
+  logic [7:0][15:0][PIX_W-1:0] above_luma;
+  logic [3:0][7:0][PIX_W-1:0] above_cb;
+  logic [3:0][7:0][PIX_W-1:0] above_cr;
+  logic [15:0][3:0][PIX_W-1:0] left_luma;
+  logic [7:0][3:0][PIX_W-1:0] left_cb;
+  logic [7:0][3:0][PIX_W-1:0] left_cr;
+  logic [23:0][19:0][PIX_W-1:0] work_luma;
+  logic [11:0][11:0][PIX_W-1:0] work_cb;
+  logic [11:0][11:0][PIX_W-1:0] work_cr;
+  logic [39:0][15:0][PIX_W-1:0] pair_snap_luma;
+  logic [19:0][7:0][PIX_W-1:0] pair_snap_cb;
+  logic [19:0][7:0][PIX_W-1:0] pair_snap_cr;
+  logic [31:0][3:0][PIX_W-1:0] pair_patch_luma;
+  logic [15:0][3:0][PIX_W-1:0] pair_patch_cb;
+  logic [15:0][3:0][PIX_W-1:0] pair_patch_cr;
+
   logic start;
+  logic filter_end;
+  logic top_pop;
   logic snap_take;
+  logic patch_pending;
 
   assign info = rec.info;
   assign mono = (pic_cfg.chroma == CHROMA_MONO);
+  assign mbaff = (pic_cfg.structure == PIC_MBAFF);
   assign field_mode = info.field || (pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM);
 
   // input banks
@@ -230,20 +307,24 @@ module hv_dbf_filt
       .partial    (in_partial)
   );
 
-  // sequencing
+  // sequencing, an MBAFF pair as its top and then its bottom macroblock
   assign start = (state == ST_IDLE) && rec_valid && up_valid;
   assign up_ready = start;
+  assign filter_end = (state == ST_FILTER) && (count == 6'(FILTER_END));
+  assign top_pop = filter_end && mbaff && !second;
   assign snap_take = (state == ST_DONE) && snap_ready;
   assign snap_valid = (state == ST_DONE);
-  assign rec_pop = snap_take;
+  assign rec_pop = snap_take || top_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= ST_IDLE;
-      count <= '0;
+      state  <= ST_IDLE;
+      count  <= '0;
+      second <= 1'b0;
     end else if (clear) begin
-      state <= ST_IDLE;
-      count <= '0;
+      state  <= ST_IDLE;
+      count  <= '0;
+      second <= 1'b0;
     end else begin
       unique case (state)
         ST_IDLE: begin
@@ -261,16 +342,19 @@ module hv_dbf_filt
           end
         end
         ST_FILTER: begin
-          if (count == 6'(LAST_SLOT)) begin
+          if (top_pop) begin
+            state  <= ST_IDLE;
+            second <= 1'b1;
+          end else if (filter_end) begin
             state <= ST_DONE;
-            count <= '0;
           end else begin
             count <= count + 6'd1;
           end
         end
         ST_DONE: begin
           if (snap_ready) begin
-            state <= ST_IDLE;
+            state  <= ST_IDLE;
+            second <= 1'b0;
           end
         end
         default: state <= ST_IDLE;
@@ -283,49 +367,64 @@ module hv_dbf_filt
   assign load_write = (state == ST_LOAD) && (count != 6'd0);
   assign load_blk   = 5'(count - 6'd1);
 
-  // neighbour records
+  // line order of the left edge and the double top edge, fixed for a macroblock
   always_ff @(posedge clk) begin
     if (start) begin
-      above_avail <= up.above_avail;
-      above_kind <= up.above.kind;
-      above_qp <= up.above.qp_y;
-      above_slice <= up.above.slice_num;
-      above_nz <= up.above.luma_nz;
-      for (int col = 0; col < 4; col++) begin
-        above_mv_valid[col]  <= {up.above.valid_l1[col], up.above.valid_l0[col]};
-        above_motion[col][0] <= up.above.motion[col][0];
-        above_motion[col][1] <= up.above.motion[col][1];
-      end
-    end
-    if (snap_take) begin
-      left_kind <= info.kind;
-      left_qp <= info.qp_y;
-      left_slice <= info.slice_num;
-      for (int row = 0; row < 4; row++) begin
-        logic [3:0] blk;
-        blk = blk_index(2'd3, 2'(row));
-        left_nz[row] <= info.luma_nz[blk];
-        left_mv_valid[row] <= {rec.motion.valid_l1[blk], rec.motion.valid_l0[blk]};
-        left_motion[row][0] <= rec.motion.motion[blk][0];
-        left_motion[row][1] <= rec.motion.motion[blk][1];
-      end
+      left_permute <= mbaff && !info.field && left_field;
+      top_double   <= mbaff && !info.field && !second && up.above_avail && up.above.field;
     end
   end
 
-  // edge flags, ITU-T H.264 clause 8.7
+  // neighbour records and bS operands
+  hv_dbf_side u_side (
+      .clk          (clk),
+      .mbaff        (mbaff),
+      .field_mode   (field_mode),
+      .second       (second),
+      .left_permute (left_permute),
+      .rec          (rec),
+      .load_above   (start && !second),
+      .up           (up),
+      .take_top     (top_pop),
+      .take_left    (snap_take),
+      .above_avail  (above_avail),
+      .above_slice  (above_slice),
+      .left_field   (left_field),
+      .left_slice   (left_slice),
+      .top_record   (top_record),
+      .bs_cycle     (bs_cycle),
+      .bs_mb_edge   (bs_mb_edge),
+      .bs_vertical  (bs_vertical),
+      .bs_edge      (bs_edge),
+      .bs_p_field   (bs_p_field),
+      .bs_p_intra   (bs_p_intra),
+      .bs_p_nz      (bs_p_nz),
+      .bs_q_nz      (bs_q_nz),
+      .bs_p_mv_valid(bs_p_mv_valid),
+      .bs_q_mv_valid(bs_q_mv_valid),
+      .bs_p_motion  (bs_p_motion),
+      .bs_q_motion  (bs_q_motion),
+      .param_side   (param_in_side),
+      .param_p_kind (param_p_kind),
+      .param_p_qp   (param_p_qp)
+  );
+
+  // edge flags, ITU-T H.264 clause 8.7, the top edge of a bottom frame macroblock inside its pair
   assign left_enable = (info.mb_x != '0) && (info.deblock.deblock_idc != 2'd1) &&
       !((info.deblock.deblock_idc == 2'd2) && (left_slice != info.slice_num));
-  assign top_enable = above_avail && (info.deblock.deblock_idc != 2'd1) &&
-      !((info.deblock.deblock_idc == 2'd2) && (above_slice != info.slice_num));
+  assign internal_top = mbaff && !info.field && second;
+  assign top_enable = (info.deblock.deblock_idc != 2'd1) && (internal_top || (above_avail &&
+      !((info.deblock.deblock_idc == 2'd2) && (above_slice != info.slice_num))));
   assign internal_enable = (info.deblock.deblock_idc != 2'd1);
 
   // filter parameters, one set per component and edge side
-  assign param_in_valid = (state == ST_LOAD) && (count < 6'(PARAM_CYCLES)) && (count[1:0] != 2'd3);
-  assign param_in_comp = count[3:2];
-  assign param_in_side = count[1:0];
+  assign param_in_valid = (state == ST_LOAD) && (count < 6'(PARAM_CYCLES)) &&
+      (count[2:0] < 3'(NUM_SIDES));
+  assign param_in_comp = count[4:3];
+  assign param_in_side = count[2:0];
 
   hv_dbf_param #(
-      .TAG_W(4)
+      .TAG_W(5)
   ) u_param (
       .clk(clk),
       .rst_n(rst_n),
@@ -333,13 +432,7 @@ module hv_dbf_filt
       .in_valid(param_in_valid),
       .in_tag({param_in_comp, param_in_side}),
       .in_chroma(param_in_comp != COMP_LUMA),
-      .in_qp_p((param_in_side == SIDE_LEFT) ? filter_qp(
-          left_kind, left_qp
-      ) : (param_in_side == SIDE_TOP) ? filter_qp(
-          above_kind, above_qp
-      ) : filter_qp(
-          info.kind, info.qp_y
-      )),
+      .in_qp_p(filter_qp(param_p_kind, param_p_qp)),
       .in_qp_q(filter_qp(info.kind, info.qp_y)),
       .in_chroma_qp_offset ((param_in_comp == COMP_CR) ? pic_cfg.cr_qp_offset : pic_cfg.cb_qp_offset),
       .in_alpha_offset_div2(info.deblock.alpha_offset_div2),
@@ -353,67 +446,37 @@ module hv_dbf_filt
 
   always_ff @(posedge clk) begin
     if (param_out_valid) begin
-      param_store[param_out_tag[3:2]][param_out_tag[1:0]] <= param_out;
+      param_store[param_out_tag[4:3]][param_out_tag[2:0]] <= param_out;
     end
   end
 
-  // boundary strengths, one edge of four block pairs per cycle
+  // boundary strengths, four lines or block pairs per cycle
   assign bs_in_valid = (state == ST_LOAD) && (count < 6'(BS_CYCLES));
-  assign bs_in_horizontal = count[2];
-  assign bs_in_edge = count[1:0];
-  assign bs_in_enable = (bs_in_edge == 2'd0) ? (bs_in_horizontal ? top_enable : left_enable) :
-      (internal_enable && !(info.transform_8x8 && bs_in_edge[0]));
-  assign bs_p_intra = (bs_in_edge != 2'd0) ? is_intra(
-      info.kind
-  ) : bs_in_horizontal ? is_intra(
-      above_kind
-  ) : is_intra(
-      left_kind
-  );
+  assign bs_cycle = count[3:0];
 
   always_comb begin
-    for (int pos = 0; pos < 4; pos++) begin
-      logic [3:0] q_blk;
-      logic [3:0] p_blk;
-      q_blk = bs_in_horizontal ? blk_index(2'(pos), bs_in_edge) : blk_index(bs_in_edge, 2'(pos));
-      p_blk = bs_in_horizontal ? blk_index(2'(pos), bs_in_edge - 2'd1) :
-          blk_index(bs_in_edge - 2'd1, 2'(pos));
-      bs_q_nz[pos] = info.luma_nz[q_blk];
-      bs_q_mv_valid[pos] = {rec.motion.valid_l1[q_blk], rec.motion.valid_l0[q_blk]};
-      bs_q_motion[pos][0] = rec.motion.motion[q_blk][0];
-      bs_q_motion[pos][1] = rec.motion.motion[q_blk][1];
-      if (bs_in_edge != 2'd0) begin
-        bs_p_nz[pos] = info.luma_nz[p_blk];
-        bs_p_mv_valid[pos] = {rec.motion.valid_l1[p_blk], rec.motion.valid_l0[p_blk]};
-        bs_p_motion[pos][0] = rec.motion.motion[p_blk][0];
-        bs_p_motion[pos][1] = rec.motion.motion[p_blk][1];
-      end else if (bs_in_horizontal) begin
-        bs_p_nz[pos] = above_nz[pos];
-        bs_p_mv_valid[pos] = above_mv_valid[pos];
-        bs_p_motion[pos] = above_motion[pos];
-      end else begin
-        bs_p_nz[pos] = left_nz[pos];
-        bs_p_mv_valid[pos] = left_mv_valid[pos];
-        bs_p_motion[pos] = left_motion[pos];
-      end
+    if (bs_mb_edge) begin
+      bs_in_enable = bs_vertical ? left_enable : top_enable;
+    end else begin
+      bs_in_enable = internal_enable && !(info.transform_8x8 && bs_edge[0]);
     end
   end
 
   hv_dbf_bs #(
-      .TAG_W(3),
+      .TAG_W(4),
       .PAIRS(4)
   ) u_bs (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear),
       .in_valid     (bs_in_valid),
-      .in_tag       ({bs_in_horizontal, bs_in_edge}),
+      .in_tag       (bs_cycle),
       .in_enable    (bs_in_enable),
-      .in_mb_edge   (bs_in_edge == 2'd0),
-      .in_vertical  (!bs_in_horizontal),
-      .in_p_field   ({4{field_mode}}),
+      .in_mb_edge   (bs_mb_edge),
+      .in_vertical  (bs_vertical),
+      .in_p_field   (bs_p_field),
       .in_q_field   (field_mode),
-      .in_p_intra   ({4{bs_p_intra}}),
+      .in_p_intra   (bs_p_intra),
       .in_q_intra   (is_intra(info.kind)),
       .in_p_nz      (bs_p_nz),
       .in_q_nz      (bs_q_nz),
@@ -428,24 +491,76 @@ module hv_dbf_filt
 
   always_ff @(posedge clk) begin
     if (bs_out_valid) begin
-      bs_store[bs_out_tag[2]][bs_out_tag[1:0]] <= bs_out;
+      for (int pos = 0; pos < 4; pos++) begin
+        if (bs_out_tag < 4'd4) begin
+          left_bs[left_line(left_permute, bs_out_tag[1:0], 2'(pos))] <= bs_out[pos];
+        end else if (bs_out_tag < 4'd7) begin
+          bs_store[0][2'(bs_out_tag-4'd3)][pos] <= bs_out[pos];
+        end else if (bs_out_tag == 4'd7) begin
+          bs_store[1][0][pos] <= bs_out[pos];
+        end else if (bs_out_tag == 4'd8) begin
+          top_pass_bs[pos] <= bs_out[pos];
+        end else begin
+          bs_store[1][2'(bs_out_tag-4'd8)][pos] <= bs_out[pos];
+        end
+      end
     end
   end
 
   // segment issue and sample read
-  assign issue_valid = (state == ST_FILTER) && (count < 6'(NUM_SEGS));
-  assign issue_seg   = schedule(count);
+  assign issue_seg = schedule(count);
+  assign issue_valid = (state == ST_FILTER) && (count < 6'(NUM_SEGS)) &&
+      !(issue_seg.pass && !top_double);
 
   always_comb begin
     for (int line = 0; line < 4; line++) begin
       logic [1:0] pos;
+      logic [2:0] chroma_line;
+      logic [3:0] luma_line;
       pos = {issue_seg.seg[0], 1'(line >> 1)};
+      // a frame macroblock takes the luma line with the same p macroblock on a left edge
+      chroma_line = left_permute ? {2'(line), issue_seg.seg[0]} : {issue_seg.seg[0], 2'(line)};
+      luma_line = (mbaff && info.field) ? {chroma_line, 1'b0} :
+          {chroma_line[2:1], 1'b0, chroma_line[0]};
       if (issue_seg.comp == COMP_LUMA) begin
-        issue_bs[line] = bs_store[issue_seg.horizontal][issue_seg.edge_idx][issue_seg.seg];
+        if (!issue_seg.horizontal && (issue_seg.edge_idx == 2'd0)) begin
+          issue_bs[line] = left_bs[left_line(left_permute, issue_seg.seg, 2'(line))];
+        end else if (issue_seg.pass) begin
+          issue_bs[line] = top_pass_bs[issue_seg.seg];
+        end else begin
+          issue_bs[line] = bs_store[issue_seg.horizontal][issue_seg.edge_idx][issue_seg.seg];
+        end
+      end else if (mono) begin
+        issue_bs[line] = 3'd0;
+      end else if (!issue_seg.horizontal && (issue_seg.edge_idx == 2'd0)) begin
+        issue_bs[line] = left_bs[luma_line];
+      end else if (issue_seg.pass) begin
+        issue_bs[line] = top_pass_bs[pos];
       end else begin
         // chroma edge e follows luma edge 2e, chroma line l follows luma block row l/2
-        issue_bs[line] = mono ? 3'd0 : bs_store[issue_seg.horizontal][{issue_seg.edge_idx[0], 1'b0}][pos];
+        issue_bs[line] = bs_store[issue_seg.horizontal][{issue_seg.edge_idx[0], 1'b0}][pos];
       end
+    end
+  end
+
+  // parameter set of the segment, the left one by the macroblock that holds its p0 samples
+  always_comb begin
+    logic left_bottom;
+    if (!mbaff) begin
+      left_bottom = 1'b0;
+    end else if (left_permute) begin
+      left_bottom = issue_seg.seg[0];
+    end else if (info.field && !left_field) begin
+      left_bottom = (issue_seg.comp == COMP_LUMA) ? issue_seg.seg[1] : issue_seg.seg[0];
+    end else begin
+      left_bottom = second;
+    end
+    if (issue_seg.edge_idx != 2'd0) begin
+      issue_side = SIDE_INTERNAL;
+    end else if (issue_seg.horizontal) begin
+      issue_side = issue_seg.pass ? SIDE_TOP1 : SIDE_TOP0;
+    end else begin
+      issue_side = left_bottom ? SIDE_LEFT_BOTTOM : SIDE_LEFT_TOP;
     end
   end
 
@@ -464,8 +579,7 @@ module hv_dbf_filt
       rd_seg <= issue_seg;
       rd_bs <= issue_bs;
       rd_pix <= issue_pix;
-      rd_param <= param_store[issue_seg.comp][(issue_seg.edge_idx != 2'd0) ? SIDE_INTERNAL :
-          (issue_seg.horizontal ? SIDE_TOP : SIDE_LEFT)];
+      rd_param <= param_store[issue_seg.comp][issue_side];
     end
   end
 
@@ -489,34 +603,109 @@ module hv_dbf_filt
       .out_pix  (edge_out_pix)
   );
 
+  // MBAFF pair rows, and the rows above and columns left of each macroblock
+  hv_dbf_pair u_pair (
+      .clk          (clk),
+      .field        (mbaff && info.field),
+      .bottom       (second),
+      .load_above   (start && !second),
+      .bundle_luma  (up.above.luma),
+      .bundle_chroma(up.above.chroma),
+      .above_luma   (above_luma),
+      .above_cb     (above_cb),
+      .above_cr     (above_cr),
+      .left_luma    (left_luma),
+      .left_cb      (left_cb),
+      .left_cr      (left_cr),
+      .scatter      (filter_end && mbaff),
+      .work_luma    (work_luma),
+      .work_cb      (work_cb),
+      .work_cr      (work_cr),
+      .shift        (snap_take && mbaff),
+      .snap_luma    (pair_snap_luma),
+      .snap_cb      (pair_snap_cb),
+      .snap_cr      (pair_snap_cr),
+      .patch_luma   (pair_patch_luma),
+      .patch_cb     (pair_patch_cb),
+      .patch_cr     (pair_patch_cr)
+  );
+
   // work areas
   hv_dbf_work u_work (
       .clk          (clk),
       .load_above   (start),
-      .above_luma   (up.above.luma[7:4]),
-      .above_chroma (up.above.chroma),
+      .above_luma   (above_luma),
+      .above_cb     (above_cb),
+      .above_cr     (above_cr),
+      .load_left    (start && mbaff),
+      .left_luma    (left_luma),
+      .left_cb      (left_cb),
+      .left_cr      (left_cr),
       .load_write   (load_write),
       .load_blk     (load_blk),
       .load_data    (blk_rd_data),
+      .left_permute (left_permute),
+      .top_double   (top_double),
       .rd_comp      (issue_seg.comp),
       .rd_horizontal(issue_seg.horizontal),
       .rd_edge      (issue_seg.edge_idx),
       .rd_seg       (issue_seg.seg),
+      .rd_pass      (issue_seg.pass),
       .rd_pix       (issue_pix),
       .wb_valid     (edge_out_valid),
       .wb_comp      (edge_out_seg.comp),
       .wb_horizontal(edge_out_seg.horizontal),
       .wb_edge      (edge_out_seg.edge_idx),
       .wb_seg       (edge_out_seg.seg),
+      .wb_pass      (edge_out_seg.pass),
       .wb_pix       (edge_out_pix),
-      .shift        (snap_take),
-      .snap_luma    (snap_luma),
-      .snap_cb      (snap_cb),
-      .snap_cr      (snap_cr),
-      .patch_luma   (patch_luma),
-      .patch_cb     (patch_cb),
-      .patch_cr     (patch_cr)
+      .shift        (snap_take && !mbaff),
+      .work_luma    (work_luma),
+      .work_cb      (work_cb),
+      .work_cr      (work_cr)
   );
+
+  // snapshot and left columns for the writer, a pair with 8 rows above in MBAFF frames and
+  // otherwise the macroblock with 4 rows above
+  always_comb begin
+    snap_luma = '0;
+    snap_cb = '0;
+    snap_cr = '0;
+    patch_luma = '0;
+    patch_cb = '0;
+    patch_cr = '0;
+    if (mbaff) begin
+      snap_luma = pair_snap_luma;
+      snap_cb = pair_snap_cb;
+      snap_cr = pair_snap_cr;
+      patch_luma = pair_patch_luma;
+      patch_cb = pair_patch_cb;
+      patch_cr = pair_patch_cr;
+    end else begin
+      for (int row = 0; row < 20; row++) begin
+        for (int col = 0; col < 16; col++) begin
+          snap_luma[row][col] = work_luma[4+row][4+col];
+        end
+      end
+      for (int row = 0; row < 12; row++) begin
+        for (int col = 0; col < 8; col++) begin
+          snap_cb[row][col] = work_cb[row][4+col];
+          snap_cr[row][col] = work_cr[row][4+col];
+        end
+      end
+      for (int row = 0; row < 16; row++) begin
+        for (int col = 0; col < 4; col++) begin
+          patch_luma[row][col] = work_luma[8+row][col];
+        end
+      end
+      for (int row = 0; row < 8; row++) begin
+        for (int col = 0; col < 4; col++) begin
+          patch_cb[row][col] = work_cb[4+row][col];
+          patch_cr[row][col] = work_cr[4+row][col];
+        end
+      end
+    end
+  end
 
   always_comb begin
     snap_record = '0;
@@ -536,13 +725,29 @@ module hv_dbf_filt
     end
   end
 
+  assign snap_record_top = top_record;
   assign snap_mb_x = info.mb_x;
   assign snap_mb_y = info.mb_y;
   assign snap_above = above_avail;
   assign snap_row_end = (MB_DIM_W'(info.mb_x) == pic_cfg.width_mbs - MB_DIM_W'(1));
   assign snap_last_in_pic = info.last_in_pic;
 
-  assign patch_valid = (state == ST_FILTER) && (count == 6'(PATCH_SLOT)) && (info.mb_x != '0);
+  // The left columns of an MBAFF pair are final once the bottom macroblock of the pair to its
+  // right has been put back, so the patch waits for that.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      patch_pending <= 1'b0;
+    end else if (clear) begin
+      patch_pending <= 1'b0;
+    end else if (filter_end && mbaff && second) begin
+      patch_pending <= (info.mb_x != '0);
+    end else if (state == ST_DONE) begin
+      patch_pending <= 1'b0;
+    end
+  end
+
+  assign patch_valid = mbaff ? ((state == ST_DONE) && patch_pending) :
+      ((state == ST_FILTER) && (count == 6'(PATCH_SLOT)) && (info.mb_x != '0));
 
   // slot release after the last record of a slice
   always_ff @(posedge clk or negedge rst_n) begin
@@ -553,13 +758,13 @@ module hv_dbf_filt
       slot_free_valid <= 1'b0;
       slot_free <= '0;
     end else begin
-      slot_free_valid <= snap_take && info.last_in_slice;
-      if (snap_take) begin
+      slot_free_valid <= rec_pop && info.last_in_slice;
+      if (rec_pop) begin
         slot_free <= info.slot;
       end
     end
   end
 
-  assign idle = (state == ST_IDLE) && !rec_valid && !in_partial;
+  assign idle = (state == ST_IDLE) && !rec_valid && !in_partial && !second;
 
 endmodule

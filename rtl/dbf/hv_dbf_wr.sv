@@ -11,19 +11,20 @@ module hv_dbf_wr
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                   snap_valid,
     output logic                                   snap_ready,
-    input  logic     [      19:0][15:0][PIX_W-1:0] snap_luma,
-    input  logic     [      11:0][ 7:0][PIX_W-1:0] snap_cb,
-    input  logic     [      11:0][ 7:0][PIX_W-1:0] snap_cr,
+    input  logic     [      39:0][15:0][PIX_W-1:0] snap_luma,
+    input  logic     [      19:0][ 7:0][PIX_W-1:0] snap_cb,
+    input  logic     [      19:0][ 7:0][PIX_W-1:0] snap_cr,
     input  nbr_flt_t                               snap_record,
+    input  nbr_flt_t                               snap_record_top,
     input  logic     [MB_X_W-1:0]                  snap_mb_x,
     input  logic     [MB_Y_W-1:0]                  snap_mb_y,
     input  logic                                   snap_above,
     input  logic                                   snap_row_end,
     input  logic                                   snap_last_in_pic,
     input  logic                                   patch_valid,
-    input  logic     [      15:0][ 3:0][PIX_W-1:0] patch_luma,
-    input  logic     [       7:0][ 3:0][PIX_W-1:0] patch_cb,
-    input  logic     [       7:0][ 3:0][PIX_W-1:0] patch_cr,
+    input  logic     [      31:0][ 3:0][PIX_W-1:0] patch_luma,
+    input  logic     [      15:0][ 3:0][PIX_W-1:0] patch_cb,
+    input  logic     [      15:0][ 3:0][PIX_W-1:0] patch_cr,
     output logic                                   nbr_wr_valid,
     input  logic                                   nbr_wr_ready,
     output nbr_flt_t                               nbr_wr,
@@ -47,10 +48,12 @@ module hv_dbf_wr
     output logic                                   idle
 );
 
-  localparam int unsigned LUMA_ROWS = 20;
-  localparam int unsigned CHROMA_ROWS = 12;
+  // an MBAFF pair takes 8 luma and 4 chroma rows above, other pictures 4 and 4
+  localparam int unsigned LUMA_ROWS = 40;
+  localparam int unsigned CHROMA_ROWS = 20;
   localparam int unsigned ABOVE_ROWS = 4;
-  localparam int unsigned CHROMA_ENTRY = LUMA_ROWS;
+  localparam int unsigned PAIR_ABOVE_ROWS = 8;
+  localparam int unsigned CHROMA_ENTRY = 20;
 
   typedef enum logic [1:0] {
     ST_EMPTY,
@@ -58,17 +61,21 @@ module hv_dbf_wr
     ST_BUSY
   } state_e;
 
-  // tile parts, each one burst, or two halves when interlaced or a field picture
-  localparam logic [1:0] PART_LUMA_ABOVE = 2'd0;
-  localparam logic [1:0] PART_LUMA = 2'd1;
-  localparam logic [1:0] PART_CHROMA_ABOVE = 2'd2;
-  localparam logic [1:0] PART_CHROMA = 2'd3;
+  // tile parts, each one burst, or two halves when interlaced or a field picture, the bottom
+  // parts for the bottom macroblock of an MBAFF pair only
+  localparam logic [2:0] PART_LUMA_ABOVE = 3'd0;
+  localparam logic [2:0] PART_LUMA = 3'd1;
+  localparam logic [2:0] PART_LUMA_BOTTOM = 3'd2;
+  localparam logic [2:0] PART_CHROMA_ABOVE = 3'd3;
+  localparam logic [2:0] PART_CHROMA = 3'd4;
+  localparam logic [2:0] PART_CHROMA_BOTTOM = 3'd5;
 
   state_e state;
   logic [LUMA_ROWS-1:0][15:0][PIX_W-1:0] buf_luma;
   logic [CHROMA_ROWS-1:0][7:0][PIX_W-1:0] buf_cb;
   logic [CHROMA_ROWS-1:0][7:0][PIX_W-1:0] buf_cr;
   nbr_flt_t buf_record;
+  nbr_flt_t buf_record_top;
   logic [MB_X_W-1:0] buf_mb_x;
   logic [MB_Y_W-1:0] buf_mb_y;
   logic buf_above;
@@ -88,8 +95,8 @@ module hv_dbf_wr
   logic [ADDR_W-1:0] row_chroma_bytes;
 
   logic job_started;
-  logic nbr_pending;
-  logic [1:0] part;
+  logic [1:0] nbr_pending;
+  logic [2:0] part;
   logic half;
   logic [3:0] beat;
   logic parts_done;
@@ -102,7 +109,8 @@ module hv_dbf_wr
   logic part_halves;
   logic [3:0] row;
   logic [3:0] slot;
-  logic [4:0] buf_row;
+  logic part_bottom;
+  logic [5:0] buf_row;
   logic [DATA_W-1:0] row_data;
   logic tiled_enable;
   logic nv12_enable;
@@ -112,12 +120,15 @@ module hv_dbf_wr
   logic interlaced;
   logic field_pic;
   logic bottom_field;
+  logic mbaff;
 
   assign tiled_enable = (pic_cfg.out_fmt == OUT_TILED) || pic_cfg.is_reference;
-  assign nv12_enable = (pic_cfg.out_fmt == OUT_NV12);
+  // raster output of MBAFF frames is not built
+  assign nv12_enable = (pic_cfg.out_fmt == OUT_NV12) && !mbaff;
   assign interlaced = pic_cfg.interlaced;
   assign field_pic = (pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM);
   assign bottom_field = (pic_cfg.structure == PIC_BOTTOM);
+  assign mbaff = (pic_cfg.structure == PIC_MBAFF);
   assign pic_rows = field_pic ? (pic_cfg.height_mbs >> 1) : pic_cfg.height_mbs;
   assign row_luma_bytes = ADDR_W'(pic_cfg.width_mbs) << $clog2(DPB_LUMA_MB_BYTES);
   assign row_chroma_bytes = ADDR_W'(pic_cfg.width_mbs) << $clog2(DPB_CHROMA_MB_BYTES);
@@ -131,12 +142,25 @@ module hv_dbf_wr
       buf_cb <= snap_cb;
       buf_cr <= snap_cr;
       buf_record <= snap_record;
+      buf_record_top <= snap_record_top;
       buf_mb_x <= snap_mb_x;
       buf_mb_y <= snap_mb_y;
       buf_above <= snap_above;
       buf_row_end <= snap_row_end;
       buf_last_row <= (MB_DIM_W'(snap_mb_y) == pic_rows - MB_DIM_W'(1));
       buf_last_in_pic <= snap_last_in_pic;
+    end else if (patch_valid && mbaff) begin
+      for (int r = 0; r < 32; r++) begin
+        for (int c = 0; c < 4; c++) begin
+          buf_luma[PAIR_ABOVE_ROWS+r][12+c] <= patch_luma[r][c];
+        end
+      end
+      for (int r = 0; r < 16; r++) begin
+        for (int c = 0; c < 4; c++) begin
+          buf_cb[ABOVE_ROWS+r][4+c] <= patch_cb[r][c];
+          buf_cr[ABOVE_ROWS+r][4+c] <= patch_cr[r][c];
+        end
+      end
     end else if (patch_valid) begin
       for (int r = 0; r < 16; r++) begin
         for (int c = 0; c < 4; c++) begin
@@ -154,21 +178,30 @@ module hv_dbf_wr
 
   // part geometry
   always_comb begin
-    part_chroma = part[1];
-    part_above  = (part == PART_LUMA_ABOVE) || (part == PART_CHROMA_ABOVE);
-    part_valid  = !part_above || buf_above;
+    part_chroma = (part >= PART_CHROMA_ABOVE);
+    part_above = (part == PART_LUMA_ABOVE) || (part == PART_CHROMA_ABOVE);
+    part_bottom = (part == PART_LUMA_BOTTOM) || (part == PART_CHROMA_BOTTOM);
+    part_valid  = (!part_above || buf_above) && (!part_bottom || mbaff) && (part <= PART_CHROMA_BOTTOM);
     unique case (part)
       PART_LUMA_ABOVE: begin
-        part_first_row = 4'd12;
-        part_rows = 5'd4;
+        part_first_row = mbaff ? 4'd8 : 4'd12;
+        part_rows = mbaff ? 5'd8 : 5'd4;
       end
       PART_LUMA: begin
         part_first_row = 4'd0;
-        part_rows = buf_last_row ? 5'd16 : 5'd12;
+        part_rows = (buf_last_row || mbaff) ? 5'd16 : 5'd12;
+      end
+      PART_LUMA_BOTTOM: begin
+        part_first_row = 4'd0;
+        part_rows = buf_last_row ? 5'd16 : 5'd8;
       end
       PART_CHROMA_ABOVE: begin
         part_first_row = 4'd4;
         part_rows = 5'd4;
+      end
+      PART_CHROMA: begin
+        part_first_row = 4'd0;
+        part_rows = (buf_last_row || mbaff) ? 5'd8 : 5'd4;
       end
       default: begin
         part_first_row = 4'd0;
@@ -205,15 +238,19 @@ module hv_dbf_wr
       row  = part_first_row + beat;
       slot = row;
     end
-    if (part_above) begin
-      buf_row = part_chroma ? 5'(row - 4'd4) : 5'(row - 4'd12);
-    end else begin
-      buf_row = 5'(ABOVE_ROWS) + 5'(row);
-    end
+    // buffer rows: the rows above, then the top and the bottom macroblock of a pair
+    unique case (part)
+      PART_LUMA_ABOVE: buf_row = 6'(row) - (mbaff ? 6'd8 : 6'd12);
+      PART_LUMA: buf_row = (mbaff ? 6'(PAIR_ABOVE_ROWS) : 6'(ABOVE_ROWS)) + 6'(row);
+      PART_LUMA_BOTTOM: buf_row = 6'(PAIR_ABOVE_ROWS + 16) + 6'(row);
+      PART_CHROMA_ABOVE: buf_row = 6'(row) - 6'd4;
+      PART_CHROMA: buf_row = 6'(ABOVE_ROWS) + 6'(row);
+      default: buf_row = 6'(ABOVE_ROWS + 8) + 6'(row);
+    endcase
     if (part_chroma) begin
       for (int c = 0; c < 8; c++) begin
-        row_data[16*c+:PIX_W] = buf_cb[4'(buf_row)][c];
-        row_data[16*c+PIX_W+:PIX_W] = buf_cr[4'(buf_row)][c];
+        row_data[16*c+:PIX_W] = buf_cb[5'(buf_row)][c];
+        row_data[16*c+PIX_W+:PIX_W] = buf_cr[5'(buf_row)][c];
       end
     end else begin
       row_data = buf_luma[buf_row];
@@ -233,7 +270,7 @@ module hv_dbf_wr
     logic [ADDR_W-1:0] base;
     if (part_above) begin
       base = part_chroma ? tile_chroma_above : tile_luma_above;
-    end else if (field_pic && half) begin
+    end else if ((field_pic && half) || part_bottom) begin
       base = part_chroma ? tile_chroma_below : tile_luma_below;
     end else begin
       base = part_chroma ? tile_chroma_base : tile_luma_base;
@@ -242,7 +279,7 @@ module hv_dbf_wr
   end
 
   assign fill_valid = step && part_valid && nv12_enable;
-  assign fill_entry = part_chroma ? 5'(CHROMA_ENTRY) + buf_row : buf_row;
+  assign fill_entry = part_chroma ? 5'(CHROMA_ENTRY) + 5'(buf_row) : 5'(buf_row);
   assign fill_data  = row_data;
 
   // sequencing
@@ -250,7 +287,7 @@ module hv_dbf_wr
     if (!rst_n) begin
       state <= ST_EMPTY;
       job_started <= 1'b0;
-      nbr_pending <= 1'b0;
+      nbr_pending <= '0;
       parts_done <= 1'b0;
       part <= '0;
       half <= 1'b0;
@@ -258,7 +295,7 @@ module hv_dbf_wr
     end else if (clear) begin
       state <= ST_EMPTY;
       job_started <= 1'b0;
-      nbr_pending <= 1'b0;
+      nbr_pending <= '0;
       parts_done <= 1'b0;
       part <= '0;
       half <= 1'b0;
@@ -280,7 +317,7 @@ module hv_dbf_wr
           if (!job_started) begin
             if (col_ready || !nv12_enable) begin
               job_started <= 1'b1;
-              nbr_pending <= 1'b1;
+              nbr_pending <= mbaff ? 2'd2 : 2'd1;
               parts_done <= 1'b0;
               part <= '0;
               half <= 1'b0;
@@ -288,15 +325,15 @@ module hv_dbf_wr
             end
           end else begin
             if (nbr_wr_valid && nbr_wr_ready) begin
-              nbr_pending <= 1'b0;
+              nbr_pending <= nbr_pending - 2'd1;
             end
             if (step) begin
               if (!part_valid || last_beat) begin
                 beat <= '0;
                 if (!part_valid || !part_halves || half) begin
                   half <= 1'b0;
-                  part <= part + 2'd1;
-                  parts_done <= (part == PART_CHROMA);
+                  part <= part + 3'd1;
+                  parts_done <= (part == PART_CHROMA_BOTTOM);
                 end else begin
                   half <= 1'b1;
                 end
@@ -304,7 +341,7 @@ module hv_dbf_wr
                 beat <= beat + 4'd1;
               end
             end
-            if (parts_done && !nbr_pending) begin
+            if (parts_done && (nbr_pending == '0)) begin
               state <= ST_EMPTY;
               job_started <= 1'b0;
             end
@@ -314,7 +351,7 @@ module hv_dbf_wr
     end
   end
 
-  assign job_done = (state == ST_BUSY) && job_started && parts_done && !nbr_pending;
+  assign job_done = (state == ST_BUSY) && job_started && parts_done && (nbr_pending == '0);
   assign job_last_in_pic = buf_last_in_pic;
 
   // tile addresses of the macroblock and of the ones above and below, one macroblock
@@ -342,7 +379,7 @@ module hv_dbf_wr
       tile_luma_below   <= pic_cfg.target.luma + row_luma_bytes;
       tile_chroma_below <= pic_cfg.target.chroma + row_chroma_bytes;
     end else if (job_done) begin
-      if (field_pic && buf_row_end) begin
+      if ((field_pic || mbaff) && buf_row_end) begin
         tile_luma_base    <= tile_luma_base + row_luma_skip;
         tile_chroma_base  <= tile_chroma_base + row_chroma_skip;
         tile_luma_above   <= tile_luma_above + row_luma_skip;
@@ -368,16 +405,18 @@ module hv_dbf_wr
   end
 
   // filtered-row record
-  assign nbr_wr_valid = (state == ST_BUSY) && job_started && nbr_pending;
+  // an MBAFF pair writes the record of its top and then of its bottom macroblock, both with
+  // rows 24 to 31 and chroma rows 12 to 15 of the pair
+  assign nbr_wr_valid = (state == ST_BUSY) && job_started && (nbr_pending != '0);
 
   always_comb begin
-    nbr_wr = buf_record;
+    nbr_wr = (mbaff && (nbr_pending == 2'd2)) ? buf_record_top : buf_record;
     for (int r = 0; r < 4; r++) begin
-      nbr_wr.luma[r]   = '0;
-      nbr_wr.luma[4+r] = buf_luma[16+r];
+      nbr_wr.luma[r]   = mbaff ? buf_luma[32+r] : '0;
+      nbr_wr.luma[4+r] = mbaff ? buf_luma[36+r] : buf_luma[16+r];
       for (int c = 0; c < 8; c++) begin
-        nbr_wr.chroma[r][2*c]   = buf_cb[8+r][c];
-        nbr_wr.chroma[r][2*c+1] = buf_cr[8+r][c];
+        nbr_wr.chroma[r][2*c]   = mbaff ? buf_cb[16+r][c] : buf_cb[8+r][c];
+        nbr_wr.chroma[r][2*c+1] = mbaff ? buf_cr[16+r][c] : buf_cr[8+r][c];
       end
     end
   end

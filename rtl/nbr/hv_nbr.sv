@@ -302,6 +302,9 @@ module hv_nbr
       .idle          (ctx_idle[CLS_FLT])
   );
 
+  // the top macroblock of the pair above, which MBAFF filtering needs, is not kept yet
+  assign nbr_dbf_flt_up.above_top = '0;
+
   hv_nbr_ctx #(
       .REC_BITS (NBR_MOT_BITS),
       .HAS_RIGHT(1'b1),

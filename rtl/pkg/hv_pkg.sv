@@ -466,9 +466,11 @@ package hv_pkg;
     nbr_unf_t above_right;
   } nbr_unf_up_t;
 
+  // in MBAFF frames above is the bottom and above_top the top macroblock of the pair above
   typedef struct packed {
     logic     above_avail;
     nbr_flt_t above;
+    nbr_flt_t above_top;
   } nbr_flt_up_t;
 
   // inter path, hv_mvp to hv_mcf and hv_interp, hv_interp to hv_ipred

@@ -577,6 +577,9 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
       } else {
         for (int i = 0; i < 64; i++) top_->flt_up_raw[i] = garbage[i] = static_cast<uint32_t>(rng());
       }
+      // the top macroblock of the pair above in MBAFF frames, otherwise unused
+      for (int i = 0; i < 64; i++)
+        top_->flt_up_top_raw[i] = (pic.mbaff && above > 0) ? records[above - 1][i] : 0;
     }
     top_->flt_wr_ready = !chance(stall);
 
@@ -893,6 +896,14 @@ void add_clip_picture(const std::string& name, const hv::PictureJob& job, const 
   c.cb_off = job.cb_qp_offset;
   c.cr_off = job.cr_qp_offset;
   c.stall = 20;
+  // planes placed one after the other, so large pictures fit the memory model
+  const uint64_t luma_bytes = 256ull * job.width_mbs * job.height_mbs;
+  const uint64_t raster_bytes = 256ull * job.width_mbs * job.height_mbs;
+  c.target_luma = 0x10000;
+  c.target_chroma = (c.target_luma + luma_bytes + 0xfff) & ~0xfffull;
+  c.out_luma = (c.target_chroma + luma_bytes / 2 + 0xfff) & ~0xfffull;
+  c.out_chroma = (c.out_luma + raster_bytes + 0xfff) & ~0xfffull;
+  CHECK(c.out_chroma + raster_bytes / 2 <= kMemBytes, "%s: picture too large for the memory model", c.name.c_str());
 
   dbf::Picture& pic = cp.pic;
   pic.width_mbs = job.width_mbs;
@@ -1016,6 +1027,7 @@ int main(int argc, char** argv) {
         if (golden_only) continue;
         const long errors = g_errors;
         cp.cfg.cycles_per_mb = 600;
+        cp.cfg.nv12 = false;
         // the run filters the picture again, which must not count twice
         long lines[4];
         std::copy(dbf::mbaff_lines, dbf::mbaff_lines + 4, lines);

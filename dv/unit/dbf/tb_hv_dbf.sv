@@ -67,6 +67,7 @@ module tb_hv_dbf
     output logic                                                 flt_up_ready,
     input  logic                                                 flt_up_avail,
     input  logic        [NBR_FLT_BITS-1:0]                       flt_up_raw,
+    input  logic        [NBR_FLT_BITS-1:0]                       flt_up_top_raw,
     output logic                                                 slot_free_valid,
     output logic        [      SLOT_W-1:0]                       slot_free,
     output logic                                                 pic_done,
@@ -152,6 +153,7 @@ module tb_hv_dbf
 
     flt_up.above_avail = flt_up_avail;
     flt_up.above = flt_up_raw;
+    flt_up.above_top = flt_up_top_raw;
 
     req_addr = req.addr;
     req_len = req.len;
