@@ -1007,17 +1007,20 @@ hv_dbf_filt filters one macroblock at a time in decoding order. The
 record and the 24 pixel blocks of a macroblock wait in one of the two
 banks of hv_dbf_in. When the filtered-row bundle of the macroblock has
 arrived, the blocks are copied into the work area of hv_dbf_work, a
-20 x 20 luma array and two 12 x 12 chroma arrays that also hold the four
-rows above the macroblock (from the bundle) and the four columns to its
-left (kept from the previous macroblock). The filter parameters of each
-component and edge side and the bS of the eight luma edges are derived
-while the blocks are copied. The edges are then filtered in 48 segments
-of four lines, vertical edges before horizontal ones, and in each
-direction in the order luma edge 0, Cb 0, Cr 0, luma 1, Cb 1, Cr 1,
-luma 2, luma 3. hv_dbf_edge takes one segment per cycle.
+24 x 20 luma array and two 12 x 12 chroma arrays. Besides the macroblock
+they hold 8 luma and 4 chroma rows above it and the four columns to its
+left. The rows above come from the bundle, and the left columns are kept
+from the previous macroblock. The filter parameters of each component and
+edge side and the bS of every edge are derived while the blocks are
+copied. The edges are then filtered in segments of four lines, vertical
+edges before horizontal ones, and in each direction in the order luma
+edge 0, Cb 0, Cr 0, luma 1, Cb 1, Cr 1, luma 2, luma 3. hv_dbf_edge
+takes one segment per cycle. The schedule has 56 slots, because each
+horizontal edge 0 has a slot for a second pass that only MBAFF frames
+use (MBAFF frames below).
 
-The bS of each pair of 4x4 blocks is derived in two stages by
-hv_dbf_bs, following clause 8.7.2.1:
+The bS of each pair of 4x4 blocks, or of each line on a left edge, is
+derived in two stages by hv_dbf_bs, following clause 8.7.2.1:
 
 ========================================================= ===
 Condition (first that holds)                              bS
@@ -1026,20 +1029,21 @@ intra side, vertical macroblock edge                      4
 intra side, horizontal macroblock edge, frame macroblocks 4
 intra side, any other edge                                3
 non-zero coefficients in either 4x4 block                 2
+one side a field and the other a frame macroblock         1
 different references or number of vectors                 1
 a vector component differing by the limit or more         1
 otherwise                                                 0
 ========================================================= ===
 
-The limit is 4 quarter samples, and 2 for the vertical component of
-field macroblocks. Chroma lines take the bS of the luma lines at the same
-position, and I_PCM macroblocks filter with QP 0.
+The limit is 4 quarter samples, and 2 for the vertical component when
+the q macroblock is a field macroblock. Chroma lines take the bS of the
+luma lines at the same position, and I_PCM macroblocks filter with QP 0.
 
 References are compared through ``ref_pic`` of ``mb_motion_t``, for
 equality only and whichever list names them. ``ref_pic`` must therefore
 have one value per reference picture of the picture being filtered. In
-field pictures the references are fields, and the two fields of one frame
-must carry different values.
+field pictures and in field macroblocks the references are fields, and
+the two fields of one frame must carry different values.
 
 Field picture filtering
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1051,47 +1055,31 @@ is what hv_nbr delivers. Every macroblock is filtered as a field
 macroblock, either from the structure or from the ``field`` bit of its
 record. This gives bS 3 instead of 4 on horizontal macroblock edges with
 an intra side and the vertical vector limit of 2. bS 4 stays on vertical
-macroblock edges.
-
-``make unit_dbf`` checks the unit against its own reference filter
-(``dbf_golden``) on random frame and field pictures, and against the
-reference model on the frame and field pictures of the writer streams of
-``field_clips.txt``. The model decodes each stream, and every picture is
-driven into the unit with its records and unfiltered samples. Both
-written outputs must equal the model's filtered picture, and the
-reference filter must agree with the model. In these pictures the
-testbench numbers the references per picture, with the two fields of a
-frame apart. The run reports how many lines each field rule decides.
-
-================================== ============ =======================
-Case (``make unit_dbf``, no stall) Cycles/MB    Budget
-================================== ============ =======================
-tiled frame, 8 x 4                 80.8         300
-NV12 and tiled frame, 8 x 4        87.8         300
-NV12 and tiled top field, 8 x 8    87.6         300
-================================== ============ =======================
-
-The figures count from the picture start to ``dbf_cmd_pic_done``. In the
-steady state one macroblock takes 78 cycles.
+macroblock edges. The bound checker asserts that every record of a field
+picture has ``field`` set and that no record of a frame picture has.
 
 MBAFF frames
 ~~~~~~~~~~~~
-
-hv_dbf does not filter MBAFF frames yet. Of the rules below only the bS
-rule is built (hv_dbf_bs takes the field flag of each p block and of the
-q macroblock, and ``make unit_dbf`` checks it with random blocks against
-``dbf_golden``). The rest is what ``make unit_dbf_mbaff`` checks and the
-unit must do.
 
 Records arrive in pair order, the top macroblock and then the bottom one,
 with ``mb_x`` the pair column, ``mb_y`` twice the pair row plus
 ``bottom``, and ``field`` set for a field pair. Row ``y`` of a macroblock
 is row ``16b + y`` of its pair for a frame macroblock and row ``2y + b``
 for a field macroblock, where ``b`` is 1 for the bottom macroblock.
-Samples are always filtered at their picture positions, so only the
-choice of the p macroblock and the row step depend on the structure of
-the two pairs. The p macroblock of a line is the one that holds its p0
-sample, and it gives the QP and the 4x4 block for bS of that line.
+
+Each macroblock is filtered in the work area in its own rows, so the
+edges inside it are filtered as in other pictures. hv_dbf_pair keeps the
+rest of the pair in picture order: rows 24 to 31 and chroma rows 12 to 15
+of the pair above (from the bundle of the top macroblock), the rows of the
+pair filtered so far, and the four right columns of the pair to the left.
+When a macroblock starts, the rows above and the left columns of its own
+rows are copied from there into the work area, and when it ends, the
+macroblock, its left columns and the rows above that its top edge changed
+are copied back. The top macroblock is taken out of its bank when it
+ends, and the bottom one when the pair goes to the writer.
+
+The p macroblock of a line is the one that holds its p0 sample, and it
+gives the QP and the 4x4 block for bS of that line.
 
 ===================================== ========================== ========
 Edge                                  p rows                     Row step
@@ -1106,52 +1094,69 @@ top of a top field MB                 30, 28, 26 of the pair     2
                                       above
 top of a bottom field MB              31, 29, 27 of the pair     2
                                       above
-internal edges of a field MB          its own field rows         2
 ===================================== ========================== ========
 
 A top frame macroblock under a field pair therefore filters its top edge
-twice, once per field, and the p macroblock of each pass is the field
-macroblock of that parity. On a left edge between a frame and a field
-pair the p macroblock changes from line to line. On such an edge chroma
+twice, once per field, in the second-pass slots of the schedule, and the
+p macroblock of each pass is the field macroblock of that parity. On a
+left edge between a frame and a field pair the p macroblock changes from
+line to line. Each line has its own bS, and the lines of a frame
+macroblock are issued in segments of even and odd rows, so that the four
+lines of a segment share the p macroblock and its parameter set. Chroma
 line ``k`` of a frame macroblock takes the bS of luma line
 ``4(k/2) + k%2``, which has the same p macroblock, and chroma line ``k``
 of a field macroblock takes luma line ``2k``. This follows ffmpeg and the
-reference model.
+reference model. In the first pair row only a bottom frame macroblock
+filters a top edge, and ``deblock_idc`` 2 compares the slice of the left
+or upper pair.
 
-In the first pair row only a bottom frame macroblock filters a top edge,
-and ``deblock_idc`` 2 compares the slice of the left or upper pair.
+The top edges need the kind, QP, non-zero flags and motion of the bottom
+4x4 blocks of both macroblocks of the pair above. ``nbr_flt_up_t``
+therefore carries ``above_top``, the record of the top macroblock of the
+pair above, beside ``above``, the record of its bottom macroblock. hv_dbf
+writes both records of a pair, top first, each with the rows 24 to 31
+and chroma rows 12 to 15 of the pair. hv_nbr does not keep ``above_top``
+yet and delivers it as zero, so MBAFF frames are filtered correctly only
+at unit level for now.
 
-bS follows the table under Loop filter with the field flags of both
-sides. When one side is a field macroblock and the other a frame
-macroblock (mixedModeEdgeFlag), an edge that is neither intra nor coded
-gets bS 1. An intra side gives bS 4 on a horizontal macroblock edge only
-between two frame macroblocks. The vertical vector limit is 2 when the q
-macroblock is a field macroblock. References of field macroblocks are
-fields and follow the rule for field pictures.
+hv_dbf_wr takes the pair with the 8 rows above it and writes it in
+picture order into the field-separated tile (Output writer). The rows of
+a field macroblock therefore land in the field rows of its pair. Raster
+output of MBAFF frames is not built: with NV12 output an MBAFF frame is
+written only to its DPB buffer.
 
-The unit needs the following neighbour state, which the current
-interfaces do not carry:
+Verification
+~~~~~~~~~~~~
 
-* above: luma rows 24 to 31 and chroma rows 12 to 15 of the pair above
-  in picture order, which ``nbr_flt_t`` holds, and the kind, QP,
-  non-zero flags and motion of the bottom 4x4 blocks of both macroblocks
-  of that pair. ``nbr_flt_t`` holds one macroblock and has 176 bits
-  left, so hv_nbr must deliver the record of the top macroblock of the
-  pair above as well.
-* left: the four right columns of the left pair, 32 luma rows and 16
-  chroma rows in picture order, with the kind, QP, non-zero flags and
-  motion of the right 4x4 blocks of both macroblocks. This is kept in
-  the unit.
+``make unit_dbf`` checks the unit against its own reference filter
+(``dbf_golden``) on random frame and field pictures, and against the
+reference model on the pictures of the writer streams of
+``field_clips.txt`` and of the MBAFF streams of ``field_clips.txt`` and
+``mbaff_clips.txt``. The model decodes each stream, and every picture is
+driven into the unit with its records and unfiltered samples. The
+written output must equal the model's filtered picture, and the reference
+filter must agree with the model. The testbench numbers the references
+per picture, with the two fields of a frame apart. A separate bench checks
+hv_dbf_bs against the MBAFF bS rule of ``dbf_golden`` with random blocks.
+The run reports how many lines each field rule decides and how many lines
+each MBAFF edge type has.
 
-Both input banks are needed to hold a pair, so the unit filters the top
-macroblock and then the bottom one in a work area of the whole pair (8
-rows above, 32 rows and 4 columns to the left for luma, 4 rows above and
-16 rows for each chroma component) and hands the writer the pair in
-picture order. The writer then writes rows 24 to 31 of the pair above,
-which are final, and rows 0 to 23 of the pair, the last pair row all 32
-rows. Because the rows are in picture order, the rows of a field
-macroblock land in the field rows of its pair, and the pair fills
-macroblock rows ``2y`` and ``2y + 1`` of the field-separated tile.
+The figures below are measured by ``make unit_dbf`` with no stalls and
+count from the picture start to ``dbf_cmd_pic_done``. The budget is 300
+cycles per macroblock.
+
+===================================== =========
+Case                                  Cycles/MB
+===================================== =========
+tiled frame, 8 x 4                    89.9
+NV12 and tiled frame, 8 x 4           95.8
+NV12 and tiled top field, 8 x 8       95.7
+tiled MBAFF frame, 120 x 6            112.3
+===================================== =========
+
+In the steady state a frame or field macroblock takes 87 cycles. An MBAFF
+pair waits at its end until the writer has taken the pair before it,
+which takes the rest.
 
 Output writer
 -------------
@@ -1214,6 +1219,34 @@ hv_dbf_nv12 writes field row ``r`` of a field picture to frame row
 field and a chroma row ``Y`` when ``CROP_Y/2 + Y`` has it. The row address
 steps by twice the pitch. An odd ``CROP_Y``, which the descriptor check
 rejects, would be handled the same way.
+
+MBAFF pairs
+~~~~~~~~~~~
+
+An MBAFF frame is written a pair at a time. hv_dbf_wr takes 40 luma rows
+and 20 chroma rows in picture order, which are rows 24 to 31 and chroma
+rows 12 to 15 of the pair above and the 32 and 16 rows of the pair. The
+pair's four right columns are replaced once the bottom macroblock of the
+pair to its right has been filtered. Rows 24 to 31 of a pair can still be
+changed by the top edges of the pair below, whichever its structure, so
+every pair writes them for the pair above and holds back its own. The
+pair is written as six parts, each as its even and then its odd rows:
+
+===================== =============== =================================
+Part                  Beats           Macroblock row and rows
+===================== =============== =================================
+luma above            4 + 4           ``2y - 1``, rows 8 to 15
+own luma, top         8 + 8           ``2y``
+own luma, bottom      4 + 4           ``2y + 1``, rows 0 to 7
+chroma above          2 + 2           ``2y - 1``, rows 4 to 7
+own chroma, top       4 + 4           ``2y``
+own chroma, bottom    2 + 2           ``2y + 1``, rows 0 to 3
+===================== =============== =================================
+
+In the last pair row the bottom parts have all rows (8 + 8 and 4 + 4
+beats). The filtered-row records of the top and then the bottom
+macroblock are written beside the parts. Raster output is not built for MBAFF frames, so
+hv_dbf_nv12 stays idle in them.
 
 Write queue
 ~~~~~~~~~~~

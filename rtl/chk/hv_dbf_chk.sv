@@ -7,7 +7,8 @@ module hv_dbf_chk
     input logic                    rst_n,
     input logic                    cmd_eng_clear,
     input logic                    ipred_dbf_mb_valid,
-    // only the field flag of the record is read here
+    input logic                    dbf_ipred_mb_ready,
+    // only the field and bottom flags of the record are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input mb_rec_t                 ipred_dbf_mb,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -44,6 +45,9 @@ module hv_dbf_chk
   logic [6:0] chroma_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   logic tile_parity;
+  logic mbaff_pic;
+  logic expect_bottom;
+  logic pair_field;
 
   assign req_fire = dbf_mif_wr_req_valid && mif_dbf_wr_req_ready;
   assign data_fire = dbf_mif_wr_data_valid && mif_dbf_wr_data_ready;
@@ -54,6 +58,22 @@ module hv_dbf_chk
   assign luma_offset = tile_addr[7:0] - cmd_pic_cfg.target.luma[7:0];
   assign chroma_offset = tile_addr[6:0] - cmd_pic_cfg.target.chroma[6:0];
   assign tile_parity = (tile_addr >= cmd_pic_cfg.target.chroma) ? chroma_offset[6] : luma_offset[7];
+
+  // MBAFF records come as top and bottom of one pair
+  assign mbaff_pic = (cmd_pic_cfg.structure == PIC_MBAFF);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_bottom <= 1'b0;
+      pair_field <= 1'b0;
+    end else if (cmd_eng_clear) begin
+      expect_bottom <= 1'b0;
+      pair_field <= 1'b0;
+    end else if (ipred_dbf_mb_valid && dbf_ipred_mb_ready) begin
+      expect_bottom <= mbaff_pic && !expect_bottom;
+      pair_field <= ipred_dbf_mb.info.field;
+    end
+  end
 
   // beats of accepted requests not yet sent
   always_ff @(posedge clk or negedge rst_n) begin
@@ -114,6 +134,11 @@ module hv_dbf_chk
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
       ipred_dbf_mb_valid && (cmd_pic_cfg.structure == PIC_FRAME) |-> !ipred_dbf_mb.info.field);
 
+  a_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      ipred_dbf_mb_valid && mbaff_pic |-> (ipred_dbf_mb.info.bottom == expect_bottom) &&
+      (!expect_bottom || (ipred_dbf_mb.info.field == pair_field)));
+
   // pulses
   a_pic_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dbf_cmd_pic_done |=> !dbf_cmd_pic_done);
@@ -131,6 +156,7 @@ bind hv_dbf hv_dbf_chk u_hv_dbf_chk (
     .rst_n                (rst_n),
     .cmd_eng_clear        (cmd_eng_clear),
     .ipred_dbf_mb_valid   (ipred_dbf_mb_valid),
+    .dbf_ipred_mb_ready   (dbf_ipred_mb_ready),
     .ipred_dbf_mb         (ipred_dbf_mb),
     .dbf_nbr_flt_wr_valid (dbf_nbr_flt_wr_valid),
     .nbr_dbf_flt_wr_ready (nbr_dbf_flt_wr_ready),

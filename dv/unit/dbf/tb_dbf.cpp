@@ -1008,6 +1008,7 @@ int main(int argc, char** argv) {
     const bool golden_only = Verilated::commandArgsPlusMatch("golden_only")[0];
     int streams = 0;
     long frames = 0, failed = 0, golden_differs = 0;
+    ClipPicture widest;
     for (int a = 1; a < argc; a++) {
       if (argv[a][0] == '+') continue;
       std::vector<ClipPicture> pictures, mbaff;
@@ -1036,12 +1037,28 @@ int main(int argc, char** argv) {
         dbf::ref_frame = nullptr;
         std::copy(lines, lines + 4, dbf::mbaff_lines);
         failed += g_errors != errors;
+        if (cp.pic.width_mbs * cp.pic.height_mbs > widest.pic.width_mbs * widest.pic.height_mbs) widest = cp;
         // a picture cut short leaves the unit busy, so the next one starts from reset
         if (!top->idle) bench.reset();
       }
     }
     std::printf("streams: %d, %ld MBAFF frames, %ld of them wrong, %ld where the reference filter differs from the model\n",
                 streams, frames, failed, golden_differs);
+    // the widest frame once more without stalls, for the cycles per macroblock
+    if (!golden_only && widest.pic.width_mbs) {
+      dbf::Picture golden;
+      widest.cfg.stall = 0;
+      widest.cfg.max_latency = 20;
+      widest.cfg.name += "_perf";
+      long lines[4];
+      std::copy(dbf::mbaff_lines, dbf::mbaff_lines + 4, lines);
+      dbf::ref_frame = &widest.frames;
+      const long cycles = bench.run(widest.cfg, widest.pic, golden, &widest.filtered);
+      dbf::ref_frame = nullptr;
+      std::copy(lines, lines + 4, dbf::mbaff_lines);
+      std::printf("performance %s: %.1f cycles per macroblock over the picture\n", widest.cfg.name.c_str(),
+                  double(cycles) / (widest.pic.width_mbs * widest.pic.height_mbs));
+    }
     CHECK(golden_differs == 0, "the reference filter differs from the model");
     std::printf("MBAFF lines on mixed left edges %ld, frame macroblock under a field pair %ld, field macroblock "
                 "under a frame pair %ld, between field pairs %ld\n",
