@@ -106,7 +106,10 @@ module hv_nbr_tb
   fence_cfg_t                       fence_cfg;
   nbr_syn_up_t                      syn_up;
   nbr_unf_up_t                      unf_up;
+  // the top macroblock of the pair above is tied to zero and not checked here
+  /* verilator lint_off UNUSEDSIGNAL */
   nbr_flt_up_t                      flt_up;
+  /* verilator lint_on UNUSEDSIGNAL */
   nbr_mot_up_t                      mot_up;
 
   logic        [NUM_RD_CLIENTS-1:0] rd_req_valid;
