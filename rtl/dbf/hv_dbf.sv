@@ -61,7 +61,7 @@ module hv_dbf
   logic tile_last;
   logic col_ready;
   logic fill_valid;
-  logic [4:0] fill_entry;
+  logic [5:0] fill_entry;
   logic [DATA_W-1:0] fill_data;
   logic col_done;
   logic [MB_X_W-1:0] col_mb_x;

@@ -11,7 +11,7 @@ module hv_dbf_nv12
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                  col_ready,
     input  logic                  fill_valid,
-    input  logic     [       4:0] fill_entry,
+    input  logic     [       5:0] fill_entry,
     input  logic     [DATA_W-1:0] fill_data,
     input  logic                  col_done,
     input  logic     [MB_X_W-1:0] col_mb_x,
@@ -28,10 +28,14 @@ module hv_dbf_nv12
     output logic                  idle
 );
 
+  // eight columns of 32 entries, or four of 64 for the 60 rows of an MBAFF pair
   localparam int unsigned NUM_COLS = 8;
+  localparam int unsigned PAIR_COLS = 4;
   localparam int unsigned COL_PTR_W = 4;
   localparam int unsigned ENTRIES = 32;
   localparam int unsigned LUMA_ENTRIES = 20;
+  localparam int unsigned PAIR_ENTRIES = 60;
+  localparam int unsigned PAIR_LUMA_ENTRIES = 40;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned MUL_STEPS = PIX_DIM_W + 1;
   localparam int unsigned POS_W = 12;
@@ -78,6 +82,7 @@ module hv_dbf_nv12
   logic [ADDR_W-1:0] row_pitch;
   logic field_rows;
   logic bottom_field;
+  logic pair_rows;
   logic [3:0] field_lead;
   logic signed [POS_W-1:0] crop_col;
   logic shift_any;
@@ -111,7 +116,11 @@ module hv_dbf_nv12
   logic signed [POS_W-1:0] beat_first;
   logic signed [POS_W-1:0] beat_end;
   logic chroma_phase;
-  logic [4:0] entry;
+  logic [5:0] entry;
+  logic [5:0] last_entry;
+  logic [5:0] last_luma_entry;
+  logic [7:0] ram_wr_addr;
+  logic [7:0] ram_rd_addr;
   logic signed [ROW_W-1:0] row_y;
   logic [ADDR_W-1:0] row_addr;
   logic row_use;
@@ -166,10 +175,15 @@ module hv_dbf_nv12
     if (pic_start) begin
       field_rows   <= (pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM);
       bottom_field <= (pic_cfg.structure == PIC_BOTTOM);
+      pair_rows    <= (pic_cfg.structure == PIC_MBAFF);
       if ((pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM)) begin
         mul_luma   <= (PIX_DIM_W + 1)'(pic_cfg.crop_y) + (PIX_DIM_W + 1)'(field_lead);
         mul_chroma <= (PIX_DIM_W + 1)'(pic_cfg.crop_y >> 1) + (PIX_DIM_W + 1)'(field_lead);
         row_pitch  <= pitch << 1;
+      end else if (pic_cfg.structure == PIC_MBAFF) begin
+        mul_luma   <= (PIX_DIM_W + 1)'(pic_cfg.crop_y) + (PIX_DIM_W + 1)'(8);
+        mul_chroma <= (PIX_DIM_W + 1)'(pic_cfg.crop_y >> 1) + (PIX_DIM_W + 1)'(4);
+        row_pitch  <= pitch;
       end else begin
         mul_luma   <= (PIX_DIM_W + 1)'(pic_cfg.crop_y) + (PIX_DIM_W + 1)'(4);
         mul_chroma <= (PIX_DIM_W + 1)'(pic_cfg.crop_y >> 1) + (PIX_DIM_W + 1)'(4);
@@ -201,28 +215,32 @@ module hv_dbf_nv12
     end
   end
 
-  // gather buffer, one 32-entry column per macroblock
+  // gather buffer, one column per macroblock or MBAFF pair
+  assign ram_wr_addr = pair_rows ? {fill_ptr[1:0], fill_entry} : {fill_ptr[2:0], fill_entry[4:0]};
+  assign ram_rd_addr = pair_rows ? {read_col[1:0], entry} : {read_col, entry[4:0]};
+
   hv_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(NUM_COLS * ENTRIES)
   ) u_gather_ram (
       .clk    (clk),
       .wr_en  (fill_valid),
-      .wr_addr({fill_ptr[2:0], fill_entry}),
+      .wr_addr(ram_wr_addr),
       .wr_data(fill_data),
       .rd_en  (read_issue),
-      .rd_addr({read_col, entry}),
+      .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
   );
 
   assign used_cols = fill_ptr - free_ptr;
-  assign col_ready = (used_cols != COL_PTR_W'(NUM_COLS)) && group_ready;
+  assign col_ready = (used_cols != (pair_rows ? COL_PTR_W'(PAIR_COLS) : COL_PTR_W'(NUM_COLS))) && group_ready;
 
-  // a group is up to four columns, closed at the fourth column or at the row end
-  assign group_push = col_done && ((col_mb_x[1:0] == 2'd3) || col_row_end);
-  assign group_in.first_ptr = fill_ptr - COL_PTR_W'(col_mb_x[1:0]);
-  assign group_in.cols = 3'(col_mb_x[1:0]) + 3'd1;
-  assign group_in.first_col = {col_mb_x[MB_X_W-1:2], 2'b00};
+  // A group is up to four columns, closed at the fourth column or at the row end. Pairs group
+  // by two, because a group keeps its last column for the next one and four columns fit.
+  assign group_push = col_done && ((pair_rows ? col_mb_x[0] : (col_mb_x[1:0] == 2'd3)) || col_row_end);
+  assign group_in.first_ptr = fill_ptr - (pair_rows ? COL_PTR_W'(col_mb_x[0]) : COL_PTR_W'(col_mb_x[1:0]));
+  assign group_in.cols = (pair_rows ? 3'(col_mb_x[0]) : 3'(col_mb_x[1:0])) + 3'd1;
+  assign group_in.first_col = pair_rows ? {col_mb_x[MB_X_W-1:1], 1'b0} : {col_mb_x[MB_X_W-1:2], 2'b00};
   assign group_in.mb_y = col_mb_y;
   assign group_in.above = col_above;
   assign group_in.row_end = col_row_end;
@@ -246,15 +264,27 @@ module hv_dbf_nv12
 
   assign group_pop = (state == ST_IDLE) && group_valid && !setup_busy;
 
-  // rows of a group: 20 luma entries from row -4, then 12 chroma entries from row -4
+  // Rows of a group: 20 luma entries from row -4, then 12 chroma entries from row -4. An MBAFF
+  // pair has 40 luma entries from row -8 and 20 chroma entries from row -4, and holds back its
+  // last 8 luma and 4 chroma rows.
+  assign last_entry = pair_rows ? 6'(PAIR_ENTRIES - 1) : 6'(ENTRIES - 1);
+  assign last_luma_entry = pair_rows ? 6'(PAIR_LUMA_ENTRIES - 1) : 6'(LUMA_ENTRIES - 1);
+
   always_comb begin
     logic in_mb;
     logic in_crop;
-    if (chroma_phase) begin
-      in_mb = (group.above || (entry >= 5'(LUMA_ENTRIES + 4))) && (group.last_row || (entry < 5'(LUMA_ENTRIES + 8)));
+    if (pair_rows && chroma_phase) begin
+      in_mb = (group.above || (entry >= 6'(PAIR_LUMA_ENTRIES + 4))) &&
+          (group.last_row || (entry < 6'(PAIR_LUMA_ENTRIES + 16)));
+      in_crop = (row_y >= chroma_top) && (row_y < chroma_bottom);
+    end else if (pair_rows) begin
+      in_mb   = (group.above || (entry >= 6'd8)) && (group.last_row || (entry < 6'd32));
+      in_crop = (row_y >= luma_top) && (row_y < luma_bottom);
+    end else if (chroma_phase) begin
+      in_mb = (group.above || (entry >= 6'(LUMA_ENTRIES + 4))) && (group.last_row || (entry < 6'(LUMA_ENTRIES + 8)));
       in_crop = (row_y >= chroma_top) && (row_y < chroma_bottom);
     end else begin
-      in_mb   = (group.above || (entry >= 5'd4)) && (group.last_row || (entry < 5'd16));
+      in_mb   = (group.above || (entry >= 6'd4)) && (group.last_row || (entry < 6'd16));
       in_crop = (row_y >= luma_top) && (row_y < luma_bottom);
     end
     row_use = in_mb && in_crop;
@@ -300,7 +330,7 @@ module hv_dbf_nv12
           end
         end
         ST_ADVANCE: begin
-          state <= (entry == 5'(ENTRIES - 1)) ? ST_FINISH : ST_ROW;
+          state <= (entry == last_entry) ? ST_FINISH : ST_ROW;
         end
         default: begin
           state <= ST_IDLE;
@@ -332,6 +362,8 @@ module hv_dbf_nv12
       entry <= '0;
       if (field_rows) begin
         row_y <= $signed({2'b0, group.mb_y, 4'b0000, bottom_field}) - ROW_W'(8);
+      end else if (pair_rows) begin
+        row_y <= $signed({3'b0, group.mb_y[MB_Y_W-1:1], 5'b00000}) - ROW_W'(8);
       end else begin
         row_y <= $signed({3'b0, group.mb_y, 4'b0000}) - ROW_W'(4);
       end
@@ -356,11 +388,13 @@ module hv_dbf_nv12
     if (state == ST_ADVANCE) begin
       row_addr <= row_addr + row_pitch;
       row_y <= row_y + (field_rows ? ROW_W'(2) : ROW_W'(1));
-      entry <= entry + 5'd1;
-      if (!chroma_phase && (entry == 5'(LUMA_ENTRIES - 1))) begin
+      entry <= entry + 6'd1;
+      if (!chroma_phase && (entry == last_luma_entry)) begin
         chroma_phase <= 1'b1;
         if (field_rows) begin
           row_y <= $signed({3'b0, group.mb_y, 3'b000, bottom_field}) - ROW_W'(8);
+        end else if (pair_rows) begin
+          row_y <= $signed({4'b0, group.mb_y[MB_Y_W-1:1], 4'b0000}) - ROW_W'(4);
         end else begin
           row_y <= $signed({4'b0, group.mb_y, 3'b000}) - ROW_W'(4);
         end
@@ -375,8 +409,8 @@ module hv_dbf_nv12
       luma_row_base   <= pic_cfg.out_luma - prod_luma;
       chroma_row_base <= pic_cfg.out_chroma - prod_chroma;
     end else if ((state == ST_FINISH) && group.row_end) begin
-      luma_row_base   <= luma_row_base + (row_pitch << 4);
-      chroma_row_base <= chroma_row_base + (row_pitch << 3);
+      luma_row_base   <= luma_row_base + (pair_rows ? (row_pitch << 5) : (row_pitch << 4));
+      chroma_row_base <= chroma_row_base + (pair_rows ? (row_pitch << 4) : (row_pitch << 3));
     end
   end
 

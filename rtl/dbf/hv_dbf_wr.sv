@@ -35,7 +35,7 @@ module hv_dbf_wr
     output logic                                   tile_last,
     input  logic                                   col_ready,
     output logic                                   fill_valid,
-    output logic     [       4:0]                  fill_entry,
+    output logic     [       5:0]                  fill_entry,
     output logic     [DATA_W-1:0]                  fill_data,
     output logic                                   col_done,
     output logic     [MB_X_W-1:0]                  col_mb_x,
@@ -123,8 +123,7 @@ module hv_dbf_wr
   logic mbaff;
 
   assign tiled_enable = (pic_cfg.out_fmt == OUT_TILED) || pic_cfg.is_reference;
-  // raster output of MBAFF frames is not built
-  assign nv12_enable = (pic_cfg.out_fmt == OUT_NV12) && !mbaff;
+  assign nv12_enable = (pic_cfg.out_fmt == OUT_NV12);
   assign interlaced = pic_cfg.interlaced;
   assign field_pic = (pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM);
   assign bottom_field = (pic_cfg.structure == PIC_BOTTOM);
@@ -279,8 +278,9 @@ module hv_dbf_wr
   end
 
   assign fill_valid = step && part_valid && nv12_enable;
-  assign fill_entry = part_chroma ? 5'(CHROMA_ENTRY) + 5'(buf_row) : 5'(buf_row);
-  assign fill_data  = row_data;
+  // chroma entries follow the 20 luma rows of a macroblock or the 40 of a pair
+  assign fill_entry = part_chroma ? (mbaff ? 6'(2 * CHROMA_ENTRY) : 6'(CHROMA_ENTRY)) + buf_row : buf_row;
+  assign fill_data = row_data;
 
   // sequencing
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1028,7 +1028,15 @@ int main(int argc, char** argv) {
         if (golden_only) continue;
         const long errors = g_errors;
         cp.cfg.cycles_per_mb = 600;
-        cp.cfg.nv12 = false;
+        // every second frame writes a random crop window, which need not start on a column
+        if (frames % 2 == 0) {
+          Config& c = cp.cfg;
+          c.crop_x = 2 * rnd(8 * c.w);
+          c.crop_y = 2 * rnd(8 * c.h);
+          c.crop_w = 1 + rnd(16 * c.w - c.crop_x);
+          c.crop_h = 1 + rnd(16 * c.h - c.crop_y);
+          c.pitch = 16 * ((c.crop_w + 15) / 16 + rnd(3));
+        }
         // the run filters the picture again, which must not count twice
         long lines[4];
         std::copy(dbf::mbaff_lines, dbf::mbaff_lines + 4, lines);
