@@ -1120,10 +1120,9 @@ yet and delivers it as zero, so MBAFF frames are filtered correctly only
 at unit level for now.
 
 hv_dbf_wr takes the pair with the 8 rows above it and writes it in
-picture order into the field-separated tile (Output writer). The rows of
-a field macroblock therefore land in the field rows of its pair. Raster
-output of MBAFF frames is not built: with NV12 output an MBAFF frame is
-written only to its DPB buffer.
+picture order into the field-separated tile and the NV12 image (Output
+writer). The rows of a field macroblock therefore land in the field rows
+of its pair.
 
 Verification
 ~~~~~~~~~~~~
@@ -1245,8 +1244,15 @@ own chroma, bottom    2 + 2           ``2y + 1``, rows 0 to 3
 
 In the last pair row the bottom parts have all rows (8 + 8 and 4 + 4
 beats). The filtered-row records of the top and then the bottom
-macroblock are written beside the parts. Raster output is not built for MBAFF frames, so
-hv_dbf_nv12 stays idle in them.
+macroblock are written beside the parts.
+
+For NV12 output hv_dbf_nv12 takes a pair as one column of 60 entries (40
+luma rows from row -8 and 20 chroma rows from row -4), so its gather
+buffer holds four columns instead of eight. A group of pairs is closed
+after two columns, because a group keeps its last column for the next
+one when the crop window does not start on a column. The row bases start
+8 luma rows above the window and advance by 32 luma and 16 chroma rows
+per pair row.
 
 Write queue
 ~~~~~~~~~~~
