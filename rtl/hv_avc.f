@@ -65,6 +65,7 @@ dbf/hv_dbf_edge.sv
 dbf/hv_dbf_work.sv
 dbf/hv_dbf_pair.sv
 dbf/hv_dbf_side.sv
+dbf/hv_dbf_sched.sv
 dbf/hv_dbf_filt.sv
 dbf/hv_dbf_in.sv
 dbf/hv_dbf_nv12.sv

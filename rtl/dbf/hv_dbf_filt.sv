@@ -50,7 +50,6 @@ module hv_dbf_filt
   localparam int unsigned BS_CYCLES = 12;
 
   localparam logic [1:0] COMP_LUMA = 2'd0;
-  localparam logic [1:0] COMP_CB = 2'd1;
   localparam logic [1:0] COMP_CR = 2'd2;
   localparam logic [2:0] SIDE_LEFT_TOP = 3'd0;
   localparam logic [2:0] SIDE_LEFT_BOTTOM = 3'd1;
@@ -80,79 +79,6 @@ module hv_dbf_filt
     logic [2:0][4:0] tc0;
   } param_t;
 
-  // Per direction the order is luma edge 0, Cb 0, Cr 0, luma 1, Cb 1, Cr 1, luma 2, luma 3.
-  // Horizontal edge 0 has a second pass for the other field of a frame macroblock under a
-  // field pair, and its segments are issued only then.
-  function automatic seg_t schedule(input logic [5:0] slot);
-    seg_t seg;
-    logic [4:0] pos;
-    seg.horizontal = (slot >= 6'd24);
-    pos = seg.horizontal ? 5'(slot - 6'd24) : slot[4:0];
-    seg.pass = 1'b0;
-    if (!seg.horizontal) begin
-      if (pos < 5'd4) begin
-        seg.comp = COMP_LUMA;
-        seg.edge_idx = 2'd0;
-        seg.seg = pos[1:0];
-      end else if (pos < 5'd6) begin
-        seg.comp = COMP_CB;
-        seg.edge_idx = 2'd0;
-        seg.seg = {1'b0, pos[0]};
-      end else if (pos < 5'd8) begin
-        seg.comp = COMP_CR;
-        seg.edge_idx = 2'd0;
-        seg.seg = {1'b0, pos[0]};
-      end else if (pos < 5'd12) begin
-        seg.comp = COMP_LUMA;
-        seg.edge_idx = 2'd1;
-        seg.seg = pos[1:0];
-      end else if (pos < 5'd14) begin
-        seg.comp = COMP_CB;
-        seg.edge_idx = 2'd1;
-        seg.seg = {1'b0, pos[0]};
-      end else if (pos < 5'd16) begin
-        seg.comp = COMP_CR;
-        seg.edge_idx = 2'd1;
-        seg.seg = {1'b0, pos[0]};
-      end else begin
-        seg.comp = COMP_LUMA;
-        seg.edge_idx = (pos < 5'd20) ? 2'd2 : 2'd3;
-        seg.seg = pos[1:0];
-      end
-    end else if (pos < 5'd8) begin
-      seg.comp = COMP_LUMA;
-      seg.edge_idx = 2'd0;
-      seg.seg = pos[1:0];
-      seg.pass = pos[2];
-    end else if (pos < 5'd12) begin
-      seg.comp = COMP_CB;
-      seg.edge_idx = 2'd0;
-      seg.seg = {1'b0, pos[0]};
-      seg.pass = pos[1];
-    end else if (pos < 5'd16) begin
-      seg.comp = COMP_CR;
-      seg.edge_idx = 2'd0;
-      seg.seg = {1'b0, pos[0]};
-      seg.pass = pos[1];
-    end else if (pos < 5'd20) begin
-      seg.comp = COMP_LUMA;
-      seg.edge_idx = 2'd1;
-      seg.seg = pos[1:0];
-    end else if (pos < 5'd22) begin
-      seg.comp = COMP_CB;
-      seg.edge_idx = 2'd1;
-      seg.seg = {1'b0, pos[0]};
-    end else if (pos < 5'd24) begin
-      seg.comp = COMP_CR;
-      seg.edge_idx = 2'd1;
-      seg.seg = {1'b0, pos[0]};
-    end else begin
-      seg.comp = COMP_LUMA;
-      seg.edge_idx = (pos < 5'd28) ? 2'd2 : 2'd3;
-      seg.seg = pos[1:0];
-    end
-    return seg;
-  endfunction
 
   function automatic logic [3:0] blk_index(input logic [1:0] bx, input logic [1:0] by);
     return {by[1], bx[1], by[0], bx[0]};
@@ -269,12 +195,6 @@ module hv_dbf_filt
   logic [23:0][19:0][PIX_W-1:0] work_luma;
   logic [11:0][11:0][PIX_W-1:0] work_cb;
   logic [11:0][11:0][PIX_W-1:0] work_cr;
-  logic [39:0][15:0][PIX_W-1:0] pair_snap_luma;
-  logic [19:0][7:0][PIX_W-1:0] pair_snap_cb;
-  logic [19:0][7:0][PIX_W-1:0] pair_snap_cr;
-  logic [31:0][3:0][PIX_W-1:0] pair_patch_luma;
-  logic [15:0][3:0][PIX_W-1:0] pair_patch_cb;
-  logic [15:0][3:0][PIX_W-1:0] pair_patch_cr;
 
   logic start;
   logic filter_end;
@@ -508,7 +428,15 @@ module hv_dbf_filt
   end
 
   // segment issue and sample read
-  assign issue_seg = schedule(count);
+  // segment of each slot
+  hv_dbf_sched u_sched (
+      .slot      (count),
+      .comp      (issue_seg.comp),
+      .horizontal(issue_seg.horizontal),
+      .edge_idx  (issue_seg.edge_idx),
+      .seg       (issue_seg.seg),
+      .pass      (issue_seg.pass)
+  );
   assign issue_valid = (state == ST_FILTER) && (count < 6'(NUM_SEGS)) &&
       !(issue_seg.pass && !top_double);
 
@@ -622,12 +550,13 @@ module hv_dbf_filt
       .work_cb      (work_cb),
       .work_cr      (work_cr),
       .shift        (snap_take && mbaff),
-      .snap_luma    (pair_snap_luma),
-      .snap_cb      (pair_snap_cb),
-      .snap_cr      (pair_snap_cr),
-      .patch_luma   (pair_patch_luma),
-      .patch_cb     (pair_patch_cb),
-      .patch_cr     (pair_patch_cr)
+      .mbaff        (mbaff),
+      .snap_luma    (snap_luma),
+      .snap_cb      (snap_cb),
+      .snap_cr      (snap_cr),
+      .patch_luma   (patch_luma),
+      .patch_cb     (patch_cb),
+      .patch_cr     (patch_cr)
   );
 
   // work areas
@@ -664,48 +593,6 @@ module hv_dbf_filt
       .work_cb      (work_cb),
       .work_cr      (work_cr)
   );
-
-  // snapshot and left columns for the writer, a pair with 8 rows above in MBAFF frames and
-  // otherwise the macroblock with 4 rows above
-  always_comb begin
-    snap_luma = '0;
-    snap_cb = '0;
-    snap_cr = '0;
-    patch_luma = '0;
-    patch_cb = '0;
-    patch_cr = '0;
-    if (mbaff) begin
-      snap_luma = pair_snap_luma;
-      snap_cb = pair_snap_cb;
-      snap_cr = pair_snap_cr;
-      patch_luma = pair_patch_luma;
-      patch_cb = pair_patch_cb;
-      patch_cr = pair_patch_cr;
-    end else begin
-      for (int row = 0; row < 20; row++) begin
-        for (int col = 0; col < 16; col++) begin
-          snap_luma[row][col] = work_luma[4+row][4+col];
-        end
-      end
-      for (int row = 0; row < 12; row++) begin
-        for (int col = 0; col < 8; col++) begin
-          snap_cb[row][col] = work_cb[row][4+col];
-          snap_cr[row][col] = work_cr[row][4+col];
-        end
-      end
-      for (int row = 0; row < 16; row++) begin
-        for (int col = 0; col < 4; col++) begin
-          patch_luma[row][col] = work_luma[8+row][col];
-        end
-      end
-      for (int row = 0; row < 8; row++) begin
-        for (int col = 0; col < 4; col++) begin
-          patch_cb[row][col] = work_cb[4+row][col];
-          patch_cr[row][col] = work_cr[4+row][col];
-        end
-      end
-    end
-  end
 
   always_comb begin
     snap_record = '0;

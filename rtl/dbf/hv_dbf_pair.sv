@@ -23,6 +23,9 @@ module hv_dbf_pair
     input  logic [11:0][11:0][PIX_W-1:0] work_cr,
     // right columns of the pair become the left columns of the next one
     input  logic                         shift,
+    // snapshot and left columns for the writer, a pair with 8 rows above in MBAFF frames and
+    // otherwise the macroblock with 4 rows above
+    input  logic                         mbaff,
     output logic [39:0][15:0][PIX_W-1:0] snap_luma,
     output logic [19:0][ 7:0][PIX_W-1:0] snap_cb,
     output logic [19:0][ 7:0][PIX_W-1:0] snap_cr,
@@ -200,24 +203,54 @@ module hv_dbf_pair
 
   // snapshot of the pair with the rows above, and the final columns of the pair to the left
   always_comb begin
-    for (int row = 0; row < 8; row++) begin
-      snap_luma[row] = store_luma[row];
-    end
-    for (int row = 0; row < 32; row++) begin
-      snap_luma[8+row] = pair_luma[row];
-    end
-    for (int row = 0; row < 4; row++) begin
-      snap_cb[row] = store_cb[row];
-      snap_cr[row] = store_cr[row];
-    end
-    for (int row = 0; row < 16; row++) begin
-      snap_cb[4+row] = pair_cb[row];
-      snap_cr[4+row] = pair_cr[row];
+    snap_luma  = '0;
+    snap_cb    = '0;
+    snap_cr    = '0;
+    patch_luma = '0;
+    patch_cb   = '0;
+    patch_cr   = '0;
+    if (mbaff) begin
+      for (int row = 0; row < 8; row++) begin
+        snap_luma[row] = store_luma[row];
+      end
+      for (int row = 0; row < 32; row++) begin
+        snap_luma[8+row] = pair_luma[row];
+      end
+      for (int row = 0; row < 4; row++) begin
+        snap_cb[row] = store_cb[row];
+        snap_cr[row] = store_cr[row];
+      end
+      for (int row = 0; row < 16; row++) begin
+        snap_cb[4+row] = pair_cb[row];
+        snap_cr[4+row] = pair_cr[row];
+      end
+      patch_luma = left_store_luma;
+      patch_cb   = left_store_cb;
+      patch_cr   = left_store_cr;
+    end else begin
+      for (int row = 0; row < 20; row++) begin
+        for (int col = 0; col < 16; col++) begin
+          snap_luma[row][col] = work_luma[4+row][4+col];
+        end
+      end
+      for (int row = 0; row < 12; row++) begin
+        for (int col = 0; col < 8; col++) begin
+          snap_cb[row][col] = work_cb[row][4+col];
+          snap_cr[row][col] = work_cr[row][4+col];
+        end
+      end
+      for (int row = 0; row < 16; row++) begin
+        for (int col = 0; col < 4; col++) begin
+          patch_luma[row][col] = work_luma[8+row][col];
+        end
+      end
+      for (int row = 0; row < 8; row++) begin
+        for (int col = 0; col < 4; col++) begin
+          patch_cb[row][col] = work_cb[4+row][col];
+          patch_cr[row][col] = work_cr[4+row][col];
+        end
+      end
     end
   end
-
-  assign patch_luma = left_store_luma;
-  assign patch_cb   = left_store_cb;
-  assign patch_cr   = left_store_cr;
 
 endmodule
