@@ -1147,10 +1147,10 @@ cycles per macroblock.
 ===================================== =========
 Case                                  Cycles/MB
 ===================================== =========
-tiled frame, 8 x 4                    89.9
-NV12 and tiled frame, 8 x 4           95.8
-NV12 and tiled top field, 8 x 8       95.7
-tiled MBAFF frame, 120 x 6            112.3
+tiled frame, 8 x 4                    89.6
+NV12 and tiled frame, 8 x 4           95.7
+NV12 and tiled top field, 8 x 8       95.5
+NV12 and tiled MBAFF frame, 120 x 6   112.6
 ===================================== =========
 
 In the steady state a frame or field macroblock takes 87 cycles. An MBAFF
