@@ -619,7 +619,7 @@ module hv_dbf_filt
   assign snap_row_end = (MB_DIM_W'(info.mb_x) == pic_cfg.width_mbs - MB_DIM_W'(1));
   assign snap_last_in_pic = info.last_in_pic;
 
-  // The left columns of an MBAFF pair are final once the bottom macroblock of the pair to its
+  // the left columns of an MBAFF pair are final once the bottom macroblock of the pair to its
   // right has been put back, so the patch waits for that.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

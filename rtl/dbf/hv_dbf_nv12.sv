@@ -235,7 +235,7 @@ module hv_dbf_nv12
   assign used_cols = fill_ptr - free_ptr;
   assign col_ready = (used_cols != (pair_rows ? COL_PTR_W'(PAIR_COLS) : COL_PTR_W'(NUM_COLS))) && group_ready;
 
-  // A group is up to four columns, closed at the fourth column or at the row end. Pairs group
+  // a group is up to four columns, closed at the fourth column or at the row end. Pairs group
   // by two, because a group keeps its last column for the next one and four columns fit.
   assign group_push = col_done && ((pair_rows ? col_mb_x[0] : (col_mb_x[1:0] == 2'd3)) || col_row_end);
   assign group_in.first_ptr = fill_ptr - (pair_rows ? COL_PTR_W'(col_mb_x[0]) : COL_PTR_W'(col_mb_x[1:0]));
@@ -264,7 +264,7 @@ module hv_dbf_nv12
 
   assign group_pop = (state == ST_IDLE) && group_valid && !setup_busy;
 
-  // Rows of a group: 20 luma entries from row -4, then 12 chroma entries from row -4. An MBAFF
+  // rows of a group: 20 luma entries from row -4, then 12 chroma entries from row -4. An MBAFF
   // pair has 40 luma entries from row -8 and 20 chroma entries from row -4, and holds back its
   // last 8 luma and 4 chroma rows.
   assign last_entry = pair_rows ? 6'(PAIR_ENTRIES - 1) : 6'(ENTRIES - 1);

@@ -61,7 +61,7 @@ module hv_dbf_pair
     return field_mb ? {y, bottom_mb} : {bottom_mb, y};
   endfunction
 
-  // Rows above come from the bundle for a top macroblock, from the top macroblock for the
+  // rows above come from the bundle for a top macroblock, from the top macroblock for the
   // bottom one of a frame pair, and from the kept rows for the bottom one of a field pair.
   always_comb begin
     for (int row = 0; row < 8; row++) begin

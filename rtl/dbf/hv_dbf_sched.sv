@@ -11,7 +11,7 @@ module hv_dbf_sched (
   localparam logic [1:0] COMP_CB = 2'd1;
   localparam logic [1:0] COMP_CR = 2'd2;
 
-  // Per direction the order is luma edge 0, Cb 0, Cr 0, luma 1, Cb 1, Cr 1, luma 2, luma 3.
+  // per direction the order is luma edge 0, Cb 0, Cr 0, luma 1, Cb 1, Cr 1, luma 2, luma 3.
   // Horizontal edge 0 has a second pass for the other field of a frame macroblock under a
   // field pair, and its segments are issued only then.
   always_comb begin

@@ -55,7 +55,7 @@ module hv_dbf_work
   logic [CHROMA_ROWS-1:0][11:0][PIX_W-1:0] cb_work;
   logic [CHROMA_ROWS-1:0][11:0][PIX_W-1:0] cr_work;
 
-  // Work row of sample idx across a horizontal edge, or of line idx along a vertical one. A
+  // work row of sample idx across a horizontal edge, or of line idx along a vertical one. A
   // double top edge steps two rows from q0 at row origin + pass. Chroma samples 0, 1, 6 and 7
   // are never used, and rows that would fall above the array read row 0.
   function automatic logic [4:0] seg_row(
