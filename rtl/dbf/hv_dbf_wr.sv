@@ -127,7 +127,16 @@ module hv_dbf_wr
   assign interlaced = pic_cfg.interlaced;
   assign field_pic = (pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM);
   assign bottom_field = (pic_cfg.structure == PIC_BOTTOM);
-  assign mbaff = (pic_cfg.structure == PIC_MBAFF);
+
+  // the structure is taken at the picture start, so the record output never depends on the
+  // configuration input in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbaff <= 1'b0;
+    end else if (pic_start) begin
+      mbaff <= (pic_cfg.structure == PIC_MBAFF);
+    end
+  end
   assign pic_rows = field_pic ? (pic_cfg.height_mbs >> 1) : pic_cfg.height_mbs;
   assign row_luma_bytes = ADDR_W'(pic_cfg.width_mbs) << $clog2(DPB_LUMA_MB_BYTES);
   assign row_chroma_bytes = ADDR_W'(pic_cfg.width_mbs) << $clog2(DPB_CHROMA_MB_BYTES);
