@@ -299,14 +299,14 @@ filtered rows and motion). For each class the producing stage writes one
 record per macroblock in decoding order, and the consuming stage reads
 one bundle per macroblock in decoding order.
 
-======== ============ ============= ======================== =================
-Class    Record       Producer      Consumer bundle          Bits per record
-======== ============ ============= ======================== =================
-syntax   ``nbr_syn_t`` hv_vld       ``nbr_syn_up_t``         512
-unfilt.  ``nbr_unf_t`` hv_ipred     ``nbr_unf_up_t``         1024
-filtered ``nbr_flt_t`` hv_dbf       ``nbr_flt_up_t``         2048
-motion   ``nbr_mot_t`` hv_mvp       ``nbr_mot_up_t``         512
-======== ============ ============= ======================== =================
+======== ============= ============= ======================== =================
+Class    Record        Producer      Consumer bundle          Bits per record
+======== ============= ============= ======================== =================
+syntax   ``nbr_syn_t`` hv_vld        ``nbr_syn_up_t``         512
+unfilt.  ``nbr_unf_t`` hv_ipred      ``nbr_unf_up_t``         1024
+filtered ``nbr_flt_t`` hv_dbf        ``nbr_flt_up_t``         2048
+motion   ``nbr_mot_t`` hv_mvp        ``nbr_mot_up_t``         512
+======== ============= ============= ======================== =================
 
 The write ports are ``<producer>_nbr_<class>_wr_valid``, ``_ready`` and
 the record, and the read ports ``nbr_<consumer>_<class>_up_valid``,
@@ -1507,30 +1507,38 @@ against a reference queue that also counts every cycle in which
 
 The RAM instances are the same in the full and AVC builds.
 
-======== ================================= ============= ====== ========================
-Unit     Instance                          Depth x width Bits   Implementation
-======== ================================= ============= ====== ========================
-hv_bsf   ``u_fetch.u_buffer``              64 x 128      8,192  2 fakeregfile_64x64
-hv_vld   ``u_coef.g_ram[0..3].u_blocks``   16 x 256      4,096  flops
-hv_vld   ``u_out.u_entries``               4 x 1273      5,092  28 fakeregfile_32x46
-hv_itq   ``u_bank_even``                   32 x 256      8,192  6 fakeregfile_32x46
-hv_itq   ``u_bank_odd``                    32 x 256      8,192  6 fakeregfile_32x46
-hv_itq   ``g_scale[0..1].u_scale``         28 x 32       896    flops
-hv_ipred ``u_res_ram``                     48 x 144      6,912  3 fakeregfile_64x64
-hv_dbf   ``u_filt.u_in.u_in_ram``          64 x 128      8,192  2 fakeregfile_64x64
-hv_dbf   ``u_nv12.u_gather_ram``           256 x 128     32,768 4 fakeregfile_128x64
-hv_dbf   ``u_out.u_data_fifo``             28 x 145      4,060  flops
-hv_nbr   ``u_syn.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
-hv_nbr   ``u_unf.u_ra_ram``, ``u_wb_ram``  32 x 128      4,096  flops
-hv_nbr   ``u_flt.u_ra_ram``, ``u_wb_ram``  64 x 128      8,192  2 fakeregfile_64x64 each
-hv_cmd   ``u_ctx.u_cpl_ram``               128 x 70      8,960  2 fakeregfile_128x64
-hv_cmd   ``u_regs.u_dpb_lo``               272 x 24      6,528  3 fakeregfile_128x64
-hv_cmd   ``u_regs.u_dpb_hi``               272 x 8       2,176  flops
-hv_cmd   ``u_fetch.u_tbl_ram``             14 x 128      1,792  flops
-======== ================================= ============= ====== ========================
+========= ================================= ============= ====== ========================
+Unit      Instance                          Depth x width Bits   Implementation
+========= ================================= ============= ====== ========================
+hv_bsf    ``u_fetch.u_buffer``              64 x 128      8,192  2 fakeregfile_64x64
+hv_vld    ``u_coef.g_ram[0..3].u_blocks``   16 x 256      4,096  flops
+hv_vld    ``u_out.u_entries``               4 x 1273      5,092  28 fakeregfile_32x46
+hv_itq    ``u_bank_even``                   32 x 256      8,192  6 fakeregfile_32x46
+hv_itq    ``u_bank_odd``                    32 x 256      8,192  6 fakeregfile_32x46
+hv_itq    ``g_scale[0..1].u_scale``         28 x 32       896    flops
+hv_ipred  ``u_res_ram``                     48 x 144      6,912  3 fakeregfile_64x64
+hv_dbf    ``u_filt.u_in.u_in_ram``          64 x 128      8,192  2 fakeregfile_64x64
+hv_dbf    ``u_nv12.u_gather_ram``           256 x 128     32,768 4 fakeregfile_128x64
+hv_dbf    ``u_out.u_data_fifo``             28 x 145      4,060  flops
+hv_nbr    ``u_syn.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
+hv_nbr    ``u_unf.u_ra_ram``, ``u_wb_ram``  32 x 128      4,096  flops
+hv_nbr    ``u_flt.u_ra_ram``, ``u_wb_ram``  64 x 128      8,192  2 fakeregfile_64x64 each
+hv_nbr    ``u_mot.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
+hv_nbr    ``u_col.u_ram``                   64 x 128      8,192  2 fakeregfile_64x64
+hv_mvp    ``u_tbl.u_ent_l0``, ``u_ent_l1``, 128 x 40      5,120  1 fakeregfile_128x64 each
+          ``u_ent_direct``
+hv_mvp    ``u_tbl.u_wgt_l0``, ``u_wgt_l1``  128 x 51      6,528  1 fakeregfile_128x64 each
+hv_mvp    ``u_tbl.u_colmap``                64 x 32       2,048  flops
+hv_mcf    ``g_ram[0..7].u_ram``             128 x 128     16,384 2 fakeregfile_128x64 each
+hv_interp ``u_wgt.u_hold_ram``              24 x 128      3,072  flops
+hv_interp ``u_buf.g_lane[0..7].u_ram``      48 x 16       768    flops
+hv_cmd    ``u_ctx.u_cpl_ram``               128 x 70      8,960  2 fakeregfile_128x64
+hv_cmd    ``u_regs.u_dpb_lo``               272 x 24      6,528  3 fakeregfile_128x64
+hv_cmd    ``u_regs.u_dpb_hi``               272 x 8       2,176  flops
+hv_cmd    ``u_fetch.u_tbl_ram``             14 x 128      1,792  flops
+hv_cmd    ``u_ref.u_buf``                   32 x 128      4,096  flops
+========= ================================= ============= ====== ========================
 
-The RAMs of hv_mvp, hv_mcf and hv_interp, the co-located buffer of
-hv_nbr and the reference-table buffer of hv_cmd are described with their
-units and are not yet listed here. No unit instantiates ``hv_ram_sp``. hv_itq splits its coefficient blocks
+No unit instantiates ``hv_ram_sp``. hv_itq splits its coefficient blocks
 over two banks so that one cycle reads an even and an odd block, because
 a fakeregfile has one read port.
