@@ -27,6 +27,15 @@ they need it. Tables that the picture uses are written before the pulse
 over the table-write bus (``cmd_tbl_wr_valid`` with ``tbl_wr_t``), which
 has no ready and is taken by every unit that owns the named table.
 
+``width_mbs`` and ``height_mbs`` always give the frame. A top or bottom
+field picture (``structure`` ``PIC_TOP`` or ``PIC_BOTTOM``) is decoded as
+a picture of ``height_mbs/2`` macroblock rows, and ``pic_mbs`` holds its
+own count, ``width_mbs * height_mbs / 2``. hv_cmd requires an even
+``height_mbs`` for a field picture, and everything that counts macroblocks
+(the slice count check, the range of first_mb_in_slice, concealment to
+the end of the picture and the completion count) uses ``pic_mbs``. MBAFF
+frames still complete with UNSUPPORTED.
+
 Every pipeline unit drives an ``idle`` output (``<unit>_cmd_idle``) that
 is high when it holds no work of the current picture. hv_cmd completes a
 picture when the writer has reported ``dbf_cmd_pic_done`` (the write
@@ -651,8 +660,7 @@ Port                        Dir.   Content
 
 The top ties ``cfg_vld_inter_enable`` high and connects the table ports
 to hv_cmd's reference-table write bus. With ``cfg_vld_inter_enable`` low,
-a P or B slice entry is concealed and the picture is reported as before. MBAFF and field pictures are not
-parsed, so the field flag of the records stays 0. With
+a P or B slice entry is concealed and the picture is reported as before. With
 ``constrained_intra_pred`` set, an inter neighbour counts as missing when
 Intra4x4PredMode or Intra8x8PredMode is predicted, but the check of a
 coded intra mode against its reference samples still treats it as
@@ -802,6 +810,30 @@ bi-predicted 4 x 8x8   implicit   69 cycles            46 cycles
 bi-predicted 16 x 4x4  implicit   261 cycles           178 cycles
 B_Skip temporal 4x4    default    188 cycles           178 cycles
 ====================== ========== ==================== ===================
+
+Field pictures in the parse stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A field picture is parsed exactly as a frame picture of ``pic_mbs``
+macroblocks in ``height_mbs/2`` rows, so the slice sequencing, neighbour
+availability and the upper-row records follow the field's own rows. hv_vld
+samples the structure at ``cmd_pic_start``, and the picture then differs
+from a frame picture in three ways:
+
+* residual levels of CAVLC and CABAC blocks are placed with the field
+  scans (4x4 and 8x8), and hv_cabac takes the field significance and last
+  contexts (ctxIdx 277 to 337 and 338 to 398 for 4x4 blocks, 436 to 450 and
+  451 to 459 for 8x8 blocks);
+* the ``field`` bit of ``mb_info_t`` and of the upper-row record is set
+  for every macroblock, concealed ones included, which hv_mvp and hv_dbf
+  read;
+* ``num_ref_idx_active`` may reach 32 per list. The 5-bit
+  ``num_ref_l0_minus1`` and ``num_ref_l1_minus1``, the te(v) and unary
+  ref_idx decoders and the valid bits of all 32 list entries per slot
+  already cover that range.
+
+The ``field`` bit of ``cabac_mb_t`` stays 0 in a field picture, and the
+parse stage sets the record's bit from the picture.
 
 Reference cache
 ~~~~~~~~~~~~~~~

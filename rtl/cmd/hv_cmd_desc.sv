@@ -66,6 +66,8 @@ module hv_cmd_desc
   logic [PIX_DIM_W-1:0] d_crop_w;
   logic [PIX_DIM_W-1:0] d_crop_h;
   logic raster_out;
+  logic field_pic;
+  logic [MB_DIM_W-1:0] pic_rows;
 
   // stage 1
   logic valid_s1;
@@ -105,6 +107,8 @@ module hv_cmd_desc
     d_out_chroma = {fetch_desc_words[W_OUT_CHROMA+1][7:0], fetch_desc_words[W_OUT_CHROMA]};
     d_pitch = fetch_desc_words[W_OUT_PITCH][15:0];
     raster_out = (fetch_desc_stream_sw.out_fmt == OUT_NV12) || (d_std == STD_JPEG);
+    field_pic = (d_structure == PIC_TOP) || (d_structure == PIC_BOTTOM);
+    pic_rows = field_pic ? (d_height >> 1) : d_height;
   end
 
   // checks that need no product
@@ -132,15 +136,16 @@ module hv_cmd_desc
             (d_ctrl[14] && N_DPB_W'(d_ctrl[25:21]) >= fetch_desc_stream_sw.n_dpb) ||
             (d_coloc[7] && N_DPB_W'(d_coloc[4:0]) >= fetch_desc_stream_sw.n_dpb) ||
             (d_structure != PIC_FRAME && !fetch_desc_stream_sw.interlaced) ||
+            (field_pic && d_height[0]) ||
             d_crop_x[0] || d_crop_y[0] || (d_crop_w == '0) || (d_crop_h == '0) ||
             (raster_out && (d_out_luma[3:0] != '0 || d_out_chroma[3:0] != '0 ||
                             d_pitch[3:0] != '0)) ||
             (d_std == STD_JPEG && (d_quant == '0 || d_huff == '0));
-        unsupported_s1 <= (d_std != STD_H264) || d_ctrl[26] || (d_structure != PIC_FRAME) ||
+        unsupported_s1 <= (d_std != STD_H264) || d_ctrl[26] || (d_structure == PIC_MBAFF) ||
             (d_chroma != CHROMA_MONO && d_chroma != CHROMA_420);
         raster_out_s1 <= raster_out;
         jpeg_s1 <= d_std == STD_JPEG;
-        mbs_s1 <= d_width * d_height;
+        mbs_s1 <= d_width * pic_rows;
         x_end_s1 <= {1'b0, d_crop_x} + {1'b0, d_crop_w};
         y_end_s1 <= {1'b0, d_crop_y} + {1'b0, d_crop_h};
         row_bytes_s1 <= (d_std == STD_JPEG && fetch_desc_words[W_STD0][3:2] == JPEG_SAMPLING_444) ?

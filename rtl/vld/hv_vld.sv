@@ -47,14 +47,17 @@ module hv_vld
 
   localparam int unsigned BLK_W = 16 * COEF_W;
 
-  // entropy coding of the picture
+  // entropy coding and structure of the picture
   logic cabac_pic;
+  logic field_pic;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cabac_pic <= 1'b0;
+      field_pic <= 1'b0;
     end else if (cmd_pic_start) begin
       cabac_pic <= cmd_pic_cfg.cabac;
+      field_pic <= (cmd_pic_cfg.structure == PIC_TOP) || (cmd_pic_cfg.structure == PIC_BOTTOM);
     end
   end
 
@@ -176,7 +179,7 @@ module hv_vld
       .clk           (clk),
       .rst_n         (rst_n),
       .abort         (parse_abort || cmd_eng_clear || cmd_pic_start),
-      .field_scan    (cmd_pic_cfg.structure == PIC_TOP || cmd_pic_cfg.structure == PIC_BOTTOM),
+      .field_scan    (field_pic),
       .op_valid      (op_valid),
       .op            (op),
       .levels        (levels),
@@ -522,6 +525,7 @@ module hv_vld
       .concealing     (concealing),
       .mb_x           (rec_mb_x),
       .mb_y           (rec_mb_y),
+      .mb_field       (field_pic),
       .rec_slot       (rec_slot),
       .rec_slice_num  (rec_slice_num),
       .rec_qp         (rec_qp),

@@ -5,6 +5,7 @@ module hv_vld_rec
     input logic                                               concealing,
     input logic          [     MB_X_W-1:0]                    mb_x,
     input logic          [     MB_Y_W-1:0]                    mb_y,
+    input logic                                               mb_field,
     input logic          [     SLOT_W-1:0]                    rec_slot,
     input logic          [SLICE_NUM_W-1:0]                    rec_slice_num,
     input logic          [       QP_W-1:0]                    rec_qp,
@@ -86,6 +87,7 @@ module hv_vld_rec
     info = '0;
     info.mb_x = mb_x;
     info.mb_y = mb_y;
+    info.field = mb_field;
     info.slot = rec_slot;
     info.slice_num = rec_slice_num;
     info.first_in_slice = !slot_used;
@@ -116,6 +118,7 @@ module hv_vld_rec
   always_comb begin
     nbr_rec = '0;
     nbr_rec.slice_num = rec_slice_num;
+    nbr_rec.field = mb_field;
     if (concealing) begin
       nbr_rec.kind = MB_CONCEAL;
       nbr_rec.intra_modes = {4{MODE_DC}};

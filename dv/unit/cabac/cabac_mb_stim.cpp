@@ -272,7 +272,7 @@ int expected_sent(const Mb& m) {
 }
 
 // expected blocks of the macroblock being checked, in output order
-// CABAC frame pictures of a clip with the reference model's records
+// CABAC frame and field pictures of a clip with the reference model's records
 constexpr uint64_t kClipBase = 0x10000;
 struct ClipBin {
   int addr, ctx, bin;
@@ -500,7 +500,7 @@ void tb_new_picture(int damage_kind, int* w, int* h, int* mono_out, int* t8_out,
   *expect_error = damage == 1 || damage == 3 ? 1 : damage == 2 ? 2 : 0;
 }
 
-// reads a clip and keeps its CABAC I frames, returns how many
+// reads a clip and keeps its CABAC frame and field pictures, returns how many
 int tb_open_clip(const char* path) {
   FILE* f = fopen(path, "rb");
   if (!f) return 0;
@@ -524,7 +524,7 @@ int tb_open_clip(const char* path) {
       pic = ClipPicture();
       pic.job = ev.job;
       hv::PictureResult r = model.decode_picture(ev.job, mem);
-      if (ev.job.cabac && ev.job.structure == hv::PIC_FRAME && ev.job.chroma <= 1 && !r.parse_error &&
+      if (ev.job.cabac && ev.job.structure != hv::PIC_MBAFF && ev.job.chroma <= 1 && !r.parse_error &&
           r.concealed == 0 && !r.unsupported)
         clip_pictures.push_back(pic);
     }
@@ -544,16 +544,16 @@ void tb_clip_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out,
   clip_bin_pos = 0;
   const hv::PictureJob& j = clip_pic->job;
   width = j.width_mbs;
-  height = j.height_mbs;
+  height = j.field() ? j.height_mbs / 2 : j.height_mbs;
   mono = j.chroma == 0;
-  field = 0;
+  field = j.field();
   checking = true;
   checking_mb = -1;
   *w = width;
   *h = height;
   *mono_out = mono;
   *t8_out = j.transform_8x8_mode;
-  *field_out = 0;
+  *field_out = field;
   *slice_count = (int)j.slices.size();
   *direct_8x8 = j.direct_8x8_inference;
 }
@@ -795,9 +795,12 @@ int tb_check_record(int addr, int kind, int t8, int i16, int prev, const svBitVe
 int tb_summary() {
   printf("%llu macroblocks and %llu blocks checked, %d mismatches\n", (unsigned long long)records_checked,
          (unsigned long long)blocks_checked, mismatches);
-  if (clip_mode)
-    printf("clip: %zu CABAC pictures, %llu macroblocks compared with the model\n", clip_pictures.size(),
-           (unsigned long long)clip_mbs_checked);
+  if (clip_mode) {
+    int fields = 0;
+    for (const ClipPicture& p : clip_pictures) fields += p.job.field();
+    printf("clip: %zu CABAC pictures (%d fields), %llu macroblocks compared with the model\n", clip_pictures.size(),
+           fields, (unsigned long long)clip_mbs_checked);
+  }
   return records_checked > 0 && mismatches == 0;
 }
 }

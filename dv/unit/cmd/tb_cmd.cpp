@@ -402,7 +402,7 @@ class Bench {
     eq("cr_qp_offset", top->cfg_cr_qp_offset, (d[HV_D_QP_OFFSET] >> 8) & 0x1F);
     eq("width_mbs", top->cfg_width_mbs, w);
     eq("height_mbs", top->cfg_height_mbs, h);
-    eq("pic_mbs", top->cfg_pic_mbs, w * h);
+    eq("pic_mbs", top->cfg_pic_mbs, p.pic_mbs);
     eq("target_dpb", top->cfg_target_dpb, target);
     eq("target.luma", top->cfg_target_luma, base);
     eq("target.chroma", top->cfg_target_chroma, (base + HV_DPB_CHROMA_OFFSET(sm.width, sm.height)) & ADDR_MASK);
@@ -593,7 +593,9 @@ class Bench {
     bad |= std_code != HV_STD_JPEG && ((ctrl >> 16) & 0x1F) >= n_dpb;
     bad |= ((ctrl >> 14) & 1) && ((ctrl >> 21) & 0x1F) >= n_dpb;
     bad |= structure != HV_STRUCT_FRAME && !(sm.cfg & HV_S_CFG_INTERLACED);
-    uint64_t mbs = uint64_t(w) * h;
+    bool field = structure == HV_STRUCT_TOP || structure == HV_STRUCT_BOTTOM;
+    bad |= field && (h & 1);
+    uint64_t mbs = field ? uint64_t(w) * (h / 2) : uint64_t(w) * h;
     uint32_t count = d[HV_D_SLICE_COUNT] & 0x1FFFF;
     bad |= count == 0 || count > mbs;
     uint64_t per_mb = std_code == HV_STD_JPEG ? HV_MAX_BYTES_PER_MCU_JPEG : HV_MAX_BYTES_PER_MB_H264;
@@ -612,7 +614,7 @@ class Bench {
     }
     bad |= ((d[HV_D_COLOC] >> 7) & 1) && (d[HV_D_COLOC] & 0x1F) >= n_dpb;
     if (bad) return HV_CODE_DESC_ERROR;
-    if (std_code != HV_STD_H264 || (ctrl & HV_D_CTRL_TRANSFORM_BYPASS) || structure != HV_STRUCT_FRAME ||
+    if (std_code != HV_STD_H264 || (ctrl & HV_D_CTRL_TRANSFORM_BYPASS) || structure == HV_STRUCT_MBAFF ||
         chroma > HV_CHROMA_420) {
       return HV_CODE_UNSUPPORTED;
     }
@@ -629,6 +631,7 @@ class Bench {
     double p_table_error = 0.0;  // chance of a read error in the reference table of a P or B entry
     double p_out_of_range = 0.0;
     double p_scaling = 0.5;
+    double p_field = 0.4;  // chance of a top or bottom field picture in an interlaced stream
   };
 
   // a valid H.264 intra picture for stream s, not yet written to memory
@@ -638,8 +641,13 @@ class Bench {
     p.stream = s;
     uint32_t w = static_cast<uint32_t>(rng.u(3, sm.width));
     uint32_t h = static_cast<uint32_t>(rng.u(3, sm.height));
+    uint32_t structure = HV_STRUCT_FRAME;
+    if ((sm.cfg & HV_S_CFG_INTERLACED) && sm.height >= 4 && rng.p(o.p_field)) {
+      structure = rng.p(0.5) ? HV_STRUCT_TOP : HV_STRUCT_BOTTOM;
+      h = 2 * static_cast<uint32_t>(rng.u(2, sm.height / 2));
+    }
     uint32_t n_dpb = std::max<uint32_t>(1, (sm.cfg >> 4) & 0x1F);
-    uint32_t ctrl = HV_D_CTRL_STD(HV_STD_H264) | HV_D_CTRL_STRUCTURE(HV_STRUCT_FRAME) |
+    uint32_t ctrl = HV_D_CTRL_STD(HV_STD_H264) | HV_D_CTRL_STRUCTURE(structure) |
                     HV_D_CTRL_CHROMA(rng.p(0.8) ? HV_CHROMA_420 : HV_CHROMA_MONO) |
                     HV_D_CTRL_TARGET_DPB(rng.u(0, n_dpb - 1));
     if (rng.p(0.5)) ctrl |= HV_D_CTRL_REFERENCE;
@@ -660,7 +668,7 @@ class Bench {
     d[HV_D_CROP_WH] = cw | (ch << 16);
     d[HV_D_QP_OFFSET] = static_cast<uint32_t>(rng.u(0, 31) | (rng.u(0, 31) << 8));
     d[HV_D_POC] = static_cast<uint32_t>(rng.u(0, 0xFFFFFFFF));
-    uint64_t mbs = uint64_t(w) * h;
+    uint64_t mbs = structure == HV_STRUCT_FRAME ? uint64_t(w) * h : uint64_t(w) * (h / 2);
     uint32_t bs_len = static_cast<uint32_t>(rng.u(64, mbs * 512 + 1024));
     uint64_t bs = alloc(bs_len, 1);
     d[HV_D_BS_ADDR_LO] = static_cast<uint32_t>(bs);
@@ -742,7 +750,8 @@ class Bench {
       for (int w = 0; w < 8; ++w) mem.wr32(p.list_addr + 32 * i + 4 * w, p.entries[i][w]);
     }
     uint32_t w = p.desc[HV_D_SIZE] & 0x1FF, h = (p.desc[HV_D_SIZE] >> 16) & 0x1FF;
-    p.pic_mbs = w * h;
+    uint32_t structure = (p.desc[HV_D_CTRL] >> 2) & 3;
+    p.pic_mbs = (structure == HV_STRUCT_TOP || structure == HV_STRUCT_BOTTOM) ? w * (h / 2) : w * h;
     p.static_code = validate(p, sm);
     sm.pics.push_back(p);
     sm.tail = (sm.tail + 1) % sm.ring_size;
@@ -1409,6 +1418,13 @@ void test_desc_errors(Bench& b) {
     p.desc[HV_D_CROP_WH] = w | (h << 16);
     p.desc[HV_D_OUT_PITCH] = (w + 15) & ~15u;
   };
+  auto set_field = [](Pic& p, uint32_t structure) {
+    uint32_t field_mbs = (p.desc[HV_D_SIZE] & 0x1FF) * ((p.desc[HV_D_SIZE] >> 16) / 2);
+    p.desc[HV_D_CTRL] |= HV_D_CTRL_STRUCTURE(structure);
+    p.desc[HV_D_BS_LEN] = std::min<uint32_t>(p.desc[HV_D_BS_LEN], field_mbs * 512 + 1024);
+    p.desc[HV_D_SLICE_COUNT] = std::min<uint32_t>(p.desc[HV_D_SLICE_COUNT], std::max<uint32_t>(field_mbs, 1));
+    p.entries.resize(p.desc[HV_D_SLICE_COUNT]);
+  };
   auto mbs_of = [](const Pic& p) { return (p.desc[HV_D_SIZE] & 0x1FF) * (p.desc[HV_D_SIZE] >> 16); };
   std::vector<Case> cases = {
       {"valid", sn, HV_CODE_OK, [](Pic&) {}},
@@ -1454,7 +1470,17 @@ void test_desc_errors(Bench& b) {
       {"chroma unaligned", sn, HV_CODE_DESC_ERROR, [](Pic& p) { p.desc[HV_D_OUT_CHROMA_LO] |= 4; }},
       {"tiled ignores pitch", si, HV_CODE_OK,
        [](Pic& p) { p.desc[HV_D_OUT_PITCH] = 3; p.desc[HV_D_OUT_LUMA_LO] |= 1; }},
-      {"field", si, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_STRUCTURE(HV_STRUCT_BOTTOM); }},
+      {"top field", si, HV_CODE_OK,
+       [&](Pic& p) { set_size(p, 10, 8); set_field(p, HV_STRUCT_TOP); }},
+      {"bottom field", si, HV_CODE_OK,
+       [&](Pic& p) { set_size(p, 5, 4); set_crop(p, 0, 0, 80, 64); set_field(p, HV_STRUCT_BOTTOM); }},
+      {"field odd height", si, HV_CODE_DESC_ERROR,
+       [&](Pic& p) { set_size(p, 5, 7); set_crop(p, 0, 0, 16, 16); p.desc[HV_D_CTRL] |= HV_D_CTRL_STRUCTURE(HV_STRUCT_TOP); }},
+      {"field odd height bottom", si, HV_CODE_DESC_ERROR,
+       [&](Pic& p) { set_size(p, 4, 3); set_crop(p, 0, 0, 16, 16); p.desc[HV_D_CTRL] |= HV_D_CTRL_STRUCTURE(HV_STRUCT_BOTTOM); }},
+      {"frame odd height interlaced", si, HV_CODE_OK, [&](Pic& p) { set_size(p, 5, 7); set_crop(p, 0, 0, 16, 16); }},
+      {"field crop over the frame", si, HV_CODE_OK,
+       [&](Pic& p) { set_size(p, 5, 6); set_crop(p, 0, 0, 80, 96); set_field(p, HV_STRUCT_TOP); }},
       {"mbaff", si, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_STRUCTURE(HV_STRUCT_MBAFF); }},
       {"cabac", sn, HV_CODE_OK, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_CABAC; }},
       {"transform bypass", sn, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_TRANSFORM_BYPASS; }},
@@ -1497,6 +1523,35 @@ void test_desc_errors(Bench& b) {
       int got = b.streams[cs.stream].pics[seq].static_code;
       TB_CHECK(got == cs.code, "case %s: reference status %d, intended %d", cs.name, got, cs.code);
     }
+    b.service_until_done({sn, si, sm2, sj}, 600000);
+  }
+
+  // field pictures at the slice count and length limits of their own size
+  Bench::PicOptions field_options;
+  field_options.p_field = 1.0;
+  field_options.min_slices = field_options.max_slices = 1000;
+  for (int k = 0; k < 12; ++k) {
+    Pic p = b.make_pic(si, field_options);
+    uint32_t w = p.desc[HV_D_SIZE] & 0x1FF, h = p.desc[HV_D_SIZE] >> 16;
+    uint32_t field_mbs = w * (h / 2);
+    TB_CHECK((h & 1) == 0 && ((p.desc[HV_D_CTRL] >> 2) & 3) != HV_STRUCT_FRAME, "field picture not made");
+    TB_CHECK(p.desc[HV_D_SLICE_COUNT] == field_mbs, "field picture with %u slices for %u macroblocks",
+             p.desc[HV_D_SLICE_COUNT], field_mbs);
+    Pic over = p;
+    switch (k % 3) {
+      case 0: over.desc[HV_D_SLICE_COUNT] = field_mbs + 1; break;
+      case 1: over.desc[HV_D_BS_LEN] = field_mbs * 512 + 1025; break;
+      default: over.desc[HV_D_SIZE] = w | ((h - 1) << 16); break;
+    }
+    if (k % 3 == 1) p.desc[HV_D_BS_LEN] = field_mbs * 512 + 1024;
+    uint32_t seq = b.submit(si, p);
+    TB_CHECK(b.streams[si].pics[seq].static_code == HV_CODE_OK, "field picture %d: reference status %d", k,
+             b.streams[si].pics[seq].static_code);
+    TB_CHECK(b.streams[si].pics[seq].pic_mbs == field_mbs, "field picture %d counts %u macroblocks", k,
+             b.streams[si].pics[seq].pic_mbs);
+    seq = b.submit(si, over);
+    TB_CHECK(b.streams[si].pics[seq].static_code == HV_CODE_DESC_ERROR, "field picture %d over its limit: status %d",
+             k, b.streams[si].pics[seq].static_code);
     b.service_until_done({sn, si, sm2, sj}, 600000);
   }
 

@@ -94,6 +94,7 @@ module tb_vld;
     output int count
   );
   import "DPI-C" function void tb_inter_done();
+  import "DPI-C" function int tb_inter_structure();
   import "DPI-C" function int tb_inter_worst();
   import "DPI-C" function void tb_inter_entry(
     input int k,
@@ -144,7 +145,8 @@ module tb_vld;
     input bit [511:0] mvd_l1,
     input int i16,
     input bit [63:0] modes,
-    input int chroma_mode
+    input int chroma_mode,
+    input int field
   );
   import "DPI-C" function void tb_inter_result(
     output int mbs,
@@ -420,7 +422,8 @@ module tb_vld;
                 vld_itq_mb.inter.mvd_l1,
                 int'(i.i16_mode),
                 i.intra_modes,
-                int'(i.chroma_mode)
+                int'(i.chroma_mode),
+                int'(i.field)
             ) != 0) begin
           errors++;
         end
@@ -495,13 +498,16 @@ module tb_vld;
     @(negedge clk);
     cmd_pic_cfg = '0;
     cmd_pic_cfg.standard = STD_H264;
-    cmd_pic_cfg.structure = PIC_FRAME;
+    cmd_pic_cfg.structure = inter_mode ? pic_struct_e'(tb_inter_structure()) : PIC_FRAME;
     cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
     cmd_pic_cfg.transform_8x8_mode = t8[0];
     cmd_pic_cfg.direct_8x8_inference = inference[0];
     cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
     cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
     cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
+    if (cmd_pic_cfg.structure == PIC_TOP || cmd_pic_cfg.structure == PIC_BOTTOM) begin
+      cmd_pic_cfg.height_mbs = MB_DIM_W'(2 * height);
+    end
     cmd_pic_cfg.cabac = inter_mode && (tb_inter_cabac_init(0) >= 0);
     cmd_pic_start = 1'b1;
     start = cycle;
@@ -650,13 +656,16 @@ module tb_vld;
     @(negedge clk);
     cmd_pic_cfg = '0;
     cmd_pic_cfg.standard = STD_H264;
-    cmd_pic_cfg.structure = PIC_FRAME;
+    cmd_pic_cfg.structure = inter_mode ? pic_struct_e'(tb_inter_structure()) : PIC_FRAME;
     cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
     cmd_pic_cfg.transform_8x8_mode = t8[0];
     cmd_pic_cfg.direct_8x8_inference = inference[0];
     cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
     cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
     cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
+    if (cmd_pic_cfg.structure == PIC_TOP || cmd_pic_cfg.structure == PIC_BOTTOM) begin
+      cmd_pic_cfg.height_mbs = MB_DIM_W'(2 * height);
+    end
     cmd_pic_cfg.cabac = (tb_inter_cabac_init(0) >= 0);
     cmd_pic_start = 1'b1;
     @(negedge clk);

@@ -46,6 +46,7 @@ int records_checked = 0, blocks_checked = 0;
 int seen[9] = {};
 int seen_sub8x8 = 0, seen_ref_error = 0, seen_bi = 0;
 int cabac_pictures = 0, cabac_records = 0;
+int field_pictures = 0, field_records = 0;
 
 bool read_file(const char* path, std::vector<uint8_t>& out) {
   FILE* f = fopen(path, "rb");
@@ -149,17 +150,20 @@ void tb_inter_picture(int index, int* width, int* height, int* mono, int* t8, in
   next_record = 0;
   const hv::PictureJob& j = pic().job;
   *width = j.width_mbs;
-  *height = j.height_mbs;
+  *height = j.field() ? j.height_mbs / 2 : j.height_mbs;
   *mono = j.chroma == 0;
   *t8 = j.transform_8x8_mode;
   *inference = j.direct_8x8_inference;
   *count = (int)j.slices.size();
   if (j.cabac) cabac_pictures++;
-  if (j.structure != hv::PIC_FRAME) {
-    printf("ERROR: picture %d is not a frame\n", index);
+  if (j.field()) field_pictures++;
+  if (j.structure == hv::PIC_MBAFF) {
+    printf("ERROR: picture %d is an MBAFF frame\n", index);
     errors++;
   }
 }
+
+int tb_inter_structure() { return pic().job.structure; }
 
 void tb_inter_done() { active = false; }
 
@@ -201,7 +205,7 @@ int tb_inter_check(int mb_x, int mb_y, int slice_num, int kind, int t8, int cbp,
                    int luma_dc_nz, int chroma_dc_nz, int cb_ac_nz, int cr_ac_nz, int coef_sent, int partition,
                    const svBitVecVal* sub_type, const svBitVecVal* ref_l0, const svBitVecVal* ref_l1,
                    const svBitVecVal* mvd_l0, const svBitVecVal* mvd_l1, int i16, const svBitVecVal* modes,
-                   int chroma_mode) {
+                   int chroma_mode, int field) {
   const InterPicture& p = pic();
   int idx = next_record++;
   records_checked++;
@@ -224,6 +228,8 @@ int tb_inter_check(int mb_x, int mb_y, int slice_num, int kind, int t8, int cbp,
   expect("mb_x", mb_x, e.mb_x);
   expect("mb_y", mb_y, e.mb_y);
   expect("kind", kind, want_kind);
+  expect("field", field, p.job.field() || e.field);
+  if (p.job.field()) field_records++;
   if (want_kind >= 0 && want_kind <= 8) seen[want_kind]++;
   if (want_kind == hv::MB_CONCEAL) {
     expect("coef_sent", coef_sent, 0);
@@ -340,13 +346,15 @@ int tb_inter_records() { return next_record; }
 
 int tb_inter_summary(int want_errors) {
   printf("inter: %d records, %d blocks checked, P %d, B %d, P_Skip %d, B_Skip %d, intra %d, concealed %d, "
-         "sub-8x8 partitions %d, bi-predicted partitions %d, reference errors %d, CABAC pictures %d records %d\n",
+         "sub-8x8 partitions %d, bi-predicted partitions %d, reference errors %d, CABAC pictures %d records %d, "
+         "field pictures %d records %d\n",
          records_checked, blocks_checked, seen[hv::MB_P], seen[hv::MB_B], seen[hv::MB_P_SKIP], seen[hv::MB_B_SKIP],
          seen[0] + seen[1] + seen[2] + seen[3], seen[hv::MB_CONCEAL], seen_sub8x8, seen_bi, seen_ref_error,
-         cabac_pictures, cabac_records);
+         cabac_pictures, cabac_records, field_pictures, field_records);
   bool ok = errors == 0 && seen[hv::MB_P] > 0 && seen[hv::MB_B] > 0 && seen[hv::MB_P_SKIP] > 0 &&
             seen[hv::MB_B_SKIP] > 0 && seen_sub8x8 > 0 && seen_bi > 0 && blocks_checked > 100 &&
-            (!want_errors || seen_ref_error > 0) && (cabac_pictures == 0 || cabac_records > 0);
+            (!want_errors || seen_ref_error > 0) && (cabac_pictures == 0 || cabac_records > 0) &&
+            (field_pictures == 0 || field_records > 0);
   if (!ok && errors == 0) printf("coverage of the inter cases is incomplete\n");
   return ok;
 }
