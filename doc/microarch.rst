@@ -1380,13 +1380,17 @@ Field                   Bits    Content
 ``cb_ac_cbf``,          2 + 2   coded_block_flag of the bottom chroma AC blocks
 ``cr_ac_cbf``
 ``ref_gt0``             2 x 2   ref_idx above 0 per list and bottom 8x8 block
-``abs_mvd``             96      absolute mvd per list, bottom 4x4 column and
-                                component, saturated at 63
+``abs_mvd``             112     absolute mvd per list, bottom 4x4 column and
+                                component, saturated at 127
 ======================= ======= ================================================
 
 I_PCM sets every coded_block_flag field. ``ref_gt0`` is 0 for an unused
 list, a direct 8x8 block and every intra or skipped macroblock, and
-``abs_mvd`` is 0 for intra and skipped macroblocks.
+``abs_mvd`` is 0 for intra and skipped macroblocks. Only the sum of two
+``abs_mvd`` values is compared (against 3 and 32), but the field holds
+values up to 127 because an MBAFF field macroblock halves the vertical
+value of a frame neighbour, and a value of 66 must still count as above
+32 after halving.
 
 Errors
 ~~~~~~

@@ -148,9 +148,9 @@ module hv_cabac_inter
     sum = {1'b0, abs_a} + {1'b0, abs_b};
     if (cur.is_ref) begin
       elem_inc = {cond_b, cond_a};
-    end else if (sum < 7'd3) begin
+    end else if (sum < (MVD_SAT_W + 1)'(3)) begin
       elem_inc = 2'd0;
-    end else if (sum > 7'd32) begin
+    end else if (sum > (MVD_SAT_W + 1)'(32)) begin
       elem_inc = 2'd2;
     end else begin
       elem_inc = 2'd1;

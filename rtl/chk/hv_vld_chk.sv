@@ -47,7 +47,8 @@ module hv_vld_chk
     input logic                                cabac_consume_valid,
     input logic                                cabac_blk_valid,
     input logic [BLK_IDX_W-1:0]                cabac_blk_idx,
-    input logic                                bank_free
+    input logic                                bank_free,
+    input logic                                field_pic
 );
 
   // producers hold their payload until taken
@@ -85,6 +86,14 @@ module hv_vld_chk
   a_qp_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       vld_itq_mb_valid |-> vld_itq_mb.info.qp_y < QP_W'(52));
+
+  // every macroblock of a field picture is a field macroblock, and no other one is yet
+  a_field_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vld_itq_mb_valid |-> vld_itq_mb.info.field == field_pic);
+  a_field_upper_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vld_nbr_syn_wr_valid |-> vld_nbr_syn_wr.field == field_pic);
 
   // inter syntax only in P and B records, skipped macroblocks carry no residual
   logic record_inter;
@@ -205,6 +214,7 @@ bind hv_vld hv_vld_chk u_hv_vld_chk (
     .cabac_consume_valid(cabac_consume_valid),
     .cabac_blk_valid(cabac_blk_valid),
     .cabac_blk_idx(cabac_blk.blk),
-    .bank_free(bank_free)
+    .bank_free(bank_free),
+    .field_pic(field_pic)
 );
 /* verilator lint_on SYNCASYNCNET */

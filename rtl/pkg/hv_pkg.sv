@@ -382,7 +382,8 @@ package hv_pkg;
   localparam int unsigned NBR_FLT_USED = 1536 + 4 + 17 + 1 + 1 + QP_W + 4 + 31 + 8 + 8 * BLK_MOTION_BITS;
 
   // CABAC neighbour fields of one macroblock, bottom row of 4x4 blocks from left to right
-  localparam int unsigned MVD_SAT_W = 6;
+  // an MBAFF field macroblock halves the vertical value of a frame neighbour, so values up to 66 must be held
+  localparam int unsigned MVD_SAT_W = 7;
 
   typedef struct packed {
     logic                                skip;

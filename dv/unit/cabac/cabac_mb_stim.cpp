@@ -355,8 +355,11 @@ void put_bits(svBitVecVal* v, int lo, int width, uint32_t value) {
   }
 }
 
-// nbr_cabac_t of a model record, 114 bits with abs_mvd at the bottom
-constexpr int kNbrBits = 114;
+// nbr_cabac_t of a model record, 130 bits with abs_mvd at the bottom
+constexpr int kMvdBits = 7;
+constexpr int kMvdMax = (1 << kMvdBits) - 1;
+constexpr int kMvdEnd = 16 * kMvdBits;
+constexpr int kNbrBits = kMvdEnd + 18;
 void clip_nbr_bits(const hv::MbRecord& m, svBitVecVal* v) {
   for (int k = 0; k < (kNbrBits + 31) / 32; ++k) v[k] = 0;
   bool pcm = m.kind == hv::MB_IPCM;
@@ -367,26 +370,26 @@ void clip_nbr_bits(const hv::MbRecord& m, svBitVecVal* v) {
     for (int x = 0; x < 4; ++x)
       for (int c = 0; c < 2; ++c) {
         int a = clip_inter(m) ? std::abs(m.mvd[l][blk_at(x, 3)][c]) : 0;
-        put_bits(v, 48 * l + 12 * x + 6 * c, 6, a > 63 ? 63 : a);
+        put_bits(v, 8 * kMvdBits * l + 2 * kMvdBits * x + kMvdBits * c, kMvdBits, a > kMvdMax ? kMvdMax : a);
       }
   for (int l = 0; l < 2; ++l)
     for (int x = 0; x < 2; ++x)
-      put_bits(v, 96 + 2 * l + x, 1, clip_inter(m) && !clip_direct(m, 2 + x) && m.ref_idx[l][2 + x] > 0);
+      put_bits(v, kMvdEnd + 2 * l + x, 1, clip_inter(m) && !clip_direct(m, 2 + x) && m.ref_idx[l][2 + x] > 0);
   for (int x = 0; x < 2; ++x) {
-    put_bits(v, 100 + x, 1, pcm || (coded && m.cbp / 16 == 2 && m.total_cac[1][2 + x] > 0));
-    put_bits(v, 102 + x, 1, pcm || (coded && m.cbp / 16 == 2 && m.total_cac[0][2 + x] > 0));
+    put_bits(v, kMvdEnd + 4 + x, 1, pcm || (coded && m.cbp / 16 == 2 && m.total_cac[1][2 + x] > 0));
+    put_bits(v, kMvdEnd + 6 + x, 1, pcm || (coded && m.cbp / 16 == 2 && m.total_cac[0][2 + x] > 0));
   }
   for (int x = 0; x < 4; ++x) {
     int b = blk_at(x, 3);
     bool set = (m.cbp >> (b / 4)) & 1;
     if (!m.transform_8x8) set = set && m.total_luma[b] > 0;
-    put_bits(v, 104 + x, 1, pcm || (coded && set));
+    put_bits(v, kMvdEnd + 8 + x, 1, pcm || (coded && set));
   }
-  for (int c = 0; c < 2; ++c) put_bits(v, 108 + c, 1, pcm || (coded && m.cbp / 16 != 0 && m.total_cdc[c] > 0));
-  put_bits(v, 110, 1, pcm || (m.kind == hv::MB_I16X16 && m.total_luma_dc > 0));
-  put_bits(v, 111, 1, intra && m.chroma_mode != 0);
-  put_bits(v, 112, 1, m.kind == hv::MB_B_SKIP || (m.kind == hv::MB_B && m.mb_type == 0));
-  put_bits(v, 113, 1, skip);
+  for (int c = 0; c < 2; ++c) put_bits(v, kMvdEnd + 12 + c, 1, pcm || (coded && m.cbp / 16 != 0 && m.total_cdc[c] > 0));
+  put_bits(v, kMvdEnd + 14, 1, pcm || (m.kind == hv::MB_I16X16 && m.total_luma_dc > 0));
+  put_bits(v, kMvdEnd + 15, 1, intra && m.chroma_mode != 0);
+  put_bits(v, kMvdEnd + 16, 1, m.kind == hv::MB_B_SKIP || (m.kind == hv::MB_B && m.mb_type == 0));
+  put_bits(v, kMvdEnd + 17, 1, skip);
 }
 
 // picture and slice types of the clip, for the cycle figures
@@ -749,8 +752,8 @@ int tb_clip_inter(int addr, const svBitVecVal* inter, const svBitVecVal* nbr) {
                (int16_t)bits_at(inter, (l ? 0 : 512) + 32 * b + 16, 16), m.mvd[l][b][0], m.mvd[l][b][1]);
       printf("\n");
     }
-    printf("  nbr %05x%08x%08x%08x / %05x%08x%08x%08x\n", nbr[3], nbr[2], nbr[1], nbr[0], want_nbr[3], want_nbr[2],
-           want_nbr[1], want_nbr[0]);
+    printf("  nbr %x%08x%08x%08x%08x / %x%08x%08x%08x%08x\n", nbr[4], nbr[3], nbr[2], nbr[1], nbr[0], want_nbr[4],
+           want_nbr[3], want_nbr[2], want_nbr[1], want_nbr[0]);
   }
   return bad;
 }

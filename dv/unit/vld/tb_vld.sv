@@ -96,6 +96,7 @@ module tb_vld;
   import "DPI-C" function void tb_inter_done();
   import "DPI-C" function int tb_inter_structure();
   import "DPI-C" function int tb_inter_worst();
+  import "DPI-C" function int tb_inter_many_refs(input int bottom);
   import "DPI-C" function void tb_inter_entry(
     input int k,
     output int slice_num,
@@ -773,6 +774,11 @@ module tb_vld;
       if (stream == 0) begin
         $display("ERROR: no P or B stream given");
         errors++;
+      end
+
+      // field pictures with 32 active references
+      for (int bottom = 0; bottom < 2 && errors == 0; bottom++) begin
+        run_picture(0, cycles, longest, tb_inter_many_refs(bottom));
       end
 
       // B_8x8 with four B_Bi_4x4 sub-macroblocks and every block coded, fast memory and no backpressure

@@ -1,5 +1,6 @@
 #include <cstdint>
 #include <cstdio>
+#include <algorithm>
 #include <cstdlib>
 #include <string>
 #include <vector>
@@ -11,6 +12,7 @@
 #include "svdpi.h"
 
 void worst_b_slice(int width, int height, uint64_t* data_addr, int* data_bit, uint64_t* end_addr, int* qp);
+void many_refs_slice(int mbs, uint64_t* data_addr, int* data_bit, uint64_t* end_addr);
 const hv::MemReader& generator_mem();
 
 namespace {
@@ -137,6 +139,47 @@ int tb_inter_worst() {
   p.result = model.decode_picture(job, generator_mem());
   p.mbs = model.records();
   for (const std::string& e : p.result.errors) printf("worst-case picture: %s\n", e.c_str());
+  pictures.push_back(p);
+  return (int)pictures.size() - 1;
+}
+
+// a field picture of P_8x8 macroblocks with 32 active references in list 0, returns its picture index
+int tb_inter_many_refs(int bottom) {
+  hv::PictureJob job;
+  job.structure = bottom ? hv::PIC_BOTTOM : hv::PIC_TOP;
+  job.interlaced = true;
+  job.chroma = 1;
+  job.width_mbs = 4;
+  job.height_mbs = 4;
+  job.pic_mbs = 8;
+  job.target_dpb = 2;
+  hv::JobSlice s;
+  s.last = true;
+  s.slice_type = hv::SLICE_P;
+  s.num_ref_l0_minus1 = 31;
+  for (int i = 0; i < 32; ++i) {
+    s.ref_list[0][i].valid = true;
+    s.ref_list[0][i].dpb = (i / 2) % 2;
+    s.ref_list[0][i].parity = 1 + (i + bottom) % 2;
+    s.ref_list[0][i].poc = -2 - i;
+  }
+  many_refs_slice(job.pic_mbs, &s.data_addr, &s.data_bit, &s.end_addr);
+  job.slices.push_back(s);
+  hv::H264Model model;
+  model.options.inter_slices = true;
+  for (int i = 0; i < 2; ++i) model.dpb(i).alloc(64, 64, 32, 32);
+  InterPicture p;
+  p.job = job;
+  p.result = model.decode_picture(job, generator_mem());
+  p.mbs = model.records();
+  for (const std::string& e : p.result.errors) printf("picture with 32 references: %s\n", e.c_str());
+  int top = 0;
+  for (const hv::MbRecord& m : p.mbs)
+    for (int q = 0; q < 4; ++q) top = std::max(top, m.ref_idx[0][q]);
+  if (top != 31 || p.result.parse_error) {
+    printf("ERROR: the picture with 32 references reaches ref_idx %d, parse error %d\n", top, p.result.parse_error);
+    errors++;
+  }
   pictures.push_back(p);
   return (int)pictures.size() - 1;
 }

@@ -788,6 +788,25 @@ void worst_b_slice(int width, int height, uint64_t* data_addr, int* data_bit, ui
   *end_addr = en.end_addr;
 }
 
+// one P slice of P_8x8 macroblocks without residual whose ref_idx values run through 32 active references
+void many_refs_slice(int mbs, uint64_t* data_addr, int* data_bit, uint64_t* end_addr) {
+  BitWriter bw;
+  int header = put_header(bw);
+  for (int a = 0; a < mbs; ++a) {
+    bw.ue(0);
+    bw.ue(3);
+    for (int q = 0; q < 4; ++q) bw.ue(0);
+    for (int q = 0; q < 4; ++q) bw.ue((uint32_t)((9 * (4 * a + q)) % 32));
+    for (int k = 0; k < 8; ++k) bw.se(rrange(-40, 40));
+    bw.ue(0);
+  }
+  Entry en;
+  store_slice(bw, header, en, false);
+  *data_addr = en.data_addr;
+  *data_bit = en.data_bit;
+  *end_addr = en.end_addr;
+}
+
 // the generator's memory for the reference model
 struct GeneratorMem : hv::MemReader {
   uint8_t read8(uint64_t addr) const override {
