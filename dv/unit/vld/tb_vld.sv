@@ -96,7 +96,11 @@ module tb_vld;
   import "DPI-C" function void tb_inter_done();
   import "DPI-C" function int tb_inter_structure();
   import "DPI-C" function int tb_inter_worst();
-  import "DPI-C" function int tb_inter_many_refs(input int bottom);
+  import "DPI-C" function int tb_inter_many_refs(
+    input int bottom,
+    input int split,
+    input int beyond
+  );
   import "DPI-C" function void tb_inter_entry(
     input int k,
     output int slice_num,
@@ -776,10 +780,12 @@ module tb_vld;
         errors++;
       end
 
-      // field pictures with 32 active references
+      // field pictures with 32 active references, then a second slice inside and beyond the field
       for (int bottom = 0; bottom < 2 && errors == 0; bottom++) begin
-        run_picture(0, cycles, longest, tb_inter_many_refs(bottom));
+        run_picture(0, cycles, longest, tb_inter_many_refs(bottom, 0, 0));
       end
+      if (errors == 0) run_picture(0, cycles, longest, tb_inter_many_refs(0, 1, 0));
+      if (errors == 0) run_picture(0, cycles, longest, tb_inter_many_refs(1, 1, 1));
 
       // B_8x8 with four B_Bi_4x4 sub-macroblocks and every block coded, fast memory and no backpressure
       ready_pct = 100;

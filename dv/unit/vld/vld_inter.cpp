@@ -143,8 +143,10 @@ int tb_inter_worst() {
   return (int)pictures.size() - 1;
 }
 
-// a field picture of P_8x8 macroblocks with 32 active references in list 0, returns its picture index
-int tb_inter_many_refs(int bottom) {
+// a field picture of P_8x8 macroblocks with 32 active references in list 0, returns its picture index.
+// With split set the picture has two slices of 5 and 3 macroblocks, and with beyond set the second one
+// starts at the field's macroblock count, which a frame of the same size would still hold.
+int tb_inter_many_refs(int bottom, int split, int beyond) {
   hv::PictureJob job;
   job.structure = bottom ? hv::PIC_BOTTOM : hv::PIC_TOP;
   job.interlaced = true;
@@ -163,8 +165,19 @@ int tb_inter_many_refs(int bottom) {
     s.ref_list[0][i].parity = 1 + (i + bottom) % 2;
     s.ref_list[0][i].poc = -2 - i;
   }
-  many_refs_slice(job.pic_mbs, &s.data_addr, &s.data_bit, &s.end_addr);
-  job.slices.push_back(s);
+  if (split) {
+    hv::JobSlice second = s;
+    s.last = false;
+    many_refs_slice(5, &s.data_addr, &s.data_bit, &s.end_addr);
+    second.slice_num = 1;
+    second.first_mb = beyond ? job.pic_mbs : 5;
+    many_refs_slice(3, &second.data_addr, &second.data_bit, &second.end_addr);
+    job.slices.push_back(s);
+    job.slices.push_back(second);
+  } else {
+    many_refs_slice(job.pic_mbs, &s.data_addr, &s.data_bit, &s.end_addr);
+    job.slices.push_back(s);
+  }
   hv::H264Model model;
   model.options.inter_slices = true;
   for (int i = 0; i < 2; ++i) model.dpb(i).alloc(64, 64, 32, 32);
@@ -176,8 +189,10 @@ int tb_inter_many_refs(int bottom) {
   int top = 0;
   for (const hv::MbRecord& m : p.mbs)
     for (int q = 0; q < 4; ++q) top = std::max(top, m.ref_idx[0][q]);
-  if (top != 31 || p.result.parse_error) {
-    printf("ERROR: the picture with 32 references reaches ref_idx %d, parse error %d\n", top, p.result.parse_error);
+  bool want_error = split && beyond;
+  if ((!split && top != 31) || p.result.parse_error != want_error || (want_error && p.result.concealed != 3)) {
+    printf("ERROR: the picture with 32 references reaches ref_idx %d, parse error %d, %d concealed\n", top,
+           p.result.parse_error, p.result.concealed);
     errors++;
   }
   pictures.push_back(p);
