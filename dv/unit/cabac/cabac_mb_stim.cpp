@@ -290,6 +290,7 @@ size_t clip_next = 0;
 const ClipPicture* clip_pic = nullptr;
 uint32_t clip_seen[27] = {0};
 uint64_t clip_mbs_checked = 0;
+uint64_t clip_wide_mvd = 0;  // neighbour abs_mvd values above 63 compared
 
 std::vector<std::pair<int, std::vector<int>>> expect_blocks;
 int checking_mb = -1;
@@ -735,6 +736,7 @@ int tb_clip_inter(int addr, const svBitVecVal* inter, const svBitVecVal* nbr) {
       }
   svBitVecVal want_nbr[(kNbrBits + 31) / 32];
   clip_nbr_bits(m, want_nbr);
+  for (int k = 0; k < 16; ++k) clip_wide_mvd += bits_at(want_nbr, kMvdBits * k, kMvdBits) > 63;
   for (int k = 0; k < kNbrBits; ++k)
     if (bits_at(nbr, k, 1) != bits_at(want_nbr, k, 1)) bad = 1;
   if (bad && ++mismatches < 10) {
@@ -801,8 +803,9 @@ int tb_summary() {
   if (clip_mode) {
     int fields = 0;
     for (const ClipPicture& p : clip_pictures) fields += p.job.field();
-    printf("clip: %zu CABAC pictures (%d fields), %llu macroblocks compared with the model\n", clip_pictures.size(),
-           fields, (unsigned long long)clip_mbs_checked);
+    printf("clip: %zu CABAC pictures (%d fields), %llu macroblocks compared with the model, %llu neighbour mvd "
+           "values above 63\n",
+           clip_pictures.size(), fields, (unsigned long long)clip_mbs_checked, (unsigned long long)clip_wide_mvd);
   }
   return records_checked > 0 && mismatches == 0;
 }
