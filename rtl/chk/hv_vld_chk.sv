@@ -87,7 +87,7 @@ module hv_vld_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       vld_itq_mb_valid |-> vld_itq_mb.info.qp_y < QP_W'(52));
 
-  // every macroblock of a field picture is a field macroblock, and no other one is yet
+  // the field bit follows the picture structure while MBAFF frames are not parsed
   a_field_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       vld_itq_mb_valid |-> vld_itq_mb.info.field == field_pic);
