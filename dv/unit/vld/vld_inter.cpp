@@ -1,5 +1,6 @@
 #include <cstdint>
 #include <cstdio>
+#include <algorithm>
 #include <cstdlib>
 #include <string>
 #include <vector>
@@ -11,6 +12,7 @@
 #include "svdpi.h"
 
 void worst_b_slice(int width, int height, uint64_t* data_addr, int* data_bit, uint64_t* end_addr, int* qp);
+void many_refs_slice(int mbs, uint64_t* data_addr, int* data_bit, uint64_t* end_addr);
 const hv::MemReader& generator_mem();
 
 namespace {
@@ -46,6 +48,7 @@ int records_checked = 0, blocks_checked = 0;
 int seen[9] = {};
 int seen_sub8x8 = 0, seen_ref_error = 0, seen_bi = 0;
 int cabac_pictures = 0, cabac_records = 0;
+int field_pictures = 0, field_records = 0;
 
 bool read_file(const char* path, std::vector<uint8_t>& out) {
   FILE* f = fopen(path, "rb");
@@ -140,6 +143,62 @@ int tb_inter_worst() {
   return (int)pictures.size() - 1;
 }
 
+// a field picture of P_8x8 macroblocks with 32 active references in list 0, returns its picture index.
+// With split set the picture has two slices of 5 and 3 macroblocks, and with beyond set the second one
+// starts at the field's macroblock count, which a frame of the same size would still hold.
+int tb_inter_many_refs(int bottom, int split, int beyond) {
+  hv::PictureJob job;
+  job.structure = bottom ? hv::PIC_BOTTOM : hv::PIC_TOP;
+  job.interlaced = true;
+  job.chroma = 1;
+  job.width_mbs = 4;
+  job.height_mbs = 4;
+  job.pic_mbs = 8;
+  job.target_dpb = 2;
+  hv::JobSlice s;
+  s.last = true;
+  s.slice_type = hv::SLICE_P;
+  s.num_ref_l0_minus1 = 31;
+  for (int i = 0; i < 32; ++i) {
+    s.ref_list[0][i].valid = true;
+    s.ref_list[0][i].dpb = (i / 2) % 2;
+    s.ref_list[0][i].parity = 1 + (i + bottom) % 2;
+    s.ref_list[0][i].poc = -2 - i;
+  }
+  if (split) {
+    hv::JobSlice second = s;
+    s.last = false;
+    many_refs_slice(5, &s.data_addr, &s.data_bit, &s.end_addr);
+    second.slice_num = 1;
+    second.first_mb = beyond ? job.pic_mbs : 5;
+    many_refs_slice(3, &second.data_addr, &second.data_bit, &second.end_addr);
+    job.slices.push_back(s);
+    job.slices.push_back(second);
+  } else {
+    many_refs_slice(job.pic_mbs, &s.data_addr, &s.data_bit, &s.end_addr);
+    job.slices.push_back(s);
+  }
+  hv::H264Model model;
+  model.options.inter_slices = true;
+  for (int i = 0; i < 2; ++i) model.dpb(i).alloc(64, 64, 32, 32);
+  InterPicture p;
+  p.job = job;
+  p.result = model.decode_picture(job, generator_mem());
+  p.mbs = model.records();
+  for (const std::string& e : p.result.errors) printf("picture with 32 references: %s\n", e.c_str());
+  int top = 0;
+  for (const hv::MbRecord& m : p.mbs)
+    for (int q = 0; q < 4; ++q) top = std::max(top, m.ref_idx[0][q]);
+  bool want_error = split && beyond;
+  if ((!split && top != 31) || p.result.parse_error != want_error || (want_error && p.result.concealed != 3)) {
+    printf("ERROR: the picture with 32 references reaches ref_idx %d, parse error %d, %d concealed\n", top,
+           p.result.parse_error, p.result.concealed);
+    errors++;
+  }
+  pictures.push_back(p);
+  return (int)pictures.size() - 1;
+}
+
 void tb_inter_picture(int index, int* width, int* height, int* mono, int* t8, int* inference, int* count) {
   current = (size_t)index;
   active = true;
@@ -149,17 +208,20 @@ void tb_inter_picture(int index, int* width, int* height, int* mono, int* t8, in
   next_record = 0;
   const hv::PictureJob& j = pic().job;
   *width = j.width_mbs;
-  *height = j.height_mbs;
+  *height = j.field() ? j.height_mbs / 2 : j.height_mbs;
   *mono = j.chroma == 0;
   *t8 = j.transform_8x8_mode;
   *inference = j.direct_8x8_inference;
   *count = (int)j.slices.size();
   if (j.cabac) cabac_pictures++;
-  if (j.structure != hv::PIC_FRAME) {
-    printf("ERROR: picture %d is not a frame\n", index);
+  if (j.field()) field_pictures++;
+  if (j.structure == hv::PIC_MBAFF) {
+    printf("ERROR: picture %d is an MBAFF frame\n", index);
     errors++;
   }
 }
+
+int tb_inter_structure() { return pic().job.structure; }
 
 void tb_inter_done() { active = false; }
 
@@ -201,7 +263,7 @@ int tb_inter_check(int mb_x, int mb_y, int slice_num, int kind, int t8, int cbp,
                    int luma_dc_nz, int chroma_dc_nz, int cb_ac_nz, int cr_ac_nz, int coef_sent, int partition,
                    const svBitVecVal* sub_type, const svBitVecVal* ref_l0, const svBitVecVal* ref_l1,
                    const svBitVecVal* mvd_l0, const svBitVecVal* mvd_l1, int i16, const svBitVecVal* modes,
-                   int chroma_mode) {
+                   int chroma_mode, int field) {
   const InterPicture& p = pic();
   int idx = next_record++;
   records_checked++;
@@ -224,6 +286,8 @@ int tb_inter_check(int mb_x, int mb_y, int slice_num, int kind, int t8, int cbp,
   expect("mb_x", mb_x, e.mb_x);
   expect("mb_y", mb_y, e.mb_y);
   expect("kind", kind, want_kind);
+  expect("field", field, p.job.field() || e.field);
+  if (p.job.field()) field_records++;
   if (want_kind >= 0 && want_kind <= 8) seen[want_kind]++;
   if (want_kind == hv::MB_CONCEAL) {
     expect("coef_sent", coef_sent, 0);
@@ -340,13 +404,15 @@ int tb_inter_records() { return next_record; }
 
 int tb_inter_summary(int want_errors) {
   printf("inter: %d records, %d blocks checked, P %d, B %d, P_Skip %d, B_Skip %d, intra %d, concealed %d, "
-         "sub-8x8 partitions %d, bi-predicted partitions %d, reference errors %d, CABAC pictures %d records %d\n",
+         "sub-8x8 partitions %d, bi-predicted partitions %d, reference errors %d, CABAC pictures %d records %d, "
+         "field pictures %d records %d\n",
          records_checked, blocks_checked, seen[hv::MB_P], seen[hv::MB_B], seen[hv::MB_P_SKIP], seen[hv::MB_B_SKIP],
          seen[0] + seen[1] + seen[2] + seen[3], seen[hv::MB_CONCEAL], seen_sub8x8, seen_bi, seen_ref_error,
-         cabac_pictures, cabac_records);
+         cabac_pictures, cabac_records, field_pictures, field_records);
   bool ok = errors == 0 && seen[hv::MB_P] > 0 && seen[hv::MB_B] > 0 && seen[hv::MB_P_SKIP] > 0 &&
             seen[hv::MB_B_SKIP] > 0 && seen_sub8x8 > 0 && seen_bi > 0 && blocks_checked > 100 &&
-            (!want_errors || seen_ref_error > 0) && (cabac_pictures == 0 || cabac_records > 0);
+            (!want_errors || seen_ref_error > 0) && (cabac_pictures == 0 || cabac_records > 0) &&
+            (field_pictures == 0 || field_records > 0);
   if (!ok && errors == 0) printf("coverage of the inter cases is incomplete\n");
   return ok;
 }
