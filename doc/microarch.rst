@@ -381,8 +381,10 @@ consecutive entries, and the two macroblocks of an MBAFF pair go to rows
 the motion area is only 128-byte aligned when ``N`` is odd. One entry
 already fills the longest burst, so entries are not merged. Records of
 pictures that are not H.264 reference pictures (``is_reference`` low) are
-taken and dropped. Field pictures are addressed like frame pictures,
-because field decoding is not built.
+taken and dropped. Macroblock (x, y) of a field picture goes to row
+``2y + p`` of the frame, where ``p`` is 1 for a bottom field, so the two
+fields of a frame fill one motion store. Frame pictures of interlaced
+streams keep the frame rows.
 
 When ``col_valid`` is set in ``cmd_pic_cfg``, hv_nbr reads the motion
 store of DPB buffer ``col_dpb``, at
@@ -402,8 +404,40 @@ slices only. Records that hv_mvp has not taken are dropped at the next
 ``cmd_pic_start`` or ``cmd_eng_clear``, and ``nbr_cmd_idle`` does not
 wait for them.
 
+In a stream opened with S_CFG.INTERLACED (``interlaced`` in
+``cmd_pic_cfg``), every picture other than an MBAFF frame reads both
+entries of the frame macroblock pair that holds its macroblock, the upper
+one first. For macroblock (x, y) these are rows ``2y`` and ``2y + 1`` in a
+field picture and rows ``2(y/2)`` and ``2(y/2) + 1`` (integer division)
+in a frame picture, so a frame picture reads each pair row twice. One
+record per
+macroblock is built from the two entries by the structure of the current
+picture and byte 136 [1] of the upper entry:
+
+=============== ============ =====================================================
+Current picture Upper entry  Record
+=============== ============ =====================================================
+field           field        the lower entry with ``col_bottom``, else the upper
+frame           frame        the lower entry for odd y, else the upper
+field           frame        quadrants 0 and 1 of the upper entry and 2 and 3 of
+                             the lower entry, byte 136 [1] clear
+frame           field        quadrants ``2(y mod 2)`` and ``2(y mod 2) + 1`` of the
+                             upper entry as quadrants 0 and 1 and those of the
+                             lower entry as 2 and 3, byte 136 [1] set
+=============== ============ =====================================================
+
+A quadrant moves with its four vectors of each list, its reference bytes
+and its reference indices. A combined record has byte 136 [0] set only
+when both entries are intra and is zero in bytes 137 to 139 and 148 to
+255. An intra entry holds 255 in every reference index, so its quadrants
+count as unused. Each macroblock of an interlaced stream costs 20 beats
+of co-located reads, and the buffer of four entries holds two
+macroblocks. ``col_bottom`` comes from D_COLOC[5], the parity of
+RefPicList1[0] in a field picture.
+
 hv_nbr takes ``width_mbs``, ``height_mbs``, ``pic_mbs``, ``structure``,
-``standard``, ``is_reference``, ``col_valid``, ``col_dpb`` and the
+``standard``, ``interlaced``, ``is_reference``, ``col_valid``,
+``col_dpb``, ``col_bottom`` and the
 ``target`` addresses from ``cmd_pic_cfg``, and ``dpb_base`` from
 ``cmd_fence_cfg``, at ``cmd_pic_start``. Its ports beyond those of the
 first three classes are:
@@ -777,11 +811,64 @@ records. The vector is still used as computed, and hv_mcf clamps the
 position. Invalid reference-table entries never reach hv_mvp, because
 the parse stage treats them as syntax errors.
 
-hv_mvp derives vectors of frame pictures only. Its records carry the
-field and bottom flags of each macroblock, and its fetch commands have
-``field`` and ``bottom_field`` low. Field pictures and MBAFF frames need
-the neighbour rules of clause 6.4.12.2, field references in the lists
-and field scaling of co-located vectors, none of which is built.
+hv_mvp also reads ``structure`` from ``cmd_pic_cfg``. Every macroblock
+of a field picture (``PIC_TOP`` or ``PIC_BOTTOM``) is a field macroblock
+of the same field, so the neighbour rules of frame pictures apply, and
+vertical vectors are in field rows. A reference index of a field slice
+names a field, the DPB index and bottom bit of its table entry. Every
+fetch command of a field picture has ``field`` set and ``bottom_field``
+from that entry, with rows in field coordinates, and hv_mcf clamps it to
+the height of the field. A copy-concealed macroblock reads the field of
+its own parity. Temporal scaling and implicit weights take the POC words
+of the table and ``cmd_mvp_poc`` as they are, which in a field slice are
+field order counts.
+
+When a field refers to a field of the other parity, the vertical chroma
+vector is moved by -2 in a top field and by +2 in a bottom field (in
+eighths of a chroma sample), as clause 8.4.1.4 specifies. The moved
+vector gives both the chroma phase of the prediction command and the
+chroma rectangle of the fetch.
+
+The motion store record of a field picture has byte 136 [1] set, and its
+reference bytes carry the bottom bit of each field. hv_dbf compares
+references by ``ref_pic`` of ``mb_motion_t`` alone, which in a field
+picture must name a field. There ``ref_pic`` holds bits 3 to 0 of the DPB
+index followed by the bottom bit, so the two fields of a frame differ.
+Buffers 0 and 16 give the same value, and a field picture that refers to
+both can get a wrong boundary strength when N_DPB is 17. Frame pictures
+send the DPB index.
+
+The co-located record comes from hv_nbr as described under Motion store
+and co-located motion, and its byte 136 [1] tells how the structures
+meet. Interlaced streams have ``direct_8x8_inference``, and the block
+used for 8x8 block (x8, y8) of the current macroblock (x, y) is then:
+
+==================== ================ =============================== =========== ==========
+Current picture      Co-located       Block of the record             Vertical    Map byte
+                                                                      vector
+==================== ================ =============================== =========== ==========
+frame                frame            corner block of the 8x8 block   as stored   ``2k``
+field                field            corner block of the 8x8 block   as stored   ``2k + b``
+field                frame            (12 x8, 8 y8)                   halved      ``2k + p``
+frame                field            (12 x8, 4 y8) of half ``f``     doubled     ``2k``
+==================== ================ =============================== =========== ==========
+
+Positions are in luma samples. ``k`` is the DPB index of the co-located
+reference, ``b`` its bottom bit and ``p`` the parity of the current
+field. Halving rounds toward zero. The half ``f`` of a frame picture over
+a field pair is the field of RefPicList1[0] whose order count is nearer
+to ``cmd_mvp_poc``, the bottom field when both are equally near. Its two
+order counts are the POC word of the table entry and that word plus or
+minus bytes 1 to 3, and hv_mvp compares them for every slot in four
+register stages after the entry is written. Spatial direct takes
+colZeroFlag from the same block and reference index, with the vector as
+stored.
+
+MBAFF frames are not derived. They need the neighbour rules of clause
+6.4.12.2 and the field and frame neighbour scaling of clause 8.4.1.3.1,
+and a field picture over an MBAFF frame with field pairs needs the entry
+of its own parity rather than that of ``col_bottom``. None of these is
+built, and the fetch commands of MBAFF frames have ``field`` low.
 
 The figures below are measured by ``make unit_mvp_perf`` with no stalls.
 In the bi-predicted cases every vector is fractional, so no blocks merge.

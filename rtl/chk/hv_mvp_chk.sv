@@ -96,12 +96,13 @@ module hv_mvp_chk
        mvp_interp_cmd.chroma_frac_x[0], mvp_interp_cmd.chroma_frac_y[0]} == '0) &&
       (mvp_interp_cmd.use_l1 || {mvp_interp_cmd.frac_x[1], mvp_interp_cmd.frac_y[1],
        mvp_interp_cmd.chroma_frac_x[1], mvp_interp_cmd.chroma_frac_y[1]} == '0));
+  // the chroma offset between fields of opposite parity is even, so it keeps bit 0
   a_cmd_phase_bits :
   assert property (mvp_interp_cmd_valid |->
       (mvp_interp_cmd.chroma_frac_x[0][1:0] == mvp_interp_cmd.frac_x[0]) &&
-      (mvp_interp_cmd.chroma_frac_y[0][1:0] == mvp_interp_cmd.frac_y[0]) &&
+      (mvp_interp_cmd.chroma_frac_y[0][0] == mvp_interp_cmd.frac_y[0][0]) &&
       (mvp_interp_cmd.chroma_frac_x[1][1:0] == mvp_interp_cmd.frac_x[1]) &&
-      (mvp_interp_cmd.chroma_frac_y[1][1:0] == mvp_interp_cmd.frac_y[1]));
+      (mvp_interp_cmd.chroma_frac_y[1][0] == mvp_interp_cmd.frac_y[1][0]));
   a_fetch_size :
   assert property (mvp_mcf_fetch_valid |-> (mvp_mcf_fetch.width <= 5'd21) &&
       (mvp_mcf_fetch.height <= 5'd21) && (mvp_mcf_fetch.width != '0) && (mvp_mcf_fetch.height != '0));

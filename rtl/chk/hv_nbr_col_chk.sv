@@ -7,24 +7,24 @@ module hv_nbr_col_chk
     parameter int unsigned CNT_W = 3,
     parameter int unsigned OUT_W = 7
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       clear,
-    input logic       [MB_ADDR_W-1:0] cfg_mbs,
-    input logic                       col_valid,
-    input logic                       col_ready,
-    input mot_store_t                 col,
-    input logic                       rd_req_valid,
-    input logic                       rd_req_ready,
-    input mem_req_t                   rd_req,
-    input logic                       rd_rsp_valid,
-    input logic                       issue,
-    input logic       [MB_ADDR_W-1:0] issued,
-    input logic       [    CNT_W-1:0] reserved,
-    input logic       [    CNT_W-1:0] filled,
-    input logic                       rec_done,
-    input logic       [    OUT_W-1:0] beats_out,
-    input logic       [    OUT_W-1:0] stale
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     clear,
+    input logic       [MB_ADDR_W:0] entries,
+    input logic                     col_valid,
+    input logic                     col_ready,
+    input mot_store_t               col,
+    input logic                     rd_req_valid,
+    input logic                     rd_req_ready,
+    input mem_req_t                 rd_req,
+    input logic                     rd_rsp_valid,
+    input logic                     issue,
+    input logic       [MB_ADDR_W:0] issued,
+    input logic       [  CNT_W-1:0] reserved,
+    input logic       [  CNT_W-1:0] filled,
+    input logic                     rec_done,
+    input logic       [  OUT_W-1:0] beats_out,
+    input logic       [  OUT_W-1:0] stale
 );
 
   // handshakes hold until taken, a clear drops them
@@ -43,7 +43,7 @@ module hv_nbr_col_chk
   a_issue_room :
   assert property (@(posedge clk) disable iff (!rst_n || clear) issue |-> reserved < CNT_W'(RECS));
   a_issue_count :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) issue |-> issued < cfg_mbs);
+  assert property (@(posedge clk) disable iff (!rst_n || clear) issue |-> issued < entries);
   a_fill_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) filled <= reserved);
   a_done_reserved :
@@ -69,7 +69,7 @@ bind hv_nbr_col hv_nbr_col_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .clear       (clear),
-    .cfg_mbs     (cfg_mbs),
+    .entries     (entries),
     .col_valid   (col_valid),
     .col_ready   (col_ready),
     .col         (col),

@@ -68,6 +68,8 @@ module hv_mvp
   logic        [          1:0] cfg_bipred_idc;
   logic                        cfg_direct_8x8_inference;
   logic signed [         31:0] cfg_poc;
+  logic                        cfg_field_pic;
+  logic                        cfg_bottom;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,6 +80,8 @@ module hv_mvp
       cfg_bipred_idc <= '0;
       cfg_direct_8x8_inference <= 1'b0;
       cfg_poc <= '0;
+      cfg_field_pic <= 1'b0;
+      cfg_bottom <= 1'b0;
     end else if (clear) begin
       cfg_mono <= 1'b0;
       cfg_conceal_copy <= 1'b0;
@@ -86,6 +90,8 @@ module hv_mvp
       cfg_bipred_idc <= '0;
       cfg_direct_8x8_inference <= 1'b0;
       cfg_poc <= '0;
+      cfg_field_pic <= 1'b0;
+      cfg_bottom <= 1'b0;
     end else if (cmd_pic_start) begin
       cfg_mono <= (cmd_pic_cfg.chroma == CHROMA_MONO);
       cfg_conceal_copy <= cmd_pic_cfg.conceal_ref_valid;
@@ -94,6 +100,8 @@ module hv_mvp
       cfg_bipred_idc <= cmd_pic_cfg.weighted_bipred_idc;
       cfg_direct_8x8_inference <= cmd_pic_cfg.direct_8x8_inference;
       cfg_poc <= cmd_mvp_poc;
+      cfg_field_pic <= (cmd_pic_cfg.structure == PIC_TOP) || (cmd_pic_cfg.structure == PIC_BOTTOM);
+      cfg_bottom <= (cmd_pic_cfg.structure == PIC_BOTTOM);
     end
   end
 
@@ -129,6 +137,7 @@ module hv_mvp
   logic     [ENT_ADDR_W-1:0] der_ent_rd_addr;
   ref_ent_t                  tbl_der_ent;
   ref_ent_t [ NUM_SLOTS-1:0] first_l1;
+  logic     [ NUM_SLOTS-1:0] col_parity;
   denom_t   [ NUM_SLOTS-1:0] denom;
 
   hv_mvp_tbl u_tbl (
@@ -151,7 +160,9 @@ module hv_mvp
       .ent_rd_en(der_ent_rd_en),
       .ent_rd_addr(der_ent_rd_addr),
       .ent_rd_data(tbl_der_ent),
+      .cfg_poc(cfg_poc),
       .first_l1(first_l1),
+      .col_parity(col_parity),
       .denom(denom)
   );
 
@@ -167,8 +178,11 @@ module hv_mvp
       .clear(clear),
       .cfg_direct_8x8_inference(cfg_direct_8x8_inference),
       .cfg_poc(cfg_poc),
+      .cfg_field_pic(cfg_field_pic),
+      .cfg_bottom(cfg_bottom),
       .slot_cfg(slot_cfg),
       .first_l1(first_l1),
+      .col_parity(col_parity),
       .vld_mvp_mb_valid(vld_mvp_mb_valid),
       .mvp_vld_mb_ready(mvp_vld_mb_ready),
       .vld_mvp_mb(vld_mvp_mb),
@@ -216,6 +230,8 @@ module hv_mvp
       .cfg_weighted_pred(cfg_weighted_pred),
       .cfg_bipred_idc(cfg_bipred_idc),
       .cfg_poc(cfg_poc),
+      .cfg_field_pic(cfg_field_pic),
+      .cfg_bottom(cfg_bottom),
       .denom(denom),
       .der_valid(der_valid),
       .der_ready(der_ready),

@@ -11,6 +11,8 @@ module hv_mvp_cmd
     input  logic                        cfg_weighted_pred,
     input  logic        [          1:0] cfg_bipred_idc,
     input  logic signed [         31:0] cfg_poc,
+    input  logic                        cfg_field_pic,
+    input  logic                        cfg_bottom,
     input  denom_t      [NUM_SLOTS-1:0] denom,
     input  logic                        der_valid,
     output logic                        der_ready,
@@ -157,7 +159,13 @@ module hv_mvp_cmd
   // a copy-concealed macroblock reads the concealment reference without a table entry
   always_ff @(posedge clk) begin
     if ((state == ST_IDLE) && der_valid) begin
-      ent[0] <= '{valid: 1'b1, long_term: 1'b0, bottom: 1'b0, dpb: cfg_conceal_dpb, poc: '0};
+      ent[0] <= '{
+          valid: 1'b1,
+          long_term: 1'b0,
+          bottom: cfg_bottom,
+          dpb: cfg_conceal_dpb,
+          poc: '0
+      };
     end
     if (state == ST_DATA) begin
       ent[0] <= tbl_ent_l0;
@@ -207,6 +215,27 @@ module hv_mvp_cmd
   assign cmd_mv[0] = mb.mv[0][cmd_blk];
   assign cmd_mv[1] = mb.mv[1][cmd_blk];
 
+  // a field of the other parity sits a quarter chroma sample away, so the chroma vector moves
+  // down by 2 when a bottom field refers to a top field and up by 2 the other way
+  logic signed [1:0][MV_W-1:0] chroma_mv_y;
+
+  function automatic logic signed [MV_W-1:0] chroma_offset(input logic ref_bottom);
+    if (!cfg_field_pic || (ref_bottom == cfg_bottom)) begin
+      return '0;
+    end
+    return cfg_bottom ? MV_W'(2) : -MV_W'(2);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if ((state == ST_IDLE) && der_valid) begin
+      chroma_mv_y <= '0;
+    end
+    if (state == ST_DATA) begin
+      chroma_mv_y[0] <= cmd_mv[0].mv_y + chroma_offset(tbl_ent_l0.bottom);
+      chroma_mv_y[1] <= cmd_mv[1].mv_y + chroma_offset(tbl_ent_l1.bottom);
+    end
+  end
+
   function automatic pred_weight_t plane_weights(input plane_wgt_t l0, input plane_wgt_t l1,
                                                  input logic [1:0] used);
     pred_weight_t w;
@@ -233,7 +262,7 @@ module hv_mvp_cmd
         pred.frac_x[list] = cmd_mv[list].mv_x[1:0];
         pred.frac_y[list] = cmd_mv[list].mv_y[1:0];
         pred.chroma_frac_x[list] = cmd_mv[list].mv_x[2:0];
-        pred.chroma_frac_y[list] = cmd_mv[list].mv_y[2:0];
+        pred.chroma_frac_y[list] = chroma_mv_y[list][2:0];
       end
     end
     pred.use_l0 = cmd_used[0];
@@ -267,6 +296,7 @@ module hv_mvp_cmd
   logic        [            3:0] fetch_remaining;
   logic                          fetch_final;
   mv_t                           fetch_mv;
+  logic signed [       MV_W-1:0] fetch_chroma_mv_y;
   logic signed [REF_COORD_W-1:0] block_x;
   logic signed [REF_COORD_W-1:0] block_y;
   logic        [            4:0] block_size;
@@ -277,6 +307,7 @@ module hv_mvp_cmd
   assign fetch_list = fetch_step[1];
   assign fetch_chroma = fetch_step[0];
   assign fetch_mv = cmd_mv[fetch_list];
+  assign fetch_chroma_mv_y = chroma_mv_y[fetch_list];
   assign block_x = REF_COORD_W'({mb.mb_x, cmd_x, 2'b00});
   assign block_y = REF_COORD_W'({mb.mb_y, cmd_y, 2'b00});
   assign block_size = 5'd4 << cmd_size;
@@ -292,8 +323,8 @@ module hv_mvp_cmd
   always_comb begin
     fetch = '0;
     fetch.dpb = ent[fetch_list].dpb;
-    fetch.field = 1'b0;
-    fetch.bottom_field = 1'b0;
+    fetch.field = cfg_field_pic;
+    fetch.bottom_field = cfg_field_pic && ent[fetch_list].bottom;
     fetch.last_in_mb = fetch_final;
     if (!fetch_chroma) begin
       fetch.plane = FETCH_LUMA;
@@ -304,9 +335,9 @@ module hv_mvp_cmd
     end else begin
       fetch.plane = FETCH_CHROMA;
       fetch.x = (block_x >>> 1) + (fetch_mv.mv_x >>> 3);
-      fetch.y = (block_y >>> 1) + (fetch_mv.mv_y >>> 3);
+      fetch.y = (block_y >>> 1) + (fetch_chroma_mv_y >>> 3);
       fetch.width = (block_size >> 1) + ((fetch_mv.mv_x[2:0] != 3'd0) ? 5'd1 : 5'd0);
-      fetch.height = (block_size >> 1) + ((fetch_mv.mv_y[2:0] != 3'd0) ? 5'd1 : 5'd0);
+      fetch.height = (block_size >> 1) + ((fetch_chroma_mv_y[2:0] != 3'd0) ? 5'd1 : 5'd0);
     end
   end
 
@@ -419,13 +450,24 @@ module hv_mvp_cmd
 
   assign error = rec_push && mb_error;
 
+  // The loop filter tells references apart by this value alone. A field picture refers to
+  // fields, so the parity replaces the top bit of the DPB index, which leaves buffers 0 and 16
+  // alike when one field picture refers to both.
+  function automatic logic [DPB_IDX_W-1:0] loop_filter_ref(input logic [DPB_IDX_W-1:0] dpb,
+                                                           input logic bottom);
+    if (cfg_field_pic) begin
+      return {dpb[DPB_IDX_W-2:0], bottom};
+    end
+    return dpb;
+  endfunction
+
   // records, built while the commands go out
   always_ff @(posedge clk) begin
     if ((state == ST_IDLE) && der_valid) begin
       mb <= der;
       motion <= '0;
       store <= '0;
-      store.flags <= {6'd0, der.field, !der.inter};
+      store.flags <= {6'd0, der.field || cfg_field_pic, !der.inter};
       for (int list = 0; list < 2; list++) begin
         for (int quad = 0; quad < 4; quad++) begin
           store.ref_idx[list][quad] <= (der.inter && der.used[list][quad]) ? 8'(der.ref_idx[list][quad]) :
@@ -443,7 +485,9 @@ module hv_mvp_cmd
           for (int list = 0; list < 2; list++) begin
             if (cmd_used[list]) begin
               motion.motion[blk][list] <= {
-                ent[list].dpb, mb.mv[list][blk].mv_x[13:0], mb.mv[list][blk].mv_y[13:0]
+                loop_filter_ref(ent[list].dpb, ent[list].bottom),
+                mb.mv[list][blk].mv_x[13:0],
+                mb.mv[list][blk].mv_y[13:0]
               };
             end
           end

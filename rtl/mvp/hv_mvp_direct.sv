@@ -7,10 +7,13 @@ module hv_mvp_direct
     input  logic                         clear,
     input  logic                         cfg_direct_8x8_inference,
     input  logic signed [          31:0] cfg_poc,
+    input  logic                         cfg_field_pic,
+    input  logic                         cfg_bottom,
     input  logic        [    SLOT_W-1:0] slot,
     // only the long-term flag and POC of RefPicList1[0] are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ref_ent_t                     first_l1,
+    input  logic                         col_parity,
     // the reserved bytes of the record are not read
     input  mot_store_t                   col,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,34 +43,72 @@ module hv_mvp_direct
 
   // co-located block of each 4x4 block of the quadrant
   logic col_intra;
+  logic col_field;
+  logic frame_to_field;
+  logic field_to_frame;
 
   assign col_intra = col.flags[0];
+  assign col_field = col.flags[1];
+  assign frame_to_field = cfg_field_pic && !col_field;
+  assign field_to_frame = !cfg_field_pic && col_field;
+
+  // hv_nbr_col places the pair's two entries in the record, so a frame macroblock over a field
+  // pair reads the half of the chosen parity and a field macroblock over a frame pair reads both
+  function automatic logic [1:0] col_quad(input logic [1:0] quad);
+    if (field_to_frame) begin
+      return {col_parity, quad[0]};
+    end
+    return quad;
+  endfunction
 
   function automatic logic [3:0] col_block(input logic [1:0] quad, input logic [1:0] sub);
-    logic [1:0] corner;
-    corner = {quad[1], quad[0]};
+    if (field_to_frame) begin
+      return {col_parity, quad[0], quad[1], quad[0]};
+    end
+    if (frame_to_field) begin
+      return {quad[1], quad[0], 1'b0, quad[0]};
+    end
     if (cfg_direct_8x8_inference) begin
-      return {corner[1], corner[0], corner[1], corner[0]};
+      return {quad[1], quad[0], quad[1], quad[0]};
     end
     return {quad[1], quad[0], sub[1], sub[0]};
   endfunction
 
   // list whose vector the co-located block gives, list 1 when list 0 is unused
-  logic       col_list;
-  logic [3:0] col_blk;
-  mv_t        col_mv_cur;
-  logic       col_used_cur;
+  logic        [     1:0] col_quad_cur;
+  logic                   col_list;
+  logic        [     3:0] col_blk;
+  mv_t                    col_mv_cur;
+  logic                   col_used_cur;
+  // the long-term and valid bits of the co-located reference are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [7:0] col_ref_cur;
+  logic        [     7:0] col_ref_cur;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [7:0] col_idx_cur;
+  logic        [     7:0] col_idx_cur;
+  logic signed [MV_W-1:0] col_mv_y_toward_zero;
+  mv_t                    col_mv_scaled;
 
-  assign col_list = (col.ref_idx[0][act_quad] == 8'hff);
+  assign col_quad_cur = col_quad(act_quad);
+  assign col_list = (col.ref_idx[0][col_quad_cur] == 8'hff);
   assign col_blk = col_block(act_quad, act_sub);
   assign col_mv_cur = '{mv_x: col.mv[col_list][col_blk][0], mv_y: col.mv[col_list][col_blk][1]};
-  assign col_idx_cur = col.ref_idx[col_list][act_quad];
+  assign col_idx_cur = col.ref_idx[col_list][col_quad_cur];
   assign col_used_cur = !col_intra && (col_idx_cur != 8'hff);
-  assign col_ref_cur = col.ref_pic[col_list][act_quad];
+  assign col_ref_cur = col.ref_pic[col_list][col_quad_cur];
+
+  // vertical vector between frame and field units, halved toward zero
+  assign col_mv_y_toward_zero = col_mv_cur.mv_y + $signed(
+      {{(MV_W - 1) {1'b0}}, col_mv_cur.mv_y[MV_W-1]}
+  );
+
+  always_comb begin
+    col_mv_scaled = col_mv_cur;
+    if (frame_to_field) begin
+      col_mv_scaled.mv_y = col_mv_y_toward_zero >>> 1;
+    end else if (field_to_frame) begin
+      col_mv_scaled.mv_y = col_mv_cur.mv_y <<< 1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (colzero_en) begin
@@ -76,10 +117,10 @@ module hv_mvp_direct
         logic       cl;
         mv_t        cm;
         cb = col_block(act_quad, sub[1:0]);
-        cl = (col.ref_idx[0][act_quad] == 8'hff);
+        cl = (col.ref_idx[0][col_quad_cur] == 8'hff);
         cm = '{mv_x: col.mv[cl][cb][0], mv_y: col.mv[cl][cb][1]};
         col_zero[sub] <= !col_intra && !first_l1.long_term &&
-            (col.ref_idx[cl][act_quad] == 8'd0) &&
+            (col.ref_idx[cl][col_quad_cur] == 8'd0) &&
             (cm.mv_x >= -16'sd1) && (cm.mv_x <= 16'sd1) && (cm.mv_y >= -16'sd1) && (cm.mv_y <= 16'sd1);
       end
     end
@@ -124,9 +165,9 @@ module hv_mvp_direct
 
   always_ff @(posedge clk) begin
     if (col_read_en) begin
-      tmp_col_mv <= col_used_cur ? col_mv_cur : '0;
+      tmp_col_mv <= col_used_cur ? col_mv_scaled : '0;
       tmp_col_used <= col_used_cur;
-      tmp_lane <= {col_ref_cur[0], col_ref_cur[5]};
+      tmp_lane <= {col_ref_cur[0], cfg_field_pic && (col_field ? col_ref_cur[5] : cfg_bottom)};
     end
     // a co-located reference missing from the map falls back to index 0
     if (map_en) begin

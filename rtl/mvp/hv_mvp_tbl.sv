@@ -7,6 +7,7 @@ module hv_mvp_tbl
     input  logic                         clear,
     input  logic                         wr_valid,
     input  ref_tbl_wr_t                  wr,
+    input  logic signed [          31:0] cfg_poc,
     // command side, both lists
     input  logic                         cmd_rd_en,
     input  logic        [    SLOT_W-1:0] cmd_rd_slot,
@@ -25,6 +26,7 @@ module hv_mvp_tbl
     output ref_ent_t                     ent_rd_data,
     // per-slot values held in flops
     output ref_ent_t    [ NUM_SLOTS-1:0] first_l1,
+    output logic        [ NUM_SLOTS-1:0] col_parity,
     output denom_t      [ NUM_SLOTS-1:0] denom
 );
 
@@ -50,6 +52,7 @@ module hv_mvp_tbl
 
   // the first word of an entry or weight set is held until its last word
   logic [7:0] held_flags;
+  logic [23:0] held_delta;
   plane_wgt_t held_luma;
   plane_wgt_t held_cb;
   plane_wgt_t word_wgt;
@@ -59,6 +62,7 @@ module hv_mvp_tbl
   always_ff @(posedge clk) begin
     if (wr_entry && !wr.addr[0]) begin
       held_flags <= wr.data[7:0];
+      held_delta <= wr.data[31:8];
     end
     if (wr_weight && (wr.addr[1:0] == 2'd0)) begin
       held_luma <= word_wgt;
@@ -99,6 +103,39 @@ module hv_mvp_tbl
       if (wr_denom) begin
         denom[wr.slot] <= '{luma: wr.data[2:0], chroma: wr.data[10:8]};
       end
+    end
+  end
+
+  // field of a co-located frame coded as two fields, picked by POC distance
+  logic [NUM_SLOTS-1:0][23:0] first_l1_delta;
+  logic [NUM_SLOTS-1:0][32:0] top_poc_s1;
+  logic [NUM_SLOTS-1:0][32:0] bottom_poc_s1;
+  logic [NUM_SLOTS-1:0][33:0] top_dist_s2;
+  logic [NUM_SLOTS-1:0][33:0] bottom_dist_s2;
+  logic [NUM_SLOTS-1:0][33:0] top_abs_s3;
+  logic [NUM_SLOTS-1:0][33:0] bottom_abs_s3;
+
+  always_ff @(posedge clk) begin
+    if (wr_ent_en && wr_list && (wr.addr[5:1] == '0)) begin
+      first_l1_delta[wr.slot] <= held_delta;
+    end
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (first_l1_delta[slot][23]) begin
+        top_poc_s1[slot] <= 33'($signed(first_l1[slot].poc)) - 33'($signed(first_l1_delta[slot]));
+        bottom_poc_s1[slot] <= 33'($signed(first_l1[slot].poc));
+      end else begin
+        top_poc_s1[slot] <= 33'($signed(first_l1[slot].poc));
+        bottom_poc_s1[slot] <= 33'($signed(
+            first_l1[slot].poc
+        )) + 33'($signed(
+            first_l1_delta[slot]
+        ));
+      end
+      top_dist_s2[slot] <= 34'($signed(top_poc_s1[slot])) - 34'(cfg_poc);
+      bottom_dist_s2[slot] <= 34'($signed(bottom_poc_s1[slot])) - 34'(cfg_poc);
+      top_abs_s3[slot] <= top_dist_s2[slot][33] ? -top_dist_s2[slot] : top_dist_s2[slot];
+      bottom_abs_s3[slot] <= bottom_dist_s2[slot][33] ? -bottom_dist_s2[slot] : bottom_dist_s2[slot];
+      col_parity[slot] <= (top_abs_s3[slot] >= bottom_abs_s3[slot]);
     end
   end
 

@@ -113,6 +113,10 @@ module hv_nbr
   logic [   ADDR_W-1:0] col_dpb_base;
   logic [   ADDR_W-1:0] motion_offset;
   logic [   ADDR_W-1:0] col_base;
+  logic                 cfg_field;
+  logic                 cfg_bottom;
+  logic                 cfg_col_pair;
+  logic                 cfg_col_bottom;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,6 +146,10 @@ module hv_nbr
       cfg_store_base <= cmd_pic_cfg.target.motion;
       col_dpb_base <= cmd_fence_cfg.dpb_base[cmd_pic_cfg.col_dpb];
       motion_offset <= cmd_pic_cfg.target.motion - cmd_pic_cfg.target.luma;
+      cfg_field <= (cmd_pic_cfg.structure == PIC_TOP) || (cmd_pic_cfg.structure == PIC_BOTTOM);
+      cfg_bottom <= (cmd_pic_cfg.structure == PIC_BOTTOM);
+      cfg_col_pair <= cmd_pic_cfg.interlaced && (cmd_pic_cfg.structure != PIC_MBAFF);
+      cfg_col_bottom <= cmd_pic_cfg.col_bottom;
     end
     if (start_s1) begin
       base_flt <= cfg_scratch;
@@ -398,6 +406,8 @@ module hv_nbr
       .cfg_base     (cfg_store_base),
       .cfg_width    (cfg_width),
       .cfg_mbaff    (cfg_mbaff),
+      .cfg_field    (cfg_field),
+      .cfg_bottom   (cfg_bottom),
       .rec_valid    (mvp_nbr_store_valid),
       .rec_ready    (nbr_mvp_store_ready),
       .rec          (mvp_nbr_store),
@@ -412,24 +422,27 @@ module hv_nbr
   );
 
   hv_nbr_col u_col (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (ctx_clear),
-      .start       (start_s2),
-      .cfg_read    (cfg_col),
-      .cfg_base    (col_base),
-      .cfg_width   (cfg_width),
-      .cfg_mbaff   (cfg_mbaff),
-      .cfg_mbs     (cfg_mbs),
-      .col_valid   (nbr_mvp_col_valid),
-      .col_ready   (mvp_nbr_col_ready),
-      .col         (nbr_mvp_col),
-      .rd_req_valid(nbr_mif_col_rd_req_valid),
-      .rd_req_ready(mif_nbr_col_rd_req_ready),
-      .rd_req      (nbr_mif_col_rd_req),
-      .rd_rsp_valid(mif_nbr_col_rd_rsp_valid),
-      .rd_rsp      (mif_nbr_col_rd_rsp),
-      .idle        (col_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (ctx_clear),
+      .start         (start_s2),
+      .cfg_read      (cfg_col),
+      .cfg_base      (col_base),
+      .cfg_width     (cfg_width),
+      .cfg_mbaff     (cfg_mbaff),
+      .cfg_pair      (cfg_col_pair),
+      .cfg_field     (cfg_field),
+      .cfg_col_bottom(cfg_col_bottom),
+      .cfg_mbs       (cfg_mbs),
+      .col_valid     (nbr_mvp_col_valid),
+      .col_ready     (mvp_nbr_col_ready),
+      .col           (nbr_mvp_col),
+      .rd_req_valid  (nbr_mif_col_rd_req_valid),
+      .rd_req_ready  (mif_nbr_col_rd_req_ready),
+      .rd_req        (nbr_mif_col_rd_req),
+      .rd_rsp_valid  (mif_nbr_col_rd_rsp_valid),
+      .rd_rsp        (mif_nbr_col_rd_rsp),
+      .idle          (col_idle)
   );
 
   assign nbr_cmd_idle = (ctx_idle == '1) && port_idle && store_idle && col_idle;

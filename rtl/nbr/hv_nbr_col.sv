@@ -11,6 +11,9 @@ module hv_nbr_col
     input  logic       [   ADDR_W-1:0] cfg_base,
     input  logic       [ MB_DIM_W-1:0] cfg_width,
     input  logic                       cfg_mbaff,
+    input  logic                       cfg_pair,
+    input  logic                       cfg_field,
+    input  logic                       cfg_col_bottom,
     input  logic       [MB_ADDR_W-1:0] cfg_mbs,
     // co-located records to hv_mvp
     output logic                       col_valid,
@@ -40,7 +43,7 @@ module hv_nbr_col
   localparam int unsigned USED_BITS = BEATS * DATA_W;
 
   logic                 active;
-  logic [MB_ADDR_W-1:0] issued;
+  logic [  MB_ADDR_W:0] issued;
   logic [   ADDR_W-1:0] entry_addr;
   logic                 due;
   logic                 issue;
@@ -64,21 +67,31 @@ module hv_nbr_col
   logic                 asm_full;
   logic                 rec_free;
   logic [USED_BITS-1:0] asm_rec;
+  logic [USED_BITS-1:0] asm_lower;
   logic [   DATA_W-1:0] ram_rd_data;
+  logic [  MB_ADDR_W:0] entries;
+  logic                 ld_lower;
+  logic                 ld_pend_lower;
 
+  // interlaced streams read both entries of the frame macroblock pair for every macroblock
   hv_nbr_walk u_walk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .load     (start),
-      .base     (cfg_base),
-      .cfg_width(cfg_width),
-      .cfg_mbaff(cfg_mbaff),
-      .step     (issue),
-      .addr     (entry_addr)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load        (start),
+      .base        (cfg_base),
+      .cfg_width   (cfg_width),
+      .cfg_pair    (cfg_mbaff || cfg_pair),
+      .cfg_repeat  (cfg_pair && !cfg_field),
+      .cfg_skip_row(1'b0),
+      .cfg_bottom  (1'b0),
+      .step        (issue),
+      .addr        (entry_addr)
   );
 
+  assign entries = cfg_pair ? {cfg_mbs, 1'b0} : {1'b0, cfg_mbs};
+
   // one request per entry, split at a 4 KB page, and only with a free slot
-  assign due   = active && (issued != cfg_mbs) && (reserved != CNT_W'(RECS));
+  assign due = active && (issued != entries) && (reserved != CNT_W'(RECS));
   assign issue = due && (!rd_req_valid || (rd_req_ready && !second_due));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -184,6 +197,7 @@ module hv_nbr_col
       rd_rec <= '0;
       ld_beat <= '0;
       ld_pend <= 1'b0;
+      ld_lower <= 1'b0;
       loading <= 1'b0;
       asm_full <= 1'b0;
       col_valid <= 1'b0;
@@ -191,6 +205,7 @@ module hv_nbr_col
       rd_rec <= '0;
       ld_beat <= '0;
       ld_pend <= 1'b0;
+      ld_lower <= 1'b0;
       loading <= 1'b0;
       asm_full <= 1'b0;
       col_valid <= 1'b0;
@@ -200,12 +215,13 @@ module hv_nbr_col
         ld_beat <= ld_last ? '0 : ld_beat + 1'b1;
         loading <= 1'b1;
         if (ld_last) begin
-          rd_rec <= rd_rec + 1'b1;
+          rd_rec   <= rd_rec + 1'b1;
+          ld_lower <= cfg_pair && !ld_lower;
         end
       end
       if (ld_pend && (ld_pend_beat == BEAT_W'(BEATS - 1))) begin
         loading  <= 1'b0;
-        asm_full <= 1'b1;
+        asm_full <= !cfg_pair || ld_pend_lower;
       end else if (asm_full && (!col_valid || col_ready)) begin
         asm_full <= 1'b0;
       end
@@ -219,21 +235,84 @@ module hv_nbr_col
 
   always_ff @(posedge clk) begin
     if (ld_read) begin
-      ld_pend_beat <= ld_beat;
+      ld_pend_beat  <= ld_beat;
+      ld_pend_lower <= ld_lower;
     end
   end
 
   for (genvar i = 0; i < BEATS; i++) begin : g_beat
     always_ff @(posedge clk) begin
-      if (ld_pend && (ld_pend_beat == BEAT_W'(i))) begin
+      if (ld_pend && !ld_pend_lower && (ld_pend_beat == BEAT_W'(i))) begin
         asm_rec[i*DATA_W+:DATA_W] <= ram_rd_data;
+      end
+      if (ld_pend && ld_pend_lower && (ld_pend_beat == BEAT_W'(i))) begin
+        asm_lower[i*DATA_W+:DATA_W] <= ram_rd_data;
       end
     end
   end
 
+  // frame row parity of the record in a frame picture
+  logic                col_load;
+  logic [MB_DIM_W-1:0] out_x;
+  logic                out_row_odd;
+
+  assign col_load = asm_full && (!col_valid || col_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_x <= '0;
+      out_row_odd <= 1'b0;
+    end else if (clear || start) begin
+      out_x <= '0;
+      out_row_odd <= 1'b0;
+    end else if (col_load) begin
+      if (out_x + 1'b1 == cfg_width) begin
+        out_x <= '0;
+        out_row_odd <= !out_row_odd;
+      end else begin
+        out_x <= out_x + 1'b1;
+      end
+    end
+  end
+
+  // The pair's entry of the record's own structure is passed on whole. Where a field picture
+  // meets a frame pair, the top half comes from the upper and the bottom half from the lower
+  // entry. Where a frame picture meets a field pair, half (y mod 2) of the upper entry becomes
+  // the top half and that of the lower entry the bottom half, and hv_mvp picks the parity.
+  function automatic mot_store_t pair_record(input mot_store_t upper, input mot_store_t lower,
+                                             input logic row_odd);
+    mot_store_t out;
+    if (cfg_field && upper.flags[1]) begin
+      return cfg_col_bottom ? lower : upper;
+    end
+    if (!cfg_field && !upper.flags[1]) begin
+      return row_odd ? lower : upper;
+    end
+    out = '0;
+    out.flags = {6'd0, upper.flags[1], upper.flags[0] && lower.flags[0]};
+    for (int quad = 0; quad < 4; quad++) begin
+      logic [1:0] from;
+      from = cfg_field ? 2'(quad) : {row_odd, quad[0]};
+      for (int list = 0; list < 2; list++) begin
+        out.ref_idx[list][quad] = quad[1] ? lower.ref_idx[list][from] : upper.ref_idx[list][from];
+        out.ref_pic[list][quad] = quad[1] ? lower.ref_pic[list][from] : upper.ref_pic[list][from];
+        for (int sub = 0; sub < 4; sub++) begin
+          out.mv[list][4*quad+sub] = quad[1] ? lower.mv[list][4*from+sub] : upper.mv[list][4*from+sub];
+        end
+      end
+    end
+    return out;
+  endfunction
+
+  mot_store_t upper_rec;
+  mot_store_t lower_rec;
+
+  assign upper_rec = mot_store_t'($bits(mot_store_t)'(asm_rec));
+  assign lower_rec = mot_store_t'($bits(mot_store_t)'(asm_lower));
+
   always_ff @(posedge clk) begin
-    if (asm_full && (!col_valid || col_ready)) begin
-      col <= mot_store_t'($bits(mot_store_t)'(asm_rec));
+    if (col_load) begin
+      col <= cfg_pair ? pair_record(upper_rec, lower_rec, out_row_odd) : upper_rec;
     end
   end
 

@@ -10,6 +10,8 @@ module hv_nbr_store
     input  logic       [  ADDR_W-1:0] cfg_base,
     input  logic       [MB_DIM_W-1:0] cfg_width,
     input  logic                      cfg_mbaff,
+    input  logic                      cfg_field,
+    input  logic                      cfg_bottom,
     // records from hv_mvp
     input  logic                      rec_valid,
     output logic                      rec_ready,
@@ -42,14 +44,17 @@ module hv_nbr_store
   logic [             OUT_W-1:0] outstanding;
 
   hv_nbr_walk u_walk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .load     (start),
-      .base     (cfg_base),
-      .cfg_width(cfg_width),
-      .cfg_mbaff(cfg_mbaff),
-      .step     (take),
-      .addr     (entry_addr)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load        (start),
+      .base        (cfg_base),
+      .cfg_width   (cfg_width),
+      .cfg_pair    (cfg_mbaff),
+      .cfg_repeat  (1'b0),
+      .cfg_skip_row(cfg_field),
+      .cfg_bottom  (cfg_bottom),
+      .step        (take),
+      .addr        (entry_addr)
   );
 
   // records of pictures that are not stored are taken and dropped

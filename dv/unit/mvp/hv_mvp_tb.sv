@@ -12,6 +12,7 @@ module hv_mvp_tb
     input  logic                           cfg_conceal_copy,
     input  logic [          DPB_IDX_W-1:0] cfg_conceal_dpb,
     input  logic [                   31:0] cfg_poc,
+    input  logic [                    1:0] cfg_structure,
     input  logic                           eng_clear,
     output logic                           idle,
     output logic                           error,
@@ -61,6 +62,7 @@ module hv_mvp_tb
     pic_cfg.direct_8x8_inference = cfg_inference;
     pic_cfg.conceal_ref_valid = cfg_conceal_copy;
     pic_cfg.conceal_ref_dpb = cfg_conceal_dpb;
+    pic_cfg.structure = pic_struct_e'(cfg_structure);
     slice = '0;
     slice.slot = slice_slot;
     slice.cfg.slice_type = slice_b ? SLICE_B : SLICE_P;

@@ -123,11 +123,12 @@ bool is_inter(int kind) { return kind == MB_P || kind == MB_B || kind == MB_P_SK
 
 // records of the design's inputs
 
-void put_info(Bits& b, const MbRecord& m, int slot) {
+// the parse stage marks every macroblock of a field picture as a field macroblock
+void put_info(Bits& b, const MbRecord& m, int slot, bool field_pic) {
   b.put(m.mb_x, 8, "mb_x");
   b.put(m.mb_y, 8, "mb_y");
   b.put(0, 1, "bottom");
-  b.put(m.field, 1, "field");
+  b.put(m.field || field_pic, 1, "field");
   b.put(slot, 2, "slot");
   b.put(m.slice_num & 0x1ffff, 17, "slice_num");
   b.put(m.first_in_slice, 1, "first_in_slice");
@@ -149,9 +150,9 @@ void put_info(Bits& b, const MbRecord& m, int slot) {
 }
 
 // sub_type of a macroblock that is not split carries each partition's lists as a B sub type
-Bits pack_mb(const MbRecord& m, int slot) {
+Bits pack_mb(const MbRecord& m, int slot, bool field_pic = false) {
   Bits b;
-  put_info(b, m, slot);
+  put_info(b, m, slot, field_pic);
   b.put(m.coef_sent, 27, "coef_sent");
   int part = is_inter(m.kind) ? m.partition : 0;
   b.put(part, 2, "partition");
@@ -175,7 +176,7 @@ Bits pack_mb(const MbRecord& m, int slot) {
   return b;
 }
 
-void put_mot(Bits& b, const MbRecord* m) {
+void put_mot(Bits& b, const MbRecord* m, bool field_pic = false) {
   b.put(0, kMotBits - 327, "reserved");
   if (!m) {
     b.put(0, 4 + 17 + 2 + 8 * 38, "absent");
@@ -183,7 +184,7 @@ void put_mot(Bits& b, const MbRecord* m) {
   }
   b.put(m->kind, 4, "kind");
   b.put(m->slice_num & 0x1ffff, 17, "slice_num");
-  b.put(m->field, 1, "field");
+  b.put(m->field || field_pic, 1, "field");
   b.put(0, 1, "bottom");
   bool inter = is_inter(m->kind);
   for (int col = 3; col >= 0; --col)
@@ -214,9 +215,9 @@ Bits pack_store(const MbMotion& m) {
   return b;
 }
 
-MbMotion store_of(const MbRecord& mb, const JobSlice* s) {
+MbMotion store_of(const MbRecord& mb, const JobSlice* s, bool field_pic = false) {
   MbMotion m;
-  m.field = mb.field;
+  m.field = mb.field || field_pic;
   m.intra = !is_inter(mb.kind);
   if (m.intra) return m;
   for (int l = 0; l < 2; ++l) {
@@ -235,7 +236,15 @@ MbMotion store_of(const MbRecord& mb, const JobSlice* s) {
   return m;
 }
 
-Bits pack_motion(const MbRecord& m) {
+// The loop filter compares references by ref_pic alone. In a field picture the model names a
+// field as DPB index plus parity in bits 6:5, which the record carries as DPB index bits 3:0
+// followed by the bottom bit.
+int loop_filter_ref(int ref_pic, bool field_pic) {
+  if (!field_pic) return ref_pic & 31;
+  return ((ref_pic & 15) << 1) | (((ref_pic >> 5) & 3) == 2 ? 1 : 0);
+}
+
+Bits pack_motion(const MbRecord& m, bool field_pic = false) {
   Bits b;
   bool inter = is_inter(m.kind);
   for (int l = 0; l < 2; ++l)
@@ -243,7 +252,7 @@ Bits pack_motion(const MbRecord& m) {
   for (int k = 15; k >= 0; --k)
     for (int l = 1; l >= 0; --l) {
       bool used = inter && m.ref_pic[l][k] >= 0;
-      b.put(used ? m.ref_pic[l][k] : 0, 5, "ref_pic");
+      b.put(used ? loop_filter_ref(m.ref_pic[l][k], field_pic) : 0, 5, "ref_pic");
       b.put(used ? m.mv[l][k][0] & 0x3fff : 0, 14, "mv_x");
       b.put(used ? m.mv[l][k][1] & 0x3fff : 0, 14, "mv_y");
     }
@@ -257,8 +266,9 @@ struct Weights {
 };
 
 // phases per list, list 1 in the upper bits and zero for an unused list
+// chroma_dy moves the chroma vector of each list between fields of opposite parity
 Bits pack_pred(int bx, int by, int size, const int* mv0, const int* mv1, bool use0, bool use1, const Weights& wt,
-               bool last) {
+               bool last, const int* chroma_dy = nullptr) {
   Bits b;
   b.put(bx, 2, "blk_x");
   b.put(by, 2, "blk_y");
@@ -272,8 +282,10 @@ Bits pack_pred(int bx, int by, int size, const int* mv0, const int* mv1, bool us
     int axis, mask, width;
   } phases[4] = {{"frac_x", 0, 3, 2}, {"frac_y", 1, 3, 2}, {"chroma_frac_x", 0, 7, 3}, {"chroma_frac_y", 1, 7, 3}};
   for (auto& p : phases)
-    for (int l = 1; l >= 0; --l)
-      b.put(use[l] ? mv[l][p.axis] & p.mask : 0, p.width, std::string(p.name) + list_names[l]);
+    for (int l = 1; l >= 0; --l) {
+      int dy = chroma_dy && p.width == 3 && p.axis == 1 ? chroma_dy[l] : 0;
+      b.put(use[l] ? (mv[l][p.axis] + dy) & p.mask : 0, p.width, std::string(p.name) + list_names[l]);
+    }
   b.put(use0, 1, "use_l0");
   b.put(use1, 1, "use_l1");
   b.put(wt.weighted, 1, "weighted");
@@ -291,12 +303,12 @@ Bits pack_pred(int bx, int by, int size, const int* mv0, const int* mv1, bool us
   return b;
 }
 
-Bits pack_fetch(int dpb, int plane, int x, int y, int w, int h, bool last) {
+Bits pack_fetch(int dpb, int plane, int x, int y, int w, int h, bool last, bool field = false, bool bottom = false) {
   Bits b;
   b.put(dpb, 5, "dpb");
   b.put(plane, 2, "plane");
-  b.put(0, 1, "field");
-  b.put(0, 1, "bottom_field");
+  b.put(field, 1, "field");
+  b.put(field && bottom, 1, "bottom_field");
   b.put((uint16_t)x, 16, "x");
   b.put((uint16_t)y, 16, "y");
   b.put(w, 5, "width");
@@ -319,6 +331,7 @@ struct Step {
   enum Kind { PIC, SLICE, MB } kind = MB;
   // picture
   bool mono = false, weighted_pred = false, inference = false, conceal_copy = false;
+  int structure = PIC_FRAME;
   int conceal_dpb = 0;
   int bipred_idc = 0, poc = 0;
   // slice
@@ -419,23 +432,35 @@ void expect_commands(const PictureJob& job, const JobSlice& s, const MbRecord& m
     } else {
       coverage.hit("weights_default");
     }
-    c.preds.push_back(pack_pred(cmd.x / 4, cmd.y / 4, cmd.size, mb.mv[0][b], mb.mv[1][b], use[0], use[1], wt, last));
+    // chroma offset between fields of opposite parity, clause 8.4.1.4
+    const bool field_pic = job.field();
+    int chroma_dy[2] = {0, 0};
+    for (int l = 0; l < 2; ++l)
+      if (use[l] && field_pic && (s.ref_list[l][ref[l]].parity == 2) != job.bottom()) {
+        chroma_dy[l] = job.bottom() ? 2 : -2;
+        coverage.hit(job.bottom() ? "field_chroma_up" : "field_chroma_down");
+      }
+    c.preds.push_back(
+        pack_pred(cmd.x / 4, cmd.y / 4, cmd.size, mb.mv[0][b], mb.mv[1][b], use[0], use[1], wt, last, chroma_dy));
 
     // fetch rectangles with the margin rule
     std::vector<Bits> f;
     for (int l = 0; l < 2; ++l) {
       if (!use[l]) continue;
       int dpb = s.ref_list[l][ref[l]].dpb;
+      bool bottom = s.ref_list[l][ref[l]].parity == 2;
       int mvx = mb.mv[l][b][0], mvy = mb.mv[l][b][1];
       int x0 = mb.mb_x * 16 + cmd.x, y0 = mb.mb_y * 16 + cmd.y;
       int fx = mvx & 3, fy = mvy & 3;
       f.push_back(pack_fetch(dpb, 0, x0 + (mvx >> 2) - (fx ? 2 : 0), y0 + (mvy >> 2) - (fy ? 2 : 0),
-                             cmd.size + (fx ? 5 : 0), cmd.size + (fy ? 5 : 0), false));
+                             cmd.size + (fx ? 5 : 0), cmd.size + (fy ? 5 : 0), false, field_pic, bottom));
       if (!mono) {
-        int cfx = mvx & 7, cfy = mvy & 7;
-        f.push_back(pack_fetch(dpb, 1, x0 / 2 + (mvx >> 3), y0 / 2 + (mvy >> 3), cmd.size / 2 + (cfx ? 1 : 0),
-                               cmd.size / 2 + (cfy ? 1 : 0), false));
+        int cmvy = mvy + chroma_dy[l];
+        int cfx = mvx & 7, cfy = cmvy & 7;
+        f.push_back(pack_fetch(dpb, 1, x0 / 2 + (mvx >> 3), y0 / 2 + (cmvy >> 3), cmd.size / 2 + (cfx ? 1 : 0),
+                               cmd.size / 2 + (cfy ? 1 : 0), false, field_pic, bottom));
       }
+      if (field_pic) coverage.hit(bottom == job.bottom() ? "field_ref_same" : "field_ref_opposite");
     }
     if (last) {
       Bits& t = f.back();
@@ -450,9 +475,59 @@ void expect_copy(const PictureJob& job, const MbRecord& m, MbCase& c) {
   int zero[2] = {0, 0};
   Weights wt;
   c.preds.push_back(pack_pred(0, 0, 16, zero, zero, true, false, wt, true));
-  c.fetches.push_back(pack_fetch(job.conceal_ref_dpb, 0, m.mb_x * 16, m.mb_y * 16, 16, 16, job.chroma == 0));
-  if (job.chroma != 0) c.fetches.push_back(pack_fetch(job.conceal_ref_dpb, 1, m.mb_x * 8, m.mb_y * 8, 8, 8, true));
-  coverage.hit("conceal_copy");
+  c.fetches.push_back(pack_fetch(job.conceal_ref_dpb, 0, m.mb_x * 16, m.mb_y * 16, 16, 16, job.chroma == 0, job.field(),
+                                 job.bottom()));
+  if (job.chroma != 0)
+    c.fetches.push_back(
+        pack_fetch(job.conceal_ref_dpb, 1, m.mb_x * 8, m.mb_y * 8, 8, 8, true, job.field(), job.bottom()));
+  coverage.hit(job.field() ? "conceal_copy_field" : "conceal_copy");
+}
+
+// The record that hv_nbr_col hands over for macroblock (x, y). Progressive streams read the
+// macroblock's own entry. Interlaced streams read both entries of the frame macroblock pair
+// and keep one, or combine them where frame and field pictures meet: a field picture over a
+// frame pair takes the top half of the pair's upper entry and the bottom half of its lower
+// entry, and a frame picture over a field pair takes the half (y mod 2) of each entry, the
+// upper entry's as the top half.
+MbMotion motion_half(const MbMotion& m) {
+  if (!m.intra) return m;
+  MbMotion blank;
+  blank.field = m.field;
+  return blank;
+}
+
+MbMotion colocated_record(const PictureJob& job, const std::vector<MbMotion>& store, int x, int y, bool col_bottom) {
+  const int W = job.width_mbs;
+  if (!job.interlaced) return store[y * W + x];
+  const int pair_row = job.field() ? y : y / 2;
+  const MbMotion& upper = store[2 * pair_row * W + x];
+  const MbMotion& lower = store[(2 * pair_row + 1) * W + x];
+  if (job.field() && upper.field) {
+    coverage.hit("col_field_field");
+    return col_bottom ? lower : upper;
+  }
+  if (!job.field() && !upper.field) {
+    if (job.interlaced) coverage.hit("col_frame_frame");
+    return (y & 1) ? lower : upper;
+  }
+  coverage.hit(job.field() ? "col_field_over_frame" : "col_frame_over_field");
+  MbMotion halves[2] = {motion_half(upper), motion_half(lower)};
+  MbMotion out;
+  out.intra = upper.intra && lower.intra;
+  out.field = upper.field;
+  for (int row = 0; row < 2; ++row) {
+    const MbMotion& from = halves[row];
+    const int from_row = job.field() ? row : (y & 1);
+    for (int l = 0; l < 2; ++l)
+      for (int qx = 0; qx < 2; ++qx) {
+        int q = 2 * row + qx, fq = 2 * from_row + qx;
+        out.ref_idx[l][q] = from.ref_idx[l][fq];
+        out.ref[l][q] = from.ref[l][fq];
+        for (int k = 0; k < 4; ++k)
+          for (int c = 0; c < 2; ++c) out.mv[l][4 * q + k][c] = from.mv[l][4 * fq + k][c];
+      }
+  }
+  return out;
 }
 
 // a stream decoded by the model, turned into steps and macroblock cases
@@ -467,11 +542,12 @@ void add_picture(Stream& st, const PictureJob& job, H264Model& model) {
   bool inter = false;
   for (auto& s : job.slices) inter |= s.slice_type != SLICE_I;
   if (!inter) return;
-  if (job.structure != PIC_FRAME) {
+  if (job.structure == PIC_MBAFF) {
     ++st.skipped_pictures;
     return;
   }
   ++st.pictures;
+  const bool field_pic = job.field();
   const int W = job.width_mbs;
   Step pic;
   pic.kind = Step::PIC;
@@ -482,8 +558,11 @@ void add_picture(Stream& st, const PictureJob& job, H264Model& model) {
   pic.poc = job.poc;
   pic.conceal_copy = job.conceal_ref_valid;
   pic.conceal_dpb = job.conceal_ref_dpb;
+  pic.structure = job.structure;
   st.steps.push_back(pic);
   coverage.hit(job.direct_8x8_inference ? "inference_on" : "inference_off");
+  if (field_pic) coverage.hit(job.bottom() ? "field_bottom" : "field_top");
+  else if (job.interlaced) coverage.hit("interlaced_frame");
   coverage.hit(job.chroma == 0 ? "mono" : "chroma_420");
 
   int slot_next = 0, cur_slice = -2, cur_slot = 0;
@@ -519,29 +598,30 @@ void add_picture(Stream& st, const PictureJob& job, H264Model& model) {
     c.mb_y = m.mb_y;
     c.kind = m.kind;
     c.slot = cur_slot;
-    c.mb = pack_mb(m, cur_slot);
+    c.mb = pack_mb(m, cur_slot, field_pic);
     bool above = m.mb_y > 0, right = m.mb_y > 0 && m.mb_x < W - 1, left_up = m.mb_y > 0 && m.mb_x > 0;
     c.up.put(above, 1, "above_avail");
     c.up.put(right, 1, "above_right_avail");
     c.up.put(left_up, 1, "above_left_avail");
-    put_mot(c.up, above ? &recs[a - W] : nullptr);
-    put_mot(c.up, right ? &recs[a - W + 1] : nullptr);
-    put_mot(c.up, left_up ? &recs[a - W - 1] : nullptr);
+    put_mot(c.up, above ? &recs[a - W] : nullptr, field_pic);
+    put_mot(c.up, right ? &recs[a - W + 1] : nullptr, field_pic);
+    put_mot(c.up, left_up ? &recs[a - W - 1] : nullptr, field_pic);
     c.need_col = cur && cur->slice_type == SLICE_B;
     if (c.need_col) {
       const RefEntry& col_ref = cur->ref_list[1][0];
       MbMotion colm;
-      if (col_ref.valid && model.motion(col_ref.dpb).size() == recs.size()) {
-        colm = model.motion(col_ref.dpb)[a];
+      const std::vector<MbMotion>& store = model.motion(col_ref.dpb);
+      if (col_ref.valid && store.size() == (size_t)W * job.height_mbs) {
+        colm = colocated_record(job, store, m.mb_x, m.mb_y, col_ref.parity == 2);
         coverage.hit(colm.intra ? "col_intra" : "col_inter");
       } else {
         coverage.hit("col_absent");
       }
       c.col = pack_store(colm);
     }
-    put_mot(c.mot_wr, &m);
-    c.store = pack_store(store_of(m, cur));
-    c.motion = pack_motion(m);
+    put_mot(c.mot_wr, &m, field_pic);
+    c.store = pack_store(store_of(m, cur, field_pic));
+    c.motion = pack_motion(m, field_pic);
     if (is_inter(m.kind) && cur) {
       expect_commands(job, *cur, m, c);
       std::string shape;
@@ -754,6 +834,7 @@ void run_stream(const Stream& st, double stall, int resets, int clears, long& er
         top->cfg_poc = (uint32_t)s.poc;
         top->cfg_conceal_copy = s.conceal_copy;
         top->cfg_conceal_dpb = s.conceal_dpb;
+        top->cfg_structure = s.structure;
         tick();
         ++r.step;
         continue;
@@ -867,23 +948,30 @@ void run_stream(const Stream& st, double stall, int resets, int clears, long& er
 }
 
 // concealment copies around macroblocks whose vectors leave the 14-bit range of mb_motion_t
-Stream directed_stream() {
+// A bottom field copies from the bottom field of the concealment reference and refers to a top
+// field.
+Stream directed_stream(int structure) {
   Stream st;
   PictureJob job;
   job.width_mbs = 4;
-  job.height_mbs = 1;
+  job.height_mbs = structure == PIC_FRAME ? 1 : 2;
   job.chroma = 1;
   job.conceal_ref_valid = true;
   job.conceal_ref_dpb = 5;
+  job.structure = structure;
+  job.interlaced = structure != PIC_FRAME;
+  const bool field_pic = job.field();
   JobSlice s;
   s.slice_type = SLICE_P;
   s.ref_list[0][0].valid = true;
   s.ref_list[0][0].dpb = 2;
   s.ref_list[0][0].poc = -2;
+  s.ref_list[0][0].parity = field_pic ? 1 : 0;
   Step pic;
   pic.kind = Step::PIC;
   pic.conceal_copy = true;
   pic.conceal_dpb = 5;
+  pic.structure = structure;
   st.steps.push_back(pic);
   Step sl;
   sl.kind = Step::SLICE;
@@ -903,20 +991,20 @@ Stream directed_stream() {
       for (int k = 0; k < 16; ++k) {
         m.mvd[0][k][0] = m.mv[0][k][0] = x == 1 ? 8200 : 3;
         m.mvd[0][k][1] = m.mv[0][k][1] = x == 1 ? 5 : -8300;
-        m.ref_pic[0][k] = 2;
+        m.ref_pic[0][k] = field_pic ? 2 | (1 << 5) : 2;
       }
     }
     MbCase c;
     c.mb_x = x;
     c.kind = m.kind;
-    c.mb = pack_mb(m, 0);
+    c.mb = pack_mb(m, 0, field_pic);
     c.up.put(0, 3, "avail");
     put_mot(c.up, nullptr);
     put_mot(c.up, nullptr);
     put_mot(c.up, nullptr);
-    put_mot(c.mot_wr, &m);
-    c.store = pack_store(store_of(m, &s));
-    c.motion = pack_motion(m);
+    put_mot(c.mot_wr, &m, field_pic);
+    c.store = pack_store(store_of(m, &s, field_pic));
+    c.motion = pack_motion(m, field_pic);
     if (m.kind == MB_P)
       expect_commands(job, s, m, c);
     else
@@ -1092,12 +1180,16 @@ int main(int argc, char** argv) {
   long error_pulses = 0, mbs = 0;
   int pictures = 0, skipped = 0;
   {
-    Stream st = directed_stream();
-    size_t before = failures;
-    run_stream(st, stall, 0, 0, error_pulses);
-    if (error_pulses != 2) fail("directed: %ld error reports for two macroblocks out of the vector range", error_pulses);
-    error_pulses = 0;
-    printf("%s directed concealment and vector range\n", (size_t)failures > before ? "FAIL" : "ok");
+    for (int structure : {PIC_FRAME, PIC_BOTTOM}) {
+      Stream st = directed_stream(structure);
+      size_t before = failures;
+      run_stream(st, stall, 0, 0, error_pulses);
+      if (error_pulses != 2)
+        fail("directed: %ld error reports for two macroblocks out of the vector range", error_pulses);
+      error_pulses = 0;
+      printf("%s directed concealment and vector range, %s\n", (size_t)failures > before ? "FAIL" : "ok",
+             structure == PIC_FRAME ? "frame" : "bottom field");
+    }
   }
   for (auto& path : streams) {
     Stream st;
@@ -1124,12 +1216,16 @@ int main(int argc, char** argv) {
         "col_inter", "inference_on", "inference_off", "reset_in_traffic", "clear_in_traffic", "conceal_copy",
         "cmd_16x16", "cmd_8x8", "cmd_mixed", "table_in_traffic", "mono", "chroma_420", "long_term_used",
         "bi_phase_same", "bi_phase_split"};
+    for (const char* bin : {"conceal_copy_field", "field_top", "field_bottom", "field_ref_same", "field_ref_opposite", "field_chroma_up",
+                            "field_chroma_down", "interlaced_frame", "col_field_field", "col_frame_frame",
+                            "col_field_over_frame", "col_frame_over_field"})
+      required.push_back(bin);
     for (int t = 0; t < 13; ++t) required.push_back("b_sub_" + std::to_string(t));
     for (int t = 0; t < 4; ++t) required.push_back("p_sub_" + std::to_string(t));
     for (auto& r : required)
       if (!coverage.bins.count(r)) fail("coverage bin %s not hit", r.c_str());
   }
-  printf("checked %ld outputs of %ld macroblocks in %d pictures (%d field pictures skipped), %llu cycles\n", checks, mbs,
+  printf("checked %ld outputs of %ld macroblocks in %d pictures (%d MBAFF frames skipped), %llu cycles\n", checks, mbs,
          pictures, skipped, (unsigned long long)cycle);
   printf("%s\n", failures ? "FAIL" : "PASS");
   top->final();

@@ -11,6 +11,9 @@ module hv_nbr_tb
     input  logic       [    MB_DIM_W-1:0] height_mbs,
     input  logic       [   MB_ADDR_W-1:0] pic_mbs,
     input  logic                          mbaff,
+    input  logic       [             1:0] structure,
+    input  logic                          interlaced,
+    input  logic                          col_bottom,
     input  logic       [      ADDR_W-1:0] scratch,
     input  logic       [      ADDR_W-1:0] motion,
     input  logic       [      ADDR_W-1:0] fence_base,
@@ -133,7 +136,9 @@ module hv_nbr_tb
     pic_cfg.width_mbs = width_mbs;
     pic_cfg.height_mbs = height_mbs;
     pic_cfg.pic_mbs = pic_mbs;
-    pic_cfg.structure = mbaff ? PIC_MBAFF : PIC_FRAME;
+    pic_cfg.structure = mbaff ? PIC_MBAFF : pic_struct_e'(structure);
+    pic_cfg.interlaced = interlaced || mbaff;
+    pic_cfg.col_bottom = col_bottom;
     pic_cfg.standard = STD_H264;
     pic_cfg.is_reference = is_reference;
     pic_cfg.col_valid = col_valid;

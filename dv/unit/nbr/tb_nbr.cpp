@@ -30,10 +30,15 @@ struct Picture {
   bool late_records = false;  // frame pictures only
   bool reference = true;
   bool colocated = true;
+  // 1 top field, 2 bottom field, in an interlaced stream; height counts the field's rows
+  int field = 0;
+  bool interlaced = false;
+  bool col_bottom = false;
 };
 
-// macroblock of the motion store at decoding position k, in raster order
-int store_index(int k, int width, bool mbaff) {
+// macroblock of the motion store at decoding position k, in raster order of the frame
+int store_index(int k, int width, bool mbaff, int field = 0) {
+  if (field) return (2 * (k / width) + (field == 2)) * width + k % width;
   if (!mbaff) return k;
   int pair = k / 2;
   return (2 * (pair / width) + k % 2) * width + pair % width;
@@ -166,7 +171,7 @@ struct ClassAgent {
 
 // hv_mvp's motion store records and the co-located records it takes
 struct MotionAgent {
-  int width = 0, mbs = 0;
+  int width = 0, mbs = 0, frame_mbs = 0, field = 0;
   bool mbaff = false, reference = false, colocated = false;
   uint64_t store_base = 0, col_base = 0;
   int stored = 0, col_taken = 0;
@@ -179,6 +184,8 @@ struct MotionAgent {
   void start(const Picture& p, uint64_t store_motion, uint64_t col_motion, const hvu::Memory& mem) {
     width = p.width;
     mbs = p.width * p.height;
+    field = p.field;
+    frame_mbs = field ? 2 * mbs : mbs;
     mbaff = p.mbaff;
     reference = p.reference;
     colocated = p.colocated;
@@ -186,18 +193,56 @@ struct MotionAgent {
     col_base = col_motion;
     stored = col_taken = 0;
     store_valid = false;
-    written.assign(static_cast<size_t>(mbs), Record());
-    for (int m = 0; m < mbs; m++) {
+    written.assign(static_cast<size_t>(frame_mbs), Record());
+    for (int m = 0; m < frame_mbs; m++) {
       Record& r = written[static_cast<size_t>(m)];
       r.resize(kStoreBytes);
       for (int i = 0; i < kStoreBytes; i++) r[i] = mem.read(store_base + kStoreBytes * static_cast<uint64_t>(m) + i);
     }
     col_expect.assign(static_cast<size_t>(mbs), Record(kStoreBytes, 0));
+    auto entry_bytes = [&](int m) {
+      Record r(kStoreBytes, 0);
+      for (int i = 0; i < kColBytes; i++) r[i] = mem.read(col_base + kStoreBytes * static_cast<uint64_t>(m) + i);
+      return r;
+    };
+    col_case.assign(static_cast<size_t>(mbs), -1);
     for (int k = 0; k < mbs; k++) {
-      uint64_t entry = col_base + kStoreBytes * static_cast<uint64_t>(store_index(k, width, mbaff));
-      for (int i = 0; i < kColBytes; i++) col_expect[static_cast<size_t>(k)][i] = mem.read(entry + i);
+      Record& out = col_expect[static_cast<size_t>(k)];
+      int& pair_case = col_case[static_cast<size_t>(k)];
+      if (!p.interlaced || p.mbaff) {
+        out = entry_bytes(store_index(k, width, mbaff));
+        continue;
+      }
+      // both entries of the frame macroblock pair, kept or combined by the structures that meet
+      int x = k % width, y = k / width;
+      int pair_row = field ? y : y / 2;
+      Record upper = entry_bytes(2 * pair_row * width + x), lower = entry_bytes((2 * pair_row + 1) * width + x);
+      bool upper_field = upper[136] & 2;
+      if (field && upper_field) {
+        out = p.col_bottom ? lower : upper;
+        pair_case = 0;
+      } else if (!field && !upper_field) {
+        out = (y & 1) ? lower : upper;
+        pair_case = 1;
+      } else {
+        pair_case = field ? 2 : 3;
+        out.assign(kStoreBytes, 0);
+        out[136] = static_cast<uint8_t>((upper[136] & 2) | (upper[136] & lower[136] & 1));
+        for (int q = 0; q < 4; q++) {
+          int from = field ? q : 2 * (y & 1) + q % 2;
+          const Record& src = q >= 2 ? lower : upper;
+          for (int l = 0; l < 2; l++) {
+            std::memcpy(&out[64 * l + 16 * q], &src[64 * l + 16 * from], 16);
+            out[128 + 4 * l + q] = src[128 + 4 * l + from];
+            out[140 + 4 * l + q] = src[140 + 4 * l + from];
+          }
+        }
+      }
     }
   }
+  // co-located pairs checked: field over field, frame over frame, field over frame, frame over field
+  std::vector<int> col_case;
+  uint64_t pair_cases[4] = {0, 0, 0, 0};
 
   bool done() const { return stored == mbs && (!colocated || col_taken == mbs); }
 
@@ -210,7 +255,7 @@ struct MotionAgent {
   }
 
   void store_taken() {
-    if (reference) written[static_cast<size_t>(store_index(stored, width, mbaff))] = store_rec;
+    if (reference) written[static_cast<size_t>(store_index(stored, width, mbaff, field))] = store_rec;
     stored++;
     stores++;
     store_valid = false;
@@ -222,12 +267,14 @@ struct MotionAgent {
     if (!colocated || col_taken >= mbs) return;
     HVU_CHECK(std::memcmp(rec, col_expect[static_cast<size_t>(col_taken)].data(), kStoreBytes) == 0,
               "co-located record %d differs", col_taken);
+    int pair_case = col_case[static_cast<size_t>(col_taken)];
+    if (pair_case >= 0) pair_cases[pair_case]++;
     col_taken++;
     cols++;
   }
 
   void check_memory(const hvu::Memory& mem, size_t pi) const {
-    for (int m = 0; m < mbs; m++) {
+    for (int m = 0; m < frame_mbs; m++) {
       uint64_t entry = store_base + kStoreBytes * static_cast<uint64_t>(m);
       bool same = true;
       for (int i = 0; i < kStoreBytes; i++) same = same && mem.read(entry + i) == written[static_cast<size_t>(m)][i];
@@ -284,6 +331,12 @@ int main(int argc, char** argv) {
       {7, 4, false, 1},
       {256, 2, true, 3},
       {3, 4, false, 0, true},
+      // field pictures and interlaced frames, with the co-located pair read around them
+      {5, 3, false, 1, false, true, true, 1, true, false},
+      {5, 3, false, 0, false, true, true, 2, true, true},
+      {4, 6, false, 1, false, true, true, 0, true, false},
+      {7, 2, false, 2, false, true, true, 2, true, false},
+      {256, 1, false, 0, false, true, true, 1, true, true},
   };
   // an engine reset cuts one picture short, a reset another, and one picture
   // starts while the previous one still has writes unanswered
@@ -337,7 +390,7 @@ int main(int argc, char** argv) {
     // stream size at least the picture, odd macroblock counts give a
     // scratch and motion store that are only 128-byte aligned
     int stream_w = p.width + rnd(2);
-    int stream_h = p.height + rnd(3);
+    int stream_h = (p.field ? 2 * p.height : p.height) + rnd(3);
     if ((stream_w * stream_h) % 2 == 0) stream_w++;
     uint64_t n = static_cast<uint64_t>(stream_w) * stream_h;
     uint64_t scratch = dpb_base + 640 * n;
@@ -351,6 +404,9 @@ int main(int argc, char** argv) {
     top->height_mbs = p.height;
     top->pic_mbs = p.width * p.height;
     top->mbaff = p.mbaff;
+    top->structure = p.field;
+    top->interlaced = p.interlaced;
+    top->col_bottom = p.col_bottom;
     top->scratch = scratch;
     top->motion = store_motion;
     top->fence_base = dpb_base;
@@ -582,14 +638,17 @@ int main(int argc, char** argv) {
   HVU_CHECK(cuts == 1, "the engine reset case did not run");
   HVU_CHECK(resets == 1, "the reset case did not run");
   HVU_CHECK(col_errors > 0, "no error on a co-located read");
+  for (int c = 0; c < 4; c++) HVU_CHECK(motion.pair_cases[c] > 0, "co-located pair case %d never checked", c);
   std::printf("hv_nbr AXI_DW=%d seed=%llu: %llu cycles, %llu/%llu/%llu/%llu bundles, %llu stores, %llu co-located, "
-              "%llu co-located errors, %llu early starts, %llu AR, %llu AW\n",
+              "%llu co-located errors, %llu early starts, %llu AR, %llu AW, pairs %llu/%llu/%llu/%llu\n",
               bus_bytes * 8, (unsigned long long)seed, (unsigned long long)hvu::g_cycle,
               (unsigned long long)agents[0].bundles, (unsigned long long)agents[1].bundles,
               (unsigned long long)agents[2].bundles, (unsigned long long)agents[3].bundles,
               (unsigned long long)motion.stores, (unsigned long long)motion.cols, (unsigned long long)col_errors,
               (unsigned long long)early_starts, (unsigned long long)slave->rd_bursts,
-              (unsigned long long)slave->wr_bursts);
+              (unsigned long long)slave->wr_bursts, (unsigned long long)motion.pair_cases[0],
+              (unsigned long long)motion.pair_cases[1], (unsigned long long)motion.pair_cases[2],
+              (unsigned long long)motion.pair_cases[3]);
   if (hvu::g_failed) {
     std::printf("FAIL\n");
     return 1;
