@@ -96,7 +96,7 @@ module hv_mvp_direct
   assign col_used_cur = !col_intra && (col_idx_cur != 8'hff);
   assign col_ref_cur = col.ref_pic[col_list][col_quad_cur];
 
-  // vertical vector between frame and field units, halved toward zero
+  // vertical vector in the units of the current picture
   assign col_mv_y_toward_zero = col_mv_cur.mv_y + $signed(
       {{(MV_W - 1) {1'b0}}, col_mv_cur.mv_y[MV_W-1]}
   );
