@@ -27,12 +27,14 @@ struct MbInfo {
   int slice_num = 0;
   int idc = 0;
   int alpha_offset_div2 = 0, beta_offset_div2 = 0;
+  bool field = false;  // a field macroblock of an MBAFF frame
 };
 
 struct Picture {
   int width_mbs = 0, height_mbs = 0;
   bool mono = false;
   bool field = false;  // a field picture, every macroblock a field macroblock
+  bool mbaff = false;  // an MBAFF frame, macroblock 2p + b is the bottom (b 1) or top of pair p
   int cb_qp_offset = 0, cr_qp_offset = 0;
   std::vector<uint8_t> luma;  // width_mbs*16 x height_mbs*16, raster
   std::vector<uint8_t> cb, cr;
@@ -42,6 +44,10 @@ struct Picture {
 };
 
 bool is_intra(int kind);
+
+// bS between block blk_p of p and blk_q of q in an MBAFF frame, with the field flags of
+// both macroblocks. Field pictures give the same result with both flags set.
+int mbaff_bs(const MbInfo& p, int blk_p, const MbInfo& q, int blk_q, bool mb_edge, bool vertical);
 int blk_index(int bx, int by);  // 4x4 block coordinates -> luma4x4BlkIdx
 
 // Count of luma and chroma lines filtered per bS, for coverage reports.
@@ -55,7 +61,18 @@ struct LineTrace {
 };
 extern std::vector<LineTrace>* line_trace;
 
-// Deblocks a whole frame or field picture in place (no MBAFF).
+// Lines of field pictures where a field rule decides bS: [0] bS 3 on a horizontal macroblock
+// edge with an intra side, [1] a vertical vector difference of 2 or 3, [2] two fields of one
+// frame. The last needs ref_frame, which maps a reference identity to its frame.
+extern long field_rule_lines[3];
+extern const std::vector<int>* ref_frame;
+
+// Lines of MBAFF frames on the edges that only MBAFF has: [0] left edges between a frame and
+// a field pair, [1] top edges of a frame macroblock under a field pair (two field edges),
+// [2] top edges of a field macroblock under a frame pair, [3] top edges between field pairs.
+extern long mbaff_lines[4];
+
+// Deblocks a whole frame, field or MBAFF picture in place.
 void filter_picture(Picture& pic);
 
 }  // namespace dbf

@@ -9,6 +9,9 @@
 
 #include "Vtb_hv_dbf.h"
 #include "dbf_golden.h"
+#include "hv_driver.h"
+#include "hv_model.h"
+#include "hv_syntax.h"
 #include "verilated.h"
 
 namespace {
@@ -76,6 +79,8 @@ struct Config {
   bool measure = false;
   int abort_at = -1;      // records taken before an engine clear ends the picture
   bool inter_cases = false;
+  bool clip = false;      // a picture of a stream decoded by the reference model
+  int cycles_per_mb = 4000;  // before the picture counts as hung
 };
 
 constexpr size_t kMemBytes = 0x100000;
@@ -119,7 +124,7 @@ class Bench {
   }
 
   // Returns cycles from the start pulse to pic_done.
-  long run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden);
+  long run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, const dbf::Picture* model_out = nullptr);
 
  private:
   void clear_inputs() {
@@ -365,7 +370,25 @@ void check_inter_cases(const std::vector<dbf::LineTrace>& trace) {
     CHECK(lines[m] == 48, "inter case %s: %d luma lines checked in macroblock %zu", cases[m / 2].name, lines[m], m);
 }
 
-long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
+// position of macroblock m in the record (pair row doubled plus the bottom flag in MBAFF frames)
+// and the picture row of its row y, which interleaves for a field macroblock of an MBAFF frame
+int record_y(const dbf::Picture& pic, int m) {
+  return pic.mbaff ? 2 * ((m / 2) / pic.width_mbs) + (m & 1) : m / pic.width_mbs;
+}
+int record_x(const dbf::Picture& pic, int m) { return pic.mbaff ? (m / 2) % pic.width_mbs : m % pic.width_mbs; }
+int picture_row(const dbf::Picture& pic, int m, int y, int rows) {
+  if (!pic.mbaff) return rows * (m / pic.width_mbs) + y;
+  const int pair_row = (m / 2) / pic.width_mbs;
+  return pic.mbs[m].field ? 2 * rows * pair_row + (m & 1) + 2 * y : 2 * rows * pair_row + rows * (m & 1) + y;
+}
+// record whose bundle serves macroblock m, -1 in the first row: the bottom macroblock of the pair above in MBAFF
+int above_record(const dbf::Picture& pic, int m) {
+  if (!pic.mbaff) return m - pic.width_mbs;
+  const int pair = m / 2 - pic.width_mbs;
+  return pair < 0 ? -1 : 2 * pair + 1;
+}
+
+long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, const dbf::Picture* model_out) {
   const int w = cfg.w, h = pic.height_mbs, n = w * h;
   const int frame_h = cfg.h, frame_n = w * frame_h;
   const int crop_w = cfg.crop_w < 0 ? 16 * w - cfg.crop_x : cfg.crop_w;
@@ -413,7 +436,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
   std::deque<Item> items;
   std::vector<int> expected_slots;
   for (int m = 0; m < n; m++) {
-    const int mx = m % w, my = m / w;
+    const int mx = record_x(pic, m);
     std::vector<int> order(24);
     for (int i = 0; i < 24; i++) order[i] = i;
     std::shuffle(order.begin(), order.end(), rng);
@@ -426,11 +449,11 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
         const int r = k / 4, c = k % 4;
         if (b < 16) {
           const int bx = ((b >> 2) & 1) * 2 + (b & 1), by = (b >> 3) * 2 + ((b >> 1) & 1);
-          it.pix[k] = pic.luma[(16 * my + 4 * by + r) * pic.luma_stride() + 16 * mx + 4 * bx + c];
+          it.pix[k] = pic.luma[picture_row(pic, m, 4 * by + r, 16) * pic.luma_stride() + 16 * mx + 4 * bx + c];
         } else {
           const int j = (b - 16) & 3;
           const std::vector<uint8_t>& plane = b < 20 ? pic.cb : pic.cr;
-          it.pix[k] = plane[(8 * my + 4 * (j >> 1) + r) * pic.chroma_stride() + 8 * mx + 4 * (j & 1) + c];
+          it.pix[k] = plane[picture_row(pic, m, 4 * (j >> 1) + r, 8) * pic.chroma_stride() + 8 * mx + 4 * (j & 1) + c];
         }
       }
       items.push_back(it);
@@ -446,6 +469,16 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
   // golden
   golden = pic;
   dbf::filter_picture(golden);
+
+  // a decoded picture is checked against the model's own filter, which must agree with the reference above
+  if (model_out) {
+    long differ = 0;
+    for (size_t i = 0; i < golden.luma.size(); i++) differ += golden.luma[i] != model_out->luma[i];
+    for (size_t i = 0; i < golden.cb.size(); i++)
+      differ += (golden.cb[i] != model_out->cb[i]) + (golden.cr[i] != model_out->cr[i]);
+    CHECK(differ == 0, "%s: %ld samples of the reference filter differ from the model", cfg.name.c_str(), differ);
+    golden = *model_out;
+  }
 
   // start
   top_->pic_start = 1;
@@ -468,7 +501,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
   int pic_done_count = 0;
   uint64_t done_cycle = 0;
   std::vector<uint64_t> record_accept_cycles;
-  const uint64_t limit = start_cycle + 4000ull * n + 20000;
+  const uint64_t limit = start_cycle + uint64_t(cfg.cycles_per_mb) * n + 20000;
   const int stall = cfg.stall;
   bool aborting = false;
   uint64_t abort_cycle = 0;
@@ -499,13 +532,15 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
       } else {
         const int m = it.mb;
         top_->mb_valid = 1;
-        top_->mb_x = m % w;
-        top_->mb_y = m / w;
+        top_->mb_x = record_x(pic, m);
+        top_->mb_y = record_y(pic, m);
         top_->mb_slot = mb.slice_num & 3;
         top_->mb_slice_num = mb.slice_num;
         top_->mb_last_in_slice = m == n - 1 || pic.mbs[m + 1].slice_num != mb.slice_num;
         top_->mb_last_in_pic = m == n - 1;
         top_->mb_kind = mb.kind;
+        top_->mb_field = pic.field || mb.field;
+        top_->mb_bottom = pic.mbaff && (m & 1);
         top_->mb_transform_8x8 = mb.transform_8x8;
         top_->mb_qp_y = mb.qp;
         uint32_t nz = 0, v0 = 0, v1 = 0;
@@ -526,7 +561,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
 
     // hv_nbr: a bundle is served once its record has been written, after a delay
     if (!aborting && !bundle_offered && bundle_next < n) {
-      const int above = bundle_next - w;
+      const int above = above_record(pic, bundle_next);
       if (above < 0) {
         bundle_offered = !chance(stall);
       } else if (above < records_written && cycle_ >= record_cycle[above] + 3 + (stall ? rnd(20) : 0)) {
@@ -535,13 +570,16 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
     }
     top_->flt_up_valid = bundle_offered;
     if (bundle_offered) {
-      const int above = bundle_next - w;
+      const int above = above_record(pic, bundle_next);
       top_->flt_up_avail = above >= 0;
       if (above >= 0) {
         for (int i = 0; i < 64; i++) top_->flt_up_raw[i] = records[above][i];
       } else {
         for (int i = 0; i < 64; i++) top_->flt_up_raw[i] = garbage[i] = static_cast<uint32_t>(rng());
       }
+      // the top macroblock of the pair above in MBAFF frames, otherwise unused
+      for (int i = 0; i < 64; i++)
+        top_->flt_up_top_raw[i] = (pic.mbaff && above > 0) ? records[above - 1][i] : 0;
     }
     top_->flt_wr_ready = !chance(stall);
 
@@ -598,7 +636,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
                   "%s: record %d motion %d", cfg.name.c_str(), m, c);
         }
         // the last macroblock row is final in the record
-        if (m / w == h - 1) {
+        if (!pic.mbaff && m / w == h - 1) {
           for (int r = 0; r < 4; r++)
             for (int c = 0; c < 16; c++) {
               const int got = static_cast<int>(get_bits(top_->flt_wr_luma, ((4 + r) * 16 + c) * 8, 8));
@@ -716,7 +754,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
   // the frame as the picture leaves it, -1 where a field picture must not write: field row r
   // is frame row 2r for a top field and 2r + 1 for a bottom field, in luma and in chroma
   const int parity = cfg.structure == 2 ? 1 : 0;
-  const int row_scale = cfg.structure ? 2 : 1;
+  const int row_scale = (cfg.structure == 1 || cfg.structure == 2) ? 2 : 1;
   const int fls = 16 * w, fcs = 8 * w;
   std::vector<int> frame_y(fls * 16 * frame_h, -1), frame_cb(fcs * 8 * frame_h, -1), frame_cr(fcs * 8 * frame_h, -1);
   for (int r = 0; r < 16 * h; r++)
@@ -811,6 +849,150 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden) {
   return cycles;
 }
 
+// pictures of a stream as the model decodes them: the records and samples that reach the loop
+// filter, and the model's filtered picture
+struct ClipPicture {
+  Config cfg;
+  dbf::Picture pic;
+  dbf::Picture filtered;
+  std::vector<int> frames;  // DPB index of each reference identity
+};
+
+bool read_stream(const char* path, std::vector<uint8_t>& out) {
+  FILE* f = std::fopen(path, "rb");
+  if (!f) return false;
+  uint8_t buf[65536];
+  size_t n;
+  while ((n = std::fread(buf, 1, sizeof buf, f)) > 0) out.insert(out.end(), buf, buf + n);
+  std::fclose(f);
+  return true;
+}
+
+void copy_planes(const hv::Frame& frame, dbf::Picture& pic) {
+  pic.luma = frame.y;
+  pic.cb = frame.cb;
+  pic.cr = frame.cr;
+}
+
+// Reference identities are renumbered per picture so that a field (DPB index and parity) keeps
+// its own value in the 5-bit ref_pic of the record.
+void add_clip_picture(const std::string& name, const hv::PictureJob& job, const hv::H264Model& model,
+                      std::vector<ClipPicture>& out) {
+  ClipPicture cp;
+  Config& c = cp.cfg;
+  c.name = "clip_" + name + "_" + std::to_string(job.seq);
+  c.clip = true;
+  c.w = job.width_mbs;
+  c.h = job.height_mbs;
+  c.structure = job.structure;
+  c.interlaced = job.interlaced;
+  c.mono = job.chroma == 0;
+  c.nv12 = true;
+  c.reference = true;
+  c.crop_x = job.crop_x;
+  c.crop_y = job.crop_y;
+  c.crop_w = job.crop_width;
+  c.crop_h = job.crop_height;
+  c.cb_off = job.cb_qp_offset;
+  c.cr_off = job.cr_qp_offset;
+  c.stall = 20;
+  // planes placed one after the other, so large pictures fit the memory model
+  const uint64_t luma_bytes = 256ull * job.width_mbs * job.height_mbs;
+  const uint64_t raster_bytes = 256ull * job.width_mbs * job.height_mbs;
+  c.target_luma = 0x10000;
+  c.target_chroma = (c.target_luma + luma_bytes + 0xfff) & ~0xfffull;
+  c.out_luma = (c.target_chroma + luma_bytes / 2 + 0xfff) & ~0xfffull;
+  c.out_chroma = (c.out_luma + raster_bytes + 0xfff) & ~0xfffull;
+  CHECK(c.out_chroma + raster_bytes / 2 <= kMemBytes, "%s: picture too large for the memory model", c.name.c_str());
+
+  dbf::Picture& pic = cp.pic;
+  pic.width_mbs = job.width_mbs;
+  pic.height_mbs = job.field() ? job.height_mbs / 2 : job.height_mbs;
+  pic.mbaff = job.mbaff();
+  pic.mono = c.mono;
+  pic.field = job.field();
+  pic.cb_qp_offset = job.cb_qp_offset;
+  pic.cr_qp_offset = job.cr_qp_offset;
+  copy_planes(model.unfiltered(), pic);
+  cp.filtered = pic;
+  copy_planes(model.filtered(), cp.filtered);
+
+  std::vector<int> identities;
+  auto identity = [&](int ref_pic) {
+    auto it = std::find(identities.begin(), identities.end(), ref_pic);
+    if (it != identities.end()) return static_cast<int>(it - identities.begin());
+    identities.push_back(ref_pic);
+    return static_cast<int>(identities.size()) - 1;
+  };
+  const std::vector<hv::MbRecord>& records = model.records();
+  CHECK(records.size() == static_cast<size_t>(pic.width_mbs * pic.height_mbs), "%s: %zu records", c.name.c_str(),
+        records.size());
+  pic.mbs.assign(records.size(), dbf::MbInfo());
+  for (size_t m = 0; m < records.size(); m++) {
+    const hv::MbRecord& r = records[m];
+    dbf::MbInfo& mb = pic.mbs[m];
+    mb.kind = r.kind;
+    mb.field = job.mbaff() && r.field;
+    mb.qp = r.qp_y;
+    mb.transform_8x8 = r.transform_8x8;
+    mb.slice_num = r.slice_num;
+    mb.idc = r.deblock_idc;
+    mb.alpha_offset_div2 = r.alpha_offset_div2;
+    mb.beta_offset_div2 = r.beta_offset_div2;
+    for (int b = 0; b < 16; b++) {
+      mb.nz[b] = (r.luma_nz >> b) & 1;
+      for (int l = 0; l < 2; l++) {
+        dbf::BlockMotion& bm = mb.motion[b];
+        bm.valid[l] = r.ref_pic[l][b] >= 0;
+        bm.ref[l] = bm.valid[l] ? identity(r.ref_pic[l][b]) : 0;
+        bm.mv_x[l] = bm.valid[l] ? r.mv[l][b][0] : 0;
+        bm.mv_y[l] = bm.valid[l] ? r.mv[l][b][1] : 0;
+      }
+    }
+  }
+  CHECK(identities.size() <= 32, "%s: %zu reference identities", c.name.c_str(), identities.size());
+  for (int ref_pic : identities) cp.frames.push_back(ref_pic & 31);
+  out.push_back(std::move(cp));
+}
+
+// decodes a stream with the model and keeps its frame and field pictures, MBAFF frames apart
+bool load_clip(const char* path, std::vector<ClipPicture>& pictures, std::vector<ClipPicture>* mbaff) {
+  std::vector<uint8_t> data;
+  if (!read_stream(path, data)) return false;
+  std::string name = path;
+  name = name.substr(name.find_last_of('/') + 1);
+  name = name.substr(0, name.find('.'));
+  const uint64_t base = 0x10000;
+  hv::SpanMem mem(data.data(), data.size(), base);
+  std::vector<hv::NalUnit> nals = hv::split_annexb(data.data(), data.size(), base);
+  hv::H264Driver driver;
+  hv::H264Model model;
+  model.options.inter_slices = true;
+  model.options.hw_cabac = true;
+  model.options.hw_interlaced = true;
+  auto process = [&]() {
+    while (!driver.events.empty()) {
+      hv::DriverEvent ev = driver.events.front();
+      driver.events.pop_front();
+      if (ev.kind != hv::DriverEvent::DECODE) continue;
+      const hv::PictureResult r = model.decode_picture(ev.job, mem);
+      CHECK(!r.parse_error && r.concealed == 0, "%s: picture %u not decoded cleanly", name.c_str(), ev.job.seq);
+      if (ev.job.mbaff()) {
+        if (mbaff) add_clip_picture(name, ev.job, model, *mbaff);
+      } else {
+        add_clip_picture(name, ev.job, model, pictures);
+      }
+    }
+  };
+  for (const hv::NalUnit& n : nals) {
+    driver.push_nal(mem, n);
+    process();
+  }
+  driver.flush();
+  process();
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -820,6 +1002,56 @@ int main(int argc, char** argv) {
   Vtb_hv_dbf* top = new Vtb_hv_dbf;
   Bench bench(top);
   bench.reset();
+
+  // MBAFF frames of the streams named on the command line, against the model's filter
+  if (Verilated::commandArgsPlusMatch("mbaff")[0]) {
+    const bool golden_only = Verilated::commandArgsPlusMatch("golden_only")[0];
+    int streams = 0;
+    long frames = 0, failed = 0, golden_differs = 0;
+    for (int a = 1; a < argc; a++) {
+      if (argv[a][0] == '+') continue;
+      std::vector<ClipPicture> pictures, mbaff;
+      CHECK(load_clip(argv[a], pictures, &mbaff), "cannot read stream %s", argv[a]);
+      CHECK(!mbaff.empty(), "no MBAFF frames in stream %s", argv[a]);
+      streams++;
+      for (ClipPicture& cp : mbaff) {
+        dbf::Picture golden = cp.pic;
+        dbf::filter_picture(golden);
+        long differ = 0;
+        for (size_t i = 0; i < golden.luma.size(); i++) differ += golden.luma[i] != cp.filtered.luma[i];
+        for (size_t i = 0; i < golden.cb.size(); i++)
+          differ += (golden.cb[i] != cp.filtered.cb[i]) + (golden.cr[i] != cp.filtered.cr[i]);
+        if (differ) std::printf("ERROR: %s: %ld samples of the reference filter differ from the model\n", cp.cfg.name.c_str(), differ);
+        golden_differs += differ != 0;
+        frames++;
+        if (golden_only) continue;
+        const long errors = g_errors;
+        cp.cfg.cycles_per_mb = 600;
+        cp.cfg.nv12 = false;
+        // the run filters the picture again, which must not count twice
+        long lines[4];
+        std::copy(dbf::mbaff_lines, dbf::mbaff_lines + 4, lines);
+        dbf::ref_frame = &cp.frames;
+        bench.run(cp.cfg, cp.pic, golden, &cp.filtered);
+        dbf::ref_frame = nullptr;
+        std::copy(lines, lines + 4, dbf::mbaff_lines);
+        failed += g_errors != errors;
+        // a picture cut short leaves the unit busy, so the next one starts from reset
+        if (!top->idle) bench.reset();
+      }
+    }
+    std::printf("streams: %d, %ld MBAFF frames, %ld of them wrong, %ld where the reference filter differs from the model\n",
+                streams, frames, failed, golden_differs);
+    CHECK(golden_differs == 0, "the reference filter differs from the model");
+    std::printf("MBAFF lines on mixed left edges %ld, frame macroblock under a field pair %ld, field macroblock "
+                "under a frame pair %ld, between field pairs %ld\n",
+                dbf::mbaff_lines[0], dbf::mbaff_lines[1], dbf::mbaff_lines[2], dbf::mbaff_lines[3]);
+    CHECK(streams > 0, "no streams given");
+    for (int k = 0; k < 4; k++) CHECK(dbf::mbaff_lines[k] > 100, "MBAFF edge %d barely exercised", k);
+    delete top;
+    std::printf("unit_dbf_mbaff: %s\n", g_errors ? "FAIL" : "PASS");
+    return g_errors ? 1 : 0;
+  }
 
   std::vector<Config> cfgs;
   {
@@ -1143,6 +1375,33 @@ int main(int argc, char** argv) {
     }
     if (i == 2) bench.eng_clear();
   }
+
+  // pictures of the streams named on the command line, against the model's filter
+  int streams = 0;
+  long clip_pictures = 0, clip_fields = 0;
+  for (int a = 1; a < argc; a++) {
+    if (argv[a][0] == '+') continue;
+    std::vector<ClipPicture> pictures;
+    CHECK(load_clip(argv[a], pictures, nullptr), "cannot read stream %s", argv[a]);
+    CHECK(!pictures.empty(), "no pictures in stream %s", argv[a]);
+    streams++;
+    for (ClipPicture& cp : pictures) {
+      dbf::Picture golden;
+      dbf::ref_frame = &cp.frames;
+      bench.run(cp.cfg, cp.pic, golden, &cp.filtered);
+      dbf::ref_frame = nullptr;
+      clip_pictures++;
+      clip_fields += cp.pic.field;
+    }
+  }
+  std::printf("streams: %d, %ld pictures, %ld of them fields\n", streams, clip_pictures, clip_fields);
+  std::printf("field picture lines decided by bS 3 on horizontal edges %ld, by the field vector limit %ld, by the "
+              "field parity of a reference %ld\n",
+              dbf::field_rule_lines[0], dbf::field_rule_lines[1], dbf::field_rule_lines[2]);
+  if (streams) {
+    for (int k = 0; k < 3; k++) CHECK(dbf::field_rule_lines[k] > 100, "field rule %d barely exercised", k);
+  }
+
   for (const std::string& line : perf) std::printf("%s\n", line.c_str());
   std::printf("edge lines per bS in the reference: %ld %ld %ld %ld %ld\n", dbf::bs_lines[0], dbf::bs_lines[1],
               dbf::bs_lines[2], dbf::bs_lines[3], dbf::bs_lines[4]);

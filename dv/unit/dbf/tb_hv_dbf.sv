@@ -38,6 +38,8 @@ module tb_hv_dbf
     input  logic                                                 mb_last_in_slice,
     input  logic                                                 mb_last_in_pic,
     input  logic        [             3:0]                       mb_kind,
+    input  logic                                                 mb_field,
+    input  logic                                                 mb_bottom,
     input  logic                                                 mb_transform_8x8,
     input  logic        [        QP_W-1:0]                       mb_qp_y,
     input  logic        [            15:0]                       mb_luma_nz,
@@ -65,6 +67,7 @@ module tb_hv_dbf
     output logic                                                 flt_up_ready,
     input  logic                                                 flt_up_avail,
     input  logic        [NBR_FLT_BITS-1:0]                       flt_up_raw,
+    input  logic        [NBR_FLT_BITS-1:0]                       flt_up_top_raw,
     output logic                                                 slot_free_valid,
     output logic        [      SLOT_W-1:0]                       slot_free,
     output logic                                                 pic_done,
@@ -123,6 +126,8 @@ module tb_hv_dbf
     rec.info.last_in_slice = mb_last_in_slice;
     rec.info.last_in_pic = mb_last_in_pic;
     rec.info.kind = mb_kind_e'(mb_kind);
+    rec.info.field = mb_field;
+    rec.info.bottom = mb_bottom;
     rec.info.transform_8x8 = mb_transform_8x8;
     rec.info.qp_y = mb_qp_y;
     rec.info.luma_nz = mb_luma_nz;
@@ -148,6 +153,7 @@ module tb_hv_dbf
 
     flt_up.above_avail = flt_up_avail;
     flt_up.above = flt_up_raw;
+    flt_up.above_top = flt_up_top_raw;
 
     req_addr = req.addr;
     req_len = req.len;
