@@ -25,6 +25,7 @@ struct FieldOptions {
   int frame_pct = 0;
   bool mbaff = false;
   bool cabac = false;
+  bool all_kinds = false;
   std::string add_weights;
 };
 
@@ -34,7 +35,7 @@ struct FieldOptions {
           "usage: hv_fieldgen --out FILE [--seed N] [--size WxH] [--frames N] [--refs N]\n"
           "                   [--weights none|explicit|implicit] [--direct spatial|temporal|random]\n"
           "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--deblock 0|1|2]\n"
-          "                   [--reorder] [--frame-pct P] [--mbaff] [--cabac]\n"
+          "                   [--reorder] [--frame-pct P] [--mbaff] [--cabac] [--all-kinds]\n"
           "       hv_fieldgen --out FILE --add-weights IN [--seed N]\n",
           why);
   exit(2);
@@ -857,6 +858,7 @@ int main(int argc, char** argv) {
     else if (a == "--frame-pct") o.frame_pct = atoi(value().c_str());
     else if (a == "--mbaff") o.mbaff = true;
     else if (a == "--cabac") o.cabac = true;
+    else if (a == "--all-kinds") o.all_kinds = true;
     else if (a == "--add-weights") o.add_weights = value();
     else field_usage(("unknown option " + a).c_str());
   }
@@ -885,9 +887,10 @@ int main(int argc, char** argv) {
   if (o.frames < 1 || o.frames > 60) field_usage("--frames must be 1 to 60");
   if (o.weights != "none" && o.weights != "explicit" && o.weights != "implicit") field_usage("bad --weights");
   if (o.direct != "spatial" && o.direct != "temporal" && o.direct != "random") field_usage("bad --direct");
-  if (o.cabac) {
-    // CABAC field pictures come from the stream writer's own generator,
-    // whose command line keeps --inter and --field apart
+  if (o.cabac || o.all_kinds) {
+    // CABAC field pictures and those with every macroblock kind come from the
+    // stream writer's own generator, whose command line keeps --inter and
+    // --field apart
     Options so;
     so.seed = o.seed;
     so.width = o.width;
@@ -899,7 +902,8 @@ int main(int argc, char** argv) {
     so.skip_pct = o.skip_pct;
     so.inter = true;
     so.field = true;
-    so.cabac = true;
+    so.cabac = o.cabac;
+    so.t8x8_pps = o.all_kinds;
     Generator g(so);
     bytes = g.run();
   } else if (o.add_weights.empty()) {

@@ -12,22 +12,33 @@ static const char* kLinkName[3] = {"vld->itq", "itq->ipred", "ipred->dbf"};
 bool ExpectedPic::expected_byte(uint64_t addr, uint8_t& value, int& mb_x, int& mb_y, std::string& where) const {
   char buf[96];
   uint64_t n = static_cast<uint64_t>(stream_w) * stream_h;
+  auto own_row = [&](int frame_row) { return parity == 0 || (frame_row & 1) == parity - 1; };
+  const char* field = parity == 1 ? " top field" : parity == 2 ? " bottom field" : "";
   if (tiled && addr >= dpb_base && addr < dpb_base + 384 * n) {
     uint64_t off = addr - dpb_base;
     bool luma = off < 256 * n;
     uint64_t m = luma ? off / 256 : (off - 256 * n) / 128;
     int within = static_cast<int>(luma ? off % 256 : (off - 256 * n) % 128);
     if (m >= static_cast<uint64_t>(width_mbs) * height_mbs) return false;
-    mb_x = static_cast<int>(m % width_mbs);
-    mb_y = static_cast<int>(m / width_mbs);
-    int row = within / 16, col = within % 16;
+    int frame_x = static_cast<int>(m % width_mbs);
+    int frame_y = static_cast<int>(m / width_mbs);
+    int slot = within / 16, col = within % 16;
+    int half = luma ? 8 : 4;
+    int row = !interlaced ? slot : slot < half ? 2 * slot : 2 * (slot - half) + 1;
+    int frame_row = (luma ? 16 : 8) * frame_y + row;
+    if (!own_row(row)) return false;
+
+    // a field picture's macroblock row spans two frame macroblock rows
+    mb_x = frame_x;
+    mb_y = parity ? frame_y / 2 : frame_y;
     if (luma) {
-      value = frame.y[(mb_y * 16 + row) * frame.width + mb_x * 16 + col];
-      snprintf(buf, sizeof buf, "tiled luma row %d col %d", row, col);
+      value = frame.y[frame_row * frame.width + frame_x * 16 + col];
+      snprintf(buf, sizeof buf, "tiled luma slot %d col %d (frame mb row %d)%s", slot, col, frame_y, field);
     } else {
       const auto& plane = (col & 1) ? frame.cr : frame.cb;
-      value = chroma ? plane[(mb_y * 8 + row) * frame.cwidth + mb_x * 8 + col / 2] : 128;
-      snprintf(buf, sizeof buf, "tiled %s row %d col %d", (col & 1) ? "cr" : "cb", row, col / 2);
+      value = chroma ? plane[frame_row * frame.cwidth + frame_x * 8 + col / 2] : 128;
+      snprintf(buf, sizeof buf, "tiled %s slot %d col %d (frame mb row %d)%s", (col & 1) ? "cr" : "cb", slot, col / 2,
+               frame_y, field);
     }
     where = buf;
     return true;
@@ -41,18 +52,20 @@ bool ExpectedPic::expected_byte(uint64_t addr, uint8_t& value, int& mb_x, int& m
     if (luma) {
       if (col >= crop_w) return false;
       int x = crop_x + col, y = crop_y + row;
+      if (!own_row(y)) return false;
       value = frame.y[y * frame.width + x];
       mb_x = x / 16;
-      mb_y = y / 16;
-      snprintf(buf, sizeof buf, "nv12 luma x %d y %d", x, y);
+      mb_y = parity ? y / 32 : y / 16;
+      snprintf(buf, sizeof buf, "nv12 luma x %d y %d%s", x, y, field);
     } else {
       if (col >= ((crop_w + 1) / 2) * 2) return false;
       int x = crop_x / 2 + col / 2, y = crop_y / 2 + row;
+      if (!own_row(y)) return false;
       const auto& plane = (col & 1) ? frame.cr : frame.cb;
       value = chroma ? plane[y * frame.cwidth + x] : 128;
       mb_x = x / 8;
-      mb_y = y / 8;
-      snprintf(buf, sizeof buf, "nv12 %s x %d y %d", (col & 1) ? "cr" : "cb", x, y);
+      mb_y = parity ? y / 16 : y / 8;
+      snprintf(buf, sizeof buf, "nv12 %s x %d y %d%s", (col & 1) ? "cr" : "cb", x, y, field);
     }
     where = buf;
     return true;
@@ -87,9 +100,14 @@ void MbChecker::note(const std::string& text) {
 
 void MbChecker::mismatch(const ExpectedPic* pic, int mb_x, int mb_y, const std::string& field, long long expected,
                          long long seen) {
-  char buf[256];
-  snprintf(buf, sizeof buf, "stream %d picture %d mb (%d, %d) %s: expected %lld seen %lld", pic ? pic->stream : -1,
-           pic ? pic->picture : -1, mb_x, mb_y, field.c_str(), expected, seen);
+  char buf[320];
+  const char* structure = !pic               ? ""
+                          : pic->parity == 1 ? " (top field)"
+                          : pic->parity == 2 ? " (bottom field)"
+                          : pic->mbaff       ? " (MBAFF frame)"
+                                             : "";
+  snprintf(buf, sizeof buf, "stream %d picture %d%s mb (%d, %d) %s: expected %lld seen %lld", pic ? pic->stream : -1,
+           pic ? pic->picture : -1, structure, mb_x, mb_y, field.c_str(), expected, seen);
   note(buf);
 }
 
@@ -113,8 +131,7 @@ void MbChecker::pic_start(uint32_t stream, uint32_t seq, uint32_t mbs) {
     note(buf);
     wr_reqs_.clear();
   }
-  if (static_cast<int>(mbs) != pic->width_mbs * pic->height_mbs)
-    mismatch(pic, 0, 0, "pic_cfg pic_mbs", pic->width_mbs * pic->height_mbs, mbs);
+  if (static_cast<int>(mbs) != pic->pic_mbs) mismatch(pic, 0, 0, "pic_cfg pic_mbs", pic->pic_mbs, mbs);
 }
 
 void MbChecker::block(int link, uint32_t blk, const int16_t values[16]) {
@@ -206,7 +223,7 @@ void MbChecker::record(int link, uint32_t stream, uint32_t seq, const hv::MbReco
   // data blocks
   if (link == LINK_VLD_ITQ || link == LINK_ITQ_IPRED) {
     uint32_t want_sent = link == LINK_VLD_ITQ ? want.coef_sent : want.res_sent;
-    int nblk = link == LINK_VLD_ITQ ? hv::NUM_COEF_BLKS : hv::NUM_PIX_BLKS;
+    int nblk = link == LINK_VLD_ITQ ? static_cast<int>(hv::NUM_COEF_BLKS) : static_cast<int>(hv::NUM_PIX_BLKS);
     // which blocks travel is free, a block left out must be zero
     uint32_t got_mask = 0;
     for (auto& b : blocks) got_mask |= b.first < 32 ? 1u << b.first : 0;

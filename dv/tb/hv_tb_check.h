@@ -22,6 +22,11 @@ struct ExpectedPic {
   hv::Frame frame;
   int width_mbs = 0;
   int height_mbs = 0;
+  int pic_mbs = 0;
+  // field-separated tiles, and 1 or 2 for a top or bottom field picture
+  bool interlaced = false;
+  int parity = 0;
+  bool mbaff = false;
   int stream_w = 0;
   int stream_h = 0;
   bool tiled = true;

@@ -157,6 +157,14 @@ int code_rank(int code) {
 
 uint64_t align_up(uint64_t v, uint64_t a) { return (v + a - 1) & ~(a - 1); }
 
+int picture_mbs(const hv::PictureJob& job) { return job.width_mbs * job.height_mbs / (job.field() ? 2 : 1); }
+
+const char* structure_name(const hv::PictureJob& job) {
+  return job.structure == hv::PIC_TOP ? " top field" : job.structure == hv::PIC_BOTTOM ? " bottom field"
+                                                     : job.mbaff()                     ? " MBAFF frame"
+                                                                                       : "";
+}
+
 struct Job {
   int index = 0;
   hv::PictureJob job;
@@ -169,6 +177,9 @@ struct Job {
   std::shared_ptr<ExpectedPic> expect;
   std::vector<hv::MbMotion> motion;
   uint32_t colocated = 0;
+  // the second field of a frame writes the NV12 image of the first
+  Job* first_field = nullptr;
+  bool paired = false;
   hv::Completion model;
   bool prepared = false;
 
@@ -203,6 +214,7 @@ struct StreamRun {
   FILE* yuv = nullptr;
   int frames_out = 0;
   int width_mbs = 0, height_mbs = 0, n_dpb = 0;
+  bool interlaced = false;
   uint32_t dpb_bytes = 0;
   uint64_t dpb[17] = {};
   hv::H264Model model;
@@ -253,7 +265,7 @@ class Harness {
   bool done() const;
   uint64_t bound(const Job& j) const {
     uint64_t per_mb = j.job.cabac ? HV_PIC_CYCLES_PER_MB_CABAC : HV_PIC_CYCLES_PER_MB;
-    return per_mb * static_cast<uint64_t>(j.job.width_mbs * j.job.height_mbs) + HV_PIC_CYCLES_CONSTANT;
+    return per_mb * static_cast<uint64_t>(picture_mbs(j.job)) + HV_PIC_CYCLES_CONSTANT;
   }
 
   Options opt_;
@@ -336,6 +348,7 @@ bool Harness::load_stream(StreamRun& s) {
       s.width_mbs = std::max(s.width_mbs, ev.job.width_mbs);
       s.height_mbs = std::max(s.height_mbs, ev.job.height_mbs);
       s.n_dpb = std::max(s.n_dpb, ev.job.target_dpb + 1);
+      s.interlaced |= ev.job.interlaced;
     }
     s.events.push_back(ev);
   }
@@ -383,8 +396,9 @@ bool Harness::open_stream(StreamRun& s, bool new_buffers) {
   s.sc.n_dpb = s.n_dpb;
   s.sc.width_mbs = s.width_mbs;
   s.sc.height_mbs = s.height_mbs;
+  s.sc.interlaced = s.interlaced;
   if (!drv_->open(s.sid, HV_STD_H264, s.width_mbs, s.height_mbs, s.dpb, s.n_dpb, opt_.nv12 ? 1 : 0,
-                  opt_.ring_entries)) {
+                  opt_.ring_entries, s.interlaced)) {
     fail("stream " + std::to_string(s.sid) + ": open failed");
     return false;
   }
@@ -417,7 +431,14 @@ void Harness::prepare(StreamRun& s, Job& j) {
   j.area_lo = alloc_.alloc(4096 + j.job.slices.size() * (HV_SLICE_ENTRY_BYTES + HV_REF_TABLE_BYTES), 16) +
               16 * (rng_() % 8);
   j.job.std = HV_STD_H264;
-  if (opt_.nv12) {
+  if (opt_.nv12 && j.first_field) {
+    j.pitch = j.first_field->pitch;
+    j.out_luma = j.first_field->out_luma;
+    j.out_chroma = j.first_field->out_chroma;
+    j.job.out_luma = j.out_luma;
+    j.job.out_chroma = j.out_chroma;
+    j.job.out_pitch = j.pitch;
+  } else if (opt_.nv12) {
     j.pitch = static_cast<uint32_t>(align_up(j.job.crop_width, 16) + 16 * (rng_() % 2));
     j.out_luma = alloc_.alloc(static_cast<uint64_t>(j.pitch) * j.job.crop_height, 16);
     j.out_chroma = alloc_.alloc(static_cast<uint64_t>(j.pitch) * ((j.job.crop_height + 1) / 2), 16);
@@ -496,6 +517,10 @@ bool Harness::submit(StreamRun& s, Job& j) {
   expect->chroma = j.job.chroma;
   expect->width_mbs = j.job.width_mbs;
   expect->height_mbs = j.job.height_mbs;
+  expect->pic_mbs = picture_mbs(j.job);
+  expect->interlaced = s.interlaced;
+  expect->parity = j.job.field() ? j.job.structure : 0;
+  expect->mbaff = j.job.mbaff();
   expect->stream_w = s.width_mbs;
   expect->stream_h = s.height_mbs;
   expect->tiled = !opt_.nv12 || j.job.reference;
@@ -516,8 +541,7 @@ bool Harness::submit(StreamRun& s, Job& j) {
   expect->check_pixels = decoded && !j.unpredictable;
   if (decoded) expect->frame = s.model.dpb(j.job.target_dpb);
   j.motion.clear();
-  if (decoded && s.has_inter && j.job.reference && !j.job.field() && !j.job.mbaff())
-    j.motion = s.model.motion(j.job.target_dpb);
+  if (decoded && s.has_inter && j.job.reference) j.motion = s.model.motion(j.job.target_dpb);
   j.expect = expect;
   checker_.expect(expect);
   if (opt_.verbose)
@@ -557,6 +581,13 @@ bool Harness::advance(StreamRun& s) {
       s.staged.reset(new Job());
       s.staged->index = static_cast<int>(s.jobs.size());
       s.staged->job = ev.job;
+      Job* previous = s.jobs.empty() ? nullptr : s.jobs.back().get();
+      if (previous && ev.job.field() && previous->job.field() && !previous->first_field && !previous->paired &&
+          previous->job.target_dpb == ev.job.target_dpb && previous->job.frame_num == ev.job.frame_num &&
+          previous->job.structure != ev.job.structure) {
+        s.staged->first_field = previous;
+        previous->paired = true;
+      }
     }
     if (!submit(s, *s.staged)) break;
     s.jobs.push_back(std::move(s.staged));
@@ -595,17 +626,20 @@ void Harness::read_picture(const StreamRun& s, const Job& j, std::vector<uint8_t
   }
   uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
   int w = j.job.width_mbs;
+
+  // row slot of a frame row, even rows first in field-separated tiles
+  auto slot = [&](int row, int rows) { return s.interlaced ? (row % 2) * (rows / 2) + row / 2 : row; };
   for (int r = 0; r < ch; ++r)
     for (int c = 0; c < cw; ++c) {
       int px = cx + c, py = cy + r;
       uint64_t m = static_cast<uint64_t>(py / 16) * w + px / 16;
-      y[r * cw + c] = memory_.read8(j.buffer + 256 * m + 16 * (py % 16) + px % 16);
+      y[r * cw + c] = memory_.read8(j.buffer + 256 * m + 16 * slot(py % 16, 16) + px % 16);
     }
   for (int r = 0; r < cch; ++r)
     for (int c = 0; c < ccw; ++c) {
       int px = cx / 2 + c, py = cy / 2 + r;
       uint64_t m = static_cast<uint64_t>(py / 8) * w + px / 8;
-      uint64_t a = j.buffer + 256 * n + 128 * m + 16 * (py % 8) + 2 * (px % 8);
+      uint64_t a = j.buffer + 256 * n + 128 * m + 16 * slot(py % 8, 8) + 2 * (px % 8);
       u[r * ccw + c] = memory_.read8(a);
       v[r * ccw + c] = memory_.read8(a + 1);
     }
@@ -637,11 +671,19 @@ bool Harness::compare_output(StreamRun& s, Job& j) {
       for (int c = 0; c < pw; ++c)
         if (planes[p][r * pw + c] != refs[p][r * pw + c]) {
           int sub = p ? 2 : 1;
-          char buf[256];
+          int frame_row = (p ? j.job.crop_y / 2 : j.job.crop_y) + r;
+          int mb_x = (j.job.crop_x + c * sub) / 16, mb_y = (j.job.crop_y + r * sub) / 16;
+
+          // a frame of two field pictures names the field that holds the row
+          const Job* writer = &j;
+          if (j.first_field && (j.first_field->job.structure == hv::PIC_BOTTOM) == (frame_row % 2 == 1))
+            writer = j.first_field;
+          if (writer->job.field()) mb_y /= 2;
+          char buf[320];
           snprintf(buf, sizeof buf,
-                   "stream %d output frame %d (picture %d) mb (%d, %d) %s x %d y %d: expected %d (ffmpeg) seen %d",
-                   s.sid, frame, j.index, (j.job.crop_x + c * sub) / 16, (j.job.crop_y + r * sub) / 16, names[p], c,
-                   r, refs[p][r * pw + c], planes[p][r * pw + c]);
+                   "stream %d output frame %d (picture %d%s) mb (%d, %d) %s x %d y %d: expected %d (ffmpeg) seen %d",
+                   s.sid, frame, writer->index, structure_name(writer->job), mb_x, mb_y, names[p], c, r,
+                   refs[p][r * pw + c], planes[p][r * pw + c]);
           fail(buf);
           return false;
         }
@@ -680,13 +722,25 @@ void Harness::check_output_buffer(StreamRun& s, Job& j) {
 
 // Streams with P or B pictures need the motion store for direct prediction,
 // so it is compared there. Vectors are compared only for the lists an 8x8
-// block uses, and an intra macroblock only by its flags.
+// block uses, and an intra macroblock only by its flags. A field picture
+// owns the frame macroblock rows of its parity, the other field's rows are
+// compared when that field completes.
 void Harness::check_motion_store(StreamRun& s, Job& j) {
   if (j.motion.empty() || !j.expect->check_pixels) return;
   uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
   uint64_t store = j.buffer + HV_DPB_MOTION_OFFSET(static_cast<uint64_t>(s.width_mbs), s.height_mbs);
+  int width = j.job.width_mbs;
+  if (j.motion.size() != static_cast<size_t>(width) * j.job.height_mbs) {
+    char buf[160];
+    snprintf(buf, sizeof buf, "stream %d picture %d: the model's motion store holds %zu macroblocks, the frame %d", s.sid,
+             j.index, j.motion.size(), width * j.job.height_mbs);
+    fail(buf);
+    return;
+  }
   uint8_t want[148], seen[148];
   for (size_t m = 0; m < j.motion.size() && m < n; ++m) {
+    int frame_x = static_cast<int>(m % width), frame_y = static_cast<int>(m / width);
+    if (j.job.field() && frame_y % 2 != (j.job.bottom() ? 1 : 0)) continue;
     hv::motion_store_bytes(j.motion[m], want);
     memory_.read(store + 256 * m, seen, sizeof seen);
     std::vector<int> bytes = {136};
@@ -702,10 +756,12 @@ void Harness::check_motion_store(StreamRun& s, Job& j) {
     for (int b : bytes) {
       uint8_t mask = b == 136 ? 0x03 : (b >= 128 && b < 136 && want[b] == 0) ? 0x80 : 0xFF;
       if ((seen[b] & mask) == (want[b] & mask)) continue;
-      char buf[220];
-      snprintf(buf, sizeof buf, "stream %d picture %d mb (%d, %d) motion store byte %d: expected 0x%02x (model) seen 0x%02x",
-               s.sid, j.index, static_cast<int>(m % j.job.width_mbs), static_cast<int>(m / j.job.width_mbs), b, want[b],
-               seen[b]);
+      char buf[260];
+      snprintf(buf, sizeof buf,
+               "stream %d picture %d%s mb (%d, %d) motion store byte %d (frame mb row %d): expected 0x%02x (model) seen "
+               "0x%02x",
+               s.sid, j.index, structure_name(j.job), frame_x, j.job.field() ? frame_y / 2 : frame_y, b, frame_y,
+               want[b], seen[b]);
       fail(buf);
       return;
     }
@@ -748,18 +804,19 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
   uint64_t from = j.first_data_read ? j.first_data_read : j.desc_read_cycle;
   uint64_t to = j.last_b_cycle > from ? j.last_b_cycle : j.done_cycle;
   uint64_t cycles = from ? to - from : 0;
-  int m = j.job.width_mbs * j.job.height_mbs;
+  int m = picture_mbs(j.job);
   double beats = j.read_bursts ? static_cast<double>(j.read_beats) / j.read_bursts : 0.0;
-  double ref = static_cast<double>(j.ref_bytes) / std::max(1, j.job.crop_width * j.job.crop_height);
+  int pixels = j.job.crop_width * j.job.crop_height / (j.job.field() ? 2 : 1);
+  double ref = static_cast<double>(j.ref_bytes) / std::max(1, pixels);
   double ref_beats = j.ref_bursts ? static_cast<double>(j.ref_beats) / j.ref_bursts : 0.0;
   char type = 'I';
   for (const auto& sl : j.job.slices) {
     if (sl.slice_type == hv::SLICE_B) type = 'B';
     if (sl.slice_type == hv::SLICE_P && type == 'I') type = 'P';
   }
-  printf("picture stream %d pic %d %c seq %u status %s mbs %u concealed %u cycles %" PRIu64
+  printf("picture stream %d pic %d %c%s seq %u status %s mbs %u concealed %u cycles %" PRIu64
          " cycles/mb %.1f ref-bytes/pixel %.2f ref-burst %.2f beats read-burst %.2f beats\n",
-         s.sid, j.index, type, p.seq, code_name(j.code), p.mbs, p.err_mbs, cycles,
+         s.sid, j.index, type, structure_name(j.job), p.seq, code_name(j.code), p.mbs, p.err_mbs, cycles,
          m ? static_cast<double>(cycles) / m : 0.0, ref, ref_beats, beats);
   checker_.picture_done(static_cast<uint32_t>(s.sid), j.seq, p.code == HV_CODE_ABORTED);
 
@@ -769,8 +826,8 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
     return;
   }
   if (static_cast<int>(p.code) != expected && !(j.unpredictable && p.code == HV_CODE_AXI_ERROR)) {
-    snprintf(buf, sizeof buf, "stream %d picture %d status %s, expected %s", s.sid, j.index, code_name(j.code),
-             code_name(expected));
+    snprintf(buf, sizeof buf, "stream %d picture %d%s status %s, expected %s", s.sid, j.index, structure_name(j.job),
+             code_name(j.code), code_name(expected));
     fail(buf);
   }
   if (!j.unpredictable && (p.mbs != static_cast<uint32_t>(j.model.mbs) || p.err_mbs != static_cast<uint32_t>(j.model.concealed))) {
@@ -801,7 +858,7 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
     check_output_buffer(s, j);
     check_motion_store(s, j);
     if (m) cycles_per_mb_.push_back(static_cast<double>(cycles) / m);
-    s.perf.add(cycles, m, static_cast<uint64_t>(j.job.crop_width) * j.job.crop_height, j.ref_bytes, j.ref_bursts,
+    s.perf.add(cycles, m, static_cast<uint64_t>(pixels), j.ref_bytes, j.ref_bursts,
                j.ref_beats, type == 'B');
   }
 }
@@ -1283,6 +1340,7 @@ int Harness::run() {
     run->path = s.second;
     run->model.options.inter_slices = true;
     run->model.options.hw_cabac = true;
+    run->model.options.hw_interlaced = true;
     if (by_sid_.count(s.first)) usage("stream id given twice");
     if (!load_stream(*run)) return 1;
     auto it = opt_.checks.find(s.first);

@@ -7,10 +7,13 @@
 
 #include "hv_apb.h"
 #include "hv_axi_slave.h"
+#include "hv_descriptor.h"
 #include "hv_dev_model.h"
 #include "hv_perf.h"
 #include "hv_drv.h"
 #include "hv_mem.h"
+#include "hv_model.h"
+#include "hv_tb_check.h"
 #include "model_adapter.h"
 
 using namespace tb;
@@ -401,6 +404,217 @@ static void test_serialiser() {
          "B slices naming different co-located pictures are reported");
 }
 
+static uint32_t word_at(const std::vector<uint8_t>& v, size_t offset) {
+  return static_cast<uint32_t>(v[offset]) | (static_cast<uint32_t>(v[offset + 1]) << 8) |
+         (static_cast<uint32_t>(v[offset + 2]) << 16) | (static_cast<uint32_t>(v[offset + 3]) << 24);
+}
+
+// The harness writes descriptors with the model's writer, so its interlaced
+// fields are checked here against values worked out from the descriptor and
+// reference table formats.
+static void test_interlaced_descriptor() {
+  hv::PictureJob job;
+  job.width_mbs = 11;
+  job.height_mbs = 8;
+  job.chroma = 1;
+  job.interlaced = true;
+  job.reference = true;
+  job.target_dpb = 3;
+  job.crop_width = 176;
+  job.crop_height = 128;
+  for (auto& l : job.scaling4x4) memset(l, 16, 16);
+  for (auto& l : job.scaling8x8) memset(l, 16, 64);
+
+  // bottom field of a B picture
+  job.structure = hv::PIC_BOTTOM;
+  job.poc = job.poc_top = job.poc_bottom = 9;
+  hv::JobSlice b;
+  b.slice_type = hv::SLICE_B;
+  b.num_ref_l0_minus1 = 2;
+  int l0[3][2] = {{5, 2}, {5, 1}, {7, 2}};
+  for (int i = 0; i < 3; ++i) {
+    hv::RefEntry& e = b.ref_list[0][i];
+    e.valid = true;
+    e.dpb = l0[i][0];
+    e.parity = l0[i][1];
+    e.poc = e.poc_top = e.poc_bottom = 4 + i;
+  }
+  b.ref_list[1][0] = b.ref_list[0][2];
+  job.slices.push_back(b);
+  std::vector<uint8_t> desc = hv::descriptor_bytes(job);
+  expect(((word_at(desc, 4 * HV_D_CTRL) >> 2) & 3) == HV_STRUCT_BOTTOM, "bottom field STRUCTURE");
+  expect(word_at(desc, 4 * HV_D_POC) == 9 && word_at(desc, 4 * HV_D_FIELD_POC) == 0, "field D_POC, D_FIELD_POC zero");
+  expect(word_at(desc, 4 * HV_D_COLOC) == (HV_D_COLOC_DPB(7) | HV_D_COLOC_BOTTOM | HV_D_COLOC_VALID),
+         "D_COLOC of a bottom co-located field");
+  std::vector<uint8_t> table = hv::ref_table_bytes(job, job.slices[0]);
+  expect(table[0] == (0x80 | 0x20 | 5) && table[8] == (0x80 | 5) && table[16] == (0x80 | 0x20 | 7),
+         "field references carry their bottom bit");
+  expect(table[1] == 0 && table[2] == 0 && table[3] == 0 && word_at(table, 12) == 5, "field reference POC, no delta");
+  expect(table[1600 + 10] == 1 && table[1600 + 11] == 0 && table[1600 + 15] == 2 && table[1600 + 14] == 255,
+         "co-located map byte 2k+b of field references");
+
+  // MBAFF frame whose bottom field comes first
+  job.structure = hv::PIC_MBAFF;
+  job.poc = 10;
+  job.poc_top = 12;
+  job.poc_bottom = 10;
+  hv::JobSlice& f = job.slices[0];
+  for (int i = 0; i < 3; ++i) {
+    hv::RefEntry& e = f.ref_list[0][i];
+    e.parity = 0;
+    e.poc_top = 20 * i;
+    e.poc_bottom = 20 * i + (i == 1 ? -3 : 2);
+    e.poc = std::min(e.poc_top, e.poc_bottom);
+  }
+  f.ref_list[0][2].dpb = 5;
+  f.ref_list[1][0] = f.ref_list[0][1];
+  desc = hv::descriptor_bytes(job);
+  expect(((word_at(desc, 4 * HV_D_CTRL) >> 2) & 3) == HV_STRUCT_MBAFF, "MBAFF STRUCTURE");
+  expect(word_at(desc, 4 * HV_D_POC) == 10 && word_at(desc, 4 * HV_D_FIELD_POC) == 0xFFFFFFFEu,
+         "MBAFF D_POC is the smaller field POC, D_FIELD_POC bottom minus top");
+  expect(word_at(desc, 4 * HV_D_COLOC) == (HV_D_COLOC_DPB(5) | HV_D_COLOC_VALID), "D_COLOC of a co-located frame");
+  table = hv::ref_table_bytes(job, f);
+  expect(table[0] == (0x80 | 5) && table[1] == 2 && table[2] == 0 && table[3] == 0 && word_at(table, 4) == 0,
+         "frame reference with bottom field POC 2 above the top");
+  expect(table[9] == 0xFD && table[10] == 0xFF && table[11] == 0xFF && word_at(table, 12) == 17,
+         "frame reference whose bottom field comes first");
+  expect(table[1600 + 10] == 0 && table[1600 + 11] == 255, "co-located map of frame references");
+
+  // read back as the hardware would
+  hv::MemImage memory;
+  hv::PictureJob placed = job;
+  hv::serialise_job(placed, memory, 0x1000, 0x2000);
+  hv::StreamConfig config;
+  config.interlaced = true;
+  hv::PictureJob read;
+  std::string error;
+  int status = hv::read_job(memory, 0x1000, config, read, error, true, true);
+  expect(status == hv::STATUS_OK && read.poc_top == 12 && read.poc_bottom == 10, "MBAFF field POCs read back");
+  expect(read.slices.size() == 1 && read.slices[0].ref_list[0][1].poc_top == 20 &&
+             read.slices[0].ref_list[0][1].poc_bottom == 17,
+         "reference field POCs read back");
+  config.interlaced = false;
+  status = hv::read_job(memory, 0x1000, config, read, error, true, true);
+  expect(status == hv::STATUS_DESC_ERROR, "MBAFF structure in a progressive stream is a descriptor error");
+}
+
+// Every byte that the checker expects of an interlaced picture must be one
+// that the model's output writers put there, with the same value, and the
+// row slots follow the field-separated layout.
+static void test_interlaced_layout() {
+  const int width = 5, height = 4, stream_w = 6, stream_h = 5;
+  hv::Frame frame;
+  frame.alloc(16 * width, 16 * height, 8 * width, 8 * height);
+  std::mt19937 rng(7);
+  for (auto& v : frame.y) v = static_cast<uint8_t>(rng());
+  for (auto& v : frame.cb) v = static_cast<uint8_t>(rng());
+  for (auto& v : frame.cr) v = static_cast<uint8_t>(rng());
+  const uint64_t dpb = 0x100000, luma = 0x200000, chroma = 0x300000;
+  const uint32_t pitch = 96;
+  const int crop_x = 2, crop_y = 2, crop_w = 70, crop_h = 58;
+  const uint64_t dpb_bytes = 384ull * stream_w * stream_h;
+  const uint8_t marker = 0xA5;
+
+  for (int parity = 0; parity <= 2; ++parity) {
+    tb::ExpectedPic pic;
+    pic.frame = frame;
+    pic.width_mbs = width;
+    pic.height_mbs = height;
+    pic.stream_w = stream_w;
+    pic.stream_h = stream_h;
+    pic.interlaced = true;
+    pic.parity = parity;
+    pic.tiled = true;
+    pic.dpb_base = dpb;
+    pic.nv12 = true;
+    pic.out_luma = luma;
+    pic.out_chroma = chroma;
+    pic.pitch = pitch;
+    pic.crop_x = crop_x;
+    pic.crop_y = crop_y;
+    pic.crop_w = crop_w;
+    pic.crop_h = crop_h;
+
+    hv::MemImage image;
+    std::vector<uint8_t> fill(dpb_bytes, marker);
+    image.write(dpb, fill);
+    fill.assign(static_cast<size_t>(pitch) * crop_h, marker);
+    image.write(luma, fill);
+    image.write(chroma, fill);
+    hv::write_tiled(frame, width, height, stream_w, stream_h, true, image, dpb, parity);
+    hv::write_nv12(frame, crop_x, crop_y, crop_w, crop_h, pitch, image, luma, chroma, parity);
+
+    // a slot belongs to the top field below half the macroblock's rows
+    int differ = 0, expected = 0;
+    auto compare_tiles = [&](uint64_t base, uint64_t bytes, int rows) {
+      for (uint64_t a = base; a < base + bytes; ++a) {
+        uint8_t want = 0;
+        int mb_x = 0, mb_y = 0;
+        std::string where;
+        bool known = pic.expected_byte(a, want, mb_x, mb_y, where);
+        int slot = static_cast<int>((a - base) / 16) % rows;
+        bool owned = parity == 0 || (slot < rows / 2 ? 1 : 2) == parity;
+        expected += known;
+        differ += known != owned || (known && image.read8(a) != want);
+      }
+    };
+    uint64_t n = static_cast<uint64_t>(stream_w) * stream_h;
+    compare_tiles(dpb, 256ull * width * height, 16);
+    compare_tiles(dpb + 256 * n, 128ull * width * height, 8);
+    char what[96];
+    snprintf(what, sizeof what, "tiled bytes of parity %d agree with the model's writer", parity);
+    expect(differ == 0 && expected > 0, what);
+
+    differ = expected = 0;
+    for (int y = 0; y < crop_h; ++y)
+      for (uint32_t x = 0; x < pitch; ++x) {
+        uint64_t a = luma + static_cast<uint64_t>(y) * pitch + x;
+        uint8_t want = 0;
+        int mb_x = 0, mb_y = 0;
+        std::string where;
+        bool known = pic.expected_byte(a, want, mb_x, mb_y, where);
+        bool owned = static_cast<int>(x) < crop_w && (parity == 0 || (crop_y + y) % 2 == parity - 1);
+        expected += known;
+        differ += known != owned || (known && image.read8(a) != want);
+      }
+    for (int y = 0; y < (crop_h + 1) / 2; ++y)
+      for (uint32_t x = 0; x < pitch; ++x) {
+        uint64_t a = chroma + static_cast<uint64_t>(y) * pitch + x;
+        uint8_t want = 0;
+        int mb_x = 0, mb_y = 0;
+        std::string where;
+        bool known = pic.expected_byte(a, want, mb_x, mb_y, where);
+        bool owned = static_cast<int>(x) < 2 * ((crop_w + 1) / 2) && (parity == 0 || (crop_y / 2 + y) % 2 == parity - 1);
+        expected += known;
+        differ += known != owned || (known && image.read8(a) != want);
+      }
+    snprintf(what, sizeof what, "NV12 bytes of parity %d agree with the model's writer", parity);
+    expect(differ == 0 && expected > 0, what);
+  }
+
+  // luma slot 9 of macroblock (1, 2) holds frame row 2*32 + 3, chroma slot 5 row 2*16 + 3
+  tb::ExpectedPic pic;
+  pic.frame = frame;
+  pic.width_mbs = width;
+  pic.height_mbs = height;
+  pic.stream_w = stream_w;
+  pic.stream_h = stream_h;
+  pic.interlaced = true;
+  pic.parity = 2;
+  pic.dpb_base = dpb;
+  uint8_t value = 0;
+  int mb_x = 0, mb_y = 0;
+  std::string where;
+  uint64_t m = 2 * width + 1;
+  bool known = pic.expected_byte(dpb + 256 * m + 16 * 9 + 4, value, mb_x, mb_y, where);
+  expect(known && value == frame.y[35 * frame.width + 20] && mb_x == 1 && mb_y == 1,
+         "luma slot 9 is frame row 3 of the macroblock, field macroblock row 1");
+  uint64_t n = static_cast<uint64_t>(stream_w) * stream_h;
+  known = pic.expected_byte(dpb + 256 * n + 128 * m + 16 * 5 + 3, value, mb_x, mb_y, where);
+  expect(known && value == frame.cr[19 * frame.cwidth + 9], "chroma slot 5 is frame row 3 of the macroblock");
+  expect(!pic.expected_byte(dpb + 256 * m + 16 * 7, value, mb_x, mb_y, where), "a bottom field owns no top slot");
+}
+
 static void test_perf_targets() {
   PerfTargets target;
   target.cycles_per_mb = 400;
@@ -437,6 +651,8 @@ int main() {
   test_apb();
   test_driver();
   test_serialiser();
+  test_interlaced_descriptor();
+  test_interlaced_layout();
   test_perf_targets();
   printf("%d passed, %d failed\n", g_pass, g_fail);
   return g_fail ? 1 : 0;
