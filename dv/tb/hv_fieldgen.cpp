@@ -23,6 +23,7 @@ struct FieldOptions {
   int deblock = -1;
   bool reorder = false;
   int frame_pct = 0;
+  bool frames_only = false;
   bool mbaff = false;
   bool cabac = false;
   bool all_kinds = false;
@@ -35,7 +36,7 @@ struct FieldOptions {
           "usage: hv_fieldgen --out FILE [--seed N] [--size WxH] [--frames N] [--refs N]\n"
           "                   [--weights none|explicit|implicit] [--direct spatial|temporal|random]\n"
           "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--deblock 0|1|2]\n"
-          "                   [--reorder] [--frame-pct P] [--mbaff] [--cabac] [--all-kinds]\n"
+          "                   [--reorder] [--frame-pct P] [--frames-only] [--mbaff] [--cabac] [--all-kinds]\n"
           "       hv_fieldgen --out FILE --add-weights IN [--seed N]\n",
           why);
   exit(2);
@@ -590,11 +591,11 @@ std::vector<uint8_t> FieldWriter::run() {
     int type = k == 0 ? PIC_I : k % 2 ? PIC_P : PIC_B;
 
     // a frame picture of the same stream, whose bottom field follows the top one by 2 in order count
-    if (k > 0 && chance(opt_.frame_pct)) {
+    if (opt_.frames_only || (k > 0 && chance(opt_.frame_pct))) {
       int frames_before = std::min(k, opt_.refs);
-      num_ref_[0] = rnd(1, std::min(frames_before, 8));
+      num_ref_[0] = type == PIC_I ? 0 : rnd(1, std::min(frames_before, 8));
       num_ref_[1] = type == PIC_B ? rnd(1, std::min(frames_before, 8)) : 0;
-      nal(out, 1, 1, picture(type, false, k, 0, 4 * display + (opt_.bottom_first ? 2 : 0)));
+      nal(out, 1, k == 0 ? 5 : 1, picture(type, k == 0, k, 0, 4 * display + (opt_.bottom_first ? 2 : 0)));
       continue;
     }
     for (int f = 0; f < 2; ++f) {
@@ -856,6 +857,7 @@ int main(int argc, char** argv) {
     else if (a == "--deblock") o.deblock = atoi(value().c_str());
     else if (a == "--reorder") o.reorder = true;
     else if (a == "--frame-pct") o.frame_pct = atoi(value().c_str());
+    else if (a == "--frames-only") o.frames_only = true;
     else if (a == "--mbaff") o.mbaff = true;
     else if (a == "--cabac") o.cabac = true;
     else if (a == "--all-kinds") o.all_kinds = true;

@@ -410,6 +410,7 @@ bits and ffmpeg wraps where the model saturates.
 | `--bottom-first` | the bottom field of every frame is coded first |
 | `--reorder` | list 1 of every B field starts with the other-parity field of the previous frame, so co-located fields of both parities occur |
 | `--frame-pct P` | share of frames after the first that are coded as one frame picture, with the bottom field 2 after the top field in order count |
+| `--frames-only` | every frame, the first one included, is coded as one frame picture, so the stream is interlaced but holds no field picture |
 | `--mbaff` | mb_adaptive_frame_field_flag 1, so the frame pictures are MBAFF frames with a random field flag per pair (inferred for pairs of two skipped macroblocks) |
 | `--skip-pct P`, `--intra-pct P`, `--far-pct P` | shares of skipped, intra and far vector differences |
 | `--deblock 0\|1\|2` | disable_deblocking_filter_idc of every slice (random by default) |
