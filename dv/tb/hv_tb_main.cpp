@@ -694,28 +694,39 @@ bool Harness::compare_output(StreamRun& s, Job& j) {
 
 void Harness::check_output_buffer(StreamRun& s, Job& j) {
   if (!j.expect->check_pixels) return;
-  const ExpectedPic& e = *j.expect;
-  auto check_range = [&](uint64_t base, uint64_t bytes) {
-    for (uint64_t a = base; a < base + bytes; ++a) {
+  bool failed = false;
+  auto check_range = [&](const ExpectedPic& e, uint64_t base, uint64_t bytes, const char* note) {
+    for (uint64_t a = base; a < base + bytes && !failed; ++a) {
       uint8_t want;
       int mx, my;
       std::string where;
       if (!e.expected_byte(a, want, mx, my, where)) continue;
       uint8_t seen = memory_.read8(a);
       if (seen != want) {
-        char buf[256];
-        snprintf(buf, sizeof buf, "stream %d picture %d mb (%d, %d) output %s: expected %d (model) seen %d", s.sid,
-                 j.index, mx, my, where.c_str(), want, seen);
+        char buf[320];
+        snprintf(buf, sizeof buf, "stream %d picture %d%s mb (%d, %d) output %s: expected %d (model) seen %d", s.sid,
+                 j.index, note, mx, my, where.c_str(), want, seen);
         fail(buf);
-        return;
+        failed = true;
       }
     }
   };
   uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
-  if (e.tiled) check_range(j.buffer, 384 * n);
-  if (e.nv12) {
-    check_range(j.out_luma, static_cast<uint64_t>(j.pitch) * j.job.crop_height);
-    check_range(j.out_chroma, static_cast<uint64_t>(j.pitch) * ((j.job.crop_height + 1) / 2));
+  auto check_picture = [&](const ExpectedPic& e, const char* note) {
+    if (e.tiled) check_range(e, j.buffer, 384 * n, note);
+    if (e.nv12) {
+      check_range(e, j.out_luma, static_cast<uint64_t>(j.pitch) * j.job.crop_height, note);
+      check_range(e, j.out_chroma, static_cast<uint64_t>(j.pitch) * ((j.job.crop_height + 1) / 2), note);
+    }
+  };
+  check_picture(*j.expect, "");
+
+  // the second field must leave the rows of the first one as they were
+  if (j.first_field && j.first_field->expect && j.first_field->expect->check_pixels &&
+      j.first_field->code == HV_CODE_OK) {
+    ExpectedPic frame = *j.expect;
+    frame.parity = 0;
+    check_picture(frame, " (frame of both fields)");
   }
   ++pictures_checked_;
 }
@@ -723,8 +734,8 @@ void Harness::check_output_buffer(StreamRun& s, Job& j) {
 // Streams with P or B pictures need the motion store for direct prediction,
 // so it is compared there. Vectors are compared only for the lists an 8x8
 // block uses, and an intra macroblock only by its flags. A field picture
-// owns the frame macroblock rows of its parity, the other field's rows are
-// compared when that field completes.
+// owns the frame macroblock rows of its parity, and the second field of a
+// frame is compared on the rows of both fields.
 void Harness::check_motion_store(StreamRun& s, Job& j) {
   if (j.motion.empty() || !j.expect->check_pixels) return;
   uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
@@ -740,7 +751,8 @@ void Harness::check_motion_store(StreamRun& s, Job& j) {
   uint8_t want[148], seen[148];
   for (size_t m = 0; m < j.motion.size() && m < n; ++m) {
     int frame_x = static_cast<int>(m % width), frame_y = static_cast<int>(m / width);
-    if (j.job.field() && frame_y % 2 != (j.job.bottom() ? 1 : 0)) continue;
+    bool own = !j.job.field() || frame_y % 2 == (j.job.bottom() ? 1 : 0);
+    if (!own && !(j.first_field && j.first_field->code == HV_CODE_OK)) continue;
     hv::motion_store_bytes(j.motion[m], want);
     memory_.read(store + 256 * m, seen, sizeof seen);
     std::vector<int> bytes = {136};
@@ -758,10 +770,10 @@ void Harness::check_motion_store(StreamRun& s, Job& j) {
       if ((seen[b] & mask) == (want[b] & mask)) continue;
       char buf[260];
       snprintf(buf, sizeof buf,
-               "stream %d picture %d%s mb (%d, %d) motion store byte %d (frame mb row %d): expected 0x%02x (model) seen "
-               "0x%02x",
+               "stream %d picture %d%s mb (%d, %d) motion store byte %d (frame mb row %d%s): expected 0x%02x (model) "
+               "seen 0x%02x",
                s.sid, j.index, structure_name(j.job), frame_x, j.job.field() ? frame_y / 2 : frame_y, b, frame_y,
-               want[b], seen[b]);
+               own ? "" : ", first field", want[b], seen[b]);
       fail(buf);
       return;
     }
