@@ -87,7 +87,12 @@ Findings
        (``nbr_unf_t``, ``nbr_flt_t``), MBAFF decoding is not built. The
        reference model decodes the MBAFF clips of
        ``dv/tests/cases/mbaff_clips.txt`` bit-exact to ffmpeg, mixed
-       frame and field pairs included.
+       frame and field pairs included. The top-level cases ``mbaff_*``
+       and ``cabac_mbaff_*`` (CAVLC and CABAC, P and B, both direct
+       modes, explicit and implicit weights, 48 and 1920 wide) and
+       ``mbaff_gen_*`` run these streams against ffmpeg and the model.
+       They complete with UNSUPPORTED and are listed in
+       ``dv/tests/known_failures.txt``.
    * - DR-8
      - critical
      - MPEG-4 had no row scratch, so vector prediction and AC/DC
@@ -133,8 +138,16 @@ Findings
        reference model writes it for frame, MBAFF and field pictures
        (``hv_model --hw-view`` in ``dv/model/run_field_clips.sh``), and
        ``unit_dbf`` checks the writer's field-picture bursts and row
-       slots against a model of the layout. Field decoding at the top is
-       not built.
+       slots against a model of the layout. At the top,
+       ``interlaced_frames_temporal`` and
+       ``interlaced_frames_implicit_nv12`` decode interlaced streams of
+       frame pictures into field-separated tiles, equal to ffmpeg and the
+       model. The testbench compares every row slot, the NV12 rows of
+       each field and the motion store rows of each field, and
+       ``tb_unit`` checks that comparison against the model's writers.
+       The field picture cases (``field_*``, ``cabac_field_*``) complete
+       with UNSUPPORTED until field decoding is merged and are listed in
+       ``dv/tests/known_failures.txt``.
 
 Second review
 -------------
