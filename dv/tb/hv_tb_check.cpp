@@ -113,6 +113,7 @@ void MbChecker::mismatch(const ExpectedPic* pic, int mb_x, int mb_y, const std::
 
 void MbChecker::pic_start(uint32_t stream, uint32_t seq, uint32_t mbs) {
   ExpectedPic* pic = find(stream, seq);
+  if (trace) printf("picture start stream %u seq %u mbs %u\n", stream, seq, mbs);
   if (!pic) {
     char buf[128];
     snprintf(buf, sizeof buf, "picture start for stream %u seq %u that was never submitted", stream, seq);
@@ -153,6 +154,9 @@ void MbChecker::record(int link, uint32_t stream, uint32_t seq, const hv::MbReco
     l.count = 0;
   }
   ExpectedPic* pic = find(stream, seq);
+  if (trace)
+    printf("record %s stream %u seq %u mb (%d, %d) kind %d qp %d\n", kLinkName[link], stream, seq, seen.mb_x, seen.mb_y,
+           seen.kind, seen.qp_y);
   auto blocks = std::move(l.blocks);
   l.blocks.clear();
   int index = l.count++;

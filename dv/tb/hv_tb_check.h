@@ -68,6 +68,8 @@ class MbChecker {
   uint64_t bytes_checked() const { return bytes_checked_; }
   uint64_t unchecked_records() const { return unchecked_records_; }
   bool log_all = false;
+  // prints every record as it passes, to place a failure the checker cannot see
+  bool trace = false;
 
  private:
   struct Link {

@@ -45,6 +45,7 @@ struct Options {
   int ring_entries = 16;
   int max_pics = 0;
   bool verbose = false;
+  bool trace_records = false;
   bool reg_test = false;
   bool perf_targets = false;
   PerfTargets targets;
@@ -56,7 +57,8 @@ struct Options {
           "usage: hv_sim --stream SID:FILE [--check SID:YUV] [--seed N] [--axi-lat MIN:MAX] [--ready-pct N]\n"
           "              [--err-read CLASS:N] [--err-write N] [--err-addr LO:HI] [--out nv12|tiled] [--eng-reset-at C]\n"
           "              [--hw-reset-at C] [--close-at C[:SID]] [--max-cycles N] [--switch-limit N]\n"
-          "              [--ring N] [--max-pics N] [--reg-test] [--perf-targets CYCLES:BYTES:BEATS] [--verbose]\n",
+          "              [--ring N] [--max-pics N] [--reg-test] [--perf-targets CYCLES:BYTES:BEATS] [--verbose]\n"
+          "              [--trace-records]\n",
           why);
   exit(2);
 }
@@ -134,6 +136,8 @@ Options parse(int argc, char** argv) {
       o.perf_targets = true;
     } else if (arg == "--verbose") {
       o.verbose = true;
+    } else if (arg == "--trace-records") {
+      o.trace_records = true;
     } else {
       usage(("unknown option " + arg).c_str());
     }
@@ -269,6 +273,7 @@ class Harness {
   }
 
   Options opt_;
+  VerilatedContext* context_;
   Memory memory_;
   Allocator alloc_;
   std::mt19937_64 rng_;
@@ -297,7 +302,7 @@ class Harness {
   int frames_skipped_ = 0;
 };
 
-Harness::Harness(const Options& opt, VerilatedContext* context) : opt_(opt), rng_(opt.seed) {
+Harness::Harness(const Options& opt, VerilatedContext* context) : opt_(opt), rng_(opt.seed), context_(context) {
   AxiConfig cfg;
   cfg.lat_min = opt.lat_min;
   cfg.lat_max = opt.lat_max;
@@ -307,6 +312,7 @@ Harness::Harness(const Options& opt, VerilatedContext* context) : opt_(opt), rng
   sim_.reset(new Sim(context, memory_, cfg));
   drv_.reset(new HvDriver(*sim_, memory_, alloc_));
   g_checker = &checker_;
+  checker_.trace = opt.trace_records;
   for (auto& e : opt.err_reads) sim_->axi().inject_read_error(e.first, e.second);
   for (int n : opt.err_writes) sim_->axi().inject_write_error(n);
   for (auto& r : opt.err_ranges) {
@@ -1446,6 +1452,10 @@ int Harness::run() {
   injection(opt_.hw_reset_at, hw_reset_done_, "hardware reset");
   injection(opt_.close_at, close_done_, "close");
   if (checker_.failed()) fail("unit boundary mismatch: " + checker_.first());
+
+  // +verilator+error+limit lets a run go on past an assertion, which still fails it
+  if (context_->errorCount() > 0)
+    fail("RTL assertions failed " + std::to_string(context_->errorCount()) + " times");
   for (auto& sp : streams_) report_clip(*sp);
 
   double mean_cpm = 0;
