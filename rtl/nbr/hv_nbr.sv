@@ -137,7 +137,7 @@ module hv_nbr
   always_ff @(posedge clk) begin
     if (cmd_pic_start) begin
       cfg_width <= cmd_pic_cfg.width_mbs;
-      cfg_rows <= (cmd_pic_cfg.structure == PIC_MBAFF) ? (cmd_pic_cfg.height_mbs >> 1) : cmd_pic_cfg.height_mbs;
+      cfg_rows <= (cmd_pic_cfg.structure != PIC_FRAME) ? (cmd_pic_cfg.height_mbs >> 1) : cmd_pic_cfg.height_mbs;
       cfg_mbaff <= (cmd_pic_cfg.structure == PIC_MBAFF);
       cfg_scratch <= cmd_pic_cfg.target.scratch;
       cfg_mbs <= cmd_pic_cfg.pic_mbs;

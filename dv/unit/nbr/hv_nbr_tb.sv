@@ -51,6 +51,7 @@ module hv_nbr_tb
     input  logic                          flt_up_ready,
     output logic                          flt_up_avail,
     output logic       [NBR_FLT_BITS-1:0] flt_up_above,
+    output logic       [NBR_FLT_BITS-1:0] flt_up_above_top,
     input  logic                          mot_wr_valid,
     output logic                          mot_wr_ready,
     input  logic       [NBR_MOT_BITS-1:0] mot_wr,
@@ -161,6 +162,7 @@ module hv_nbr_tb
   assign unf_up_right = unf_up.above_right;
   assign flt_up_avail = flt_up.above_avail;
   assign flt_up_above = flt_up.above;
+  assign flt_up_above_top = flt_up.above_top;
   assign mot_up_avail = {mot_up.above_avail, mot_up.above_right_avail, mot_up.above_left_avail};
   assign mot_up_above = mot_up.above;
   assign mot_up_right = mot_up.above_right;

@@ -401,8 +401,7 @@ int main(int argc, char** argv) {
     uint64_t col_motion = col_dpb_base + 384 * n;
 
     top->width_mbs = p.width;
-    // hv_nbr takes its row count from height_mbs, so a field picture gets the rows of the field
-    top->height_mbs = p.height;
+    top->height_mbs = p.field ? 2 * p.height : p.height;
     top->pic_mbs = p.width * p.height;
     top->mbaff = p.mbaff;
     top->structure = p.field;
