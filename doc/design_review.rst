@@ -145,9 +145,11 @@ Findings
        model. The testbench compares every row slot, the NV12 rows of
        each field and the motion store rows of each field, and
        ``tb_unit`` checks that comparison against the model's writers.
-       The field picture cases (``field_*``, ``cabac_field_*``) complete
-       with UNSUPPORTED until field decoding is merged and are listed in
-       ``dv/tests/known_failures.txt``.
+       The field picture cases (``field_*``, ``cabac_field_*`` and the
+       CABAC intra field streams ``cabac_gen_*field*``) decode CAVLC and
+       CABAC field pairs of either parity order, with field and frame
+       pictures mixed, 48 to 1920 wide, equal to ffmpeg and the model in
+       the tile, the NV12 image and the motion store.
 
 Second review
 -------------
