@@ -26,18 +26,22 @@ module hv_cmd_chk
     input logic       [       8:0] cmd_ref_addr,
 
     // internal state
-    input logic [NUM_SLOTS-1:0] slot_busy,
-    input logic                 slot_freed_valid,
-    input logic [NUM_SLOTS-1:0] slot_freed,
-    input logic                 cpl_push,
-    input logic [          3:0] cpl_count,
-    input logic                 picture_active,
-    input logic                 slice_fifo_overflow,
-    input logic                 tag_fifo_overflow,
-    input logic                 ref_active,
-    input logic [   SLOT_W-1:0] ref_slot,
-    input logic [          5:0] ref_stored,
-    input logic [          5:0] ref_credit
+    input logic        [NUM_SLOTS-1:0] slot_busy,
+    input logic                        slot_freed_valid,
+    input logic        [NUM_SLOTS-1:0] slot_freed,
+    input logic                        cpl_push,
+    input logic        [          3:0] cpl_count,
+    input logic                        picture_active,
+    input logic                        slice_fifo_overflow,
+    input logic                        tag_fifo_overflow,
+    input logic                        ref_active,
+    input logic        [   SLOT_W-1:0] ref_slot,
+    input logic        [          5:0] ref_stored,
+    input logic        [          5:0] ref_credit,
+    input pic_struct_e                 pic_structure,
+    input logic        [ MB_DIM_W-1:0] pic_width_mbs,
+    input logic        [ MB_DIM_W-1:0] pic_height_mbs,
+    input logic        [MB_ADDR_W-1:0] pic_mbs
 );
 
   localparam int unsigned PAGE_W = 12;
@@ -52,6 +56,21 @@ module hv_cmd_chk
   // sees no falling edge and the flops take their reset values at the first clock
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready && !irq && !cmd_mif_rd_req_valid);
+
+  // a started picture is a frame or a field of even height, and counts its own macroblocks
+  logic start_field;
+  logic [MB_DIM_W-1:0] start_rows;
+  logic [MB_ADDR_W-1:0] start_mbs;
+
+  assign start_field = (pic_structure == PIC_TOP) || (pic_structure == PIC_BOTTOM);
+  assign start_rows  = start_field ? (pic_height_mbs >> 1) : pic_height_mbs;
+  assign start_mbs   = MB_ADDR_W'(pic_width_mbs) * MB_ADDR_W'(start_rows);
+
+  a_start_structure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_pic_start |-> pic_structure != PIC_MBAFF && !(start_field && pic_height_mbs[0]));
+  a_start_mbs :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_pic_start |-> pic_mbs == start_mbs);
 
   // read requests
   a_req_hold :
@@ -158,7 +177,11 @@ bind hv_cmd hv_cmd_chk u_hv_cmd_chk (
     .ref_active(u_ref.active_q),
     .ref_slot(u_ref.slot_q),
     .ref_stored(u_ref.stored_q),
-    .ref_credit(u_ref.credit_q)
+    .ref_credit(u_ref.credit_q),
+    .pic_structure(cmd_pic_cfg.structure),
+    .pic_width_mbs(cmd_pic_cfg.width_mbs),
+    .pic_height_mbs(cmd_pic_cfg.height_mbs),
+    .pic_mbs(cmd_pic_cfg.pic_mbs)
 );
 
 bind hv_cmd hv_apb_chk #(
