@@ -85,6 +85,7 @@ static bool read_file(const char* path, std::vector<uint8_t>& out) {
 int main(int argc, char** argv) {
   bool verbose = false, jobs = false, direct = false, hw_view = false;
   const char* mb_dump = nullptr;
+  const char* mb_data = nullptr;
   std::vector<const char*> pos;
   for (int i = 1; i < argc; ++i) {
     if (!strcmp(argv[i], "-v"))
@@ -97,11 +98,13 @@ int main(int argc, char** argv) {
       hw_view = true;
     else if (!strcmp(argv[i], "--mb-dump") && i + 1 < argc)
       mb_dump = argv[++i];
+    else if (!strcmp(argv[i], "--mb-data") && i + 1 < argc)
+      mb_data = argv[++i];
     else
       pos.push_back(argv[i]);
   }
   if (pos.size() != 2) {
-    fprintf(stderr, "usage: hv_model [-v] [-j] [--direct] [--hw-view] [--mb-dump file] in.264 out.yuv\n");
+    fprintf(stderr, "usage: hv_model [-v] [-j] [--direct] [--hw-view] [--mb-dump file] [--mb-data file] in.264 out.yuv\n");
     return 2;
   }
   std::vector<uint8_t> data;
@@ -131,6 +134,28 @@ int main(int argc, char** argv) {
     }
     model.on_mb = [&](const MbRecord& m) { fprintf(dump, "%s\n", format_mb(m).c_str()); };
   }
+  // residuals and unfiltered samples of every macroblock, for unit testbenches
+  FILE* data_out = nullptr;
+  if (mb_data) {
+    data_out = fopen(mb_data, "w");
+    if (!data_out) {
+      fprintf(stderr, "cannot write %s\n", mb_data);
+      return 1;
+    }
+    auto user_on_mb = model.on_mb;
+    model.on_mb = [&, user_on_mb](const MbRecord& m) {
+      if (user_on_mb) user_on_mb(m);
+      fprintf(data_out, "mb %d %d %d %d %d %d %d %d %d %d %x", m.addr, m.mb_x, m.mb_y, m.slice_num,
+              m.concealed ? MB_CONCEAL : m.kind, m.field ? 1 : 0, m.transform_8x8 ? 1 : 0, m.i16_mode, m.chroma_mode,
+              m.decoded ? 1 : 0, m.res_sent);
+      for (int i = 0; i < 16; ++i) fprintf(data_out, " %d", m.intra_modes[i]);
+      for (int b = 0; b < NUM_PIX_BLKS; ++b)
+        for (int k = 0; k < 16; ++k) fprintf(data_out, " %d", m.res[b][k]);
+      for (int b = 0; b < NUM_PIX_BLKS; ++b)
+        for (int k = 0; k < 16; ++k) fprintf(data_out, " %d", m.pix[b][k]);
+      fprintf(data_out, "\n");
+    };
+  }
   int pictures = 0, frames_out = 0, concealed = 0, errors = 0;
   size_t log_seen = 0;
   auto process = [&]() {
@@ -140,6 +165,9 @@ int main(int argc, char** argv) {
       if (ev.kind == DriverEvent::DECODE) {
         if (jobs) fprintf(stderr, "%s\n", describe_job(ev.job).c_str());
         if (dump) fprintf(dump, "picture %u\n", ev.job.seq);
+        if (data_out)
+          fprintf(data_out, "picture %u %d %d %d %d %d %d\n", ev.job.seq, ev.job.width_mbs, ev.job.pic_mbs,
+                  ev.job.structure, ev.job.constrained_intra_pred ? 1 : 0, ev.job.chroma, ev.job.cabac ? 1 : 0);
         ++pictures;
         PictureResult r;
         Completion c;
@@ -227,6 +255,7 @@ int main(int argc, char** argv) {
   process();
   fclose(out);
   if (dump) fclose(dump);
+  if (data_out) fclose(data_out);
   if (verbose)
     fprintf(stderr, "%d pictures decoded, %d frames written, %d macroblocks concealed, %d pictures with errors\n",
             pictures, frames_out, concealed, errors);

@@ -8,7 +8,7 @@ module hv_ipred
     input  logic        clk,
     input  logic        rst_n,
     input  logic        cmd_pic_start,
-    // only the chroma format, constrained_intra_pred and conceal_ref_valid are read here
+    // only the chroma format, structure, constrained_intra_pred and conceal_ref_valid are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  pic_cfg_t    cmd_pic_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,7 +34,7 @@ module hv_ipred
     output nbr_unf_t    ipred_nbr_unf_wr,
     input  logic        nbr_ipred_unf_up_valid,
     output logic        ipred_nbr_unf_up_ready,
-    // the MBAFF rows and the far half of the above-right row are not read yet
+    // the far half of the above-right rows is not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  nbr_unf_up_t nbr_ipred_unf_up,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -62,20 +62,24 @@ module hv_ipred
   // picture configuration
   logic cfg_mono;
   logic cfg_cip;
+  logic cfg_mbaff;
   logic cfg_conceal_copy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_mono <= 1'b0;
       cfg_cip <= 1'b0;
+      cfg_mbaff <= 1'b0;
       cfg_conceal_copy <= 1'b0;
     end else if (clear) begin
       cfg_mono <= 1'b0;
       cfg_cip <= 1'b0;
+      cfg_mbaff <= 1'b0;
       cfg_conceal_copy <= 1'b0;
     end else if (cmd_pic_start) begin
       cfg_mono <= (cmd_pic_cfg.chroma == CHROMA_MONO);
       cfg_cip <= cmd_pic_cfg.constrained_intra_pred;
+      cfg_mbaff <= (cmd_pic_cfg.structure == PIC_MBAFF);
       cfg_conceal_copy <= INTER_EN && cmd_pic_cfg.conceal_ref_valid;
     end
   end
@@ -96,7 +100,11 @@ module hv_ipred
   logic seq_ram_wr_bank;
   logic seq_ram_rd_bank;
   logic seq_ctx_load;
+  logic seq_ctx_field;
   logic seq_ctx_bottom;
+  logic seq_ctx_own_above;
+  logic seq_ctx_corner_step;
+  logic seq_ctx_commit;
   logic seq_plane_valid;
   comp_e seq_plane_comp;
   logic seq_mbdc_valid;
@@ -139,6 +147,7 @@ module hv_ipred
       .clear(clear),
       .cfg_seq_mono(cfg_mono),
       .cfg_seq_cip(cfg_cip),
+      .cfg_seq_mbaff(cfg_mbaff),
       .cfg_seq_conceal_copy(cfg_conceal_copy),
       .itq_seq_mb_valid(itq_ipred_mb_valid),
       .seq_itq_mb_ready(ipred_itq_mb_ready),
@@ -153,12 +162,18 @@ module hv_ipred
       .seq_nbr_up_ready(ipred_nbr_unf_up_ready),
       .nbr_seq_above_avail(nbr_ipred_unf_up.above_avail),
       .nbr_seq_above_kind(nbr_ipred_unf_up.above.kind),
+      .nbr_seq_above_kind_prev(nbr_ipred_unf_up.above.kind_prev),
       .nbr_seq_above_slice(nbr_ipred_unf_up.above.slice_num),
       .nbr_seq_right_avail(nbr_ipred_unf_up.above_right_avail),
       .nbr_seq_right_kind(nbr_ipred_unf_up.above_right.kind),
+      .nbr_seq_right_kind_prev(nbr_ipred_unf_up.above_right.kind_prev),
       .nbr_seq_right_slice(nbr_ipred_unf_up.above_right.slice_num),
       .seq_ctx_load(seq_ctx_load),
+      .seq_ctx_field(seq_ctx_field),
       .seq_ctx_bottom(seq_ctx_bottom),
+      .seq_ctx_own_above(seq_ctx_own_above),
+      .seq_ctx_corner_step(seq_ctx_corner_step),
+      .seq_ctx_commit(seq_ctx_commit),
       .seq_plane_valid(seq_plane_valid),
       .seq_plane_comp(seq_plane_comp),
       .plane_seq_valid(plane_pred_valid),
@@ -221,10 +236,17 @@ module hv_ipred
   hv_ipred_ctx u_ctx (
       .clk(clk),
       .seq_ctx_load(seq_ctx_load),
+      .seq_ctx_field(seq_ctx_field),
       .seq_ctx_bottom(seq_ctx_bottom),
+      .seq_ctx_own_above(seq_ctx_own_above),
+      .seq_ctx_corner_step(seq_ctx_corner_step),
+      .seq_ctx_commit(seq_ctx_commit),
       .nbr_ctx_above_luma(nbr_ipred_unf_up.above.luma_last),
+      .nbr_ctx_above_luma_prev(nbr_ipred_unf_up.above.luma_prev),
       .nbr_ctx_right_luma(nbr_ipred_unf_up.above_right.luma_last[7:0]),
+      .nbr_ctx_right_luma_prev(nbr_ipred_unf_up.above_right.luma_prev[7:0]),
       .nbr_ctx_above_chroma(nbr_ipred_unf_up.above.chroma_last),
+      .nbr_ctx_above_chroma_prev(nbr_ipred_unf_up.above.chroma_prev),
       .seq_ctx_job(seq_pred_job),
       .ctx_pred_edge(ctx_pred_edge),
       .add_ctx_valid(pred_add_valid),

@@ -4,10 +4,17 @@ module hv_ipred_ctx
 (
     input  logic                                clk,
     input  logic                                seq_ctx_load,
+    input  logic                                seq_ctx_field,
     input  logic                                seq_ctx_bottom,
+    input  logic                                seq_ctx_own_above,
+    input  logic                                seq_ctx_corner_step,
+    input  logic                                seq_ctx_commit,
     input  logic   [15:0][PIX_W-1:0]            nbr_ctx_above_luma,
+    input  logic   [15:0][PIX_W-1:0]            nbr_ctx_above_luma_prev,
     input  logic   [ 7:0][PIX_W-1:0]            nbr_ctx_right_luma,
+    input  logic   [ 7:0][PIX_W-1:0]            nbr_ctx_right_luma_prev,
     input  logic   [15:0][PIX_W-1:0]            nbr_ctx_above_chroma,
+    input  logic   [15:0][PIX_W-1:0]            nbr_ctx_above_chroma_prev,
     // a job carries the fields of every stage
     /* verilator lint_off UNUSEDSIGNAL */
     input  job_t                                seq_ctx_job,
@@ -28,19 +35,27 @@ module hv_ipred_ctx
     output logic   [15:0][PIX_W-1:0]            ctx_out_chroma_prev
 );
 
-  // luma neighbours
+  // luma neighbours of the current macroblock
   logic [PIX_W-1:0] top_luma[TOP_LUMA_N];
-  logic [PIX_W-1:0] left_luma[LEFT_LUMA_N];
+  logic [PIX_W-1:0] left_luma[16];
   logic [PIX_W-1:0] corner_luma[4][4];
 
   // chroma neighbours, index 0 Cb and 1 Cr
   logic [PIX_W-1:0] top_chroma[2][TOP_CHROMA_N];
-  logic [PIX_W-1:0] left_chroma[2][LEFT_CHROMA_N];
+  logic [PIX_W-1:0] left_chroma[2][8];
   logic [PIX_W-1:0] corner_chroma[2];
 
-  // above-left samples, taken from the above record of the previous macroblock
+  // right columns of the left pair and of the current pair, in frame order
+  logic [PIX_W-1:0] pair_left_luma[LEFT_LUMA_N];
+  logic [PIX_W-1:0] pair_own_luma[LEFT_LUMA_N];
+  logic [PIX_W-1:0] pair_left_chroma[2][LEFT_CHROMA_N];
+  logic [PIX_W-1:0] pair_own_chroma[2][LEFT_CHROMA_N];
+
+  // above-left samples, the last and the row before of the previous above record
   logic [PIX_W-1:0] above_left_luma;
+  logic [PIX_W-1:0] above_left_luma_prev;
   logic [PIX_W-1:0] above_left_chroma[2];
+  logic [PIX_W-1:0] above_left_chroma_prev[2];
 
   logic [PIX_W-1:0] row_luma_last[16];
   logic [PIX_W-1:0] row_luma_prev[16];
@@ -49,20 +64,75 @@ module hv_ipred_ctx
 
   logic wb_luma;
   logic wb_chroma_index;
+  logic above_prev_sel;
 
   assign wb_luma = add_ctx_valid && (add_ctx_job.comp == COMP_Y);
   assign wb_chroma_index = (add_ctx_job.comp == COMP_CR);
+
+  // a top field macroblock reads pair row 30 of the pairs above
+  assign above_prev_sel = seq_ctx_field && !seq_ctx_bottom;
+
+  // pair row of macroblock row k: rows alternate in a field pair
+  function automatic logic [4:0] luma_pair_row(input logic [3:0] k, input logic field,
+                                               input logic bottom);
+    return field ? {k, bottom} : {bottom, k};
+  endfunction
+
+  function automatic logic [3:0] chroma_pair_row(input logic [2:0] k, input logic field,
+                                                 input logic bottom);
+    return field ? {k, bottom} : {bottom, k};
+  endfunction
+
+  // above row sample of the outer block corners
+  function automatic logic [PIX_W-1:0] top_load_luma(input int b);
+    if (seq_ctx_own_above) begin
+      return row_luma_last[4*b-1];
+    end else if (above_prev_sel) begin
+      return nbr_ctx_above_luma_prev[4*b-1];
+    end
+    return nbr_ctx_above_luma[4*b-1];
+  endfunction
+
+  // left pair column as seen from the current macroblock
+  logic [PIX_W-1:0] load_left_luma[16];
+  logic [PIX_W-1:0] load_left_chroma[2][8];
+
+  always_comb begin
+    for (int k = 0; k < 16; k++) begin
+      load_left_luma[k] = pair_left_luma[luma_pair_row(4'(k), seq_ctx_field, seq_ctx_bottom)];
+    end
+    for (int c = 0; c < 2; c++) begin
+      for (int k = 0; k < 8; k++) begin
+        load_left_chroma[c][k] =
+            pair_left_chroma[c][chroma_pair_row(3'(k), seq_ctx_field, seq_ctx_bottom)];
+      end
+    end
+  end
 
   // top rows: loaded at macroblock start, luma written back by inner blocks
   always_ff @(posedge clk) begin
     if (seq_ctx_load) begin
       for (int x = 0; x < 16; x++) begin
-        top_luma[x] <= nbr_ctx_above_luma[x];
+        if (seq_ctx_own_above) begin
+          top_luma[x] <= row_luma_last[x];
+        end else if (above_prev_sel) begin
+          top_luma[x] <= nbr_ctx_above_luma_prev[x];
+        end else begin
+          top_luma[x] <= nbr_ctx_above_luma[x];
+        end
       end
       for (int x = 0; x < 8; x++) begin
-        top_luma[16+x]   <= nbr_ctx_right_luma[x];
-        top_chroma[0][x] <= nbr_ctx_above_chroma[2*x];
-        top_chroma[1][x] <= nbr_ctx_above_chroma[2*x+1];
+        top_luma[16+x] <= above_prev_sel ? nbr_ctx_right_luma_prev[x] : nbr_ctx_right_luma[x];
+        if (seq_ctx_own_above) begin
+          top_chroma[0][x] <= row_chroma_last[2*x];
+          top_chroma[1][x] <= row_chroma_last[2*x+1];
+        end else if (above_prev_sel) begin
+          top_chroma[0][x] <= nbr_ctx_above_chroma_prev[2*x];
+          top_chroma[1][x] <= nbr_ctx_above_chroma_prev[2*x+1];
+        end else begin
+          top_chroma[0][x] <= nbr_ctx_above_chroma[2*x];
+          top_chroma[1][x] <= nbr_ctx_above_chroma[2*x+1];
+        end
       end
     end else if (wb_luma && add_ctx_job.inner) begin
       for (int i = 0; i < 4; i++) begin
@@ -71,24 +141,45 @@ module hv_ipred_ctx
     end
   end
 
-  // above-left samples
+  // above-left samples: both macroblocks of a pair use the record above the
+  // left pair, so the step to the current above record waits for the last one
   always_ff @(posedge clk) begin
     if (seq_ctx_load) begin
-      corner_chroma[0] <= above_left_chroma[0];
-      corner_chroma[1] <= above_left_chroma[1];
+      for (int c = 0; c < 2; c++) begin
+        if (seq_ctx_own_above) begin
+          corner_chroma[c] <= pair_left_chroma[c][7];
+        end else if (above_prev_sel) begin
+          corner_chroma[c] <= above_left_chroma_prev[c];
+        end else begin
+          corner_chroma[c] <= above_left_chroma[c];
+        end
+      end
+    end
+    if (seq_ctx_load && seq_ctx_corner_step) begin
       above_left_luma <= nbr_ctx_above_luma[15];
+      above_left_luma_prev <= nbr_ctx_above_luma_prev[15];
       above_left_chroma[0] <= nbr_ctx_above_chroma[14];
       above_left_chroma[1] <= nbr_ctx_above_chroma[15];
+      above_left_chroma_prev[0] <= nbr_ctx_above_chroma_prev[14];
+      above_left_chroma_prev[1] <= nbr_ctx_above_chroma_prev[15];
     end
   end
 
-  // block corners: outer ones loaded, inner ones written back
+  // block corners: outer ones loaded, inner ones written back. The corner of
+  // a frame macroblock at the bottom of its pair is pair row 15 of the left
+  // pair, whatever that pair's structure.
   always_ff @(posedge clk) begin
     if (seq_ctx_load) begin
-      corner_luma[0][0] <= above_left_luma;
+      if (seq_ctx_own_above) begin
+        corner_luma[0][0] <= pair_left_luma[15];
+      end else if (above_prev_sel) begin
+        corner_luma[0][0] <= above_left_luma_prev;
+      end else begin
+        corner_luma[0][0] <= above_left_luma;
+      end
       for (int b = 1; b < 4; b++) begin
-        corner_luma[b][0] <= nbr_ctx_above_luma[4*b-1];
-        corner_luma[0][b] <= left_luma[{seq_ctx_bottom, 4'(4*b-1)}];
+        corner_luma[b][0] <= top_load_luma(b);
+        corner_luma[0][b] <= load_left_luma[4*b-1];
       end
     end else if (wb_luma && add_ctx_job.inner && add_ctx_job.bx != 2'd3
                  && add_ctx_job.by != 2'd3) begin
@@ -96,24 +187,54 @@ module hv_ipred_ctx
     end
   end
 
-  // left columns and bottom rows
+  // left columns: the working column follows the blocks, the pair column
+  // takes the right column of every macroblock at its pair row
   always_ff @(posedge clk) begin
-    if (wb_luma && (add_ctx_job.inner || add_ctx_job.bx == 2'd3)) begin
+    if (seq_ctx_load) begin
+      for (int k = 0; k < 16; k++) begin
+        left_luma[k] <= load_left_luma[k];
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int k = 0; k < 8; k++) begin
+          left_chroma[c][k] <= load_left_chroma[c][k];
+        end
+      end
+    end else if (wb_luma && add_ctx_job.inner) begin
       for (int j = 0; j < 4; j++) begin
-        left_luma[{seq_ctx_bottom, add_ctx_job.by, 2'(j)}] <= add_ctx_pix[4*j+3];
+        left_luma[{add_ctx_job.by, 2'(j)}] <= add_ctx_pix[4*j+3];
       end
     end
-    if (wb_luma && add_ctx_job.by == 2'd3) begin
-      for (int i = 0; i < 4; i++) begin
-        row_luma_last[{add_ctx_job.bx, 2'(i)}] <= add_ctx_pix[12+i];
-        row_luma_prev[{add_ctx_job.bx, 2'(i)}] <= add_ctx_pix[8+i];
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_luma && add_ctx_job.bx == 2'd3) begin
+      for (int j = 0; j < 4; j++) begin
+        pair_own_luma[luma_pair_row({add_ctx_job.by, 2'(j)}, seq_ctx_field, seq_ctx_bottom)] <=
+            add_ctx_pix[4*j+3];
       end
     end
     if (add_ctx_valid && !wb_luma && add_ctx_job.bx[0]) begin
       for (int j = 0; j < 4; j++) begin
-        left_chroma[wb_chroma_index][{
-          seq_ctx_bottom, add_ctx_job.by[0], 2'(j)
-        }] <= add_ctx_pix[4*j+3];
+        pair_own_chroma[wb_chroma_index][chroma_pair_row(
+            {add_ctx_job.by[0], 2'(j)}, seq_ctx_field, seq_ctx_bottom
+        )] <= add_ctx_pix[4*j+3];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_ctx_commit) begin
+      pair_left_luma <= pair_own_luma;
+      pair_left_chroma <= pair_own_chroma;
+    end
+  end
+
+  // bottom rows
+  always_ff @(posedge clk) begin
+    if (wb_luma && add_ctx_job.by == 2'd3) begin
+      for (int i = 0; i < 4; i++) begin
+        row_luma_last[{add_ctx_job.bx, 2'(i)}] <= add_ctx_pix[12+i];
+        row_luma_prev[{add_ctx_job.bx, 2'(i)}] <= add_ctx_pix[8+i];
       end
     end
     if (add_ctx_valid && !wb_luma && add_ctx_job.by[0]) begin
@@ -146,9 +267,9 @@ module hv_ipred_ctx
     for (int k = 0; k < EDGE_LEFT_N; k++) begin
       left_row = {seq_ctx_job.by, 2'b00} + 4'(k);
       if (seq_ctx_job.comp == COMP_Y) begin
-        fetch_left[k] = left_luma[{seq_ctx_bottom, left_row}];
+        fetch_left[k] = left_luma[left_row];
       end else begin
-        fetch_left[k] = left_chroma[fetch_chroma_index][{seq_ctx_bottom, left_row[2:0]}];
+        fetch_left[k] = left_chroma[fetch_chroma_index][left_row[2:0]];
       end
     end
     if (seq_ctx_job.comp == COMP_Y) begin
@@ -184,14 +305,14 @@ module hv_ipred_ctx
     ctx_param_luma_left[0] = corner_luma[0][0];
     for (int k = 0; k < 16; k++) begin
       ctx_param_luma_top[k+1]  = top_luma[k];
-      ctx_param_luma_left[k+1] = left_luma[{seq_ctx_bottom, 4'(k)}];
+      ctx_param_luma_left[k+1] = left_luma[k];
     end
     for (int c = 0; c < 2; c++) begin
       ctx_param_chroma_top[c][0]  = corner_chroma[c];
       ctx_param_chroma_left[c][0] = corner_chroma[c];
       for (int k = 0; k < 8; k++) begin
         ctx_param_chroma_top[c][k+1]  = top_chroma[c][k];
-        ctx_param_chroma_left[c][k+1] = left_chroma[c][{seq_ctx_bottom, 3'(k)}];
+        ctx_param_chroma_left[c][k+1] = left_chroma[c][k];
       end
     end
   end

@@ -11,6 +11,7 @@ module hv_ipred_seq
     input  logic                       clear,
     input  logic                       cfg_seq_mono,
     input  logic                       cfg_seq_cip,
+    input  logic                       cfg_seq_mbaff,
     input  logic                       cfg_seq_conceal_copy,
     input  logic                       itq_seq_mb_valid,
     output logic                       seq_itq_mb_ready,
@@ -25,12 +26,18 @@ module hv_ipred_seq
     output logic                       seq_nbr_up_ready,
     input  logic                       nbr_seq_above_avail,
     input  mb_kind_e                   nbr_seq_above_kind,
+    input  mb_kind_e                   nbr_seq_above_kind_prev,
     input  logic     [SLICE_NUM_W-1:0] nbr_seq_above_slice,
     input  logic                       nbr_seq_right_avail,
     input  mb_kind_e                   nbr_seq_right_kind,
+    input  mb_kind_e                   nbr_seq_right_kind_prev,
     input  logic     [SLICE_NUM_W-1:0] nbr_seq_right_slice,
     output logic                       seq_ctx_load,
+    output logic                       seq_ctx_field,
     output logic                       seq_ctx_bottom,
+    output logic                       seq_ctx_own_above,
+    output logic                       seq_ctx_corner_step,
+    output logic                       seq_ctx_commit,
     output logic                       seq_plane_valid,
     output comp_e                      seq_plane_comp,
     input  logic                       plane_seq_valid,
@@ -117,18 +124,37 @@ module hv_ipred_seq
 
   assign info = bank_rec[rd_bank].info;
   assign res_sent = bank_rec[rd_bank].res_sent;
-  assign seq_ctx_bottom = info.bottom;
   assign seq_out_info = info;
 
-  // neighbour availability, ITU-T H.264 clause 6.4.8 with constrained_intra_pred
+  // mbaff pair position, zero in other pictures
+  logic pair_field;
+  logic pair_bottom;
+  logic pair_last;
+
+  assign pair_field = cfg_seq_mbaff && info.field;
+  assign pair_bottom = cfg_seq_mbaff && info.bottom;
+  assign pair_last = !cfg_seq_mbaff || info.bottom;
+  assign seq_ctx_field = pair_field;
+  assign seq_ctx_bottom = pair_bottom;
+  assign seq_ctx_own_above = pair_bottom && !pair_field;
+
+  // neighbour availability, ITU-T H.264 clauses 6.4.8 and 6.4.12.2 with
+  // constrained_intra_pred. The left side is split in an upper and a lower
+  // half, which differ only for a field macroblock beside a frame pair.
   logic load;
   logic left_in_pic;
   logic conceal;
-  mb_kind_e left_kind;
+  mb_kind_e left_kind_top;
+  mb_kind_e left_kind_bottom;
+  logic left_field;
   logic [SLICE_NUM_W-1:0] left_slice;
+  mb_kind_e pair_top_kind;
   logic corner_in_pic;
   mb_kind_e corner_kind;
+  mb_kind_e corner_kind_prev;
   logic [SLICE_NUM_W-1:0] corner_slice;
+  logic avail_a_upper;
+  logic avail_a_lower;
   logic avail_a;
   logic avail_b;
   logic avail_c;
@@ -150,34 +176,94 @@ module hv_ipred_seq
   assign predicted = INTER_EN && ((info.kind == MB_P) || (info.kind == MB_B) || (info.kind == MB_P_SKIP)
       || (info.kind == MB_B_SKIP) || (conceal && cfg_seq_conceal_copy));
 
+  // macroblocks of the left pair that hold the current rows, and of the
+  // pairs above that hold the row above
+  logic left_upper_ok;
+  logic left_lower_ok;
+  logic left_top_ok;
+  logic left_bottom_ok;
+  logic above_ok;
+  logic right_ok;
+  logic corner_ok;
+  mb_kind_e corner_left_kind;
+
+  assign left_top_ok = usable(left_kind_top, left_slice, info.slice_num, cfg_seq_cip);
+  assign left_bottom_ok = usable(left_kind_bottom, left_slice, info.slice_num, cfg_seq_cip);
+
+  always_comb begin
+    if (!cfg_seq_mbaff) begin
+      left_upper_ok = left_top_ok;
+      left_lower_ok = left_top_ok;
+    end else if (pair_field == left_field) begin
+      left_upper_ok = pair_bottom ? left_bottom_ok : left_top_ok;
+      left_lower_ok = left_upper_ok;
+    end else if (pair_field) begin
+      left_upper_ok = left_top_ok;
+      left_lower_ok = left_bottom_ok;
+    end else begin
+      left_upper_ok = left_top_ok && left_bottom_ok;
+      left_lower_ok = left_upper_ok;
+    end
+
+    if (pair_bottom && !pair_field) begin
+      above_ok = usable(pair_top_kind, info.slice_num, info.slice_num, cfg_seq_cip);
+    end else if (pair_field && !pair_bottom) begin
+      above_ok = usable(nbr_seq_above_kind_prev, nbr_seq_above_slice, info.slice_num, cfg_seq_cip);
+    end else begin
+      above_ok = usable(nbr_seq_above_kind, nbr_seq_above_slice, info.slice_num, cfg_seq_cip);
+    end
+
+    if (pair_bottom && !pair_field) begin
+      right_ok = 1'b0;
+    end else if (pair_field && !pair_bottom) begin
+      right_ok = usable(nbr_seq_right_kind_prev, nbr_seq_right_slice, info.slice_num, cfg_seq_cip);
+    end else begin
+      right_ok = usable(nbr_seq_right_kind, nbr_seq_right_slice, info.slice_num, cfg_seq_cip);
+    end
+
+    // row 15 of the left pair is in its top macroblock only for a frame pair
+    corner_left_kind = left_field ? left_kind_bottom : left_kind_top;
+    if (pair_bottom && !pair_field) begin
+      corner_ok = usable(corner_left_kind, left_slice, info.slice_num, cfg_seq_cip);
+    end else if (pair_field && !pair_bottom) begin
+      corner_ok = corner_in_pic && usable(corner_kind_prev, corner_slice, info.slice_num, cfg_seq_cip);
+    end else begin
+      corner_ok = corner_in_pic && usable(corner_kind, corner_slice, info.slice_num, cfg_seq_cip);
+    end
+  end
+
   // a concealed macroblock takes every decoded neighbour inside the picture
   always_ff @(posedge clk) begin
     if (load) begin
-      avail_a <= left_in_pic && (conceal || usable(
-          left_kind, left_slice, info.slice_num, cfg_seq_cip
-      ));
-      avail_b <= nbr_seq_above_avail && (conceal || usable(
-          nbr_seq_above_kind, nbr_seq_above_slice, info.slice_num, cfg_seq_cip
-      ));
-      avail_c <= nbr_seq_right_avail && usable(
-          nbr_seq_right_kind, nbr_seq_right_slice, info.slice_num, cfg_seq_cip
-      );
-      avail_d <= left_in_pic && corner_in_pic && usable(
-          corner_kind, corner_slice, info.slice_num, cfg_seq_cip
-      );
-      left_kind <= info.kind;
-      left_slice <= info.slice_num;
-      corner_kind <= nbr_seq_above_kind;
-      corner_slice <= nbr_seq_above_slice;
+      avail_a_upper <= left_in_pic && (conceal || left_upper_ok);
+      avail_a_lower <= left_in_pic && (conceal || left_lower_ok);
+      avail_b <= (pair_bottom && !pair_field) ? (conceal || above_ok)
+          : (nbr_seq_above_avail && (conceal || above_ok));
+      avail_c <= nbr_seq_right_avail && right_ok;
+      avail_d <= left_in_pic && corner_ok;
+      if (!pair_bottom) begin
+        pair_top_kind <= info.kind;
+      end
+      if (pair_last) begin
+        left_kind_top <= cfg_seq_mbaff ? pair_top_kind : info.kind;
+        left_kind_bottom <= info.kind;
+        left_field <= pair_field;
+        left_slice <= info.slice_num;
+        corner_kind <= nbr_seq_above_kind;
+        corner_kind_prev <= nbr_seq_above_kind_prev;
+        corner_slice <= nbr_seq_above_slice;
+      end
     end
   end
+
+  assign avail_a = avail_a_upper && avail_a_lower;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corner_in_pic <= 1'b0;
     end else if (clear) begin
       corner_in_pic <= 1'b0;
-    end else if (load) begin
+    end else if (load && pair_last) begin
       corner_in_pic <= nbr_seq_above_avail;
     end
   end
@@ -195,6 +281,8 @@ module hv_ipred_seq
       && out_seq_nbr_space;
   assign seq_nbr_up_ready = load;
   assign seq_ctx_load = load;
+  assign seq_ctx_corner_step = pair_last;
+  assign seq_ctx_commit = mb_done && pair_last;
   assign pipe_empty = !seq_pred_valid && (pred_seq_busy == '0);
   assign mb_done = (state == SEQ_DRAIN) && pipe_empty && !plane_seq_busy && !mbdc_seq_busy
       && (param_step == 2'd3);
@@ -311,11 +399,11 @@ module hv_ipred_seq
           job.mode = info.intra_modes[blk[3:0]];
           job.src = (job.mode == MODE_DC) ? SRC_DC : SRC_DIR;
           job.top_avail = (by != 2'd0) || avail_b;
-          job.left_avail = (bx != 2'd0) || avail_a;
+          job.left_avail = (bx != 2'd0) || (by[1] ? avail_a_lower : avail_a_upper);
           if (bx == 2'd0 && by == 2'd0) begin
             job.corner_avail = avail_d;
           end else if (bx == 2'd0) begin
-            job.corner_avail = avail_a;
+            job.corner_avail = (by == 2'd3) ? avail_a_lower : avail_a_upper;
           end else if (by == 2'd0) begin
             job.corner_avail = avail_b;
           end else begin
@@ -336,7 +424,7 @@ module hv_ipred_seq
           job.mode = info.intra_modes[blk[3:0]];
           job.src = (job.mode == MODE_DC) ? SRC_DC : SRC_DIR;
           job.top_avail = blk[3] || avail_b;
-          job.left_avail = blk[2] || avail_a;
+          job.left_avail = blk[2] || (blk[3] ? avail_a_lower : avail_a_upper);
           unique case (blk[3:2])
             2'd0: begin
               job.corner_avail = avail_d;
@@ -347,7 +435,7 @@ module hv_ipred_seq
               job.right_avail  = avail_c;
             end
             2'd2: begin
-              job.corner_avail = avail_a;
+              job.corner_avail = avail_a_upper;
               job.right_avail  = 1'b1;
             end
             default: begin
@@ -380,7 +468,7 @@ module hv_ipred_seq
       job.inter  = 1'b0;
     end else begin
       job.top_avail  = avail_b;
-      job.left_avail = avail_a;
+      job.left_avail = by[0] ? avail_a_lower : avail_a_upper;
       if (bx != by) begin
         job.dc_rule = bx[0] ? DC_TOP_FIRST : DC_LEFT_FIRST;
       end

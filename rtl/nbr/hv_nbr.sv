@@ -155,6 +155,85 @@ module hv_nbr
 
   assign ctx_clear = cmd_pic_start || cmd_eng_clear;
 
+  // mbaff pair records: the top macroblock's fields are held until the bottom
+  // one arrives, so the pair row below can take either macroblock
+  logic         syn_wr_take;
+  logic         syn_wr_bottom;
+  nbr_syn_top_t syn_top_hold;
+  nbr_cabac_t   syn_top_cabac;
+  nbr_syn_t     syn_pair_rec;
+  logic         unf_wr_take;
+  logic         unf_wr_bottom;
+  logic [15:0][PIX_W-1:0] unf_top_luma;
+  logic [15:0][PIX_W-1:0] unf_top_chroma;
+  mb_kind_e     unf_top_kind;
+  nbr_unf_t     unf_pair_rec;
+
+  assign syn_wr_take = vld_nbr_syn_wr_valid && nbr_vld_syn_wr_ready;
+  assign unf_wr_take = ipred_nbr_unf_wr_valid && nbr_ipred_unf_wr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      syn_wr_bottom <= 1'b0;
+      unf_wr_bottom <= 1'b0;
+    end else if (ctx_clear) begin
+      syn_wr_bottom <= 1'b0;
+      unf_wr_bottom <= 1'b0;
+    end else begin
+      if (syn_wr_take && cfg_mbaff) begin
+        syn_wr_bottom <= !syn_wr_bottom;
+      end
+      if (unf_wr_take && cfg_mbaff) begin
+        unf_wr_bottom <= !unf_wr_bottom;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (syn_wr_take && !syn_wr_bottom) begin
+      syn_top_hold.kind <= vld_nbr_syn_wr.kind;
+      syn_top_hold.transform_8x8 <= vld_nbr_syn_wr.transform_8x8;
+      syn_top_hold.cbp <= vld_nbr_syn_wr.cbp;
+      syn_top_hold.chroma_mode <= vld_nbr_syn_wr.chroma_mode;
+      syn_top_hold.luma_total <= vld_nbr_syn_wr.luma_total;
+      syn_top_hold.cb_total <= vld_nbr_syn_wr.cb_total;
+      syn_top_hold.cr_total <= vld_nbr_syn_wr.cr_total;
+      syn_top_hold.intra_modes <= vld_nbr_syn_wr.intra_modes;
+      syn_top_hold.dc_coded <= vld_nbr_syn_wr.dc_coded;
+      syn_top_hold.luma_coded <= vld_nbr_syn_wr.luma_coded;
+      syn_top_hold.cb_coded <= vld_nbr_syn_wr.cb_coded;
+      syn_top_hold.cr_coded <= vld_nbr_syn_wr.cr_coded;
+      syn_top_cabac <= vld_nbr_syn_wr.cabac.own;
+    end
+    if (unf_wr_take && !unf_wr_bottom) begin
+      unf_top_luma <= ipred_nbr_unf_wr.luma_last;
+      unf_top_chroma <= ipred_nbr_unf_wr.chroma_last;
+      unf_top_kind <= ipred_nbr_unf_wr.kind;
+    end
+  end
+
+  always_comb begin
+    syn_pair_rec = vld_nbr_syn_wr;
+    if (cfg_mbaff) begin
+      syn_pair_rec.cabac.pair_top = syn_top_cabac;
+      syn_pair_rec.cabac.pair_top_syn = syn_top_hold;
+    end
+  end
+
+  // pair rows 30 and 31 in frame order, row 30 of a field pair is the top
+  // macroblock's last row
+  always_comb begin
+    unf_pair_rec = ipred_nbr_unf_wr;
+    if (cfg_mbaff) begin
+      unf_pair_rec.kind_prev = ipred_nbr_unf_wr.kind;
+      if (ipred_nbr_unf_wr.field) begin
+        unf_pair_rec.luma_prev = unf_top_luma;
+        unf_pair_rec.chroma_prev = unf_top_chroma;
+        unf_pair_rec.kind_prev = unf_top_kind;
+      end
+    end
+  end
+
   // per class
   logic     [ NUM_CLASSES-1:0]              rd_valid;
   logic     [ NUM_CLASSES-1:0]              rd_ready;
@@ -196,7 +275,7 @@ module hv_nbr
       .cfg_base      (base_syn),
       .prod_valid    (vld_nbr_syn_wr_valid),
       .prod_ready    (nbr_vld_syn_wr_ready),
-      .prod_rec      (vld_nbr_syn_wr),
+      .prod_rec      (syn_pair_rec),
       .up_valid      (nbr_vld_syn_up_valid),
       .up_ready      (vld_nbr_syn_up_ready),
       .up_above_avail(nbr_vld_syn_up.above_avail),
@@ -236,7 +315,7 @@ module hv_nbr
       .cfg_base      (base_unf),
       .prod_valid    (ipred_nbr_unf_wr_valid),
       .prod_ready    (nbr_ipred_unf_wr_ready),
-      .prod_rec      (ipred_nbr_unf_wr),
+      .prod_rec      (unf_pair_rec),
       .up_valid      (nbr_ipred_unf_up_valid),
       .up_ready      (ipred_nbr_unf_up_ready),
       .up_above_avail(nbr_ipred_unf_up.above_avail),

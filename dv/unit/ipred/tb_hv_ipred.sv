@@ -11,6 +11,7 @@ module tb_hv_ipred
     input  logic cfg_mono,
     input  logic cfg_cip,
     input  logic cfg_conceal_copy,
+    input  logic cfg_mbaff,
     input  logic eng_clear,
     output logic idle,
 
@@ -30,6 +31,7 @@ module tb_hv_ipred
     input  logic [       1:0] mb_chroma_mode,
     input  logic [      23:0] mb_res_sent,
     input  logic [      54:0] mb_misc,
+    input  logic              mb_bottom,
     output logic [INFO_W-1:0] mb_info_bits,
 
     input  logic         pred_valid,
@@ -54,6 +56,11 @@ module tb_hv_ipred
     input  logic [127:0] up_above_chroma,
     input  logic [127:0] up_right_chroma,
     input  logic [127:0] up_fill,
+    input  logic [  3:0] up_above_kind_prev,
+    input  logic [  3:0] up_right_kind_prev,
+    input  logic [127:0] up_above_luma_prev,
+    input  logic [127:0] up_right_luma_prev,
+    input  logic [127:0] up_above_chroma_prev,
 
     output logic         wr_valid,
     input  logic         wr_ready,
@@ -91,6 +98,7 @@ module tb_hv_ipred
     cfg.chroma = cfg_mono ? CHROMA_MONO : CHROMA_420;
     cfg.constrained_intra_pred = cfg_cip;
     cfg.conceal_ref_valid = cfg_conceal_copy;
+    cfg.structure = cfg_mbaff ? PIC_MBAFF : PIC_FRAME;
     cfg.width_mbs = 9'd5;
     cfg.height_mbs = 9'd5;
   end
@@ -99,7 +107,7 @@ module tb_hv_ipred
     mb = '0;
     mb.info.mb_x = mb_x;
     mb.info.mb_y = mb_y;
-    mb.info.bottom = 1'b0;
+    mb.info.bottom = mb_bottom;
     mb.info.field = mb_misc[0];
     mb.info.slot = mb_misc[2:1];
     mb.info.slice_num = mb_slice;
@@ -128,7 +136,8 @@ module tb_hv_ipred
   assign pred.blk = pred_blk;
   assign pred.pix = pred_data;
 
-  // rows that are not read get filler so that a wrong row shows
+  // rows that are not read get filler so that a wrong row shows, mbaff pair
+  // records carry the row above the last
   always_comb begin
     up = '0;
     up.above_avail = up_above_avail;
@@ -149,6 +158,13 @@ module tb_hv_ipred
     up.above_right.chroma_last = up_right_chroma;
     up.above_right.chroma_prev = up_fill;
     up.above_right.reserved = $bits(up.above_right.reserved)'({4{~up_fill}});
+    if (cfg_mbaff) begin
+      up.above.kind_prev = mb_kind_e'(up_above_kind_prev);
+      up.above.luma_prev = up_above_luma_prev;
+      up.above.chroma_prev = up_above_chroma_prev;
+      up.above_right.kind_prev = mb_kind_e'(up_right_kind_prev);
+      up.above_right.luma_prev = up_right_luma_prev;
+    end
   end
 
   hv_ipred #(
@@ -193,7 +209,7 @@ module tb_hv_ipred
   assign wr_luma_prev = wr.luma_prev;
   assign wr_chroma_last = wr.chroma_last;
   assign wr_chroma_prev = wr.chroma_prev;
-  assign wr_reserved_zero = (wr.reserved == '0);
+  assign wr_reserved_zero = (wr.reserved == '0) && (wr.kind_prev == MB_I4X4);
   assign pix_blk = pix.blk;
   assign pix_data = pix.pix;
   assign rec_info = rec.info;

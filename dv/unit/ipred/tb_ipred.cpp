@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <fstream>
+#include <sstream>
 #include <memory>
 #include <random>
 #include <string>
@@ -21,8 +23,79 @@ constexpr int kInfoWords = (sizeof(Vtb_hv_ipred::mb_info_bits) / sizeof(uint32_t
 constexpr int kMotionWords = (sizeof(Vtb_hv_ipred::mot_data) / sizeof(uint32_t));
 constexpr int kMotionBits = 16 + 16 + 16 * 2 * 33;
 
+// one macroblock of a reference model decode (hv_model --mb-data)
+struct ModelMb {
+  int addr = 0, x = 0, y = 0, slice = 0, kind = 0, t8 = 0, i16 = 0, cm = 0;
+  bool field = false, decoded = false;
+  uint32_t res_sent = 0;
+  int modes[16] = {};
+  int res[24][16] = {};
+  uint8_t pix[24][16] = {};
+
+  int luma(int col, int row) const {
+    int blk = 8 * (row / 8) + 4 * (col / 8) + 2 * ((row % 8) / 4) + (col % 8) / 4;
+    return pix[blk][(row % 4) * 4 + col % 4];
+  }
+  int chroma(int comp, int col, int row) const {
+    return pix[16 + 4 * comp + 2 * (row / 4) + col / 4][(row % 4) * 4 + col % 4];
+  }
+};
+
+struct ModelPic {
+  std::string clip;
+  int seq = 0, width = 0, mbs = 0, structure = 0;
+  bool cip = false, mono = false;
+  std::vector<ModelMb> mb;
+};
+
+std::vector<ModelPic> load_model_pictures(const std::string& path) {
+  std::vector<ModelPic> pics;
+  std::ifstream in(path);
+  std::string line;
+  std::string clip = path.substr(path.find_last_of('/') + 1);
+  while (std::getline(in, line)) {
+    std::istringstream ls(line);
+    std::string tag;
+    ls >> tag;
+    if (tag == "picture") {
+      ModelPic pic;
+      int cip = 0, chroma = 1, cabac = 0;
+      ls >> pic.seq >> pic.width >> pic.mbs >> pic.structure >> cip >> chroma >> cabac;
+      pic.clip = clip;
+      pic.cip = cip != 0;
+      pic.mono = chroma == 0;
+      pics.push_back(pic);
+    } else if (tag == "mb" && !pics.empty()) {
+      ModelMb m;
+      int field = 0, decoded = 0;
+      ls >> m.addr >> m.x >> m.y >> m.slice >> m.kind >> field >> m.t8 >> m.i16 >> m.cm >> decoded >> std::hex >>
+          m.res_sent >> std::dec;
+      m.field = field != 0;
+      m.decoded = decoded != 0;
+      for (int& v : m.modes) ls >> v;
+      for (auto& b : m.res)
+        for (int& v : b) ls >> v;
+      for (auto& b : m.pix)
+        for (auto& v : b) {
+          int value = 0;
+          ls >> value;
+          v = static_cast<uint8_t>(value);
+        }
+      if (!ls) {
+        std::fprintf(stderr, "ERROR %s: short macroblock line\n", path.c_str());
+        pics.clear();
+        return pics;
+      }
+      pics.back().mb.push_back(m);
+    }
+  }
+  return pics;
+}
+
 struct Job {
   Macroblock mb;
+  bool bottom = false;
+  Record want_wr;  // neighbour record of a model macroblock
   uint64_t misc = 0;
   std::array<Block, 24> expect{};
   std::vector<uint32_t> info_bits;  // captured when the record was taken
@@ -43,6 +116,7 @@ struct Options {
   int ready_pct = 70;  // output ready probability per cycle
   int clear_after = -1;  // cycles before an engine clear, or -1
   bool clear_by_reset = false;  // the cut is a reset instead of an engine clear
+  const ModelPic* model = nullptr;  // macroblocks of a reference model decode instead of random ones
 };
 
 struct Coverage {
@@ -64,6 +138,10 @@ struct Coverage {
   int checked_blocks = 0;
   int checked_records = 0;
   int checked_writes = 0;
+  int model_mbs = 0;
+  int model_field_under_frame = 0;  // field macroblocks of a pair below a frame pair
+  int model_frame_beside_field = 0;  // frame macroblocks whose left pair is a field pair
+  int model_cip_mixed = 0;  // intra macroblocks of a constrained picture beside or below a pair of mixed kinds
 };
 
 class Bench {
@@ -95,7 +173,12 @@ class Bench {
   // interval seen for interior macroblocks when asked to measure
   int run_picture(const Options& opt) {
     opt_ = opt;
-    build(opt);
+    if (opt.model) {
+      build_model(*opt.model);
+      opt_.width = opt.model->width;
+    } else {
+      build(opt);
+    }
     if (opt.mono) cov_.mono_pics++;
     if (opt.cip) cov_.cip_pics++;
 
@@ -103,6 +186,7 @@ class Bench {
     top_->cfg_mono = opt.mono;
     top_->cfg_cip = opt.cip;
     top_->cfg_conceal_copy = opt.conceal_copy;
+    top_->cfg_mbaff = opt.model && opt.model->structure == 3;
     top_->pic_start = 1;
     step();
     top_->pic_start = 0;
@@ -426,6 +510,100 @@ class Bench {
     }
   }
 
+  static bool inter_kind(int kind) { return kind >= KIND_P && kind <= KIND_B_SKIP; }
+
+  // neighbour record of one model macroblock as the unit writes it
+  static Record record_of(const ModelMb& m) {
+    Record r;
+    r.kind = m.kind;
+    r.slice = m.slice;
+    r.field = m.field;
+    for (int k = 0; k < 16; k++) {
+      r.luma_last[k] = static_cast<uint8_t>(m.luma(k, 15));
+      r.luma_prev[k] = static_cast<uint8_t>(m.luma(k, 14));
+      r.chroma_last[k] = static_cast<uint8_t>(m.chroma(k % 2, k / 2, 7));
+      r.chroma_prev[k] = static_cast<uint8_t>(m.chroma(k % 2, k / 2, 6));
+    }
+    return r;
+  }
+
+  void build_model(const ModelPic& pic) {
+    jobs_.clear();
+    pred_queue_.clear();
+    const int width = pic.width;
+    for (size_t i = 0; i < pic.mb.size(); i++) {
+      const ModelMb& m = pic.mb[i];
+      Job job;
+      Macroblock& mb = job.mb;
+      mb.x = m.x;
+      mb.y = m.y;
+      mb.slice = m.slice;
+      mb.kind = m.kind;
+      mb.field = m.field;
+      mb.i16_mode = m.i16;
+      mb.chroma_mode = m.cm;
+      for (int b = 0; b < 16; b++) mb.modes[b] = m.modes[b];
+      mb.res_sent = m.res_sent;
+      for (int b = 0; b < 24; b++)
+        for (int k = 0; k < 16; k++) {
+          bool sent = (m.res_sent >> b) & 1u;
+          mb.res[b][k] = sent ? m.res[b][k] : 0;
+          job.expect[static_cast<size_t>(b)][static_cast<size_t>(k)] = m.pix[b][k];
+          // any prediction that reconstructs the model's sample will do
+          mb.pred[b][k] = static_cast<uint8_t>(std::clamp(m.pix[b][k] - mb.res[b][k], 0, 255));
+        }
+      job.bottom = pic.structure == 3 && (m.addr & 1);
+      job.misc = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+      job.misc = (job.misc & ~1ull) | (m.field ? 1u : 0u);
+      job.want_wr = record_of(m);
+      cov_.kind[mb.kind]++;
+      cov_.model_mbs++;
+      if (inter_kind(mb.kind)) {
+        cov_.predicted_mbs++;
+        for (int blk = 0; blk < 24; blk++) pred_queue_.push_back({static_cast<int>(jobs_.size()), blk});
+      }
+      job.motion.assign(static_cast<size_t>(kMotionWords), 0);
+      for (int w = 0; w < kMotionWords && !tied_; w++) {
+        uint32_t word = rng_();
+        int bits = kMotionBits - 32 * w;
+        if (bits < 32) word &= (1u << bits) - 1;
+        job.motion[static_cast<size_t>(w)] = word;
+      }
+
+      // coverage of the pair combinations
+      int pair = m.addr / 2;
+      int px = pair % width, py = pair / width;
+      if (m.field && py > 0 && !pic.mb[static_cast<size_t>(2 * (pair - width))].field) cov_.model_field_under_frame++;
+      if (!m.field && px > 0 && pic.mb[static_cast<size_t>(2 * (pair - 1))].field) cov_.model_frame_beside_field++;
+      auto mixed = [&](int other) {
+        const ModelMb& t = pic.mb[static_cast<size_t>(2 * other)];
+        const ModelMb& b = pic.mb[static_cast<size_t>(2 * other + 1)];
+        return inter_kind(t.kind) != inter_kind(b.kind) && t.slice == m.slice;
+      };
+      if (pic.cip && mb.kind <= KIND_I16X16 && ((px > 0 && mixed(pair - 1)) || (py > 0 && mixed(pair - width))))
+        cov_.model_cip_mixed++;
+      jobs_.push_back(job);
+    }
+  }
+
+  // pair record of an mbaff pair: rows 30 and 31 in frame order
+  static Record pair_record(const ModelMb& top, const ModelMb& bottom) {
+    Record r;
+    r.kind = bottom.kind;
+    r.slice = bottom.slice;
+    r.field = bottom.field;
+    for (int k = 0; k < 16; k++) {
+      const ModelMb& row30 = bottom.field ? top : bottom;
+      int row30_luma = bottom.field ? 15 : 14;
+      int row30_chroma = bottom.field ? 7 : 6;
+      r.luma_last[k] = static_cast<uint8_t>(bottom.luma(k, 15));
+      r.luma_prev[k] = static_cast<uint8_t>(row30.luma(k, row30_luma));
+      r.chroma_last[k] = static_cast<uint8_t>(bottom.chroma(k % 2, k / 2, 7));
+      r.chroma_prev[k] = static_cast<uint8_t>(row30.chroma(k % 2, k / 2, row30_chroma));
+    }
+    return r;
+  }
+
   // driving
 
   void reset_queues() {
@@ -504,6 +682,7 @@ class Bench {
         top_->mb_chroma_mode = static_cast<uint8_t>(mb.chroma_mode);
         top_->mb_res_sent = mb.res_sent;
         top_->mb_misc = job.misc & ((1ull << 55) - 1);
+        top_->mb_bottom = job.bottom;
         mb_in_valid_ = true;
       }
     }
@@ -512,12 +691,18 @@ class Bench {
 
     // neighbour bundles, once the records they hold have been written
     if (!up_in_valid_ && next_up_ < total && chance(opt_.valid_pct)) {
-      int x = next_up_ % opt_.width;
-      int y = next_up_ / opt_.width;
+      int unit = opt_.model ? next_up_ / 2 : next_up_;
+      int x = unit % opt_.width;
+      int y = unit / opt_.width;
       int need = -1;
       if (y > 0) need = (y - 1) * opt_.width + std::min(x + 1, opt_.width - 1);
+      if (opt_.model && need >= 0) need = 2 * need + 1;
       if (writes_done_ > need) {
-        load_bundle(x, y);
+        if (opt_.model) {
+          load_pair_bundle(x, y);
+        } else {
+          load_bundle(x, y);
+        }
         up_in_valid_ = true;
       }
     }
@@ -569,6 +754,47 @@ class Bench {
     for (int i = 0; i < 4; i++) top_->up_fill[i] = rng_();
   }
 
+  void load_pair_bundle(int x, int y) {
+    const ModelPic& pic = *opt_.model;
+    bool above = y > 0;
+    bool right = y > 0 && x + 1 < opt_.width;
+    Record junk;
+    junk.kind = rand_int(0, 8);
+    junk.slice = rand_int(0, 0x1ffff);
+    for (int k = 0; k < 16; k++) {
+      junk.luma_last[k] = static_cast<uint8_t>(rand_int(0, 255));
+      junk.luma_prev[k] = static_cast<uint8_t>(rand_int(0, 255));
+      junk.chroma_last[k] = static_cast<uint8_t>(rand_int(0, 255));
+      junk.chroma_prev[k] = static_cast<uint8_t>(rand_int(0, 255));
+    }
+    auto pair_at = [&](int px, int py) {
+      size_t top = static_cast<size_t>(2 * (py * opt_.width + px));
+      return pair_record(pic.mb[top], pic.mb[top + 1]);
+    };
+    Record a = above ? pair_at(x, y - 1) : junk;
+    Record r = right ? pair_at(x + 1, y - 1) : junk;
+    int a_kind_prev = above ? pic.mb[static_cast<size_t>(2 * ((y - 1) * opt_.width + x) + (a.field ? 0 : 1))].kind
+                            : junk.kind;
+    int r_kind_prev =
+        right ? pic.mb[static_cast<size_t>(2 * ((y - 1) * opt_.width + x + 1) + (r.field ? 0 : 1))].kind : junk.kind;
+    top_->up_above_avail = above;
+    top_->up_right_avail = right;
+    top_->up_above_kind = static_cast<uint8_t>(a.kind);
+    top_->up_right_kind = static_cast<uint8_t>(r.kind);
+    top_->up_above_kind_prev = static_cast<uint8_t>(a_kind_prev);
+    top_->up_right_kind_prev = static_cast<uint8_t>(r_kind_prev);
+    top_->up_above_slice = static_cast<uint32_t>(a.slice) & 0x1ffff;
+    top_->up_right_slice = static_cast<uint32_t>(r.slice) & 0x1ffff;
+    set_wide(top_->up_above_luma.data(), 4, pack_bytes(a.luma_last, 16));
+    set_wide(top_->up_right_luma.data(), 4, pack_bytes(r.luma_last, 16));
+    set_wide(top_->up_above_chroma.data(), 4, pack_bytes(a.chroma_last, 16));
+    set_wide(top_->up_right_chroma.data(), 4, pack_bytes(r.chroma_last, 16));
+    set_wide(top_->up_above_luma_prev.data(), 4, pack_bytes(a.luma_prev, 16));
+    set_wide(top_->up_right_luma_prev.data(), 4, pack_bytes(r.luma_prev, 16));
+    set_wide(top_->up_above_chroma_prev.data(), 4, pack_bytes(a.chroma_prev, 16));
+    for (int i = 0; i < 4; i++) top_->up_fill[i] = rng_();
+  }
+
   void sample() {
     int total = static_cast<int>(jobs_.size());
     rec_fired_ = false;
@@ -612,7 +838,9 @@ class Bench {
           for (int k = 0; k < 16; k++) {
             int got = byte_of(top_->pix_data.data(), k);
             if (got != want[static_cast<size_t>(k)]) {
-              error("macroblock " + std::to_string(job.mb.x) + "," + std::to_string(job.mb.y) + " kind " +
+              error(std::string(opt_.model ? opt_.model->clip + " picture " + std::to_string(opt_.model->seq) + " " : "") +
+                    "macroblock " + std::to_string(job.mb.x) + "," + std::to_string(job.mb.y) +
+                    (job.mb.field ? " field" : " frame") + " kind " +
                     std::to_string(job.mb.kind) + " block " + std::to_string(blocks_out_) + " sample " +
                     std::to_string(k) + ": got " + std::to_string(got) + " want " +
                     std::to_string(want[static_cast<size_t>(k)]));
@@ -656,7 +884,8 @@ class Bench {
       if (writes_done_ >= total) {
         error("neighbour record beyond the picture");
       } else {
-        const Record& want = golden_->written(writes_done_);
+        const Record& want =
+            opt_.model ? jobs_[static_cast<size_t>(writes_done_)].want_wr : golden_->written(writes_done_);
         bool ok = top_->wr_kind == want.kind && static_cast<int>(top_->wr_slice) == (want.slice & 0x1ffff) &&
                   top_->wr_field == want.field && top_->wr_reserved_zero;
         for (int k = 0; k < 16 && ok; k++) {
@@ -713,9 +942,11 @@ int main(int argc, char** argv) {
   uint32_t seed = 1;
   int pictures = 120;
   bool tied = false;
+  std::vector<std::string> model_files;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg == "+tied") tied = true;
+    if (arg.rfind("+mbdata=", 0) == 0) model_files.push_back(arg.substr(8));
     if (arg.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(arg.substr(6)));
     if (arg.rfind("+pictures=", 0) == 0) pictures = std::stoi(arg.substr(10));
   }
@@ -748,6 +979,40 @@ int main(int argc, char** argv) {
     }
   }
 
+  // mbaff pictures of reference model decodes, with random stalls
+  int model_pics = 0;
+  bool widths_seen[2] = {false, false};
+  int model_errors = 0;
+  for (const std::string& file : model_files) {
+    std::vector<ModelPic> pics = load_model_pictures(file);
+    if (pics.empty()) {
+      std::fprintf(stderr, "ERROR no pictures in %s\n", file.c_str());
+      model_errors++;
+    }
+    for (const ModelPic& pic : pics) {
+      if (bench.errors() != 0) break;
+      if (pic.structure != 3) continue;
+      if (static_cast<int>(pic.mb.size()) != pic.mbs) {
+        std::fprintf(stderr, "ERROR %s picture %d: %zu of %d macroblocks\n", pic.clip.c_str(), pic.seq,
+                     pic.mb.size(), pic.mbs);
+        model_errors++;
+        continue;
+      }
+      Options opt;
+      opt.model = &pic;
+      opt.cip = pic.cip;
+      opt.mono = pic.mono;
+      opt.valid_pct = pick(40, 100);
+      opt.ready_pct = pick(30, 100);
+      bench.run_picture(opt);
+      model_pics++;
+      if (pic.width == 3) widths_seen[0] = true;
+      if (pic.width == 11) widths_seen[1] = true;
+    }
+  }
+  if (!model_files.empty())
+    std::printf("%d mbaff pictures of the reference model from %zu clips\n", model_pics, model_files.size());
+
   // throughput: interior macroblocks with every 4x4 block needing the top right
   // and chroma plane, no backpressure
   Options worst;
@@ -773,7 +1038,7 @@ int main(int argc, char** argv) {
   }
 
   const Coverage& cov = bench.coverage();
-  int errors = bench.errors();
+  int errors = bench.errors() + model_errors;
   auto need = [&](bool ok, const char* what) {
     if (!ok) {
       std::fprintf(stderr, "ERROR coverage: %s\n", what);
@@ -803,10 +1068,21 @@ int main(int argc, char** argv) {
     need(inter_cycles > 0 && inter_cycles <= 300, "inter macroblock over 300 cycles or not measured");
   }
   need(cov.checked_blocks > 0 && cov.checked_records > 0 && cov.checked_writes > 0, "nothing was checked");
+  if (!model_files.empty()) {
+    need(model_pics > 0, "no mbaff picture of the reference model");
+    need(widths_seen[0] && widths_seen[1], "mbaff pictures not both 48 and 176 wide");
+    need(cov.model_field_under_frame > 0, "no field macroblock below a frame pair");
+    need(cov.model_frame_beside_field > 0, "no frame macroblock beside a field pair");
+    need(cov.model_cip_mixed > 0, "no constrained intra macroblock beside or below a pair of mixed kinds");
+  }
   need(cycles > 0 && cycles <= 300, "worst-case macroblock over 300 cycles or not measured");
 
   std::printf("checked %d blocks, %d records, %d neighbour records in %llu cycles\n", cov.checked_blocks,
               cov.checked_records, cov.checked_writes, static_cast<unsigned long long>(bench.cycles()));
+  if (!model_files.empty())
+    std::printf("mbaff: %d model macroblocks, %d field below frame, %d frame beside field, %d constrained intra by "
+                "mixed pairs\n",
+                cov.model_mbs, cov.model_field_under_frame, cov.model_frame_beside_field, cov.model_cip_mixed);
   std::printf("%d predicted macroblocks (%d copy-concealed), %d DC-concealed, %d intra next to inter under "
               "constrained_intra_pred (%d with one-sided DC), %d resets\n",
               cov.predicted_mbs, cov.copy_conceal_mbs, cov.dc_conceal_mbs, cov.cip_inter_nb, cov.cip_dc_one_side,
