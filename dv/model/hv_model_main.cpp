@@ -149,6 +149,10 @@ int main(int argc, char** argv) {
               m.concealed ? MB_CONCEAL : m.kind, m.field ? 1 : 0, m.transform_8x8 ? 1 : 0, m.i16_mode, m.chroma_mode,
               m.decoded ? 1 : 0, m.res_sent);
       for (int i = 0; i < 16; ++i) fprintf(data_out, " %d", m.intra_modes[i]);
+      fprintf(data_out, " %d %d %d %d %x", m.cbp, m.total_luma_dc, m.total_cdc[0], m.total_cdc[1], m.luma_nz);
+      for (int i = 0; i < 16; ++i) fprintf(data_out, " %d", m.total_luma[i]);
+      for (int c = 0; c < 2; ++c)
+        for (int i = 0; i < 4; ++i) fprintf(data_out, " %d", m.total_cac[c][i]);
       for (int b = 0; b < NUM_PIX_BLKS; ++b)
         for (int k = 0; k < 16; ++k) fprintf(data_out, " %d", m.res[b][k]);
       for (int b = 0; b < NUM_PIX_BLKS; ++b)

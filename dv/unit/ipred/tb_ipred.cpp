@@ -4,8 +4,6 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
-#include <fstream>
-#include <sstream>
 #include <memory>
 #include <random>
 #include <string>
@@ -13,84 +11,19 @@
 
 #include "Vtb_hv_ipred.h"
 #include "ipred_golden.h"
+#include "mbaff_data.h"
 #include "verilated.h"
 
 using namespace ipred_golden;
+using mbaff_data::ModelMb;
+using mbaff_data::ModelPic;
+using mbaff_data::load_model_pictures;
 
 namespace {
 
 constexpr int kInfoWords = (sizeof(Vtb_hv_ipred::mb_info_bits) / sizeof(uint32_t));
 constexpr int kMotionWords = (sizeof(Vtb_hv_ipred::mot_data) / sizeof(uint32_t));
 constexpr int kMotionBits = 16 + 16 + 16 * 2 * 33;
-
-// one macroblock of a reference model decode (hv_model --mb-data)
-struct ModelMb {
-  int addr = 0, x = 0, y = 0, slice = 0, kind = 0, t8 = 0, i16 = 0, cm = 0;
-  bool field = false, decoded = false;
-  uint32_t res_sent = 0;
-  int modes[16] = {};
-  int res[24][16] = {};
-  uint8_t pix[24][16] = {};
-
-  int luma(int col, int row) const {
-    int blk = 8 * (row / 8) + 4 * (col / 8) + 2 * ((row % 8) / 4) + (col % 8) / 4;
-    return pix[blk][(row % 4) * 4 + col % 4];
-  }
-  int chroma(int comp, int col, int row) const {
-    return pix[16 + 4 * comp + 2 * (row / 4) + col / 4][(row % 4) * 4 + col % 4];
-  }
-};
-
-struct ModelPic {
-  std::string clip;
-  int seq = 0, width = 0, mbs = 0, structure = 0;
-  bool cip = false, mono = false;
-  std::vector<ModelMb> mb;
-};
-
-std::vector<ModelPic> load_model_pictures(const std::string& path) {
-  std::vector<ModelPic> pics;
-  std::ifstream in(path);
-  std::string line;
-  std::string clip = path.substr(path.find_last_of('/') + 1);
-  while (std::getline(in, line)) {
-    std::istringstream ls(line);
-    std::string tag;
-    ls >> tag;
-    if (tag == "picture") {
-      ModelPic pic;
-      int cip = 0, chroma = 1, cabac = 0;
-      ls >> pic.seq >> pic.width >> pic.mbs >> pic.structure >> cip >> chroma >> cabac;
-      pic.clip = clip;
-      pic.cip = cip != 0;
-      pic.mono = chroma == 0;
-      pics.push_back(pic);
-    } else if (tag == "mb" && !pics.empty()) {
-      ModelMb m;
-      int field = 0, decoded = 0;
-      ls >> m.addr >> m.x >> m.y >> m.slice >> m.kind >> field >> m.t8 >> m.i16 >> m.cm >> decoded >> std::hex >>
-          m.res_sent >> std::dec;
-      m.field = field != 0;
-      m.decoded = decoded != 0;
-      for (int& v : m.modes) ls >> v;
-      for (auto& b : m.res)
-        for (int& v : b) ls >> v;
-      for (auto& b : m.pix)
-        for (auto& v : b) {
-          int value = 0;
-          ls >> value;
-          v = static_cast<uint8_t>(value);
-        }
-      if (!ls) {
-        std::fprintf(stderr, "ERROR %s: short macroblock line\n", path.c_str());
-        pics.clear();
-        return pics;
-      }
-      pics.back().mb.push_back(m);
-    }
-  }
-  return pics;
-}
 
 struct Job {
   Macroblock mb;

@@ -10,6 +10,7 @@
 
 #include "Vhv_nbr_tb.h"
 #include "hv_axi_model.h"
+#include "mbaff_data.h"
 #include "verilated.h"
 
 using hvu::get_bits;
@@ -22,6 +23,8 @@ int rnd(int n) { return static_cast<int>(rng() % static_cast<uint64_t>(n)); }
 bool pct(int p) { return rnd(100) < p; }
 
 using Record = std::vector<uint8_t>;
+using mbaff_data::ModelMb;
+using mbaff_data::ModelPic;
 
 struct Picture {
   int width, height;
@@ -30,7 +33,126 @@ struct Picture {
   bool late_records = false;  // frame pictures only
   bool reference = true;
   bool colocated = true;
+  const ModelPic* model = nullptr;  // syntax and unfiltered records from a reference model decode
 };
+
+uint64_t get_field(const Record& r, int lsb, int width) {
+  uint64_t v = 0;
+  for (int b = 0; b < width; b++) v |= static_cast<uint64_t>((r[static_cast<size_t>((lsb + b) / 8)] >> ((lsb + b) % 8)) & 1) << b;
+  return v;
+}
+
+void set_field(Record& r, int lsb, int width, uint64_t v) {
+  for (int b = 0; b < width; b++) {
+    size_t byte = static_cast<size_t>((lsb + b) / 8);
+    uint8_t mask = static_cast<uint8_t>(1u << ((lsb + b) % 8));
+    r[byte] = static_cast<uint8_t>(((v >> b) & 1) ? (r[byte] | mask) : (r[byte] & ~mask));
+  }
+}
+
+// bit positions of the record fields, least significant first as hv_pkg packs them
+namespace unf {
+constexpr int kChromaLast = 0, kChromaPrev = 128, kLumaLast = 256, kLumaPrev = 384, kField = 512, kSlice = 513,
+              kKind = 530, kKindPrev = 534;
+}
+namespace syn {
+constexpr int kCrCoded = 48, kModes = 59, kCrTotal = 75,
+              kCbTotal = 85, kLumaTotal = 95, kChromaMode = 115, kCbp = 117, kT8 = 123, kField = 124, kSlice = 125,
+              kKind = 142, kCabacOwn = 146, kCabacTop = 260, kTopSyn = 374;
+constexpr int kCabacBits = 114;
+constexpr int kTopKind = kTopSyn + 76;
+}
+
+// unfiltered record of one model macroblock: its last two rows, Cb and Cr interleaved
+Record unf_record(const ModelMb& m) {
+  Record r(128, 0);
+  for (int k = 0; k < 16; k++) {
+    r[static_cast<size_t>(unf::kLumaLast / 8 + k)] = static_cast<uint8_t>(m.luma(k, 15));
+    r[static_cast<size_t>(unf::kLumaPrev / 8 + k)] = static_cast<uint8_t>(m.luma(k, 14));
+    r[static_cast<size_t>(unf::kChromaLast / 8 + k)] = static_cast<uint8_t>(m.chroma(k % 2, k / 2, 7));
+    r[static_cast<size_t>(unf::kChromaPrev / 8 + k)] = static_cast<uint8_t>(m.chroma(k % 2, k / 2, 6));
+  }
+  set_field(r, unf::kField, 1, m.field);
+  set_field(r, unf::kSlice, 17, static_cast<uint64_t>(m.slice));
+  set_field(r, unf::kKind, 4, static_cast<uint64_t>(m.kind));
+  return r;
+}
+
+// expected pair record: frame rows 30 and 31 of the pair, each with the
+// kind of the macroblock that holds it
+Record unf_pair_record(const ModelMb& top, const ModelMb& bottom) {
+  Record r(128, 0);
+  auto holder = [&](int row, int& mb_row) -> const ModelMb& {
+    mb_row = bottom.field ? row / 2 : row % 16;
+    bool in_bottom = bottom.field ? (row & 1) : row >= 16;
+    return in_bottom ? bottom : top;
+  };
+  int luma_row = 0, chroma_row = 0;
+  for (int k = 0; k < 16; k++) {
+    const ModelMb& l31 = holder(31, luma_row);
+    r[static_cast<size_t>(unf::kLumaLast / 8 + k)] = static_cast<uint8_t>(l31.luma(k, luma_row));
+    const ModelMb& l30 = holder(30, luma_row);
+    r[static_cast<size_t>(unf::kLumaPrev / 8 + k)] = static_cast<uint8_t>(l30.luma(k, luma_row));
+  }
+  auto chroma_holder = [&](int row, int& mb_row) -> const ModelMb& {
+    mb_row = bottom.field ? row / 2 : row % 8;
+    bool in_bottom = bottom.field ? (row & 1) : row >= 8;
+    return in_bottom ? bottom : top;
+  };
+  for (int k = 0; k < 16; k++) {
+    const ModelMb& c15 = chroma_holder(15, chroma_row);
+    r[static_cast<size_t>(unf::kChromaLast / 8 + k)] = static_cast<uint8_t>(c15.chroma(k % 2, k / 2, chroma_row));
+    const ModelMb& c14 = chroma_holder(14, chroma_row);
+    r[static_cast<size_t>(unf::kChromaPrev / 8 + k)] = static_cast<uint8_t>(c14.chroma(k % 2, k / 2, chroma_row));
+  }
+  set_field(r, unf::kField, 1, bottom.field);
+  set_field(r, unf::kSlice, 17, static_cast<uint64_t>(bottom.slice));
+  set_field(r, unf::kKind, 4, static_cast<uint64_t>(holder(31, luma_row).kind));
+  set_field(r, unf::kKindPrev, 4, static_cast<uint64_t>(holder(30, luma_row).kind));
+  return r;
+}
+
+// syntax fields of the bottom row of 4x4 blocks of one model macroblock
+void put_syn_fields(Record& r, const ModelMb& m, int kind_lsb, int t8_lsb, int cbp_lsb, int cm_lsb, int total_lsb,
+                    int modes_lsb, int coded_lsb) {
+  const int bottom_blocks[4] = {10, 11, 14, 15};
+  set_field(r, kind_lsb, 4, static_cast<uint64_t>(m.kind));
+  set_field(r, t8_lsb, 1, static_cast<uint64_t>(m.t8));
+  set_field(r, cbp_lsb, 6, static_cast<uint64_t>(m.cbp));
+  set_field(r, cm_lsb, 2, static_cast<uint64_t>(m.cm));
+  for (int i = 0; i < 4; i++) {
+    set_field(r, total_lsb + 20 + 5 * i, 5, static_cast<uint64_t>(m.total_luma[bottom_blocks[i]]));
+    set_field(r, modes_lsb + 4 * i, 4, static_cast<uint64_t>(m.modes[bottom_blocks[i]]));
+    set_field(r, coded_lsb + 4 + i, 1, (m.luma_nz >> bottom_blocks[i]) & 1);
+  }
+  for (int c = 0; c < 2; c++)
+    for (int i = 0; i < 2; i++) {
+      set_field(r, total_lsb + 10 * (1 - c) + 5 * i, 5, static_cast<uint64_t>(m.total_cac[c][2 + i]));
+      set_field(r, coded_lsb + 2 * (1 - c) + i, 1, m.total_cac[c][2 + i] != 0);
+    }
+  set_field(r, coded_lsb + 8, 3, (m.total_dc != 0) | ((m.total_cdc[0] != 0) << 1) | ((m.total_cdc[1] != 0) << 2));
+}
+
+Record syn_record(const ModelMb& m) {
+  Record r(64, 0);
+  put_syn_fields(r, m, syn::kKind, syn::kT8, syn::kCbp, syn::kChromaMode, syn::kCrTotal, syn::kModes, syn::kCrCoded);
+  set_field(r, syn::kField, 1, m.field);
+  set_field(r, syn::kSlice, 17, static_cast<uint64_t>(m.slice));
+  set_field(r, syn::kCabacOwn, 4, static_cast<uint64_t>(m.addr & 15));  // a marker in the CABAC fields
+  set_field(r, syn::kCabacOwn + 100, 14, static_cast<uint64_t>(m.addr));
+  return r;
+}
+
+// expected pair record: the bottom macroblock's, with the top macroblock's
+// fields in the pair_top places
+Record syn_pair_record(const ModelMb& top, const ModelMb& bottom) {
+  Record r = syn_record(bottom);
+  const int t = syn::kTopSyn;
+  put_syn_fields(r, top, syn::kTopKind, t + 75, t + 69, t + 67, t + 27, t + 11, t);
+  set_field(r, syn::kCabacTop, 4, static_cast<uint64_t>(top.addr & 15));
+  set_field(r, syn::kCabacTop + 100, 14, static_cast<uint64_t>(top.addr));
+  return r;
+}
 
 // macroblock of the motion store at decoding position k, in raster order
 int store_index(int k, int width, bool mbaff) {
@@ -53,8 +175,11 @@ struct ClassAgent {
   bool has_right;
   uint64_t region;  // byte offset of the class's row in the scratch, per macroblock of width
   bool has_left = false;
+  int merge = 0;  // mbaff pair record: 0 the bottom record, 1 syntax, 2 unfiltered
 
   int width = 0, rows = 0, mbs = 0, lookahead = 0;
+  const ModelPic* model = nullptr;
+  Record top_rec;
   bool mbaff = false;
   bool late = false;
   uint64_t due_since = 0;
@@ -71,6 +196,7 @@ struct ClassAgent {
     mbs = p.width * p.height;
     lookahead = p.lookahead;
     late = p.late_records;
+    model = merge ? p.model : nullptr;
     due_since = 0;
     consumed = produced = 0;
     prod_valid = false;
@@ -106,8 +232,13 @@ struct ClassAgent {
   void make_record() {
     bool allowed = late ? produced < mbs && consumed >= std::min(mbs, first_carrier(produced)) : produced < consumed;
     if (!prod_valid && allowed && pct(60)) {
-      prod_rec.resize(bytes);
-      for (auto& b : prod_rec) b = static_cast<uint8_t>(rng());
+      if (model) {
+        const ModelMb& m = model->mb[static_cast<size_t>(produced)];
+        prod_rec = merge == 1 ? syn_record(m) : unf_record(m);
+      } else {
+        prod_rec.resize(bytes);
+        for (auto& b : prod_rec) b = static_cast<uint8_t>(rng());
+      }
       prod_valid = true;
     }
   }
@@ -125,11 +256,40 @@ struct ClassAgent {
     }
   }
 
+  // merged pair record of random records, field by field
+  Record merged(const Record& top, const Record& bottom) const {
+    Record r = bottom;
+    if (merge == 1) {
+      set_field(r, syn::kCabacTop, syn::kCabacBits, 0);
+      for (int b = 0; b < syn::kCabacBits; b++) set_field(r, syn::kCabacTop + b, 1, get_field(top, syn::kCabacOwn + b, 1));
+      for (int b = 0; b < 76; b++) set_field(r, syn::kTopSyn + b, 1, get_field(top, syn::kCrCoded + b, 1));
+      set_field(r, syn::kTopKind, 4, get_field(top, syn::kKind, 4));
+    } else {
+      bool field = get_field(bottom, unf::kField, 1);
+      set_field(r, unf::kKindPrev, 4, get_field(field ? top : bottom, unf::kKind, 4));
+      if (field) {
+        for (int k = 0; k < 16; k++) {
+          r[static_cast<size_t>(unf::kLumaPrev / 8 + k)] = top[static_cast<size_t>(unf::kLumaLast / 8 + k)];
+          r[static_cast<size_t>(unf::kChromaPrev / 8 + k)] = top[static_cast<size_t>(unf::kChromaLast / 8 + k)];
+        }
+      }
+    }
+    return r;
+  }
+
   void record_taken() {
     int x, y;
     unit_of(produced, x, y);
     bool stands = !mbaff || (produced % 2 == 1);
-    if (stands) unit_rec[static_cast<size_t>(y * width + x)] = prod_rec;
+    if (mbaff && !stands) top_rec = prod_rec;
+    if (stands && model) {
+      const ModelMb& top = model->mb[static_cast<size_t>(produced - 1)];
+      const ModelMb& bottom = model->mb[static_cast<size_t>(produced)];
+      unit_rec[static_cast<size_t>(y * width + x)] =
+          merge == 1 ? syn_pair_record(top, bottom) : unf_pair_record(top, bottom);
+    } else if (stands) {
+      unit_rec[static_cast<size_t>(y * width + x)] = (mbaff && merge) ? merged(top_rec, prod_rec) : prod_rec;
+    }
     produced++;
     prod_valid = false;
   }
@@ -259,8 +419,8 @@ int main(int argc, char** argv) {
   hvu::AxiSlave::Pins pins;
 
   ClassAgent agents[4] = {
-      {"syn", 64, true, 384},
-      {"unf", 128, true, 256},
+      {"syn", 64, true, 384, false, 1},
+      {"unf", 128, true, 256, false, 2},
       {"flt", 256, false, 0},
       {"mot", 64, true, 448, true},
   };
@@ -290,6 +450,37 @@ int main(int argc, char** argv) {
   const size_t cut_pic = 2;
   const size_t reset_pic = 8;
   const size_t early_pic = 11;
+
+  // mbaff pictures of reference model decodes, two from each clip
+  std::vector<std::vector<ModelPic>> model_clips;
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    if (a.rfind("+mbdata=", 0) != 0) continue;
+    model_clips.push_back(mbaff_data::load_model_pictures(a.substr(8)));
+    HVU_CHECK(!model_clips.back().empty(), "no pictures in %s", a.c_str() + 8);
+  }
+  int model_pics = 0, model_narrow = 0, model_wide = 0, field_under_frame = 0, frame_under_field = 0;
+  for (const auto& clip : model_clips) {
+    int taken = 0;
+    for (const ModelPic& mp : clip) {
+      if (mp.structure != 3 || taken == 2) continue;
+      HVU_CHECK(static_cast<int>(mp.mb.size()) == mp.mbs, "%s picture %d is short", mp.clip.c_str(), mp.seq);
+      if (static_cast<int>(mp.mb.size()) != mp.mbs) continue;
+      Picture p{mp.width, mp.mbs / mp.width, true, 1 + rnd(3)};
+      p.model = &mp;
+      pics.push_back(p);
+      taken++;
+      model_pics++;
+      model_narrow += mp.width == 3;
+      model_wide += mp.width == 11;
+      for (int pair = mp.width; pair < mp.mbs / 2; pair++) {
+        bool field = mp.mb[static_cast<size_t>(2 * pair)].field;
+        bool above_field = mp.mb[static_cast<size_t>(2 * (pair - mp.width))].field;
+        field_under_frame += field && !above_field;
+        frame_under_field += !field && above_field;
+      }
+    }
+  }
 
   uint64_t dpb_base = 0x2345600000ull + (static_cast<uint64_t>(rnd(256)) << 12);
   uint64_t fence_errors = 0;
@@ -577,6 +768,14 @@ int main(int argc, char** argv) {
   top->final();
 
   HVU_CHECK(!deferred, "a picture's memory was never checked");
+  if (!model_clips.empty()) {
+    HVU_CHECK(model_narrow > 0 && model_wide > 0, "model pictures not both 48 and 176 wide");
+    HVU_CHECK(field_under_frame > 0 && frame_under_field > 0, "model pictures lack a field pair below a frame pair "
+              "or the reverse");
+    std::printf("%d mbaff pictures of the reference model, %d field pairs below frame pairs, %d frame pairs below "
+                "field pairs\n",
+                model_pics, field_under_frame, frame_under_field);
+  }
   HVU_CHECK(early_starts == 1, "no picture started with responses outstanding");
   HVU_CHECK(fence_errors == 0, "%llu fence errors", (unsigned long long)fence_errors);
   HVU_CHECK(cuts == 1, "the engine reset case did not run");
