@@ -299,14 +299,14 @@ filtered rows and motion). For each class the producing stage writes one
 record per macroblock in decoding order, and the consuming stage reads
 one bundle per macroblock in decoding order.
 
-======== ============ ============= ======================== =================
-Class    Record       Producer      Consumer bundle          Bits per record
-======== ============ ============= ======================== =================
-syntax   ``nbr_syn_t`` hv_vld       ``nbr_syn_up_t``         512
-unfilt.  ``nbr_unf_t`` hv_ipred     ``nbr_unf_up_t``         1024
-filtered ``nbr_flt_t`` hv_dbf       ``nbr_flt_up_t``         2048
-motion   ``nbr_mot_t`` hv_mvp       ``nbr_mot_up_t``         512
-======== ============ ============= ======================== =================
+======== ============= ============= ======================== =================
+Class    Record        Producer      Consumer bundle          Bits per record
+======== ============= ============= ======================== =================
+syntax   ``nbr_syn_t`` hv_vld        ``nbr_syn_up_t``         512
+unfilt.  ``nbr_unf_t`` hv_ipred      ``nbr_unf_up_t``         1024
+filtered ``nbr_flt_t`` hv_dbf        ``nbr_flt_up_t``         2048
+motion   ``nbr_mot_t`` hv_mvp        ``nbr_mot_up_t``         512
+======== ============= ============= ======================== =================
 
 The write ports are ``<producer>_nbr_<class>_wr_valid``, ``_ready`` and
 the record, and the read ports ``nbr_<consumer>_<class>_up_valid``,
@@ -332,8 +332,9 @@ macroblock pair) as the consumer needs it:
   fields. For an I_PCM macroblock the counts are 16.
 * unfiltered: the last luma row and the last chroma row
   (``luma_last``, ``chroma_last``, with Cb sample i in byte 2i and Cr
-  sample i in byte 2i+1), the rows above them in MBAFF pairs
-  (``luma_prev``, ``chroma_prev``), kind, slice number and field flag.
+  sample i in byte 2i+1), the rows above them (``luma_prev``,
+  ``chroma_prev``), kind, slice number and field flag. hv_ipred writes
+  ``kind_prev`` as zero.
 * filtered: luma rows 24 to 31 and chroma rows 12 to 15 of a pair, or in
   other pictures luma rows 12 to 15 in entries 4 to 7 and chroma rows 4
   to 7 in entries 0 to 3, together with QPY, kind, slice number, 8x8
@@ -346,11 +347,57 @@ macroblock pair) as the consumer needs it:
   4x4 blocks from left to right and both lists the used flag, the
   reference index and the vector.
 
-In MBAFF frames the producers still write one record per macroblock.
-hv_nbr keeps the bottom macroblock's record as the pair's record, and
-both macroblocks of a pair receive the bundle of the pair above. The
-syntax class needs both macroblocks of the pair above and will get a
-second record when MBAFF decoding is built.
+MBAFF pairs
+~~~~~~~~~~~
+
+In MBAFF frames hv_nbr walks the macroblocks in pair order, the top
+macroblock and then the bottom one, pair by pair. The producers write one
+record per macroblock, and hv_nbr stores one record per pair, which is
+the bottom macroblock's record with fields of the top macroblock merged
+in. Both macroblocks of a pair receive the bundle of the pairs above.
+
+The unfiltered pair record holds pair rows 30 and 31 in frame order.
+Row 31 is the bottom macroblock's last row in either structure. Row 30 is
+the top macroblock's last row in a field pair and the bottom macroblock's
+``luma_prev`` in a frame pair, and ``kind_prev`` is the kind of the
+macroblock that holds it. Chroma rows 14 and 15 follow the same rule.
+
+======================== ======================== ========================
+Pair record field        Frame pair               Field pair
+======================== ======================== ========================
+``luma_last``            bottom, row 15           bottom, row 15
+``luma_prev``            bottom, row 14           top, row 15
+``chroma_last``          bottom, row 7            bottom, row 7
+``chroma_prev``          bottom, row 6            top, row 7
+``kind``                 bottom                   bottom
+``kind_prev``            bottom                   top
+======================== ======================== ========================
+
+The syntax pair record carries the top macroblock's CABAC fields in
+``cabac.pair_top`` and its other fields (``nbr_syn_top_t``: kind, 8x8
+transform flag, CBP, chroma prediction mode, counts, prediction modes and
+coded flags of the bottom blocks) in ``cabac.pair_top_syn``. The slice
+number and field flag are those of the pair. The filtered and motion
+classes still keep the bottom macroblock's record as it is written.
+
+A consumer reads the row above each macroblock from the pair records by
+the rules of ITU-T H.264 clause 6.4.12.2. The row above the bottom
+macroblock of a frame pair is the last row of its own top macroblock,
+which the consumer keeps itself.
+
+========================= ================= =====================
+Current macroblock        Row of B and C    Row of D
+========================= ================= =====================
+frame pair, top           31                31
+frame pair, bottom        own top, row 15   row 15 of the left pair
+field pair, top           30                30
+field pair, bottom        31                31
+========================= ================= =====================
+
+C is not available to the bottom macroblock of a frame pair.
+
+In frame and field pictures the records are stored as they are written,
+and ``kind_prev`` stays zero.
 
 The records are stored bit for bit in the row scratch, one row of
 records per class, and a read is issued only after the record it returns
@@ -999,6 +1046,54 @@ Macroblock                                                         Cycles
 intra 4x4, every block predicted from the top right, chroma plane  91
 bi-predicted 16x16 with all 24 blocks coded                        31
 ================================================================== ======
+
+MBAFF frames
+~~~~~~~~~~~~
+
+In MBAFF frames hv_ipred keeps the right columns of two pairs in frame
+order, 32 luma rows and 16 chroma rows each. The left pair's column is
+read by both macroblocks of the current pair. The current pair's column
+is written as its macroblocks are reconstructed and replaces the left
+one after the bottom macroblock. Row k of a macroblock is pair row k or
+16 + k in a frame pair and pair row 2k or 2k + 1 in a field pair, for the
+top and the bottom macroblock. Its left neighbour is the same pair row of
+the left pair, so a frame macroblock beside a field pair takes alternate
+rows from the two left macroblocks, and a field macroblock beside a frame
+pair takes its upper half from the left top macroblock and its lower half
+from the left bottom one.
+
+The rows above and the above-left sample are taken from the pair records
+as given under "MBAFF pairs" in the upper-row context. The bottom
+macroblock of a frame pair takes the row above from the top macroblock's
+last row, which hv_ipred still holds, and the above-left sample from row
+15 of the left pair, whatever the structure of that pair.
+
+With ``constrained_intra_pred`` set, a neighbouring row is available when
+the macroblock that holds it is. The left side is decided in two halves,
+rows 0 to 7 and 8 to 15 (chroma rows 0 to 3 and 4 to 7):
+
+============== ============== ============================ ============================
+Current pair   Left pair      Upper half                   Lower half
+============== ============== ============================ ============================
+frame or field same structure macroblock at the same place macroblock at the same place
+frame          field          both left macroblocks        both left macroblocks
+field          frame          left top                     left bottom
+============== ============== ============================ ============================
+
+A 4x4 or 8x8 block and a chroma DC block use the half that holds their
+rows, and the corner of the blocks at rows 4 and 8 is in the upper half.
+Intra16x16 prediction and the 16x16 DC need both halves. The rows above
+take the kind of their own macroblock, ``kind`` for pair row 31 and
+``kind_prev`` for pair row 30.
+
+The unit test runs the MBAFF pictures of seven clips through hv_ipred,
+with the residuals, kinds and modes of each macroblock and the pair
+records above it taken from the reference model's decode
+(``hv_model --mb-data``), and compares every sample and every record
+written. The clips mix frame and field pairs, are 48 and 176 samples
+wide, and one is coded with ``constrained_intra_pred``. A field macroblock
+beside a frame pair of mixed kinds under ``constrained_intra_pred`` does
+not occur in them.
 
 Output writer
 -------------

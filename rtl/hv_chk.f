@@ -13,5 +13,6 @@ chk/hv_mif_chk.sv
 chk/hv_mvp_chk.sv
 chk/hv_nbr_chk.sv
 chk/hv_nbr_col_chk.sv
+chk/hv_nbr_pair_chk.sv
 chk/hv_nbr_store_chk.sv
 chk/hv_vld_chk.sv

@@ -37,6 +37,7 @@ module hv_ipred_chk
     input logic        pred_add_valid,
     input logic        pix_in_ready,
     input logic        cfg_conceal_copy,
+    input logic        cfg_mbaff,
     input logic        seq_out_done,
     input mb_kind_e    seq_out_kind
 );
@@ -180,7 +181,40 @@ module hv_ipred_chk
       ipred_cmd_idle |-> !ipred_dbf_pix_valid && !ipred_dbf_mb_valid && !ipred_nbr_unf_wr_valid);
   a_wr_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
-      ipred_nbr_unf_wr_valid |-> ipred_nbr_unf_wr.reserved == '0);
+      ipred_nbr_unf_wr_valid |-> ipred_nbr_unf_wr.reserved == '0 && ipred_nbr_unf_wr.kind_prev == MB_I4X4);
+
+  // mbaff macroblocks come in pairs, top then bottom, with one column and field flag
+  logic mb_take;
+  logic pair_open;
+  logic [MB_X_W-1:0] pair_x;
+  logic pair_field;
+
+  assign mb_take = itq_ipred_mb_valid && ipred_itq_mb_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_open <= 1'b0;
+    end else if (cmd_eng_clear) begin
+      pair_open <= 1'b0;
+    end else if (mb_take && cfg_mbaff) begin
+      pair_open <= !pair_open;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mb_take) begin
+      pair_x <= itq_ipred_mb.info.mb_x;
+      pair_field <= itq_ipred_mb.info.field;
+    end
+  end
+
+  a_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      mb_take && cfg_mbaff |-> itq_ipred_mb.info.bottom == pair_open);
+  a_pair_same :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      mb_take && cfg_mbaff && pair_open |-> itq_ipred_mb.info.mb_x == pair_x
+      && itq_ipred_mb.info.field == pair_field);
 
 
 endmodule
@@ -220,6 +254,7 @@ bind hv_ipred hv_ipred_chk #(
     .pred_add_valid(pred_add_valid),
     .pix_in_ready(pix_in_ready),
     .cfg_conceal_copy(cfg_conceal_copy),
+    .cfg_mbaff(cfg_mbaff),
     .seq_out_done(seq_out_done),
     .seq_out_kind(seq_out_info.kind)
 );

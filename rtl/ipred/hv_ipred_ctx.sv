@@ -94,8 +94,8 @@ module hv_ipred_ctx
   endfunction
 
   // left pair column as seen from the current macroblock
-  logic [PIX_W-1:0] load_left_luma[16];
-  logic [PIX_W-1:0] load_left_chroma[2][8];
+  logic [PIX_W-1:0] load_left_luma  [16];
+  logic [PIX_W-1:0] load_left_chroma[ 2] [8];
 
   always_comb begin
     for (int k = 0; k < 16; k++) begin
@@ -215,16 +215,15 @@ module hv_ipred_ctx
     end
     if (add_ctx_valid && !wb_luma && add_ctx_job.bx[0]) begin
       for (int j = 0; j < 4; j++) begin
-        pair_own_chroma[wb_chroma_index][chroma_pair_row(
-            {add_ctx_job.by[0], 2'(j)}, seq_ctx_field, seq_ctx_bottom
-        )] <= add_ctx_pix[4*j+3];
+        pair_own_chroma[wb_chroma_index][chroma_pair_row({add_ctx_job.by[0], 2'(j)}, seq_ctx_field,
+                                                         seq_ctx_bottom)] <= add_ctx_pix[4*j+3];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (seq_ctx_commit) begin
-      pair_left_luma <= pair_own_luma;
+      pair_left_luma   <= pair_own_luma;
       pair_left_chroma <= pair_own_chroma;
     end
   end

@@ -226,7 +226,8 @@ module hv_ipred_seq
     if (pair_bottom && !pair_field) begin
       corner_ok = usable(corner_left_kind, left_slice, info.slice_num, cfg_seq_cip);
     end else if (pair_field && !pair_bottom) begin
-      corner_ok = corner_in_pic && usable(corner_kind_prev, corner_slice, info.slice_num, cfg_seq_cip);
+      corner_ok = corner_in_pic &&
+          usable(corner_kind_prev, corner_slice, info.slice_num, cfg_seq_cip);
     end else begin
       corner_ok = corner_in_pic && usable(corner_kind, corner_slice, info.slice_num, cfg_seq_cip);
     end

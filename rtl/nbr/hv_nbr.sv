@@ -157,17 +157,17 @@ module hv_nbr
 
   // mbaff pair records: the top macroblock's fields are held until the bottom
   // one arrives, so the pair row below can take either macroblock
-  logic         syn_wr_take;
-  logic         syn_wr_bottom;
-  nbr_syn_top_t syn_top_hold;
-  nbr_cabac_t   syn_top_cabac;
-  nbr_syn_t     syn_pair_rec;
-  logic         unf_wr_take;
-  logic         unf_wr_bottom;
-  logic [15:0][PIX_W-1:0] unf_top_luma;
-  logic [15:0][PIX_W-1:0] unf_top_chroma;
-  mb_kind_e     unf_top_kind;
-  nbr_unf_t     unf_pair_rec;
+  logic                           syn_wr_take;
+  logic                           syn_wr_bottom;
+  nbr_syn_top_t                   syn_top_hold;
+  nbr_cabac_t                     syn_top_cabac;
+  nbr_syn_t                       syn_pair_rec;
+  logic                           unf_wr_take;
+  logic                           unf_wr_bottom;
+  logic         [15:0][PIX_W-1:0] unf_top_luma;
+  logic         [15:0][PIX_W-1:0] unf_top_chroma;
+  mb_kind_e                       unf_top_kind;
+  nbr_unf_t                       unf_pair_rec;
 
   assign syn_wr_take = vld_nbr_syn_wr_valid && nbr_vld_syn_wr_ready;
   assign unf_wr_take = ipred_nbr_unf_wr_valid && nbr_ipred_unf_wr_ready;
@@ -206,9 +206,9 @@ module hv_nbr
       syn_top_cabac <= vld_nbr_syn_wr.cabac.own;
     end
     if (unf_wr_take && !unf_wr_bottom) begin
-      unf_top_luma <= ipred_nbr_unf_wr.luma_last;
+      unf_top_luma   <= ipred_nbr_unf_wr.luma_last;
       unf_top_chroma <= ipred_nbr_unf_wr.chroma_last;
-      unf_top_kind <= ipred_nbr_unf_wr.kind;
+      unf_top_kind   <= ipred_nbr_unf_wr.kind;
     end
   end
 
@@ -227,9 +227,9 @@ module hv_nbr
     if (cfg_mbaff) begin
       unf_pair_rec.kind_prev = ipred_nbr_unf_wr.kind;
       if (ipred_nbr_unf_wr.field) begin
-        unf_pair_rec.luma_prev = unf_top_luma;
+        unf_pair_rec.luma_prev   = unf_top_luma;
         unf_pair_rec.chroma_prev = unf_top_chroma;
-        unf_pair_rec.kind_prev = unf_top_kind;
+        unf_pair_rec.kind_prev   = unf_top_kind;
       end
     end
   end

@@ -238,6 +238,14 @@ struct ClassAgent {
       } else {
         prod_rec.resize(bytes);
         for (auto& b : prod_rec) b = static_cast<uint8_t>(rng());
+        // both macroblocks of a pair share slice and structure, kind_prev is left to hv_nbr
+        int slice_lsb = merge == 1 ? syn::kSlice : unf::kSlice;
+        int field_lsb = merge == 1 ? syn::kField : unf::kField;
+        if (merge && mbaff && produced % 2 == 1) {
+          set_field(prod_rec, slice_lsb, 17, get_field(top_rec, slice_lsb, 17));
+          set_field(prod_rec, field_lsb, 1, get_field(top_rec, field_lsb, 1));
+        }
+        if (merge == 2) set_field(prod_rec, unf::kKindPrev, 4, 0);
       }
       prod_valid = true;
     }
