@@ -1045,6 +1045,7 @@ Macroblock                                                         Cycles
 ================================================================== ======
 intra 4x4, every block predicted from the top right, chroma plane  91
 bi-predicted 16x16 with all 24 blocks coded                        31
+worst macroblock of the intra MBAFF pictures of the model clips    91
 ================================================================== ======
 
 MBAFF frames

@@ -50,6 +50,7 @@ struct Options {
   int clear_after = -1;  // cycles before an engine clear, or -1
   bool clear_by_reset = false;  // the cut is a reset instead of an engine clear
   const ModelPic* model = nullptr;  // macroblocks of a reference model decode instead of random ones
+  bool measure = false;  // report the worst record interval of interior macroblocks
 };
 
 struct Coverage {
@@ -154,7 +155,7 @@ class Bench {
       }
       if (rec_fired_) {
         const Macroblock& mb = jobs_[static_cast<size_t>(recs_done_ - 1)].mb;
-        if ((opt.worst_case || opt.inter_worst) && mb.x > 0 && mb.y > 0 && last_rec_cycle != 0)
+        if ((opt.worst_case || opt.inter_worst || opt.measure) && mb.x > 0 && mb.y > 0 && last_rec_cycle != 0)
           worst = std::max(worst, static_cast<int>(cycle_ - last_rec_cycle));
         last_rec_cycle = cycle_;
       }
@@ -916,8 +917,11 @@ int main(int argc, char** argv) {
   int model_pics = 0;
   bool widths_seen[2] = {false, false};
   int model_errors = 0;
+  int mbaff_worst = 0;
+  std::vector<std::vector<ModelPic>> model_clips;
   for (const std::string& file : model_files) {
-    std::vector<ModelPic> pics = load_model_pictures(file);
+    model_clips.push_back(load_model_pictures(file));
+    const std::vector<ModelPic>& pics = model_clips.back();
     if (pics.empty()) {
       std::fprintf(stderr, "ERROR no pictures in %s\n", file.c_str());
       model_errors++;
@@ -939,12 +943,23 @@ int main(int argc, char** argv) {
       opt.ready_pct = pick(30, 100);
       bench.run_picture(opt);
       model_pics++;
+
+      // intra pictures once more without stalls, for the cycle figure
+      bool intra = true;
+      for (const ModelMb& m : pic.mb) intra = intra && m.kind <= KIND_IPCM;
+      if (intra && bench.errors() == 0) {
+        opt.valid_pct = 100;
+        opt.ready_pct = 100;
+        opt.measure = true;
+        mbaff_worst = std::max(mbaff_worst, bench.run_picture(opt));
+      }
       if (pic.width == 3) widths_seen[0] = true;
       if (pic.width == 11) widths_seen[1] = true;
     }
   }
   if (!model_files.empty())
-    std::printf("%d mbaff pictures of the reference model from %zu clips\n", model_pics, model_files.size());
+    std::printf("%d mbaff pictures of the reference model from %zu clips, worst intra mbaff macroblock: %d cycles\n",
+                model_pics, model_files.size(), mbaff_worst);
 
   // throughput: interior macroblocks with every 4x4 block needing the top right
   // and chroma plane, no backpressure
@@ -1006,6 +1021,7 @@ int main(int argc, char** argv) {
     need(widths_seen[0] && widths_seen[1], "mbaff pictures not both 48 and 176 wide");
     need(cov.model_field_under_frame > 0, "no field macroblock below a frame pair");
     need(cov.model_frame_beside_field > 0, "no frame macroblock beside a field pair");
+    need(mbaff_worst > 0 && mbaff_worst <= 300, "intra mbaff macroblock over 300 cycles or not measured");
     need(cov.model_cip_mixed > 0, "no constrained intra macroblock beside or below a pair of mixed kinds");
   }
   need(cycles > 0 && cycles <= 300, "worst-case macroblock over 300 cycles or not measured");
