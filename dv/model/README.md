@@ -260,6 +260,7 @@ with chroma 128.
 | `-j` | prints every picture job with its slices and reference lists |
 | `--direct` | decodes every picture from the job without the descriptor |
 | `--mb-dump file` | writes one line per macroblock with its syntax fields, `field` for a field macroblock of an MBAFF frame, and for P and B macroblocks the inter fields of `format_motion` |
+| `--mb-data file` | writes a `picture` line per picture (sequence number, width in macroblocks, macroblock count, structure, constrained_intra_pred, chroma format, CABAC) and one `mb` line per macroblock in decoding order with its address, position, slice, kind, field flag, modes, CBP, coefficient counts, residual blocks and samples before the loop filter, which the unit testbenches of hv_nbr and hv_ipred read (`dv/model/mbaff_unit_data.sh`) |
 | `--hw-view` | writes every picture decoded through its descriptor as NV12 output and into a tiled DPB buffer, both filled with 0xa5 before, and counts a picture as an error when a written row differs from the model's DPB frame or a row that the picture must not write was written |
 
 `hv_gen_pcm` mixes I_PCM, Intra16x16 and I_NxN macroblocks in two slices per
