@@ -1,8 +1,4 @@
 #!/bin/sh
-# usage: mbaff_unit_data.sh outdir clip...
-# Encodes the named clips of the interlaced lists and writes the model's
-# per-macroblock data (hv_model --mb-data) to outdir/clip.mbdata. A clip
-# whose model output differs from ffmpeg's decode gives no data file.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
@@ -51,6 +47,8 @@ for name in "$@"; do
   fi
   ffmpeg -nostdin -hide_banner -loglevel error -y -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv" || status=1
   "$out/hv_model" --hw-view --mb-data "$f.mbdata.tmp" "$f.264" "$f.yuv" >"$f.log" 2>&1
+
+  # the data is kept only when the model decodes the clip exactly as ffmpeg does
   if [ -s "$f.ref.yuv" ] && cmp -s "$f.yuv" "$f.ref.yuv"; then
     mv "$f.mbdata.tmp" "$f.mbdata"
     echo "PASS $name"
