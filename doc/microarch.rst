@@ -1082,19 +1082,30 @@ field          frame          left top                     left bottom
 ============== ============== ============================ ============================
 
 A 4x4 or 8x8 block and a chroma DC block use the half that holds their
-rows, and the corner of the blocks at rows 4 and 8 is in the upper half.
-Intra16x16 prediction and the 16x16 DC need both halves. The rows above
-take the kind of their own macroblock, ``kind`` for pair row 31 and
-``kind_prev`` for pair row 30.
+rows. Intra16x16 prediction and the 16x16 DC need both halves. The corner
+sample of a block at the left edge (rows 3, 7 and 11) takes the
+macroblock that holds that one row, which for a frame macroblock beside a
+field pair is always the left bottom macroblock. The rows above take the
+kind of their own macroblock, ``kind`` for pair row 31 and ``kind_prev``
+for pair row 30.
 
-The unit test runs the MBAFF pictures of seven clips through hv_ipred,
+These are the sample rules of the standard. ffmpeg differs in two cases
+with mixed kinds in the left pair: it treats the corner of a frame
+macroblock beside a field pair as unavailable unless both left
+macroblocks are intra, and it takes the corner of the lower left 8x8
+block of a field macroblock beside a frame pair from the left bottom
+macroblock.
+
+The unit test runs random MBAFF pictures against the unit's golden
+model, which derives every neighbouring sample through table 6-4 of the
+standard, and the MBAFF pictures of seven clips through hv_ipred,
 with the residuals, kinds and modes of each macroblock and the pair
 records above it taken from the reference model's decode
 (``hv_model --mb-data``), and compares every sample and every record
 written. The clips mix frame and field pairs, are 48 and 176 samples
-wide, and one is coded with ``constrained_intra_pred``. A field macroblock
-beside a frame pair of mixed kinds under ``constrained_intra_pred`` does
-not occur in them.
+wide, and two are coded with ``constrained_intra_pred``. A macroblock
+beside a pair of the other structure with mixed kinds under
+``constrained_intra_pred`` occurs only in the random pictures.
 
 Output writer
 -------------

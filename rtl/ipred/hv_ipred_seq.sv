@@ -155,6 +155,8 @@ module hv_ipred_seq
   logic [SLICE_NUM_W-1:0] corner_slice;
   logic avail_a_upper;
   logic avail_a_lower;
+  logic avail_corner_upper;
+  logic avail_corner_lower;
   logic avail_a;
   logic avail_b;
   logic avail_c;
@@ -180,6 +182,8 @@ module hv_ipred_seq
   // pairs above that hold the row above
   logic left_upper_ok;
   logic left_lower_ok;
+  logic corner_upper_ok;
+  logic corner_lower_ok;
   logic left_top_ok;
   logic left_bottom_ok;
   logic above_ok;
@@ -203,6 +207,16 @@ module hv_ipred_seq
     end else begin
       left_upper_ok = left_top_ok && left_bottom_ok;
       left_lower_ok = left_upper_ok;
+    end
+
+    // block corners at rows 3, 7 and 11 of a frame macroblock beside a field
+    // pair are odd pair rows, which the left bottom macroblock holds
+    if (cfg_seq_mbaff && !pair_field && left_field) begin
+      corner_upper_ok = left_bottom_ok;
+      corner_lower_ok = left_bottom_ok;
+    end else begin
+      corner_upper_ok = left_upper_ok;
+      corner_lower_ok = left_lower_ok;
     end
 
     if (pair_bottom && !pair_field) begin
@@ -238,6 +252,8 @@ module hv_ipred_seq
     if (load) begin
       avail_a_upper <= left_in_pic && (conceal || left_upper_ok);
       avail_a_lower <= left_in_pic && (conceal || left_lower_ok);
+      avail_corner_upper <= left_in_pic && (conceal || corner_upper_ok);
+      avail_corner_lower <= left_in_pic && (conceal || corner_lower_ok);
       avail_b <= (pair_bottom && !pair_field) ? (conceal || above_ok)
           : (nbr_seq_above_avail && (conceal || above_ok));
       avail_c <= nbr_seq_right_avail && right_ok;
@@ -404,7 +420,7 @@ module hv_ipred_seq
           if (bx == 2'd0 && by == 2'd0) begin
             job.corner_avail = avail_d;
           end else if (bx == 2'd0) begin
-            job.corner_avail = (by == 2'd3) ? avail_a_lower : avail_a_upper;
+            job.corner_avail = (by == 2'd3) ? avail_corner_lower : avail_corner_upper;
           end else if (by == 2'd0) begin
             job.corner_avail = avail_b;
           end else begin
@@ -436,7 +452,7 @@ module hv_ipred_seq
               job.right_avail  = avail_c;
             end
             2'd2: begin
-              job.corner_avail = avail_a_upper;
+              job.corner_avail = avail_corner_upper;
               job.right_avail  = 1'b1;
             end
             default: begin

@@ -36,6 +36,7 @@ Picture::Picture(int width_mbs, int height_mbs, bool mono, bool cip, bool concea
   chroma_[1].assign(static_cast<size_t>(w_ * 8 * h_ * 8), 0);
   kind_.assign(static_cast<size_t>(w_ * h_), 0);
   slice_.assign(static_cast<size_t>(w_ * h_), 0);
+  field_.assign(static_cast<size_t>(w_ * h_), 0);
   written_.resize(static_cast<size_t>(w_ * h_));
   stored_.resize(static_cast<size_t>(w_ * h_));
 }
@@ -95,8 +96,159 @@ void Picture::block_avail(const Avail& av, int blk, bool size8, bool* top, bool*
   }
 }
 
+int Picture::picture_row(int addr, int r, int rows) const {
+  if (!mbaff_) return (addr / w_) * rows + r;
+  int top = 2 * rows * ((addr / 2) / w_);
+  int bottom = addr & 1;
+  return field_[addr] ? top + 2 * r + bottom : top + bottom * rows + r;
+}
+
+// clause 6.4.12.2, table 6-4: macroblock and location in it of a
+// neighbouring location of the current macroblock, -1 outside the picture
+int Picture::mbaff_locate(const Macroblock& mb, int xN, int yN, int maxW, int maxH, int* xW, int* yW) const {
+  int cur = addr_of(mb.x, mb.y);
+  int px = mb.x;
+  int py = mb.y / 2;
+  bool top = (mb.y & 1) == 0;
+  bool frame = !mb.field;
+  int pair_a = px > 0 ? 2 * (py * w_ + px - 1) : -1;
+  int pair_b = py > 0 ? 2 * ((py - 1) * w_ + px) : -1;
+  int pair_c = (py > 0 && px + 1 < w_) ? 2 * ((py - 1) * w_ + px + 1) : -1;
+  int pair_d = (py > 0 && px > 0) ? 2 * ((py - 1) * w_ + px - 1) : -1;
+  int n = -1;
+  int yM = yN;
+  if (yN > maxH - 1 || (xN > maxW - 1 && yN >= 0)) return -1;
+  if (xN >= 0 && xN < maxW && yN >= 0) {
+    n = cur;
+  } else if (xN < 0 && yN < 0) {
+    if (frame && top) {
+      n = pair_d < 0 ? -1 : pair_d + 1;
+    } else if (frame) {
+      // the sample above the bottom macroblock's corner is pair row 15 of
+      // the left pair, which is in its bottom macroblock when that is a field pair
+      n = pair_a;
+      if (n >= 0 && field_[n]) {
+        n += 1;
+        yM = (yN + maxH) >> 1;
+      }
+    } else if (top) {
+      n = pair_d;
+      if (n >= 0 && !field_[n]) {
+        n += 1;
+        yM = 2 * yN;
+      }
+    } else {
+      n = pair_d < 0 ? -1 : pair_d + 1;
+    }
+  } else if (xN < 0) {
+    n = pair_a;
+    if (n < 0) return -1;
+    bool a_frame = !field_[n];
+    if (frame == a_frame) {
+      if (!top) n += 1;
+    } else if (frame) {
+      int row = (top ? 0 : maxH) + yN;
+      n += row & 1;
+      yM = row >> 1;
+    } else {
+      int row = 2 * yN + (top ? 0 : 1);
+      n += row >= maxH ? 1 : 0;
+      yM = row % maxH;
+    }
+  } else if (xN < maxW) {
+    if (frame && !top) {
+      n = cur - 1;
+    } else if (!frame && top) {
+      n = pair_b;
+      if (n >= 0 && !field_[n]) {
+        n += 1;
+        yM = 2 * yN;
+      }
+    } else {
+      n = pair_b < 0 ? -1 : pair_b + 1;
+    }
+  } else {
+    if (frame && !top) {
+      n = -1;
+    } else if (!frame && top) {
+      n = pair_c;
+      if (n >= 0 && !field_[n]) {
+        n += 1;
+        yM = 2 * yN;
+      }
+    } else {
+      n = pair_c < 0 ? -1 : pair_c + 1;
+    }
+  }
+  *xW = (xN + maxW) % maxW;
+  *yW = (yM + maxH) % maxH;
+  return n;
+}
+
+// comp -1 for luma
+Picture::Sample Picture::mbaff_nb(const Macroblock& mb, int comp, int xN, int yN) const {
+  int rows = comp < 0 ? 16 : 8;
+  int xW = 0;
+  int yW = 0;
+  int n = mbaff_locate(mb, xN, yN, rows, rows, &xW, &yW);
+  int cur = addr_of(mb.x, mb.y);
+  if (n < 0) return {false, 0};
+  if (n == cur) {
+    if (comp >= 0 || mb_ != &mb || !decoded_[yW][xW]) return {false, 0};
+    return {true, rec_luma_[yW][xW]};
+  }
+  bool ok = mb.kind == KIND_CONCEAL ||
+            (slice_[n] == mb.slice && kind_[n] != KIND_CONCEAL && !(cip_ && is_inter(kind_[n])));
+  if (!ok) return {false, 0};
+  int px = (n / 2) % w_;
+  int row = picture_row(n, yW, rows);
+  if (comp < 0) return {true, luma_[static_cast<size_t>(row * w_ * 16 + px * 16 + xW)]};
+  return {true, chroma_[comp][static_cast<size_t>(row * w_ * 8 + px * 8 + xW)]};
+}
+
+void Picture::mbaff_block_avail(const Macroblock& mb, int blk, bool size8, bool* top, bool* left, bool* corner,
+                                bool* right) const {
+  int n = size8 ? 8 : 4;
+  int xo;
+  int yo;
+  if (size8) {
+    xo = (blk % 2) * 8;
+    yo = (blk / 2) * 8;
+  } else {
+    luma4x4_origin(blk, &xo, &yo);
+  }
+  *top = yo > 0;
+  *left = xo > 0;
+  if (yo == 0) {
+    *top = true;
+    for (int k = 0; k < n; k++) *top = *top && mbaff_nb(mb, -1, xo + k, -1).avail;
+  }
+  if (xo == 0) {
+    *left = true;
+    for (int k = 0; k < n; k++) *left = *left && mbaff_nb(mb, -1, -1, yo + k).avail;
+  }
+  *corner = (xo > 0 && yo > 0) || mbaff_nb(mb, -1, xo - 1, yo - 1).avail;
+  *right = yo == 0 && xo + n >= 16 && mbaff_nb(mb, -1, xo + n, -1).avail;
+}
+
+Avail Picture::mbaff_mb_avail(const Macroblock& mb, bool chroma) const {
+  int comp = chroma ? 0 : -1;
+  int n = chroma ? 8 : 16;
+  Avail av;
+  av.a = true;
+  av.b = true;
+  for (int k = 0; k < n; k++) {
+    av.a = av.a && mbaff_nb(mb, comp, -1, k).avail;
+    av.b = av.b && mbaff_nb(mb, comp, k, -1).avail;
+  }
+  av.c = mbaff_nb(mb, -1, 16, -1).avail;
+  av.d = mbaff_nb(mb, comp, -1, -1).avail;
+  return av;
+}
+
 // clause 6.4.12 for luma locations relative to the macroblock
 Picture::Sample Picture::luma_nb(int xN, int yN) const {
+  if (mbaff_) return mbaff_nb(*mb_, -1, xN, yN);
   Source src;
   if (xN < 0 && yN < 0) {
     src = SRC_D;
@@ -135,6 +287,7 @@ Picture::Sample Picture::luma_nb(int xN, int yN) const {
 }
 
 Picture::Sample Picture::chroma_nb(int comp, int xN, int yN) const {
+  if (mbaff_) return mbaff_nb(*mb_, comp, xN, yN);
   int x = mb_->x;
   int y = mb_->y;
   if (xN < 0 && yN < 0) {
@@ -681,13 +834,15 @@ std::array<Block, 24> Picture::decode(const Macroblock& mb) {
   }
 
   // store into the picture
-  int index = mb.y * w_ + mb.x;
+  int index = addr_of(mb.x, mb.y);
+  field_[index] = mb.field;
   for (int y = 0; y < 16; y++)
-    for (int x = 0; x < 16; x++) luma_[static_cast<size_t>((mb.y * 16 + y) * w_ * 16 + mb.x * 16 + x)] = rec_luma_[y][x];
+    for (int x = 0; x < 16; x++)
+      luma_[static_cast<size_t>(picture_row(index, y, 16) * w_ * 16 + mb.x * 16 + x)] = rec_luma_[y][x];
   for (int comp = 0; comp < 2; comp++)
     for (int y = 0; y < 8; y++)
       for (int x = 0; x < 8; x++)
-        chroma_[comp][static_cast<size_t>((mb.y * 8 + y) * w_ * 8 + mb.x * 8 + x)] = rec_chroma_[comp][y][x];
+        chroma_[comp][static_cast<size_t>(picture_row(index, y, 8) * w_ * 8 + mb.x * 8 + x)] = rec_chroma_[comp][y][x];
   kind_[index] = mb.kind;
   slice_[index] = mb.slice;
 

@@ -1,5 +1,6 @@
 #pragma once
 #include <array>
+#include <cstddef>
 #include <cstdint>
 #include <vector>
 
@@ -30,7 +31,7 @@ struct Record {
 
 struct Macroblock {
   int x = 0;
-  int y = 0;
+  int y = 0;  // in MBAFF pictures twice the pair row, plus 1 for the bottom macroblock
   int kind = KIND_I4X4;
   int slice = 0;
   bool field = false;
@@ -71,6 +72,25 @@ class Picture {
   // decodes one macroblock in raster order; returns the 24 blocks it sends
   std::array<Block, 24> decode(const Macroblock& mb);
 
+  // MBAFF frame: macroblocks in pair order, neighbours by clause 6.4.12.2.
+  // The rows above come from the decoded picture, not from stored records.
+  void set_mbaff(bool on) { mbaff_ = on; }
+  bool mbaff() const { return mbaff_; }
+  int addr_of(int x, int y) const { return mbaff_ ? 2 * ((y / 2) * w_ + x) + (y & 1) : y * w_ + x; }
+  // picture row of row r of a macroblock, rows 16 for luma and 8 for chroma
+  int picture_row(int addr, int r, int rows) const;
+  uint8_t luma_at(int px, int py) const { return luma_[static_cast<size_t>(py * w_ * 16 + px)]; }
+  uint8_t chroma_at(int comp, int px, int py) const { return chroma_[comp][static_cast<size_t>(py * w_ * 8 + px)]; }
+  int kind_at(int addr) const { return kind_[addr]; }
+  int slice_at(int addr) const { return slice_[addr]; }
+  bool field_at(int addr) const { return field_[addr] != 0; }
+
+  // availability of the neighbouring samples a mode of the macroblock reads,
+  // for choosing legal modes in MBAFF pictures
+  void mbaff_block_avail(const Macroblock& mb, int blk, bool size8, bool* top, bool* left, bool* corner,
+                         bool* right) const;
+  Avail mbaff_mb_avail(const Macroblock& mb, bool chroma) const;
+
   // record written for the macroblock at index, and the one served to the
   // row below (which a test may alter)
   const Record& written(int index) const { return written_[index]; }
@@ -89,6 +109,8 @@ class Picture {
 
   Sample luma_nb(int xN, int yN) const;
   Sample chroma_nb(int comp, int xN, int yN) const;
+  int mbaff_locate(const Macroblock& mb, int xN, int yN, int maxW, int maxH, int* xW, int* yW) const;
+  Sample mbaff_nb(const Macroblock& mb, int comp, int xN, int yN) const;
 
   void intra4x4(int blk, int mode);
   void intra8x8(int blk, int mode);
@@ -101,6 +123,8 @@ class Picture {
   std::vector<uint8_t> chroma_[2];
   std::vector<int> kind_;
   std::vector<int> slice_;
+  std::vector<int> field_;
+  bool mbaff_ = false;
   std::vector<Record> written_;
   std::vector<Record> stored_;
 

@@ -50,6 +50,7 @@ struct Options {
   int clear_after = -1;  // cycles before an engine clear, or -1
   bool clear_by_reset = false;  // the cut is a reset instead of an engine clear
   const ModelPic* model = nullptr;  // macroblocks of a reference model decode instead of random ones
+  bool mbaff = false;  // random MBAFF frame, height in macroblocks even
   bool measure = false;  // report the worst record interval of interior macroblocks
 };
 
@@ -76,6 +77,8 @@ struct Coverage {
   int model_field_under_frame = 0;  // field macroblocks of a pair below a frame pair
   int model_frame_beside_field = 0;  // frame macroblocks whose left pair is a field pair
   int model_cip_mixed = 0;  // intra macroblocks of a constrained picture beside or below a pair of mixed kinds
+  int mbaff_pics = 0;
+  int mbaff_cip_cross = 0;  // constrained intra macroblocks beside a pair of the other structure and mixed kinds
 };
 
 class Bench {
@@ -120,7 +123,8 @@ class Bench {
     top_->cfg_mono = opt.mono;
     top_->cfg_cip = opt.cip;
     top_->cfg_conceal_copy = opt.conceal_copy;
-    top_->cfg_mbaff = opt.model && opt.model->structure == 3;
+    top_->cfg_mbaff = opt.mbaff || (opt.model && opt.model->structure == 3);
+    if (opt.mbaff) cov_.mbaff_pics++;
     top_->pic_start = 1;
     step();
     top_->pic_start = 0;
@@ -316,23 +320,42 @@ class Bench {
 
   void build(const Options& opt) {
     golden_ = std::make_unique<Picture>(opt.width, opt.height, opt.mono, opt.cip, opt.conceal_copy, !tied_);
+    golden_->set_mbaff(opt.mbaff);
     jobs_.clear();
     pred_queue_.clear();
     int slice = rand_int(0, 1000);
-    for (int y = 0; y < opt.height; y++) {
-      for (int x = 0; x < opt.width; x++) {
+    bool pair_field = false;
+    for (int k = 0; k < opt.width * opt.height; k++) {
+      {
+        int x = k % opt.width;
+        int y = k / opt.width;
+        bool top_of_pair = true;
+        if (opt.mbaff) {
+          x = (k / 2) % opt.width;
+          y = 2 * ((k / 2) / opt.width) + k % 2;
+          top_of_pair = k % 2 == 0;
+          if (top_of_pair) pair_field = chance(50);
+        }
         Job job;
         Macroblock& mb = job.mb;
         mb.x = x;
         mb.y = y;
-        if (!opt.worst_case && (x + y) > 0 && chance(12)) slice++;
+        job.bottom = !top_of_pair;
+        if (!opt.worst_case && k > 0 && top_of_pair && chance(12)) slice++;
         mb.slice = slice;
         mb.kind = opt.worst_case ? KIND_I4X4 : (opt.inter_worst ? KIND_B : pick_kind(opt.profile));
         job.misc = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+        if (opt.mbaff) job.misc = (job.misc & ~1ull) | (pair_field ? 1u : 0u);
         mb.field = job.misc & 1;
-        Avail av = golden_->avail(x, y, mb.kind, mb.slice);
+        Avail av = opt.mbaff ? golden_->mbaff_mb_avail(mb, false) : golden_->avail(x, y, mb.kind, mb.slice);
         cov_.kind[mb.kind]++;
-        bool cip_loss = opt.cip && mb.kind <= KIND_I16X16 && loses_inter_neighbour(x, y, mb.slice);
+        bool cip_loss = opt.cip && mb.kind <= KIND_I16X16 && !opt.mbaff && loses_inter_neighbour(x, y, mb.slice);
+        if (opt.mbaff && opt.cip && mb.kind <= KIND_I16X16 && x > 0) {
+          int left = golden_->addr_of(x - 1, y & ~1);
+          bool mixed = is_inter(golden_->kind_at(left)) != is_inter(golden_->kind_at(left + 1));
+          if (mixed && golden_->field_at(left) != mb.field && golden_->slice_at(left) == mb.slice)
+            cov_.mbaff_cip_cross++;
+        }
         if (cip_loss) cov_.cip_inter_nb++;
 
         // inter prediction blocks and the motion record
@@ -357,8 +380,12 @@ class Bench {
         switch (mb.kind) {
           case KIND_I4X4:
             for (int blk = 0; blk < 16; blk++) {
-              bool t, l, c;
-              golden_->block_avail(av, blk, false, &t, &l, &c);
+              bool t, l, c, r;
+              if (opt.mbaff) {
+                golden_->mbaff_block_avail(mb, blk, false, &t, &l, &c, &r);
+              } else {
+                golden_->block_avail(av, blk, false, &t, &l, &c);
+              }
               mb.modes[blk] = pick_mode(t, l, c, opt.worst_case);
               cov_.mode4[mb.modes[blk]]++;
               if (blk == 5 && av.c && (mb.modes[blk] == 3 || mb.modes[blk] == 7)) cov_.right_used++;
@@ -366,8 +393,12 @@ class Bench {
             break;
           case KIND_I8X8:
             for (int b8 = 0; b8 < 4; b8++) {
-              bool t, l, c;
-              golden_->block_avail(av, b8, true, &t, &l, &c);
+              bool t, l, c, r;
+              if (opt.mbaff) {
+                golden_->mbaff_block_avail(mb, b8, true, &t, &l, &c, &r);
+              } else {
+                golden_->block_avail(av, b8, true, &t, &l, &c);
+              }
               int mode = pick_mode(t, l, c, false);
               for (int q = 0; q < 4; q++) mb.modes[4 * b8 + q] = mode;
               cov_.mode8[mode]++;
@@ -390,6 +421,7 @@ class Bench {
             break;
         }
         if (mb.kind <= KIND_I16X16) {
+          if (opt.mbaff) av = golden_->mbaff_mb_avail(mb, true);
           std::vector<int> legal = {0};
           if (av.a) legal.push_back(1);
           if (av.b) legal.push_back(2);
@@ -429,7 +461,7 @@ class Bench {
         job.expect = golden_->decode(mb);
 
         // the neighbour unit may serve a record unlike the decoded one
-        if (opt.alter_above && chance(30)) {
+        if (opt.alter_above && !opt.mbaff && chance(30)) {
           Record& rec = golden_->stored(y * opt.width + x);
           rec.kind = rand_int(0, 8);
           rec.slice = slice + rand_int(-1, 1);
@@ -625,14 +657,15 @@ class Bench {
 
     // neighbour bundles, once the records they hold have been written
     if (!up_in_valid_ && next_up_ < total && chance(opt_.valid_pct)) {
-      int unit = opt_.model ? next_up_ / 2 : next_up_;
+      bool pairs = opt_.model || opt_.mbaff;
+      int unit = pairs ? next_up_ / 2 : next_up_;
       int x = unit % opt_.width;
       int y = unit / opt_.width;
       int need = -1;
       if (y > 0) need = (y - 1) * opt_.width + std::min(x + 1, opt_.width - 1);
-      if (opt_.model && need >= 0) need = 2 * need + 1;
+      if (pairs && need >= 0) need = 2 * need + 1;
       if (writes_done_ > need) {
-        if (opt_.model) {
+        if (pairs) {
           load_pair_bundle(x, y);
         } else {
           load_bundle(x, y);
@@ -688,8 +721,24 @@ class Bench {
     for (int i = 0; i < 4; i++) top_->up_fill[i] = rng_();
   }
 
+  // pair record of the golden picture: pair rows 30 and 31
+  Record golden_pair(int px, int py, int* kind_prev) const {
+    int top = golden_->addr_of(px, 2 * py);
+    Record r;
+    r.kind = golden_->kind_at(top + 1);
+    r.slice = golden_->slice_at(top + 1);
+    r.field = golden_->field_at(top + 1);
+    *kind_prev = golden_->kind_at(r.field ? top : top + 1);
+    for (int k = 0; k < 16; k++) {
+      r.luma_last[k] = golden_->luma_at(16 * px + k, 32 * py + 31);
+      r.luma_prev[k] = golden_->luma_at(16 * px + k, 32 * py + 30);
+      r.chroma_last[k] = golden_->chroma_at(k % 2, 8 * px + k / 2, 16 * py + 15);
+      r.chroma_prev[k] = golden_->chroma_at(k % 2, 8 * px + k / 2, 16 * py + 14);
+    }
+    return r;
+  }
+
   void load_pair_bundle(int x, int y) {
-    const ModelPic& pic = *opt_.model;
     bool above = y > 0;
     bool right = y > 0 && x + 1 < opt_.width;
     Record junk;
@@ -701,16 +750,17 @@ class Bench {
       junk.chroma_last[k] = static_cast<uint8_t>(rand_int(0, 255));
       junk.chroma_prev[k] = static_cast<uint8_t>(rand_int(0, 255));
     }
-    auto pair_at = [&](int px, int py) {
+    auto pair_at = [&](int px, int py, int* kind_prev) {
+      if (!opt_.model) return golden_pair(px, py, kind_prev);
       size_t top = static_cast<size_t>(2 * (py * opt_.width + px));
-      return pair_record(pic.mb[top], pic.mb[top + 1]);
+      Record rec = pair_record(opt_.model->mb[top], opt_.model->mb[top + 1]);
+      *kind_prev = opt_.model->mb[top + (rec.field ? 0 : 1)].kind;
+      return rec;
     };
-    Record a = above ? pair_at(x, y - 1) : junk;
-    Record r = right ? pair_at(x + 1, y - 1) : junk;
-    int a_kind_prev = above ? pic.mb[static_cast<size_t>(2 * ((y - 1) * opt_.width + x) + (a.field ? 0 : 1))].kind
-                            : junk.kind;
-    int r_kind_prev =
-        right ? pic.mb[static_cast<size_t>(2 * ((y - 1) * opt_.width + x + 1) + (r.field ? 0 : 1))].kind : junk.kind;
+    int a_kind_prev = junk.kind;
+    int r_kind_prev = junk.kind;
+    Record a = above ? pair_at(x, y - 1, &a_kind_prev) : junk;
+    Record r = right ? pair_at(x + 1, y - 1, &r_kind_prev) : junk;
     top_->up_above_avail = above;
     top_->up_right_avail = right;
     top_->up_above_kind = static_cast<uint8_t>(a.kind);
@@ -913,6 +963,21 @@ int main(int argc, char** argv) {
     }
   }
 
+  // random mbaff pictures against the golden model
+  for (int p = 0; p < pictures / 2 && bench.errors() == 0; p++) {
+    Options opt;
+    opt.mbaff = true;
+    opt.width = pick(1, 6);
+    opt.height = 2 * pick(1, 3);
+    opt.mono = pick(0, 99) < 15;
+    opt.cip = pick(0, 99) < 60;
+    opt.conceal_copy = pick(0, 99) < 50;
+    opt.profile = p % 7;
+    opt.valid_pct = pick(30, 100);
+    opt.ready_pct = pick(20, 100);
+    bench.run_picture(opt);
+  }
+
   // mbaff pictures of reference model decodes, with random stalls
   int model_pics = 0;
   bool widths_seen[2] = {false, false};
@@ -1016,6 +1081,8 @@ int main(int argc, char** argv) {
     need(inter_cycles > 0 && inter_cycles <= 300, "inter macroblock over 300 cycles or not measured");
   }
   need(cov.checked_blocks > 0 && cov.checked_records > 0 && cov.checked_writes > 0, "nothing was checked");
+  need(cov.mbaff_pics > 0, "no random mbaff picture");
+  need(cov.mbaff_cip_cross > 0, "no constrained intra macroblock beside a pair of the other structure and mixed kinds");
   if (!model_files.empty()) {
     need(model_pics > 0, "no mbaff picture of the reference model");
     need(widths_seen[0] && widths_seen[1], "mbaff pictures not both 48 and 176 wide");
@@ -1032,6 +1099,9 @@ int main(int argc, char** argv) {
     std::printf("mbaff: %d model macroblocks, %d field below frame, %d frame beside field, %d constrained intra by "
                 "mixed pairs\n",
                 cov.model_mbs, cov.model_field_under_frame, cov.model_frame_beside_field, cov.model_cip_mixed);
+  std::printf("%d random mbaff pictures, %d constrained intra macroblocks beside a pair of the other structure and "
+              "mixed kinds\n",
+              cov.mbaff_pics, cov.mbaff_cip_cross);
   std::printf("%d predicted macroblocks (%d copy-concealed), %d DC-concealed, %d intra next to inter under "
               "constrained_intra_pred (%d with one-sided DC), %d resets\n",
               cov.predicted_mbs, cov.copy_conceal_mbs, cov.dc_conceal_mbs, cov.cip_inter_nb, cov.cip_dc_one_side,
