@@ -1092,8 +1092,8 @@ for pair row 30.
 These are the sample rules of the standard. ffmpeg differs in two cases
 with mixed kinds in the left pair: it treats the corner of a frame
 macroblock beside a field pair as unavailable unless both left
-macroblocks are intra, and it takes the corner of the lower left 8x8
-block of a field macroblock beside a frame pair from the left bottom
+macroblocks are intra, and it decides the corner of the lower left 8x8
+block of a field macroblock beside a frame pair by the left bottom
 macroblock.
 
 The unit test runs random MBAFF pictures against the unit's golden
