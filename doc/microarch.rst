@@ -27,6 +27,15 @@ they need it. Tables that the picture uses are written before the pulse
 over the table-write bus (``cmd_tbl_wr_valid`` with ``tbl_wr_t``), which
 has no ready and is taken by every unit that owns the named table.
 
+``width_mbs`` and ``height_mbs`` always give the frame. A top or bottom
+field picture (``structure`` ``PIC_TOP`` or ``PIC_BOTTOM``) is decoded as
+a picture of ``height_mbs/2`` macroblock rows, and ``pic_mbs`` holds its
+own count, ``width_mbs * height_mbs / 2``. hv_cmd requires an even
+``height_mbs`` for a field picture, and everything that counts macroblocks
+(the slice count check, the range of first_mb_in_slice, concealment to
+the end of the picture and the completion count) uses ``pic_mbs``. MBAFF
+frames still complete with UNSUPPORTED.
+
 Every pipeline unit drives an ``idle`` output (``<unit>_cmd_idle``) that
 is high when it holds no work of the current picture. hv_cmd completes a
 picture when the writer has reported ``dbf_cmd_pic_done`` (the write
@@ -428,8 +437,10 @@ consecutive entries, and the two macroblocks of an MBAFF pair go to rows
 the motion area is only 128-byte aligned when ``N`` is odd. One entry
 already fills the longest burst, so entries are not merged. Records of
 pictures that are not H.264 reference pictures (``is_reference`` low) are
-taken and dropped. Field pictures are addressed like frame pictures,
-because field decoding is not built.
+taken and dropped. Macroblock (x, y) of a field picture goes to row
+``2y + p`` of the frame, where ``p`` is 1 for a bottom field, so the two
+fields of a frame fill one motion store. Frame pictures of interlaced
+streams keep the frame rows.
 
 When ``col_valid`` is set in ``cmd_pic_cfg``, hv_nbr reads the motion
 store of DPB buffer ``col_dpb``, at
@@ -449,8 +460,40 @@ slices only. Records that hv_mvp has not taken are dropped at the next
 ``cmd_pic_start`` or ``cmd_eng_clear``, and ``nbr_cmd_idle`` does not
 wait for them.
 
+In a stream opened with S_CFG.INTERLACED (``interlaced`` in
+``cmd_pic_cfg``), every picture other than an MBAFF frame reads both
+entries of the frame macroblock pair that holds its macroblock, the upper
+one first. For macroblock (x, y) these are rows ``2y`` and ``2y + 1`` in a
+field picture and rows ``2(y/2)`` and ``2(y/2) + 1`` (integer division)
+in a frame picture, so a frame picture reads each pair row twice. One
+record per
+macroblock is built from the two entries by the structure of the current
+picture and byte 136 [1] of the upper entry:
+
+=============== ============ =====================================================
+Current picture Upper entry  Record
+=============== ============ =====================================================
+field           field        the lower entry with ``col_bottom``, else the upper
+frame           frame        the lower entry for odd y, else the upper
+field           frame        quadrants 0 and 1 of the upper entry and 2 and 3 of
+                             the lower entry, byte 136 [1] clear
+frame           field        quadrants ``2(y mod 2)`` and ``2(y mod 2) + 1`` of the
+                             upper entry as quadrants 0 and 1 and those of the
+                             lower entry as 2 and 3, byte 136 [1] set
+=============== ============ =====================================================
+
+A quadrant moves with its four vectors of each list, its reference bytes
+and its reference indices. A combined record has byte 136 [0] set only
+when both entries are intra and is zero in bytes 137 to 139 and 148 to
+255. An intra entry holds 255 in every reference index, so its quadrants
+count as unused. Each macroblock of an interlaced stream costs 20 beats
+of co-located reads, and the buffer of four entries holds two
+macroblocks. ``col_bottom`` comes from D_COLOC[5], the parity of
+RefPicList1[0] in a field picture.
+
 hv_nbr takes ``width_mbs``, ``height_mbs``, ``pic_mbs``, ``structure``,
-``standard``, ``is_reference``, ``col_valid``, ``col_dpb`` and the
+``standard``, ``interlaced``, ``is_reference``, ``col_valid``,
+``col_dpb``, ``col_bottom`` and the
 ``target`` addresses from ``cmd_pic_cfg``, and ``dpb_base`` from
 ``cmd_fence_cfg``, at ``cmd_pic_start``. Its ports beyond those of the
 first three classes are:
@@ -698,8 +741,7 @@ Port                        Dir.   Content
 
 The top ties ``cfg_vld_inter_enable`` high and connects the table ports
 to hv_cmd's reference-table write bus. With ``cfg_vld_inter_enable`` low,
-a P or B slice entry is concealed and the picture is reported as before. MBAFF and field pictures are not
-parsed, so the field flag of the records stays 0. With
+a P or B slice entry is concealed and the picture is reported as before. With
 ``constrained_intra_pred`` set, an inter neighbour counts as missing when
 Intra4x4PredMode or Intra8x8PredMode is predicted, but the check of a
 coded intra mode against its reference samples still treats it as
@@ -824,11 +866,64 @@ records. The vector is still used as computed, and hv_mcf clamps the
 position. Invalid reference-table entries never reach hv_mvp, because
 the parse stage treats them as syntax errors.
 
-hv_mvp derives vectors of frame pictures only. Its records carry the
-field and bottom flags of each macroblock, and its fetch commands have
-``field`` and ``bottom_field`` low. Field pictures and MBAFF frames need
-the neighbour rules of clause 6.4.12.2, field references in the lists
-and field scaling of co-located vectors, none of which is built.
+hv_mvp also reads ``structure`` from ``cmd_pic_cfg``. Every macroblock
+of a field picture (``PIC_TOP`` or ``PIC_BOTTOM``) is a field macroblock
+of the same field, so the neighbour rules of frame pictures apply, and
+vertical vectors are in field rows. A reference index of a field slice
+names a field, the DPB index and bottom bit of its table entry. Every
+fetch command of a field picture has ``field`` set and ``bottom_field``
+from that entry, with rows in field coordinates, and hv_mcf clamps it to
+the height of the field. A copy-concealed macroblock reads the field of
+its own parity. Temporal scaling and implicit weights take the POC words
+of the table and ``cmd_mvp_poc`` as they are, which in a field slice are
+field order counts.
+
+When a field refers to a field of the other parity, the vertical chroma
+vector is moved by -2 in a top field and by +2 in a bottom field (in
+eighths of a chroma sample), as clause 8.4.1.4 specifies. The moved
+vector gives both the chroma phase of the prediction command and the
+chroma rectangle of the fetch.
+
+The motion store record of a field picture has byte 136 [1] set, and its
+reference bytes carry the bottom bit of each field. hv_dbf compares
+references by ``ref_pic`` of ``mb_motion_t`` alone, which in a field
+picture must name a field. There ``ref_pic`` holds bits 3 to 0 of the DPB
+index followed by the bottom bit, so the two fields of a frame differ.
+Buffers 0 and 16 give the same value, and a field picture that refers to
+both can get a wrong boundary strength when N_DPB is 17. Frame pictures
+send the DPB index.
+
+The co-located record comes from hv_nbr as described under Motion store
+and co-located motion, and its byte 136 [1] tells how the structures
+meet. Interlaced streams have ``direct_8x8_inference``, and the block
+used for 8x8 block (x8, y8) of the current macroblock (x, y) is then:
+
+==================== ================ =============================== =========== ==========
+Current picture      Co-located       Block of the record             Vertical    Map byte
+                                                                      vector
+==================== ================ =============================== =========== ==========
+frame                frame            corner block of the 8x8 block   as stored   ``2k``
+field                field            corner block of the 8x8 block   as stored   ``2k + b``
+field                frame            (12 x8, 8 y8)                   halved      ``2k + p``
+frame                field            (12 x8, 4 y8) of half ``f``     doubled     ``2k``
+==================== ================ =============================== =========== ==========
+
+Positions are in luma samples. ``k`` is the DPB index of the co-located
+reference, ``b`` its bottom bit and ``p`` the parity of the current
+field. Halving rounds toward zero. The half ``f`` of a frame picture over
+a field pair is the field of RefPicList1[0] whose order count is nearer
+to ``cmd_mvp_poc``, the bottom field when both are equally near. Its two
+order counts are the POC word of the table entry and that word plus or
+minus bytes 1 to 3, and hv_mvp compares them for every slot in four
+register stages after the entry is written. Spatial direct takes
+colZeroFlag from the same block and reference index, with the vector as
+stored.
+
+MBAFF frames are not derived. They need the neighbour rules of clause
+6.4.12.2 and the field and frame neighbour scaling of clause 8.4.1.3.1,
+and a field picture over an MBAFF frame with field pairs needs the entry
+of its own parity rather than that of ``col_bottom``. None of these is
+built, and the fetch commands of MBAFF frames have ``field`` low.
 
 The figures below are measured by ``make unit_mvp_perf`` with no stalls.
 In the bi-predicted cases every vector is fractional, so no blocks merge.
@@ -849,6 +944,30 @@ bi-predicted 4 x 8x8   implicit   69 cycles            46 cycles
 bi-predicted 16 x 4x4  implicit   261 cycles           178 cycles
 B_Skip temporal 4x4    default    188 cycles           178 cycles
 ====================== ========== ==================== ===================
+
+Field pictures in the parse stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A field picture is parsed exactly as a frame picture of ``pic_mbs``
+macroblocks in ``height_mbs/2`` rows, so the slice sequencing, neighbour
+availability and the upper-row records follow the field's own rows. hv_vld
+samples the structure at ``cmd_pic_start``, and the picture then differs
+from a frame picture in three ways:
+
+* residual levels of CAVLC and CABAC blocks are placed with the field
+  scans (4x4 and 8x8), and hv_cabac takes the field significance and last
+  contexts (ctxIdx 277 to 337 and 338 to 398 for 4x4 blocks, 436 to 450 and
+  451 to 459 for 8x8 blocks);
+* the ``field`` bit of ``mb_info_t`` and of the upper-row record is set
+  for every macroblock, concealed ones included, which hv_mvp and hv_dbf
+  read;
+* ``num_ref_idx_active`` may reach 32 per list. The 5-bit
+  ``num_ref_l0_minus1`` and ``num_ref_l1_minus1``, the te(v) and unary
+  ref_idx decoders and the valid bits of all 32 list entries per slot
+  already cover that range.
+
+The ``field`` bit of ``cabac_mb_t`` stays 0 in a field picture, and the
+parse stage sets the record's bit from the picture.
 
 Reference cache
 ~~~~~~~~~~~~~~~
@@ -1106,6 +1225,159 @@ written. The clips mix frame and field pairs, are 48 and 176 samples
 wide, and two are coded with ``constrained_intra_pred``. A macroblock
 beside a pair of the other structure with mixed kinds under
 ``constrained_intra_pred`` occurs only in the random pictures.
+
+Loop filter
+-----------
+
+hv_dbf_filt filters one macroblock at a time in decoding order. The
+record and the 24 pixel blocks of a macroblock wait in one of the two
+banks of hv_dbf_in. When the filtered-row bundle of the macroblock has
+arrived, the blocks are copied into the work area of hv_dbf_work, a
+20 x 20 luma array and two 12 x 12 chroma arrays that also hold the four
+rows above the macroblock (from the bundle) and the four columns to its
+left (kept from the previous macroblock). The filter parameters of each
+component and edge side and the bS of the eight luma edges are derived
+while the blocks are copied. The edges are then filtered in 48 segments
+of four lines, vertical edges before horizontal ones, and in each
+direction in the order luma edge 0, Cb 0, Cr 0, luma 1, Cb 1, Cr 1,
+luma 2, luma 3. hv_dbf_edge takes one segment per cycle.
+
+The bS of each pair of 4x4 blocks is derived in two stages by
+hv_dbf_bs, following clause 8.7.2.1:
+
+========================================================= ===
+Condition (first that holds)                              bS
+========================================================= ===
+intra side, vertical macroblock edge                      4
+intra side, horizontal macroblock edge, frame macroblocks 4
+intra side, any other edge                                3
+non-zero coefficients in either 4x4 block                 2
+different references or number of vectors                 1
+a vector component differing by the limit or more         1
+otherwise                                                 0
+========================================================= ===
+
+The limit is 4 quarter samples, and 2 for the vertical component of
+field macroblocks. Chroma lines take the bS of the luma lines at the same
+position, and I_PCM macroblocks filter with QP 0.
+
+References are compared through ``ref_pic`` of ``mb_motion_t``, for
+equality only and whichever list names them. ``ref_pic`` must therefore
+have one value per reference picture of the picture being filtered. In
+field pictures the references are fields, and the two fields of one frame
+must carry different values.
+
+Field picture filtering
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A field picture (``structure`` ``PIC_TOP`` or ``PIC_BOTTOM``) is
+filtered as a picture of ``height_mbs/2`` macroblock rows, so the
+macroblock above is the one of the previous row of the same field, which
+is what hv_nbr delivers. Every macroblock is filtered as a field
+macroblock, either from the structure or from the ``field`` bit of its
+record. This gives bS 3 instead of 4 on horizontal macroblock edges with
+an intra side and the vertical vector limit of 2. bS 4 stays on vertical
+macroblock edges.
+
+``make unit_dbf`` checks the unit against its own reference filter
+(``dbf_golden``) on random frame and field pictures, and against the
+reference model on the frame and field pictures of the writer streams of
+``field_clips.txt``. The model decodes each stream, and every picture is
+driven into the unit with its records and unfiltered samples. Both
+written outputs must equal the model's filtered picture, and the
+reference filter must agree with the model. In these pictures the
+testbench numbers the references per picture, with the two fields of a
+frame apart. The run reports how many lines each field rule decides.
+
+================================== ============ =======================
+Case (``make unit_dbf``, no stall) Cycles/MB    Budget
+================================== ============ =======================
+tiled frame, 8 x 4                 80.8         300
+NV12 and tiled frame, 8 x 4        87.8         300
+NV12 and tiled top field, 8 x 8    87.6         300
+================================== ============ =======================
+
+The figures count from the picture start to ``dbf_cmd_pic_done``. In the
+steady state one macroblock takes 78 cycles.
+
+MBAFF frames
+~~~~~~~~~~~~
+
+hv_dbf does not filter MBAFF frames yet. Of the rules below only the bS
+rule is built (hv_dbf_bs takes the field flag of each p block and of the
+q macroblock, and ``make unit_dbf`` checks it with random blocks against
+``dbf_golden``). The rest is what ``make unit_dbf_mbaff`` checks and the
+unit must do.
+
+Records arrive in pair order, the top macroblock and then the bottom one,
+with ``mb_x`` the pair column, ``mb_y`` twice the pair row plus
+``bottom``, and ``field`` set for a field pair. Row ``y`` of a macroblock
+is row ``16b + y`` of its pair for a frame macroblock and row ``2y + b``
+for a field macroblock, where ``b`` is 1 for the bottom macroblock.
+Samples are always filtered at their picture positions, so only the
+choice of the p macroblock and the row step depend on the structure of
+the two pairs. The p macroblock of a line is the one that holds its p0
+sample, and it gives the QP and the 4x4 block for bS of that line.
+
+===================================== ========================== ========
+Edge                                  p rows                     Row step
+===================================== ========================== ========
+left edge                             the same picture rows      \-
+top of a bottom frame MB              15 to 13 of the top MB     1
+top of a top frame MB, frame above    31 to 29 of the pair above 1
+top of a top frame MB, field above    30, 28, 26 for q rows 0,   2
+                                      2, 4, then 31, 29, 27 for
+                                      q rows 1, 3, 5
+top of a top field MB                 30, 28, 26 of the pair     2
+                                      above
+top of a bottom field MB              31, 29, 27 of the pair     2
+                                      above
+internal edges of a field MB          its own field rows         2
+===================================== ========================== ========
+
+A top frame macroblock under a field pair therefore filters its top edge
+twice, once per field, and the p macroblock of each pass is the field
+macroblock of that parity. On a left edge between a frame and a field
+pair the p macroblock changes from line to line. On such an edge chroma
+line ``k`` of a frame macroblock takes the bS of luma line
+``4(k/2) + k%2``, which has the same p macroblock, and chroma line ``k``
+of a field macroblock takes luma line ``2k``. This follows ffmpeg and the
+reference model.
+
+In the first pair row only a bottom frame macroblock filters a top edge,
+and ``deblock_idc`` 2 compares the slice of the left or upper pair.
+
+bS follows the table under Loop filter with the field flags of both
+sides. When one side is a field macroblock and the other a frame
+macroblock (mixedModeEdgeFlag), an edge that is neither intra nor coded
+gets bS 1. An intra side gives bS 4 on a horizontal macroblock edge only
+between two frame macroblocks. The vertical vector limit is 2 when the q
+macroblock is a field macroblock. References of field macroblocks are
+fields and follow the rule for field pictures.
+
+The unit needs the following neighbour state, which the current
+interfaces do not carry:
+
+* above: luma rows 24 to 31 and chroma rows 12 to 15 of the pair above
+  in picture order, which ``nbr_flt_t`` holds, and the kind, QP,
+  non-zero flags and motion of the bottom 4x4 blocks of both macroblocks
+  of that pair. ``nbr_flt_t`` holds one macroblock and has 176 bits
+  left, so hv_nbr must deliver the record of the top macroblock of the
+  pair above as well.
+* left: the four right columns of the left pair, 32 luma rows and 16
+  chroma rows in picture order, with the kind, QP, non-zero flags and
+  motion of the right 4x4 blocks of both macroblocks. This is kept in
+  the unit.
+
+Both input banks are needed to hold a pair, so the unit filters the top
+macroblock and then the bottom one in a work area of the whole pair (8
+rows above, 32 rows and 4 columns to the left for luma, 4 rows above and
+16 rows for each chroma component) and hands the writer the pair in
+picture order. The writer then writes rows 24 to 31 of the pair above,
+which are final, and rows 0 to 23 of the pair, the last pair row all 32
+rows. Because the rows are in picture order, the rows of a field
+macroblock land in the field rows of its pair, and the pair fills
+macroblock rows ``2y`` and ``2y + 1`` of the field-separated tile.
 
 Output writer
 -------------
@@ -1455,13 +1727,17 @@ Field                   Bits    Content
 ``cb_ac_cbf``,          2 + 2   coded_block_flag of the bottom chroma AC blocks
 ``cr_ac_cbf``
 ``ref_gt0``             2 x 2   ref_idx above 0 per list and bottom 8x8 block
-``abs_mvd``             96      absolute mvd per list, bottom 4x4 column and
-                                component, saturated at 63
+``abs_mvd``             112     absolute mvd per list, bottom 4x4 column and
+                                component, saturated at 127
 ======================= ======= ================================================
 
 I_PCM sets every coded_block_flag field. ``ref_gt0`` is 0 for an unused
 list, a direct 8x8 block and every intra or skipped macroblock, and
-``abs_mvd`` is 0 for intra and skipped macroblocks.
+``abs_mvd`` is 0 for intra and skipped macroblocks. Only the sum of two
+``abs_mvd`` values is compared (against 3 and 32), but the field holds
+values up to 127 because an MBAFF field macroblock halves the vertical
+value of a frame neighbour, and a value of 66 must still count as above
+32 after halving.
 
 Errors
 ~~~~~~
@@ -1614,30 +1890,38 @@ against a reference queue that also counts every cycle in which
 
 The RAM instances are the same in the full and AVC builds.
 
-======== ================================= ============= ====== ========================
-Unit     Instance                          Depth x width Bits   Implementation
-======== ================================= ============= ====== ========================
-hv_bsf   ``u_fetch.u_buffer``              64 x 128      8,192  2 fakeregfile_64x64
-hv_vld   ``u_coef.g_ram[0..3].u_blocks``   16 x 256      4,096  flops
-hv_vld   ``u_out.u_entries``               4 x 1273      5,092  28 fakeregfile_32x46
-hv_itq   ``u_bank_even``                   32 x 256      8,192  6 fakeregfile_32x46
-hv_itq   ``u_bank_odd``                    32 x 256      8,192  6 fakeregfile_32x46
-hv_itq   ``g_scale[0..1].u_scale``         28 x 32       896    flops
-hv_ipred ``u_res_ram``                     48 x 144      6,912  3 fakeregfile_64x64
-hv_dbf   ``u_filt.u_in.u_in_ram``          64 x 128      8,192  2 fakeregfile_64x64
-hv_dbf   ``u_nv12.u_gather_ram``           256 x 128     32,768 4 fakeregfile_128x64
-hv_dbf   ``u_out.u_data_fifo``             28 x 145      4,060  flops
-hv_nbr   ``u_syn.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
-hv_nbr   ``u_unf.u_ra_ram``, ``u_wb_ram``  32 x 128      4,096  flops
-hv_nbr   ``u_flt.u_ra_ram``, ``u_wb_ram``  64 x 128      8,192  2 fakeregfile_64x64 each
-hv_cmd   ``u_ctx.u_cpl_ram``               128 x 70      8,960  2 fakeregfile_128x64
-hv_cmd   ``u_regs.u_dpb_lo``               272 x 24      6,528  3 fakeregfile_128x64
-hv_cmd   ``u_regs.u_dpb_hi``               272 x 8       2,176  flops
-hv_cmd   ``u_fetch.u_tbl_ram``             14 x 128      1,792  flops
-======== ================================= ============= ====== ========================
+========= ================================= ============= ====== ========================
+Unit      Instance                          Depth x width Bits   Implementation
+========= ================================= ============= ====== ========================
+hv_bsf    ``u_fetch.u_buffer``              64 x 128      8,192  2 fakeregfile_64x64
+hv_vld    ``u_coef.g_ram[0..3].u_blocks``   16 x 256      4,096  flops
+hv_vld    ``u_out.u_entries``               4 x 1273      5,092  28 fakeregfile_32x46
+hv_itq    ``u_bank_even``                   32 x 256      8,192  6 fakeregfile_32x46
+hv_itq    ``u_bank_odd``                    32 x 256      8,192  6 fakeregfile_32x46
+hv_itq    ``g_scale[0..1].u_scale``         28 x 32       896    flops
+hv_ipred  ``u_res_ram``                     48 x 144      6,912  3 fakeregfile_64x64
+hv_dbf    ``u_filt.u_in.u_in_ram``          64 x 128      8,192  2 fakeregfile_64x64
+hv_dbf    ``u_nv12.u_gather_ram``           256 x 128     32,768 4 fakeregfile_128x64
+hv_dbf    ``u_out.u_data_fifo``             28 x 145      4,060  flops
+hv_nbr    ``u_syn.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
+hv_nbr    ``u_unf.u_ra_ram``, ``u_wb_ram``  32 x 128      4,096  flops
+hv_nbr    ``u_flt.u_ra_ram``, ``u_wb_ram``  64 x 128      8,192  2 fakeregfile_64x64 each
+hv_nbr    ``u_mot.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
+hv_nbr    ``u_col.u_ram``                   64 x 128      8,192  2 fakeregfile_64x64
+hv_mvp    ``u_tbl.u_ent_l0``, ``u_ent_l1``, 128 x 40      5,120  1 fakeregfile_128x64 each
+          ``u_ent_direct``
+hv_mvp    ``u_tbl.u_wgt_l0``, ``u_wgt_l1``  128 x 51      6,528  1 fakeregfile_128x64 each
+hv_mvp    ``u_tbl.u_colmap``                64 x 32       2,048  flops
+hv_mcf    ``g_ram[0..7].u_ram``             128 x 128     16,384 2 fakeregfile_128x64 each
+hv_interp ``u_wgt.u_hold_ram``              24 x 128      3,072  flops
+hv_interp ``u_buf.g_lane[0..7].u_ram``      48 x 16       768    flops
+hv_cmd    ``u_ctx.u_cpl_ram``               128 x 70      8,960  2 fakeregfile_128x64
+hv_cmd    ``u_regs.u_dpb_lo``               272 x 24      6,528  3 fakeregfile_128x64
+hv_cmd    ``u_regs.u_dpb_hi``               272 x 8       2,176  flops
+hv_cmd    ``u_fetch.u_tbl_ram``             14 x 128      1,792  flops
+hv_cmd    ``u_ref.u_buf``                   32 x 128      4,096  flops
+========= ================================= ============= ====== ========================
 
-The RAMs of hv_mvp, hv_mcf and hv_interp, the co-located buffer of
-hv_nbr and the reference-table buffer of hv_cmd are described with their
-units and are not yet listed here. No unit instantiates ``hv_ram_sp``. hv_itq splits its coefficient blocks
+No unit instantiates ``hv_ram_sp``. hv_itq splits its coefficient blocks
 over two banks so that one cycle reads an even and an odd block, because
 a fakeregfile has one read port.

@@ -382,7 +382,8 @@ package hv_pkg;
   localparam int unsigned NBR_FLT_USED = 1536 + 4 + 17 + 1 + 1 + QP_W + 4 + 31 + 8 + 8 * BLK_MOTION_BITS;
 
   // CABAC neighbour fields of one macroblock, bottom row of 4x4 blocks from left to right
-  localparam int unsigned MVD_SAT_W = 6;
+  // an MBAFF field macroblock halves the vertical value of a frame neighbour, so values up to 66 must be held
+  localparam int unsigned MVD_SAT_W = 7;
 
   typedef struct packed {
     logic                                skip;
@@ -487,9 +488,11 @@ package hv_pkg;
     nbr_unf_t above_right;
   } nbr_unf_up_t;
 
+  // in MBAFF frames above is the bottom and above_top the top macroblock of the pair above
   typedef struct packed {
     logic     above_avail;
     nbr_flt_t above;
+    nbr_flt_t above_top;
   } nbr_flt_up_t;
 
   // inter path, hv_mvp to hv_mcf and hv_interp, hv_interp to hv_ipred

@@ -11,6 +11,9 @@ module hv_nbr_tb
     input  logic       [    MB_DIM_W-1:0] height_mbs,
     input  logic       [   MB_ADDR_W-1:0] pic_mbs,
     input  logic                          mbaff,
+    input  logic       [             1:0] structure,
+    input  logic                          interlaced,
+    input  logic                          col_bottom,
     input  logic       [      ADDR_W-1:0] scratch,
     input  logic       [      ADDR_W-1:0] motion,
     input  logic       [      ADDR_W-1:0] fence_base,
@@ -48,6 +51,7 @@ module hv_nbr_tb
     input  logic                          flt_up_ready,
     output logic                          flt_up_avail,
     output logic       [NBR_FLT_BITS-1:0] flt_up_above,
+    output logic                          flt_up_above_top_zero,
     input  logic                          mot_wr_valid,
     output logic                          mot_wr_ready,
     input  logic       [NBR_MOT_BITS-1:0] mot_wr,
@@ -133,7 +137,9 @@ module hv_nbr_tb
     pic_cfg.width_mbs = width_mbs;
     pic_cfg.height_mbs = height_mbs;
     pic_cfg.pic_mbs = pic_mbs;
-    pic_cfg.structure = mbaff ? PIC_MBAFF : PIC_FRAME;
+    pic_cfg.structure = mbaff ? PIC_MBAFF : pic_struct_e'(structure);
+    pic_cfg.interlaced = interlaced || mbaff;
+    pic_cfg.col_bottom = col_bottom;
     pic_cfg.standard = STD_H264;
     pic_cfg.is_reference = is_reference;
     pic_cfg.col_valid = col_valid;
@@ -156,6 +162,7 @@ module hv_nbr_tb
   assign unf_up_right = unf_up.above_right;
   assign flt_up_avail = flt_up.above_avail;
   assign flt_up_above = flt_up.above;
+  assign flt_up_above_top_zero = (flt_up.above_top == '0);
   assign mot_up_avail = {mot_up.above_avail, mot_up.above_right_avail, mot_up.above_left_avail};
   assign mot_up_above = mot_up.above;
   assign mot_up_right = mot_up.above_right;
