@@ -387,7 +387,10 @@ The syntax pair record carries the top macroblock's CABAC fields in
 transform flag, CBP, chroma prediction mode, counts, prediction modes and
 coded flags of the bottom blocks) in ``cabac.pair_top_syn``. The slice
 number and field flag are those of the pair. The filtered and motion
-classes still keep the bottom macroblock's record as it is written.
+classes keep the bottom macroblock's record as it is written. The
+``above_top`` record of the filtered bundle is zero, because a second
+filtered record per column does not fit in the row scratch of 512 W
+bytes.
 
 A consumer reads the row above each macroblock from the pair records by
 the rules of ITU-T H.264 clause 6.4.12.2. The row above the bottom
