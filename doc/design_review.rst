@@ -83,8 +83,11 @@ Findings
      - Pixel classes store the pair's last rows in frame order with the
        field flag. The left pair's 32-row column is kept for the whole
        current pair.
-     - None in the design yet. The record layout has the room
-       (``nbr_unf_t``, ``nbr_flt_t``), MBAFF decoding is not built. The
+     - ``unit_ipred`` and ``unit_nbr`` cover the unfiltered pair
+       records and the left pair column at unit level, with MBAFF
+       pictures of the reference model's decodes and random pictures
+       against hv_ipred's golden model. The filtered class keeps one
+       record per pair. MBAFF decoding is not built at the top. The
        reference model decodes the MBAFF clips of
        ``dv/tests/cases/mbaff_clips.txt`` bit-exact to ffmpeg, mixed
        frame and field pairs included. The top-level cases ``mbaff_*``
