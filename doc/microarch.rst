@@ -857,10 +857,10 @@ Positions are in luma samples. ``k`` is the DPB index of the co-located
 reference, ``b`` its bottom bit and ``p`` the parity of the current
 field. Halving rounds toward zero. The half ``f`` of a frame picture over
 a field pair is the field of RefPicList1[0] whose order count is nearer
-to ``cmd_mvp_poc``, the bottom field when both are equally near. Its two
-order counts are the POC word of the table entry and that word plus or
-minus bytes 1 to 3, and hv_mvp compares them for every slot in four
-register stages after the entry is written. Spatial direct takes
+to ``cmd_mvp_poc``, the bottom field when both are equally near. The two
+order counts follow from the POC word of its table entry and the
+difference in bytes 1 to 3, and hv_mvp compares them for every slot in
+four register stages after the entry is written. Spatial direct takes
 colZeroFlag from the same block and reference index, with the vector as
 stored.
 
