@@ -137,7 +137,7 @@ module hv_nbr
   always_ff @(posedge clk) begin
     if (cmd_pic_start) begin
       cfg_width <= cmd_pic_cfg.width_mbs;
-      cfg_rows <= (cmd_pic_cfg.structure == PIC_MBAFF) ? (cmd_pic_cfg.height_mbs >> 1) : cmd_pic_cfg.height_mbs;
+      cfg_rows <= (cmd_pic_cfg.structure != PIC_FRAME) ? (cmd_pic_cfg.height_mbs >> 1) : cmd_pic_cfg.height_mbs;
       cfg_mbaff <= (cmd_pic_cfg.structure == PIC_MBAFF);
       cfg_scratch <= cmd_pic_cfg.target.scratch;
       cfg_mbs <= cmd_pic_cfg.pic_mbs;
@@ -309,6 +309,9 @@ module hv_nbr
       .wr_done_chunks(done_chunks[1:0]),
       .idle          (ctx_idle[CLS_FLT])
   );
+
+  // the top macroblock of the pair above, which MBAFF filtering needs, is not kept yet
+  assign nbr_dbf_flt_up.above_top = '0;
 
   hv_nbr_ctx #(
       .REC_BITS (NBR_MOT_BITS),

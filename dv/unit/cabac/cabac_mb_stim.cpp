@@ -272,7 +272,7 @@ int expected_sent(const Mb& m) {
 }
 
 // expected blocks of the macroblock being checked, in output order
-// CABAC frame pictures of a clip with the reference model's records
+// CABAC frame and field pictures of a clip with the reference model's records
 constexpr uint64_t kClipBase = 0x10000;
 struct ClipBin {
   int addr, ctx, bin;
@@ -290,6 +290,7 @@ size_t clip_next = 0;
 const ClipPicture* clip_pic = nullptr;
 uint32_t clip_seen[27] = {0};
 uint64_t clip_mbs_checked = 0;
+uint64_t clip_wide_mvd = 0;  // neighbour abs_mvd values above 63 compared
 
 std::vector<std::pair<int, std::vector<int>>> expect_blocks;
 int checking_mb = -1;
@@ -355,8 +356,11 @@ void put_bits(svBitVecVal* v, int lo, int width, uint32_t value) {
   }
 }
 
-// nbr_cabac_t of a model record, 114 bits with abs_mvd at the bottom
-constexpr int kNbrBits = 114;
+// nbr_cabac_t of a model record, 130 bits with abs_mvd at the bottom
+constexpr int kMvdBits = 7;
+constexpr int kMvdMax = (1 << kMvdBits) - 1;
+constexpr int kMvdEnd = 16 * kMvdBits;
+constexpr int kNbrBits = kMvdEnd + 18;
 void clip_nbr_bits(const hv::MbRecord& m, svBitVecVal* v) {
   for (int k = 0; k < (kNbrBits + 31) / 32; ++k) v[k] = 0;
   bool pcm = m.kind == hv::MB_IPCM;
@@ -367,26 +371,26 @@ void clip_nbr_bits(const hv::MbRecord& m, svBitVecVal* v) {
     for (int x = 0; x < 4; ++x)
       for (int c = 0; c < 2; ++c) {
         int a = clip_inter(m) ? std::abs(m.mvd[l][blk_at(x, 3)][c]) : 0;
-        put_bits(v, 48 * l + 12 * x + 6 * c, 6, a > 63 ? 63 : a);
+        put_bits(v, 8 * kMvdBits * l + 2 * kMvdBits * x + kMvdBits * c, kMvdBits, a > kMvdMax ? kMvdMax : a);
       }
   for (int l = 0; l < 2; ++l)
     for (int x = 0; x < 2; ++x)
-      put_bits(v, 96 + 2 * l + x, 1, clip_inter(m) && !clip_direct(m, 2 + x) && m.ref_idx[l][2 + x] > 0);
+      put_bits(v, kMvdEnd + 2 * l + x, 1, clip_inter(m) && !clip_direct(m, 2 + x) && m.ref_idx[l][2 + x] > 0);
   for (int x = 0; x < 2; ++x) {
-    put_bits(v, 100 + x, 1, pcm || (coded && m.cbp / 16 == 2 && m.total_cac[1][2 + x] > 0));
-    put_bits(v, 102 + x, 1, pcm || (coded && m.cbp / 16 == 2 && m.total_cac[0][2 + x] > 0));
+    put_bits(v, kMvdEnd + 4 + x, 1, pcm || (coded && m.cbp / 16 == 2 && m.total_cac[1][2 + x] > 0));
+    put_bits(v, kMvdEnd + 6 + x, 1, pcm || (coded && m.cbp / 16 == 2 && m.total_cac[0][2 + x] > 0));
   }
   for (int x = 0; x < 4; ++x) {
     int b = blk_at(x, 3);
     bool set = (m.cbp >> (b / 4)) & 1;
     if (!m.transform_8x8) set = set && m.total_luma[b] > 0;
-    put_bits(v, 104 + x, 1, pcm || (coded && set));
+    put_bits(v, kMvdEnd + 8 + x, 1, pcm || (coded && set));
   }
-  for (int c = 0; c < 2; ++c) put_bits(v, 108 + c, 1, pcm || (coded && m.cbp / 16 != 0 && m.total_cdc[c] > 0));
-  put_bits(v, 110, 1, pcm || (m.kind == hv::MB_I16X16 && m.total_luma_dc > 0));
-  put_bits(v, 111, 1, intra && m.chroma_mode != 0);
-  put_bits(v, 112, 1, m.kind == hv::MB_B_SKIP || (m.kind == hv::MB_B && m.mb_type == 0));
-  put_bits(v, 113, 1, skip);
+  for (int c = 0; c < 2; ++c) put_bits(v, kMvdEnd + 12 + c, 1, pcm || (coded && m.cbp / 16 != 0 && m.total_cdc[c] > 0));
+  put_bits(v, kMvdEnd + 14, 1, pcm || (m.kind == hv::MB_I16X16 && m.total_luma_dc > 0));
+  put_bits(v, kMvdEnd + 15, 1, intra && m.chroma_mode != 0);
+  put_bits(v, kMvdEnd + 16, 1, m.kind == hv::MB_B_SKIP || (m.kind == hv::MB_B && m.mb_type == 0));
+  put_bits(v, kMvdEnd + 17, 1, skip);
 }
 
 // picture and slice types of the clip, for the cycle figures
@@ -500,7 +504,7 @@ void tb_new_picture(int damage_kind, int* w, int* h, int* mono_out, int* t8_out,
   *expect_error = damage == 1 || damage == 3 ? 1 : damage == 2 ? 2 : 0;
 }
 
-// reads a clip and keeps its CABAC I frames, returns how many
+// reads a clip and keeps its CABAC frame and field pictures, returns how many
 int tb_open_clip(const char* path) {
   FILE* f = fopen(path, "rb");
   if (!f) return 0;
@@ -524,7 +528,7 @@ int tb_open_clip(const char* path) {
       pic = ClipPicture();
       pic.job = ev.job;
       hv::PictureResult r = model.decode_picture(ev.job, mem);
-      if (ev.job.cabac && ev.job.structure == hv::PIC_FRAME && ev.job.chroma <= 1 && !r.parse_error &&
+      if (ev.job.cabac && ev.job.structure != hv::PIC_MBAFF && ev.job.chroma <= 1 && !r.parse_error &&
           r.concealed == 0 && !r.unsupported)
         clip_pictures.push_back(pic);
     }
@@ -544,16 +548,16 @@ void tb_clip_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out,
   clip_bin_pos = 0;
   const hv::PictureJob& j = clip_pic->job;
   width = j.width_mbs;
-  height = j.height_mbs;
+  height = j.field() ? j.height_mbs / 2 : j.height_mbs;
   mono = j.chroma == 0;
-  field = 0;
+  field = j.field();
   checking = true;
   checking_mb = -1;
   *w = width;
   *h = height;
   *mono_out = mono;
   *t8_out = j.transform_8x8_mode;
-  *field_out = 0;
+  *field_out = field;
   *slice_count = (int)j.slices.size();
   *direct_8x8 = j.direct_8x8_inference;
 }
@@ -732,6 +736,7 @@ int tb_clip_inter(int addr, const svBitVecVal* inter, const svBitVecVal* nbr) {
       }
   svBitVecVal want_nbr[(kNbrBits + 31) / 32];
   clip_nbr_bits(m, want_nbr);
+  for (int k = 0; k < 16; ++k) clip_wide_mvd += bits_at(want_nbr, kMvdBits * k, kMvdBits) > 63;
   for (int k = 0; k < kNbrBits; ++k)
     if (bits_at(nbr, k, 1) != bits_at(want_nbr, k, 1)) bad = 1;
   if (bad && ++mismatches < 10) {
@@ -749,8 +754,8 @@ int tb_clip_inter(int addr, const svBitVecVal* inter, const svBitVecVal* nbr) {
                (int16_t)bits_at(inter, (l ? 0 : 512) + 32 * b + 16, 16), m.mvd[l][b][0], m.mvd[l][b][1]);
       printf("\n");
     }
-    printf("  nbr %05x%08x%08x%08x / %05x%08x%08x%08x\n", nbr[3], nbr[2], nbr[1], nbr[0], want_nbr[3], want_nbr[2],
-           want_nbr[1], want_nbr[0]);
+    printf("  nbr %x%08x%08x%08x%08x / %x%08x%08x%08x%08x\n", nbr[4], nbr[3], nbr[2], nbr[1], nbr[0], want_nbr[4],
+           want_nbr[3], want_nbr[2], want_nbr[1], want_nbr[0]);
   }
   return bad;
 }
@@ -795,9 +800,13 @@ int tb_check_record(int addr, int kind, int t8, int i16, int prev, const svBitVe
 int tb_summary() {
   printf("%llu macroblocks and %llu blocks checked, %d mismatches\n", (unsigned long long)records_checked,
          (unsigned long long)blocks_checked, mismatches);
-  if (clip_mode)
-    printf("clip: %zu CABAC pictures, %llu macroblocks compared with the model\n", clip_pictures.size(),
-           (unsigned long long)clip_mbs_checked);
+  if (clip_mode) {
+    int fields = 0;
+    for (const ClipPicture& p : clip_pictures) fields += p.job.field();
+    printf("clip: %zu CABAC pictures (%d fields), %llu macroblocks compared with the model, %llu neighbour mvd "
+           "values above 63\n",
+           clip_pictures.size(), fields, (unsigned long long)clip_mbs_checked, (unsigned long long)clip_wide_mvd);
+  }
   return records_checked > 0 && mismatches == 0;
 }
 }

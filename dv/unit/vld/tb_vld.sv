@@ -94,7 +94,13 @@ module tb_vld;
     output int count
   );
   import "DPI-C" function void tb_inter_done();
+  import "DPI-C" function int tb_inter_structure();
   import "DPI-C" function int tb_inter_worst();
+  import "DPI-C" function int tb_inter_many_refs(
+    input int bottom,
+    input int split,
+    input int beyond
+  );
   import "DPI-C" function void tb_inter_entry(
     input int k,
     output int slice_num,
@@ -144,7 +150,8 @@ module tb_vld;
     input bit [511:0] mvd_l1,
     input int i16,
     input bit [63:0] modes,
-    input int chroma_mode
+    input int chroma_mode,
+    input int field
   );
   import "DPI-C" function void tb_inter_result(
     output int mbs,
@@ -420,7 +427,8 @@ module tb_vld;
                 vld_itq_mb.inter.mvd_l1,
                 int'(i.i16_mode),
                 i.intra_modes,
-                int'(i.chroma_mode)
+                int'(i.chroma_mode),
+                int'(i.field)
             ) != 0) begin
           errors++;
         end
@@ -495,13 +503,16 @@ module tb_vld;
     @(negedge clk);
     cmd_pic_cfg = '0;
     cmd_pic_cfg.standard = STD_H264;
-    cmd_pic_cfg.structure = PIC_FRAME;
+    cmd_pic_cfg.structure = inter_mode ? pic_struct_e'(tb_inter_structure()) : PIC_FRAME;
     cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
     cmd_pic_cfg.transform_8x8_mode = t8[0];
     cmd_pic_cfg.direct_8x8_inference = inference[0];
     cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
     cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
     cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
+    if (cmd_pic_cfg.structure == PIC_TOP || cmd_pic_cfg.structure == PIC_BOTTOM) begin
+      cmd_pic_cfg.height_mbs = MB_DIM_W'(2 * height);
+    end
     cmd_pic_cfg.cabac = inter_mode && (tb_inter_cabac_init(0) >= 0);
     cmd_pic_start = 1'b1;
     start = cycle;
@@ -650,13 +661,16 @@ module tb_vld;
     @(negedge clk);
     cmd_pic_cfg = '0;
     cmd_pic_cfg.standard = STD_H264;
-    cmd_pic_cfg.structure = PIC_FRAME;
+    cmd_pic_cfg.structure = inter_mode ? pic_struct_e'(tb_inter_structure()) : PIC_FRAME;
     cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
     cmd_pic_cfg.transform_8x8_mode = t8[0];
     cmd_pic_cfg.direct_8x8_inference = inference[0];
     cmd_pic_cfg.width_mbs = MB_DIM_W'(width);
     cmd_pic_cfg.height_mbs = MB_DIM_W'(height);
     cmd_pic_cfg.pic_mbs = MB_ADDR_W'(width * height);
+    if (cmd_pic_cfg.structure == PIC_TOP || cmd_pic_cfg.structure == PIC_BOTTOM) begin
+      cmd_pic_cfg.height_mbs = MB_DIM_W'(2 * height);
+    end
     cmd_pic_cfg.cabac = (tb_inter_cabac_init(0) >= 0);
     cmd_pic_start = 1'b1;
     @(negedge clk);
@@ -765,6 +779,13 @@ module tb_vld;
         $display("ERROR: no P or B stream given");
         errors++;
       end
+
+      // field pictures with 32 active references, then a second slice inside and beyond the field
+      for (int bottom = 0; bottom < 2 && errors == 0; bottom++) begin
+        run_picture(0, cycles, longest, tb_inter_many_refs(bottom, 0, 0));
+      end
+      if (errors == 0) run_picture(0, cycles, longest, tb_inter_many_refs(0, 1, 0));
+      if (errors == 0) run_picture(0, cycles, longest, tb_inter_many_refs(1, 1, 1));
 
       // B_8x8 with four B_Bi_4x4 sub-macroblocks and every block coded, fast memory and no backpressure
       ready_pct = 100;
