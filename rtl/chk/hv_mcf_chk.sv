@@ -22,14 +22,14 @@ module hv_mcf_chk
     input logic       [ FILL_PTR_W-1:0]                  fill_wr_ptr,
     input logic       [ FILL_PTR_W-1:0]                  fill_ret_ptr,
     input logic                                          probe_valid,
-    input logic                                          probe_victim_found,
+    input logic       [ STEP_LINES-1:0]                  probe_victim_found,
     input logic                                          probe_fire,
-    input logic                                          probe_used,
-    input logic                                          probe_hit,
-    input logic       [      SET_W-1:0]                  probe_set,
+    input logic       [ STEP_LINES-1:0]                  probe_used,
+    input logic       [ STEP_LINES-1:0]                  probe_hit,
+    input logic       [ STEP_LINES-1:0][      SET_W-1:0] probe_set,
     input logic       [  CMD_SEQ_W-2:0]                  probe_slot,
-    input logic       [      WAY_W-1:0]                  probe_way,
-    input logic       [   NUM_WAYS-1:0]                  probe_way_valid,
+    input logic       [ STEP_LINES-1:0][      WAY_W-1:0] probe_way,
+    input logic       [ STEP_LINES-1:0][   NUM_WAYS-1:0] probe_way_valid,
     input logic                                          issue_valid,
     input logic                                          issue_last,
     input logic       [  CMD_SEQ_W-2:0]                  issue_slot,
@@ -98,9 +98,23 @@ module hv_mcf_chk
   // lines each queued command reads, from its lookup until its last row is read
   logic [CMD_DEPTH-1:0][LINES-1:0] pending;
   logic [LINES-1:0] pending_any;
-  logic [LINE_W-1:0] probe_line;
+  logic [STEP_LINES-1:0][LINE_W-1:0] probe_line;
+  logic [STEP_LINES-1:0] probe_replace;
 
-  assign probe_line = {probe_set, probe_way};
+  for (genvar l = 0; l < STEP_LINES; l++) begin : g_line
+    assign probe_line[l] = {probe_set[l], probe_way[l]};
+    assign probe_replace[l] = probe_fire && probe_used[l] && !probe_hit[l] &&
+        probe_way_valid[l][probe_way[l]];
+
+    a_victim_unpinned :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+        probe_replace[l] |-> !pending_any[probe_line[l]]);
+  end
+
+  // both lines of a step are in different sets, so they never take the same line
+  a_lines_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      probe_valid && probe_used[0] && probe_used[1] |-> probe_set[0] != probe_set[1]);
 
   always_comb begin
     pending_any = '0;
@@ -113,14 +127,12 @@ module hv_mcf_chk
     end else if (flush) begin
       pending <= '0;
     end else begin
-      if (probe_fire && probe_used) pending[probe_slot][probe_line] <= 1'b1;
+      for (int l = 0; l < STEP_LINES; l++) begin
+        if (probe_fire && probe_used[l]) pending[probe_slot][probe_line[l]] <= 1'b1;
+      end
       if (issue_valid && issue_last) pending[issue_slot] <= '0;
     end
   end
-
-  a_victim_unpinned :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      probe_fire && probe_used && !probe_hit && probe_way_valid[probe_way] |-> !pending_any[probe_line]);
 
   // beats of bursts requested before the last invalidation, counted apart from the unit
   localparam int unsigned BEATS_W = 10;
@@ -217,6 +229,9 @@ module hv_mcf_chk
   int unsigned stale_writes;
   int unsigned split_reads;
   int unsigned paired_reads;
+  int unsigned double_misses;
+  int unsigned double_same_way;
+  int unsigned double_replaces;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,13 +240,20 @@ module hv_mcf_chk
       stale_writes   <= 0;
       split_reads    <= 0;
       paired_reads   <= 0;
+      double_misses  <= 0;
+      double_same_way <= 0;
+      double_replaces <= 0;
     end else begin
+      if (probe_fire && (&(probe_used & ~probe_hit))) begin
+        double_misses <= double_misses + 1;
+        if (probe_way[0] == probe_way[1]) double_same_way <= double_same_way + 1;
+      end
+      if (&probe_replace) double_replaces <= double_replaces + 1;
       if (issue_valid && !issue_push) split_reads <= split_reads + 1;
       if (issue_valid && issue_upper && issue_lower) paired_reads <= paired_reads + 1;
-      if (probe_valid && probe_used && !probe_hit && !probe_victim_found)
+      if (probe_valid && (|(probe_used & ~probe_hit & ~probe_victim_found)))
         set_full_waits <= set_full_waits + 1;
-      if (probe_fire && probe_used && !probe_hit && probe_way_valid[probe_way])
-        valid_victims <= valid_victims + 1;
+      valid_victims <= valid_victims + $countones(probe_replace);
       if (write_valid && write_stale) stale_writes <= stale_writes + 1;
     end
   end
@@ -248,6 +270,13 @@ module hv_mcf_chk
         "hv_mcf_chk: %0d transfers with both rows read together, %0d read over two cycles",
         paired_reads,
         split_reads
+    );
+  final
+    $display(
+        "hv_mcf_chk: %0d steps with two misses, %0d of them into the same way, %0d replacing two lines",
+        double_misses,
+        double_same_way,
+        double_replaces
     );
 
 endmodule
@@ -275,7 +304,7 @@ bind hv_mcf hv_mcf_chk u_hv_mcf_chk (
     .probe_fire        (u_tag.probe_fire),
     .probe_used        (u_tag.used),
     .probe_hit         (u_tag.hit),
-    .probe_set         (u_tag.probe.set),
+    .probe_set         ({u_tag.probe.line[1].set, u_tag.probe.line[0].set}),
     .probe_slot        (u_tag.probe.seq[CMD_SEQ_W-2:0]),
     .probe_way         (u_tag.way),
     .probe_way_valid   (u_tag.way_valid),

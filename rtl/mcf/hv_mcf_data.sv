@@ -47,8 +47,10 @@ module hv_mcf_data
     if (slot_alloc && !flush) begin
       cmds[SLOT_INDEX_W'(wr_ptr)] <= slot_cmd;
     end
-    if (step_take && step.used) begin
-      ways[SLOT_INDEX_W'(step.seq)][step.col][step.m_off][step.k] <= step.way;
+    for (int l = 0; l < STEP_LINES; l++) begin
+      if (step_take && step.line[l].used) begin
+        ways[SLOT_INDEX_W'(step.seq)][step.col][step.line[l].m_off][step.line[l].k] <= step.line[l].way;
+      end
     end
     if (step_take && step.last_in_cmd) begin
       tickets[SLOT_INDEX_W'(step.seq)] <= fill_ticket;

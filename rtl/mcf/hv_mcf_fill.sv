@@ -34,6 +34,8 @@ module hv_mcf_fill
 
   localparam int unsigned INDEX_W = $clog2(FILL_DEPTH);
   localparam int unsigned DROP_W = $clog2(FILL_DEPTH + 1);
+  localparam int unsigned PUSH_MAX = STEP_LINES + 1;
+  localparam int unsigned PUSH_W = $clog2(PUSH_MAX + 1);
 
   // open run of the column being walked
   logic                   run_valid;
@@ -52,56 +54,66 @@ module hv_mcf_fill
   logic  [    DROP_W-1:0] drop_count;
 
   assign used = wr_ptr - ret_ptr;
-  assign step_ready = (used <= FILL_PTR_W'(FILL_DEPTH - 2));
+  assign step_ready = (used <= FILL_PTR_W'(FILL_DEPTH - PUSH_MAX));
   assign fill_done = done_ptr;
   assign busy = (wr_ptr != done_ptr) || run_valid;
 
   // merge the missing rows of consecutive lines of one macroblock
-  logic        step_take;
-  logic  [3:0] seg_first;
-  logic  [3:0] seg_last;
-  logic        merge;
-  fill_t       seg;
-  logic        push_old;
-  logic        push_new;
-  fill_t       next_run;
-  logic        next_run_valid;
-  fill_t       push_data      [2];
-  logic  [1:0] push_count;
+  logic               step_take;
+  fill_t              next_run;
+  logic               next_run_valid;
+  logic  [       3:0] next_run_end;
+  logic  [       1:0] next_run_m_off;
+  fill_t              push_data      [PUSH_MAX];
+  logic  [PUSH_W-1:0] push_count;
 
   assign step_take = step_valid && step_ready;
-  assign seg_first = {step.k, step.miss_first};
-  assign seg_last = {step.k, step.miss_last};
-  assign merge = run_valid && step.miss && (step.m_off == run_m_off) && (seg_first == run_end + 1'b1);
 
+  // A step can close the open run, its first line's run and its second line's run, so up to
+  // three bursts are queued in one cycle.
   always_comb begin
-    seg = '0;
-    seg.addr = step.mb_addr | ADDR_W'({seg_first, 4'b0});
-    seg.beats_m1 = '0;
-    seg.slot = seg_first;
-    seg.bank = step.bank;
-    seg.base_row = step.base_row;
-    seg.hash = step.hash;
-    seg.ways = '0;
-    seg.ways[step.k] = step.way;
-
     next_run = run;
     next_run_valid = run_valid;
-    push_old = 1'b0;
-    if (merge) begin
-      next_run.beats_m1 = seg_last - run.slot;
-      next_run.ways[step.k] = step.way;
-    end else if (step.miss) begin
-      push_old = run_valid;
-      next_run = seg;
-      next_run.beats_m1 = seg_last - seg_first;
-      next_run_valid = 1'b1;
-    end
-    push_new = step.last_in_col && next_run_valid;
+    next_run_end = run_end;
+    next_run_m_off = run_m_off;
+    push_count = '0;
+    for (int p = 0; p < PUSH_MAX; p++) push_data[p] = run;
 
-    push_data[0] = push_old ? run : next_run;
-    push_data[1] = next_run;
-    push_count = step_take ? 2'(push_old) + 2'(push_new) : 2'd0;
+    for (int l = 0; l < STEP_LINES; l++) begin
+      logic [3:0] seg_first;
+      logic [3:0] seg_last;
+      seg_first = {step.line[l].k, step.line[l].miss_first};
+      seg_last  = {step.line[l].k, step.line[l].miss_last};
+      if (step.line[l].miss) begin
+        if (next_run_valid && (step.line[l].m_off == next_run_m_off) &&
+            (seg_first == next_run_end + 1'b1)) begin
+          next_run.beats_m1 = seg_last - next_run.slot;
+          next_run.ways[step.line[l].k] = step.line[l].way;
+        end else begin
+          if (next_run_valid) begin
+            push_data[push_count] = next_run;
+            push_count = push_count + 1'b1;
+          end
+          next_run = '0;
+          next_run.addr = step.line[l].mb_addr | ADDR_W'({seg_first, 4'b0});
+          next_run.beats_m1 = seg_last - seg_first;
+          next_run.slot = seg_first;
+          next_run.bank = step.bank;
+          next_run.base_row = step.line[l].base_row;
+          next_run.hash = step.hash;
+          next_run.ways[step.line[l].k] = step.line[l].way;
+          next_run_valid = 1'b1;
+          next_run_m_off = step.line[l].m_off;
+        end
+        next_run_end = seg_last;
+      end
+    end
+
+    if (step.last_in_col && next_run_valid) begin
+      push_data[push_count] = next_run;
+      push_count = push_count + 1'b1;
+    end
+    if (!step_take) push_count = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -117,8 +129,8 @@ module hv_mcf_fill
   always_ff @(posedge clk) begin
     if (step_take) begin
       run <= next_run;
-      if (step.miss && !merge) run_m_off <= step.m_off;
-      if (step.miss) run_end <= seg_last;
+      run_m_off <= next_run_m_off;
+      run_end <= next_run_end;
     end
   end
 
@@ -126,11 +138,8 @@ module hv_mcf_fill
   assign fill_ticket = wr_ptr + FILL_PTR_W'(push_count);
 
   always_ff @(posedge clk) begin
-    if (push_count != '0) begin
-      queue[INDEX_W'(wr_ptr)] <= push_data[0];
-    end
-    if (push_count == 2'd2) begin
-      queue[INDEX_W'(wr_ptr+1'b1)] <= push_data[1];
+    for (int p = 0; p < PUSH_MAX; p++) begin
+      if (push_count > PUSH_W'(p)) queue[INDEX_W'(wr_ptr+FILL_PTR_W'(p))] <= push_data[p];
     end
   end
 

@@ -73,10 +73,11 @@ package hv_mcf_pkg;
     row_cmd_t             row;
   } walk_cmd_t;
 
-  // one line of a command after its tag lookup
+  // a step holds up to two lines of one column, looked up together
+  localparam int unsigned STEP_LINES = 2;
+
+  // one line of a step after its tag lookup
   typedef struct packed {
-    logic [CMD_SEQ_W-1:0] seq;
-    logic [1:0]           col;
     logic [1:0]           m_off;
     logic [1:0]           k;
     logic [WAY_W-1:0]     way;
@@ -86,10 +87,17 @@ package hv_mcf_pkg;
     logic [1:0]           miss_last;
     logic [ADDR_W-1:0]    mb_addr;
     logic [SET_ROW_W-1:0] base_row;
-    logic [3:0]           hash;
-    logic [BANK_W-1:0]    bank;
-    logic                 last_in_col;
-    logic                 last_in_cmd;
+  } step_line_t;
+
+  // lines of one column of a command in walk order, the second one unused at the column end
+  typedef struct packed {
+    logic [CMD_SEQ_W-1:0]        seq;
+    logic [1:0]                  col;
+    logic [3:0]                  hash;
+    logic [BANK_W-1:0]           bank;
+    logic                        last_in_col;
+    logic                        last_in_cmd;
+    step_line_t [STEP_LINES-1:0] line;
   } step_t;
 
   // one burst of missing rows inside a macroblock

@@ -20,18 +20,22 @@ module hv_mcf_tag
 );
 
   typedef struct packed {
-    logic [CMD_SEQ_W-1:0] seq;
     logic [SET_W-1:0]     set;
     logic [TAG_W-1:0]     tag;
     logic [3:0]           need;
-    logic [1:0]           col;
     logic [1:0]           m_off;
     logic [1:0]           k;
     logic [ADDR_W-1:0]    mb_addr;
     logic [SET_ROW_W-1:0] base_row;
-    logic [3:0]           hash;
-    logic                 last_in_col;
-    logic                 last_in_cmd;
+  } probe_line_t;
+
+  typedef struct packed {
+    logic [CMD_SEQ_W-1:0]         seq;
+    logic [1:0]                   col;
+    logic [3:0]                   hash;
+    logic                         last_in_col;
+    logic                         last_in_cmd;
+    probe_line_t [STEP_LINES-1:0] line;
   } probe_t;
 
   // next command, held so the lookup does not reach back into the clamp stages
@@ -39,7 +43,7 @@ module hv_mcf_tag
   walk_cmd_t                 next_cmd;
   logic      [CMD_SEQ_W-1:0] next_seq;
 
-  // walk state
+  // walk state, the first line of the next pair
   logic                      walk_active;
   // the row side fields travel past the walk unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -58,13 +62,9 @@ module hv_mcf_tag
   probe_t                    probe;
   logic                      probe_fire;
   logic                      probe_take;
-  logic      [    TAG_W-1:0] way_tag          [NUM_WAYS];
-  logic      [CMD_SEQ_W-1:0] way_use          [NUM_WAYS];
-  logic      [          3:0] rows_q           [NUM_SETS] [NUM_WAYS];
+  logic      [          3:0] rows_q        [NUM_SETS][NUM_WAYS];
   logic      [          1:0] victim_start;
 
-  logic                      walk_last_in_col;
-  logic                      walk_last_in_cmd;
   logic                      walk_advance;
   logic                      walk_load;
   logic      [   ADDR_W-1:0] row_bytes;
@@ -74,53 +74,99 @@ module hv_mcf_tag
       ADDR_W'({cfg_width_mbs, 8'b0});
   assign mb_bytes = walk.row.chroma ? ADDR_W'(DPB_CHROMA_MB_BYTES) : ADDR_W'(DPB_LUMA_MB_BYTES);
 
-  assign walk_last_in_col = (walk_m == walk.m1) && (walk_k == walk.k_last);
-  assign walk_last_in_cmd = walk_last_in_col && (walk_col == walk.row.ncol_m1);
-  assign probe_take = !probe_valid || probe_fire;
-  assign walk_advance = walk_active && probe_take;
-  assign cmd_ready = !flush && !next_valid && slot_free;
-  assign slot_alloc = cmd_valid && cmd_ready;
-  assign walk_load = !flush && (!walk_active || (walk_advance && walk_last_in_cmd)) && next_valid;
-  assign busy = next_valid || walk_active || probe_valid;
-
-  // slots of the line being walked and the rows the command needs from them
-  logic [3:0] walk_need;
-  logic [MB_X_W-1:0] walk_c;
-  logic [LINE_ROW_W-1:0] walk_line;
-
-  always_comb begin
+  // rows of line k of macroblock row m that the command needs
+  function automatic logic [3:0] line_need(
+      input logic chroma, input map_e map, input logic bottom, input logic [PIX_DIM_W-1:0] y_lo,
+      input logic [PIX_DIM_W-1:0] y_hi, input logic [MB_Y_W-1:0] m, input logic [1:0] k);
+    logic [3:0] need;
     for (int r = 0; r < ROWS_PER_LINE; r++) begin
       logic [3:0] slot;
       logic [PIX_DIM_W-1:0] coord;
       logic parity_ok;
-      slot = {walk_k, 2'(r)};
+      slot = {k, 2'(r)};
       parity_ok = 1'b1;
-      if (walk.row.chroma) begin
-        case (walk.row.map)
+      if (chroma) begin
+        case (map)
           MAP_FIELD: begin
-            coord = PIX_DIM_W'({walk_m, slot[1:0]});
-            parity_ok = (slot[2] == walk.row.bottom);
+            coord = PIX_DIM_W'({m, slot[1:0]});
+            parity_ok = (slot[2] == bottom);
           end
-          MAP_SPLIT: coord = PIX_DIM_W'({walk_m, slot[1:0], slot[2]});
-          default:   coord = PIX_DIM_W'({walk_m, slot[2:0]});
+          MAP_SPLIT: coord = PIX_DIM_W'({m, slot[1:0], slot[2]});
+          default:   coord = PIX_DIM_W'({m, slot[2:0]});
         endcase
       end else begin
-        case (walk.row.map)
+        case (map)
           MAP_FIELD: begin
-            coord = PIX_DIM_W'({walk_m, slot[2:0]});
-            parity_ok = (slot[3] == walk.row.bottom);
+            coord = PIX_DIM_W'({m, slot[2:0]});
+            parity_ok = (slot[3] == bottom);
           end
-          MAP_SPLIT: coord = PIX_DIM_W'({walk_m, slot[2:0], slot[3]});
-          default:   coord = PIX_DIM_W'({walk_m, slot});
+          MAP_SPLIT: coord = PIX_DIM_W'({m, slot[2:0], slot[3]});
+          default:   coord = PIX_DIM_W'({m, slot});
         endcase
       end
-      walk_need[r] = parity_ok && (coord >= walk.y_lo) && (coord <= walk.y_hi);
+      need[r] = parity_ok && (coord >= y_lo) && (coord <= y_hi);
     end
+    return need;
+  endfunction
+
+  // the pair of lines at the walk position
+  logic                  first_last;
+  logic                  first_wrap;
+  logic                  second_valid;
+  logic [    MB_Y_W-1:0] second_m;
+  logic [           1:0] second_m_off;
+  logic [           1:0] second_k;
+  logic                  second_last;
+  logic                  second_wrap;
+  logic                  pair_last_in_col;
+  logic                  pair_last_in_cmd;
+  logic [    ADDR_W-1:0] addr_down_one;
+  logic [    ADDR_W-1:0] addr_down_two;
+  logic [    ADDR_W-1:0] second_mb_addr;
+  logic [    MB_Y_W-1:0] pair_m           [STEP_LINES];
+  logic [           1:0] pair_m_off       [STEP_LINES];
+  logic [           1:0] pair_k           [STEP_LINES];
+  logic [    ADDR_W-1:0] pair_mb_addr     [STEP_LINES];
+  logic [LINE_ROW_W-1:0] pair_line        [STEP_LINES];
+  logic [    MB_X_W-1:0] walk_c;
+
+  assign first_last = (walk_m == walk.m1) && (walk_k == walk.k_last);
+  assign first_wrap = (walk_k == walk.k_max);
+  assign second_valid = !first_last;
+  assign second_m = first_wrap ? walk_m + 1'b1 : walk_m;
+  assign second_m_off = first_wrap ? walk_m_off + 1'b1 : walk_m_off;
+  assign second_k = first_wrap ? walk.k_min : walk_k + 1'b1;
+  assign second_last = (second_m == walk.m1) && (second_k == walk.k_last);
+  assign second_wrap = (second_k == walk.k_max);
+  assign pair_last_in_col = first_last || second_last;
+  assign pair_last_in_cmd = pair_last_in_col && (walk_col == walk.row.ncol_m1);
+
+  // Chroma field lines are one per macroblock, so a pair can move the walk down two macroblocks.
+  assign addr_down_one = walk_mb_addr + row_bytes;
+  assign addr_down_two = walk_mb_addr + {row_bytes[ADDR_W-2:0], 1'b0};
+  assign second_mb_addr = first_wrap ? addr_down_one : walk_mb_addr;
+
+  assign pair_m[0] = walk_m;
+  assign pair_m_off[0] = walk_m_off;
+  assign pair_k[0] = walk_k;
+  assign pair_mb_addr[0] = walk_mb_addr;
+  assign pair_m[1] = second_m;
+  assign pair_m_off[1] = second_m_off;
+  assign pair_k[1] = second_k;
+  assign pair_mb_addr[1] = second_mb_addr;
+
+  for (genvar l = 0; l < STEP_LINES; l++) begin : g_pair
+    assign pair_line[l] = walk.row.chroma ? LINE_ROW_W'({pair_m[l], pair_k[l][0]}) :
+        LINE_ROW_W'({pair_m[l], pair_k[l]});
   end
 
   assign walk_c = walk.c0 + MB_X_W'(walk_col);
-  assign walk_line = walk.row.chroma ? LINE_ROW_W'({walk_m, walk_k[0]}) :
-      LINE_ROW_W'({walk_m, walk_k});
+  assign probe_take = !probe_valid || probe_fire;
+  assign walk_advance = walk_active && probe_take;
+  assign cmd_ready = !flush && !next_valid && slot_free;
+  assign slot_alloc = cmd_valid && cmd_ready;
+  assign walk_load = !flush && (!walk_active || (walk_advance && pair_last_in_cmd)) && next_valid;
+  assign busy = next_valid || walk_active || probe_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,7 +187,7 @@ module hv_mcf_tag
     end
   end
 
-  // walk over columns, then macroblock rows, then lines
+  // walk over columns, then macroblock rows, then lines, two lines at a time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_active <= 1'b0;
@@ -149,7 +195,7 @@ module hv_mcf_tag
       walk_active <= 1'b0;
     end else if (walk_load) begin
       walk_active <= 1'b1;
-    end else if (walk_advance && walk_last_in_cmd) begin
+    end else if (walk_advance && pair_last_in_cmd) begin
       walk_active <= 1'b0;
     end
   end
@@ -165,20 +211,23 @@ module hv_mcf_tag
       walk_mb_addr <= next_cmd.mb_addr;
       walk_col_addr <= next_cmd.mb_addr;
     end else if (walk_advance) begin
-      if (walk_last_in_col) begin
+      if (pair_last_in_col) begin
         walk_col <= walk_col + 1'b1;
         walk_m <= walk.row.m0;
         walk_m_off <= '0;
         walk_k <= walk.k_first;
         walk_mb_addr <= walk_col_addr + mb_bytes;
         walk_col_addr <= walk_col_addr + mb_bytes;
-      end else if (walk_k == walk.k_max) begin
-        walk_m <= walk_m + 1'b1;
-        walk_m_off <= walk_m_off + 1'b1;
+      end else if (second_wrap) begin
+        walk_m <= second_m + 1'b1;
+        walk_m_off <= second_m_off + 1'b1;
         walk_k <= walk.k_min;
-        walk_mb_addr <= walk_mb_addr + row_bytes;
+        walk_mb_addr <= first_wrap ? addr_down_two : addr_down_one;
       end else begin
-        walk_k <= walk_k + 1'b1;
+        walk_m <= second_m;
+        walk_m_off <= second_m_off;
+        walk_k <= second_k + 1'b1;
+        walk_mb_addr <= second_mb_addr;
       end
     end
   end
@@ -197,72 +246,116 @@ module hv_mcf_tag
   always_ff @(posedge clk) begin
     if (walk_advance) begin
       probe.seq <= walk_seq;
-      probe.set <= {walk_line[SET_ROW_W-1:0] ^ walk.row.hash, walk_c[BANK_W-1:0]};
-      probe.tag <= {
-        walk.dpb, walk.row.chroma, walk_line[LINE_ROW_W-1:SET_ROW_W], walk_c[MB_X_W-1:BANK_W]
-      };
-      probe.need <= walk_need;
       probe.col <= walk_col;
-      probe.m_off <= walk_m_off;
-      probe.k <= walk_k;
-      probe.mb_addr <= walk_mb_addr;
-      probe.base_row <= walk.row.chroma ? {walk_m[2:0], 1'b0} : {walk_m[1:0], 2'b0};
       probe.hash <= walk.row.hash;
-      probe.last_in_col <= walk_last_in_col;
-      probe.last_in_cmd <= walk_last_in_cmd;
+      probe.last_in_col <= pair_last_in_col;
+      probe.last_in_cmd <= pair_last_in_cmd;
+      for (int l = 0; l < STEP_LINES; l++) begin
+        probe.line[l].set <= {pair_line[l][SET_ROW_W-1:0] ^ walk.row.hash, walk_c[BANK_W-1:0]};
+        probe.line[l].tag <= {
+          walk.dpb, walk.row.chroma, pair_line[l][LINE_ROW_W-1:SET_ROW_W], walk_c[MB_X_W-1:BANK_W]
+        };
+        probe.line[l].need <= (l == 0 || second_valid) ? line_need(
+            walk.row.chroma,
+            walk.row.map,
+            walk.row.bottom,
+            walk.y_lo,
+            walk.y_hi,
+            pair_m[l],
+            pair_k[l]
+        ) : '0;
+        probe.line[l].m_off <= pair_m_off[l];
+        probe.line[l].k <= pair_k[l];
+        probe.line[l].mb_addr <= pair_mb_addr[l];
+        probe.line[l].base_row <= walk.row.chroma ? {pair_m[l][2:0], 1'b0} : {pair_m[l][1:0], 2'b0};
+      end
     end
   end
 
   // hit, or a way that no queued command still reads
-  logic [NUM_WAYS-1:0] way_valid;
-  logic [NUM_WAYS-1:0] way_hit;
-  logic [NUM_WAYS-1:0] way_pinned;
-  logic [CMD_SEQ_W-1:0] window;
-  logic hit;
-  logic [WAY_W-1:0] hit_way;
-  logic victim_found;
-  logic [WAY_W-1:0] victim_way;
-  logic [WAY_W-1:0] way;
-  logic [3:0] old_rows;
-  logic [3:0] missing;
-  logic used;
+  // The sets of one command are all distinct, so the two lines never meet in a set.
+  logic [STEP_LINES-1:0][ NUM_WAYS-1:0] way_valid;
+  logic [STEP_LINES-1:0][ NUM_WAYS-1:0] way_hit;
+  logic [STEP_LINES-1:0][ NUM_WAYS-1:0] way_pinned;
+  logic [STEP_LINES-1:0][    TAG_W-1:0] way_tag      [NUM_WAYS];
+  logic [STEP_LINES-1:0][CMD_SEQ_W-1:0] way_use      [NUM_WAYS];
+  logic [ CMD_SEQ_W-1:0]                window;
+  logic [STEP_LINES-1:0]                used;
+  logic [STEP_LINES-1:0]                hit;
+  logic [STEP_LINES-1:0]                miss;
+  logic [STEP_LINES-1:0]                victim_found;
+  logic [STEP_LINES-1:0][    WAY_W-1:0] way;
+  logic [STEP_LINES-1:0][          3:0] old_rows;
+  logic [STEP_LINES-1:0][          3:0] missing;
+  logic [STEP_LINES-1:0]                line_ok;
 
-  assign window = probe.seq - done_seq;
-  assign used   = (probe.need != '0);
-
-  always_comb begin
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      way_valid[w] = (rows_q[probe.set][w] != '0);
-      way_hit[w] = way_valid[w] && (way_tag[w] == probe.tag);
-      way_pinned[w] = way_valid[w] && (CMD_SEQ_W'(way_use[w] - done_seq) < window);
-    end
-    hit = |way_hit;
-    hit_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (way_hit[w]) hit_way = WAY_W'(w);
-    end
-
-    // an empty way first, otherwise the first free way after a rotating start
-    victim_found = 1'b0;
-    victim_way   = '0;
+  // an empty way first, otherwise the first free way after the start
+  function automatic logic [WAY_W:0] pick_victim(input logic [NUM_WAYS-1:0] valid,
+                                                 input logic [NUM_WAYS-1:0] pinned,
+                                                 input logic [WAY_W-1:0] start);
+    logic found;
+    logic [WAY_W-1:0] choice;
+    found  = 1'b0;
+    choice = '0;
     for (int i = NUM_WAYS - 1; i >= 0; i--) begin
       logic [WAY_W-1:0] w;
-      w = victim_start + WAY_W'(i);
-      if (!way_pinned[w]) begin
-        victim_found = 1'b1;
-        victim_way   = w;
+      w = start + WAY_W'(i);
+      if (!pinned[w]) begin
+        found  = 1'b1;
+        choice = w;
       end
     end
     for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (!way_valid[w]) victim_way = WAY_W'(w);
+      if (!valid[w]) choice = WAY_W'(w);
     end
+    return {found, choice};
+  endfunction
 
-    way = hit ? hit_way : victim_way;
-    old_rows = hit ? rows_q[probe.set][way] : '0;
-    missing = probe.need & ~old_rows;
+  assign window = probe.seq - done_seq;
+
+  always_comb begin
+    for (int l = 0; l < STEP_LINES; l++) begin
+      used[l] = (probe.line[l].need != '0);
+      old_rows[l] = '0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        way_valid[l][w] = (rows_q[probe.line[l].set][w] != '0);
+        way_hit[l][w] = way_valid[l][w] && (way_tag[w][l] == probe.line[l].tag);
+        way_pinned[l][w] = way_valid[l][w] && (CMD_SEQ_W'(way_use[w][l] - done_seq) < window);
+        if (way_hit[l][w]) old_rows[l] = rows_q[probe.line[l].set][w];
+      end
+      hit[l]  = |way_hit[l];
+      miss[l] = used[l] && !hit[l];
+    end
   end
 
-  assign probe_fire = probe_valid && (!used || hit || victim_found) && (!step_valid || step_ready);
+  // The second line starts its rotation one way later when the first one replaces a line,
+  // so a pair chooses exactly as two single lookups would.
+  logic [WAY_W:0] first_victim;
+  logic [WAY_W:0] second_victim;
+  logic [WAY_W:0] second_victim_after;
+
+  assign first_victim = pick_victim(way_valid[0], way_pinned[0], victim_start);
+  assign second_victim = pick_victim(way_valid[1], way_pinned[1], victim_start);
+  assign second_victim_after = pick_victim(way_valid[1], way_pinned[1], victim_start + 1'b1);
+
+  always_comb begin
+    logic [  WAY_W:0] victim  [STEP_LINES];
+    logic [WAY_W-1:0] hit_way;
+    victim[0] = first_victim;
+    victim[1] = miss[0] ? second_victim_after : second_victim;
+    for (int l = 0; l < STEP_LINES; l++) begin
+      hit_way = '0;
+      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+        if (way_hit[l][w]) hit_way = WAY_W'(w);
+      end
+      victim_found[l] = victim[l][WAY_W];
+      way[l] = hit[l] ? hit_way : victim[l][WAY_W-1:0];
+      missing[l] = probe.line[l].need & ~old_rows[l];
+      line_ok[l] = !used[l] || hit[l] || victim_found[l];
+    end
+  end
+
+  assign probe_fire = probe_valid && (&line_ok) && (!step_valid || step_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,9 +371,11 @@ module hv_mcf_tag
           rows_q[s][w] <= '0;
         end
       end
-    end else if (probe_fire && used) begin
-      rows_q[probe.set][way] <= old_rows | probe.need;
-      if (!hit) victim_start <= victim_start + 1'b1;
+    end else if (probe_fire) begin
+      for (int l = 0; l < STEP_LINES; l++) begin
+        if (used[l]) rows_q[probe.line[l].set][way[l]] <= old_rows[l] | probe.line[l].need;
+      end
+      victim_start <= victim_start + 2'(miss[0]) + 2'(miss[1]);
     end
   end
 
@@ -290,14 +385,18 @@ module hv_mcf_tag
     logic [CMD_SEQ_W-1:0] users[NUM_SETS];
 
     always_ff @(posedge clk) begin
-      if (probe_fire && used && way == WAY_W'(w)) begin
-        tags[probe.set]  <= probe.tag;
-        users[probe.set] <= probe.seq;
+      for (int l = 0; l < STEP_LINES; l++) begin
+        if (probe_fire && used[l] && way[l] == WAY_W'(w)) begin
+          tags[probe.line[l].set]  <= probe.line[l].tag;
+          users[probe.line[l].set] <= probe.seq;
+        end
       end
     end
 
-    assign way_tag[w] = tags[probe.set];
-    assign way_use[w] = users[probe.set];
+    for (genvar l = 0; l < STEP_LINES; l++) begin : g_line
+      assign way_tag[w][l] = tags[probe.line[l].set];
+      assign way_use[w][l] = users[probe.line[l].set];
+    end
   end
 
   // step register
@@ -317,19 +416,23 @@ module hv_mcf_tag
     if (probe_fire) begin
       step.seq <= probe.seq;
       step.col <= probe.col;
-      step.m_off <= probe.m_off;
-      step.k <= probe.k;
-      step.way <= way;
-      step.used <= used;
-      step.miss <= (missing != '0);
-      step.miss_first <= missing[0] ? 2'd0 : missing[1] ? 2'd1 : missing[2] ? 2'd2 : 2'd3;
-      step.miss_last <= missing[3] ? 2'd3 : missing[2] ? 2'd2 : missing[1] ? 2'd1 : 2'd0;
-      step.mb_addr <= probe.mb_addr;
-      step.base_row <= probe.base_row;
       step.hash <= probe.hash;
-      step.bank <= probe.set[BANK_W-1:0];
+      step.bank <= probe.line[0].set[BANK_W-1:0];
       step.last_in_col <= probe.last_in_col;
       step.last_in_cmd <= probe.last_in_cmd;
+      for (int l = 0; l < STEP_LINES; l++) begin
+        step.line[l].m_off <= probe.line[l].m_off;
+        step.line[l].k <= probe.line[l].k;
+        step.line[l].way <= way[l];
+        step.line[l].used <= used[l];
+        step.line[l].miss <= (missing[l] != '0);
+        step.line[l].miss_first <= missing[l][0] ? 2'd0 : missing[l][1] ? 2'd1 :
+            missing[l][2] ? 2'd2 : 2'd3;
+        step.line[l].miss_last <= missing[l][3] ? 2'd3 : missing[l][2] ? 2'd2 :
+            missing[l][1] ? 2'd1 : 2'd0;
+        step.line[l].mb_addr <= probe.line[l].mb_addr;
+        step.line[l].base_row <= probe.line[l].base_row;
+      end
     end
   end
 

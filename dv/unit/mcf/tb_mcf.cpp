@@ -199,6 +199,7 @@ class Bench {
   bool in_reset = false;
   uint64_t rows_out = 0;
   uint64_t transfers_out = 0;
+  uint64_t commands_out = 0;
   uint64_t rows_checked_error = 0;
   uint64_t last_row_cycle = 0;
   bool fetch_valid_q = false;
@@ -344,6 +345,7 @@ class Bench {
     CHECK(t->row_error == error, "transfer %llu error %d, expected %d", (unsigned long long)transfers_out,
           t->row_error, error);
     transfers_out++;
+    if (last) commands_out++;
     last_row_cycle = cycle;
   }
 
@@ -567,6 +569,71 @@ void run_hit_rate(Bench& bench, int width, int height, double min_transfers_per_
   CHECK(row_rate >= min_rows_per_cycle, "hits give %.3f rows per cycle, %.2f needed", row_rate, min_rows_per_cycle);
 }
 
+// Bi-predicted macroblock of sixteen 4x4 partitions with every phase fractional, each partition and list
+// with its own vector, so hv_mvp sends 16 commands of a 9x9 luma and a 3x3 chroma fetch per list.
+// The vectors make every luma rectangle span two line columns and every chroma one two columns and
+// two line rows. Returns the cycles per macroblock between the last rows of the first and last copy.
+double run_mb_rate(Bench& bench, int copies, double max_cycles) {
+  new_picture(bench, 80, 45, false, 2, 0);
+  bench.row_ready_pct = 100;
+  bench.fetch_valid_pct = 100;
+  bench.mem.ready_pct = 100;
+  bench.mem.gap_pct = 0;
+  const int mb_x = 21, mb_y = 11;
+  std::vector<Cmd> mb;
+  for (int blk = 0; blk < 16; blk++) {
+    int bx = mb_x * 16 + ((blk >> 2) & 1) * 8 + (blk & 1) * 4;
+    int by = mb_y * 16 + ((blk >> 3) & 1) * 8 + ((blk >> 1) & 1) * 4;
+    for (int list = 0; list < 2; list++) {
+      Cmd l, ch;
+      for (;;) {
+        int mvx = rnd_range(-32, 32), mvy = rnd_range(-32, 32);
+        if ((mvx & 3) == 0 || (mvy & 3) == 0 || (mvx & 7) == 0 || (mvy & 7) == 0) continue;
+        l.dpb = list;
+        l.x = bx + (mvx >> 2) - 2;
+        l.y = by + (mvy >> 2) - 2;
+        l.width = 9;
+        l.height = 9;
+        ch = l;
+        ch.chroma = true;
+        ch.x = bx / 2 + (mvx >> 3);
+        ch.y = by / 2 + (mvy >> 3);
+        ch.width = 3;
+        ch.height = 3;
+        if (l.x % 16 >= 8 && ch.x % 8 >= 6 && ch.y % 4 >= 2) break;
+      }
+      mb.push_back(l);
+      mb.push_back(ch);
+    }
+  }
+  for (const Cmd& c : mb) bench.to_send.push_back(c);
+  bench.drain();
+
+  uint64_t bursts_before = bench.mem.count;
+  uint64_t commands_before = bench.commands_out;
+  for (int i = 0; i < copies; i++) {
+    for (const Cmd& c : mb) bench.to_send.push_back(c);
+  }
+  uint64_t first_done = 0;
+  uint64_t last_done = 0;
+  while (!bench.to_send.empty() || !bench.expected.empty() || !bench.top->idle) {
+    uint64_t commands = bench.commands_out;
+    bench.tick();
+    if (bench.commands_out != commands && (bench.commands_out - commands_before) % mb.size() == 0) {
+      if (first_done == 0) first_done = cycle;
+      last_done = cycle;
+    }
+    CHECK(cycle - first_done < 100000 || first_done == 0, "macroblocks stopped");
+  }
+  CHECK(bench.mem.count == bursts_before, "%llu fills in a macroblock that should hit in every line",
+        (unsigned long long)(bench.mem.count - bursts_before));
+  double per_mb = double(last_done - first_done) / double(copies - 1);
+  std::printf("hit bi-predicted 16 x 4x4: %zu fetches, %.1f cycles per macroblock\n", mb.size(), per_mb);
+  CHECK(per_mb <= max_cycles, "bi-predicted 16 x 4x4 takes %.1f cycles per macroblock, at most %.0f allowed", per_mb,
+        max_cycles);
+  return per_mb;
+}
+
 // 720p stream of 16x16 and 8x8 blocks with small vectors, one or two lists.
 // The mixed stream draws the reference and vector of every partition afresh,
 // the uniform one moves the whole picture by one vector.
@@ -684,6 +751,7 @@ int main(int argc, char** argv) {
     run_hit_rate(bench, 21, 21, 0.99, 0.99);
     run_hit_rate(bench, 13, 13, 0.0, 13.0 / 8.0);
     run_hit_rate(bench, 9, 9, 0.0, 9.0 / 6.0);
+    run_mb_rate(bench, 16, 300.0);
     run_random(bench, 4);
     CHECK(bench.top->bytes_read == bench.mem.bytes, "byte counter %u, memory saw %llu", bench.top->bytes_read,
           (unsigned long long)bench.mem.bytes);
