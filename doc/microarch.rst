@@ -840,17 +840,31 @@ output queue                   8 transfers
 
 A command passes three stages. The first clamps the rectangle to the
 picture, finds its line columns and macroblock rows and forms the address
-of its first macroblock. The tag stage then walks the command's lines one
-per cycle, column by column and top to bottom, and for each line compares
-the four ways of its set. A hit marks the rows the command needs as valid
-and records the command as the line's last user. A miss takes an empty
-way or else a way whose last user has already been served, in rotating
-order. The rows that were missing are requested, from the first to the
-last missing row of the line, so a valid row between two missing ones is
-read again. Missing rows of consecutive lines of one macroblock are merged
-into one burst (at most 16 beats for luma, 8 for chroma). Every burst is
+of its first macroblock. The tag stage then walks the command's lines
+column by column and top to bottom, two lines of one column per cycle,
+and compares the four ways of both sets at once. The two lines are
+consecutive in the walk and may belong to different macroblock rows. A
+column with an odd number of lines ends with a single line, so a pair
+never spans two columns. Because the sets of a command are distinct, the
+two lookups of a cycle never meet in a set.
+
+A hit marks the rows the command needs as valid and records the command
+as the line's last user. A miss takes an empty way or else a way whose
+last user has already been served, in rotating order. When the first
+line of a pair replaces a line, the rotation of the second line starts
+one way later, so a pair chooses exactly the ways that two single
+lookups would. Both lines can take the same way number of their own sets.
+When either line of a pair finds every way of its set pinned, the pair
+waits.
+
+The rows that were missing are requested, from the first to the last
+missing row of the line, so a valid row between two missing ones is read
+again. Missing rows of consecutive lines of one macroblock are merged
+into one burst (at most 16 beats for luma, 8 for chroma), across the two
+lines of a pair as well as from one pair to the next. Every burst is
 placed in a 32-entry fill queue in request order, and its beats are
-written into the banks as they return.
+written into the banks as they return. A pair can close up to three
+bursts, so the fill queue takes a pair only while it has room for three.
 
 The tag stage runs up to 16 commands ahead of the row side, so the
 fills of the next commands are issued while the rows of the current one
@@ -867,21 +881,32 @@ row after clamping, so both come from the two RAMs of each bank at once.
 In a frame access to a stream with field-separated macroblocks the two
 rows share a RAM, and each transfer of such a rectangle takes two cycles.
 
-Because the tag stage walks one line per cycle, a command with more
-lines than transfers is limited by the walk. A 13x13 luma rectangle
-covers four line rows, so it takes 7 cycles in one line column and 8
-cycles across two. A 9x9 luma rectangle covers three line rows and takes
-5 or 6 cycles, and a chroma rectangle of 3 pairs by 3 rows takes 2 to 4.
-The figures below are measured by ``make unit_mcf`` with every line a
-hit and the same command repeated.
+The walk takes one cycle for every two lines of a column. A 13x13 luma
+rectangle covers four line rows, so it takes 2 cycles in one line column
+and 4 across two, against its 7 transfers. A 9x9 luma rectangle covers
+three line rows and takes 2 or 4 cycles against 5 transfers, and a chroma
+rectangle of 3 pairs by 3 rows takes 1 or 2 cycles against 2 transfers.
+In a stream without field-separated macroblocks the row side therefore
+sets the rate for every rectangle size that hv_mvp issues, except a
+chroma rectangle of 2 rows that spans two line columns, which takes 2
+cycles for its single transfer. The figures below are measured by ``make
+unit_mcf`` with every line a hit and the same command repeated.
 
 ============ ============= ==================== ===============
 Rectangle    Line columns  Transfers per cycle  Rows per cycle
 ============ ============= ==================== ===============
 21x21 luma   2             1.00                 1.00
-13x13 luma   2             0.88                 1.63
+13x13 luma   2             1.00                 1.86
 9x9 luma     1             1.00                 1.80
 ============ ============= ==================== ===============
+
+``make unit_mcf`` also measures a bi-predicted macroblock of sixteen 4x4
+partitions with every phase fractional and every line a hit. Each
+partition has its own vectors, chosen so that every 9x9 luma rectangle
+spans two line columns and every 3x3 chroma rectangle two line columns
+and two line rows. Its 64 fetch commands (32 luma and 32 chroma) take
+224 cycles per macroblock, one for each of the 224 transfers that
+hv_interp takes for the same macroblock.
 
 Each row is clamped to the picture before the line address is formed,
 and each sample is clamped in the same way, so a vector far outside the

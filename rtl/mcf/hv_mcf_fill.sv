@@ -34,8 +34,6 @@ module hv_mcf_fill
 
   localparam int unsigned INDEX_W = $clog2(FILL_DEPTH);
   localparam int unsigned DROP_W = $clog2(FILL_DEPTH + 1);
-  localparam int unsigned PUSH_MAX = STEP_LINES + 1;
-  localparam int unsigned PUSH_W = $clog2(PUSH_MAX + 1);
 
   // open run of the column being walked
   logic                   run_valid;
@@ -54,18 +52,18 @@ module hv_mcf_fill
   logic  [    DROP_W-1:0] drop_count;
 
   assign used = wr_ptr - ret_ptr;
-  assign step_ready = (used <= FILL_PTR_W'(FILL_DEPTH - PUSH_MAX));
+  assign step_ready = (used <= FILL_PTR_W'(FILL_DEPTH - FILL_PUSH_MAX));
   assign fill_done = done_ptr;
   assign busy = (wr_ptr != done_ptr) || run_valid;
 
   // merge the missing rows of consecutive lines of one macroblock
-  logic               step_take;
-  fill_t              next_run;
-  logic               next_run_valid;
-  logic  [       3:0] next_run_end;
-  logic  [       1:0] next_run_m_off;
-  fill_t              push_data      [PUSH_MAX];
-  logic  [PUSH_W-1:0] push_count;
+  logic                    step_take;
+  fill_t                   next_run;
+  logic                    next_run_valid;
+  logic  [            3:0] next_run_end;
+  logic  [            1:0] next_run_m_off;
+  fill_t                   push_data      [FILL_PUSH_MAX];
+  logic  [FILL_PUSH_W-1:0] push_count;
 
   assign step_take = step_valid && step_ready;
 
@@ -77,7 +75,7 @@ module hv_mcf_fill
     next_run_end = run_end;
     next_run_m_off = run_m_off;
     push_count = '0;
-    for (int p = 0; p < PUSH_MAX; p++) push_data[p] = run;
+    for (int p = 0; p < FILL_PUSH_MAX; p++) push_data[p] = run;
 
     for (int l = 0; l < STEP_LINES; l++) begin
       logic [3:0] seg_first;
@@ -138,8 +136,8 @@ module hv_mcf_fill
   assign fill_ticket = wr_ptr + FILL_PTR_W'(push_count);
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < PUSH_MAX; p++) begin
-      if (push_count > PUSH_W'(p)) queue[INDEX_W'(wr_ptr+FILL_PTR_W'(p))] <= push_data[p];
+    for (int p = 0; p < FILL_PUSH_MAX; p++) begin
+      if (push_count > FILL_PUSH_W'(p)) queue[INDEX_W'(wr_ptr+FILL_PTR_W'(p))] <= push_data[p];
     end
   end
 

@@ -32,6 +32,11 @@ package hv_mcf_pkg;
   localparam int unsigned FILL_PTR_W = 9;
   localparam int unsigned OUT_DEPTH = 8;
 
+  // a step holds up to two lines of one column, looked up together, and closes up to three bursts
+  localparam int unsigned STEP_LINES = 2;
+  localparam int unsigned FILL_PUSH_MAX = STEP_LINES + 1;
+  localparam int unsigned FILL_PUSH_W = $clog2(FILL_PUSH_MAX + 1);
+
   localparam int unsigned ROW_BYTES = REF_ROW_SAMPLES;
   localparam int unsigned WIN_IDX_W = $clog2(WINDOW_BYTES);
 
@@ -72,9 +77,6 @@ package hv_mcf_pkg;
     logic [ADDR_W-1:0]    mb_addr;
     row_cmd_t             row;
   } walk_cmd_t;
-
-  // a step holds up to two lines of one column, looked up together
-  localparam int unsigned STEP_LINES = 2;
 
   // one line of a step after its tag lookup
   typedef struct packed {

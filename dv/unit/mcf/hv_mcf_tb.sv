@@ -36,7 +36,10 @@ module hv_mcf_tb
     input  logic                                  rsp_error,
     input  logic                                  rsp_last,
     output logic [               31:0]            bytes_read,
-    output logic [               31:0]            bursts
+    output logic [               31:0]            bursts,
+    output logic [                1:0]            lookup_miss,
+    output logic [                1:0]            lookup_replace,
+    output logic [                3:0]            lookup_way
 );
 
   pic_cfg_t   pic_cfg;
@@ -83,6 +86,14 @@ module hv_mcf_tb
   assign rsp.data = rsp_data;
   assign rsp.error = rsp_error;
   assign rsp.last = rsp_last;
+
+  // lookups of the tag stage, counted by the harness
+  for (genvar l = 0; l < 2; l++) begin : g_lookup
+    assign lookup_miss[l] = u_mcf.u_tag.probe_fire && u_mcf.u_tag.miss[l];
+    assign lookup_replace[l] = lookup_miss[l] &&
+        u_mcf.u_tag.way_valid[l][u_mcf.u_tag.way[l]];
+    assign lookup_way[2*l+:2] = u_mcf.u_tag.way[l];
+  end
 
   hv_mcf u_mcf (
       .clk                 (clk),

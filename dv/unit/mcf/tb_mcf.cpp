@@ -200,6 +200,9 @@ class Bench {
   uint64_t rows_out = 0;
   uint64_t transfers_out = 0;
   uint64_t commands_out = 0;
+  uint64_t double_misses = 0;
+  uint64_t double_same_way = 0;
+  uint64_t double_replace_same_way = 0;
   uint64_t rows_checked_error = 0;
   uint64_t last_row_cycle = 0;
   bool fetch_valid_q = false;
@@ -258,6 +261,14 @@ class Bench {
 
     t->clk = 0;
     t->eval();
+
+    // two lookups of one cycle, both missing
+    if (!in_reset && t->lookup_miss == 3) {
+      bool same = (t->lookup_way & 3) == (t->lookup_way >> 2);
+      double_misses++;
+      double_same_way += same;
+      double_replace_same_way += same && t->lookup_replace == 3;
+    }
 
     // handshakes of this cycle
     if (!in_reset) {
@@ -532,6 +543,56 @@ void run_reset(Bench& bench) {
   bench.drain();
 }
 
+// Tall rectangles of a few buffers that share their sets, with rows taken slowly so lines stay
+// pinned: the two lines of a step often miss together, and often into the same way of their sets.
+void run_pair_misses(Bench& bench, int pictures) {
+  uint64_t misses_before = bench.double_misses;
+  uint64_t replaces_before = bench.double_replace_same_way;
+  uint64_t same_before = bench.double_same_way;
+  for (int p = 0; p < pictures; p++) {
+    new_picture(bench, rnd_range(8, 24), rnd_range(8, 16), pct(30), kMaxDpb, pct(50) ? 0 : 20);
+    bench.mem.lat_min = 1;
+    bench.mem.lat_max = 300;
+    bench.mem.ready_pct = rnd_range(50, 100);
+    bench.mem.gap_pct = rnd(30);
+    bench.row_ready_pct = rnd_range(10, 40);
+    bench.fetch_valid_pct = 100;
+    const int buffers[] = {0, 8, 16, 1, 9};
+    for (int i = 0; i < 600; i++) {
+      Cmd c;
+      c.dpb = buffers[rnd(5)];
+      c.chroma = pct(25);
+      int scale = c.chroma ? 8 : 16;
+      int tall = c.chroma ? 12 : 24;
+      c.width = rnd_range(tall - 6, tall);
+      c.height = rnd_range(tall - 4, tall);
+      if (pic.interlaced && pct(50)) {
+        c.field = true;
+        c.bottom = pct(50);
+      }
+      c.x = 4 * scale * rnd(std::max(1, pic.width_mbs / 4)) + rnd(scale);
+      c.y = 4 * scale * rnd(std::max(1, pic.height_mbs / 4)) + rnd(8);
+      bench.to_send.push_back(c);
+    }
+    if (pct(25)) {
+      uint64_t stop = cycle + rnd_range(500, 5000);
+      while (cycle < stop && !(bench.to_send.empty() && bench.expected.empty())) bench.tick();
+      bench.to_send.clear();
+      bench.start_picture();
+      continue;
+    }
+    bench.drain(2000000);
+  }
+  uint64_t misses = bench.double_misses - misses_before;
+  uint64_t same = bench.double_same_way - same_before;
+  uint64_t replaces = bench.double_replace_same_way - replaces_before;
+  std::printf("pair misses: %llu steps with two misses, %llu into the same way, %llu replacing two lines of one "
+              "way\n",
+              (unsigned long long)misses, (unsigned long long)same, (unsigned long long)replaces);
+  CHECK(misses >= 1000, "only %llu steps with two misses", (unsigned long long)misses);
+  CHECK(replaces >= 20, "only %llu steps replacing two lines of the same way", (unsigned long long)replaces);
+}
+
 // transfers and rows per cycle while every line hits, partitions of 16, 8 and 4 with their margins
 void run_hit_rate(Bench& bench, int width, int height, double min_transfers_per_cycle, double min_rows_per_cycle) {
   new_picture(bench, 80, 45, false, 2, 0);
@@ -747,10 +808,11 @@ int main(int argc, char** argv) {
     run_reset(bench);
     run_random(bench, 4);
     run_engine_clear(bench);
+    run_pair_misses(bench, 6);
     // an 8x8 partition predicts eight luma samples per cycle when its 13 rows arrive in 8 cycles
     run_hit_rate(bench, 21, 21, 0.99, 0.99);
-    run_hit_rate(bench, 13, 13, 0.0, 13.0 / 8.0);
-    run_hit_rate(bench, 9, 9, 0.0, 9.0 / 6.0);
+    run_hit_rate(bench, 13, 13, 0.99, 13.0 / 8.0);
+    run_hit_rate(bench, 9, 9, 0.99, 9.0 / 6.0);
     run_mb_rate(bench, 16, 300.0);
     run_random(bench, 4);
     CHECK(bench.top->bytes_read == bench.mem.bytes, "byte counter %u, memory saw %llu", bench.top->bytes_read,
