@@ -90,8 +90,7 @@ module hv_mcf_tb
   // lookups of the tag stage, counted by the harness
   for (genvar l = 0; l < 2; l++) begin : g_lookup
     assign lookup_miss[l] = u_mcf.u_tag.probe_fire && u_mcf.u_tag.miss[l];
-    assign lookup_replace[l] = lookup_miss[l] &&
-        u_mcf.u_tag.way_valid[l][u_mcf.u_tag.way[l]];
+    assign lookup_replace[l] = lookup_miss[l] && u_mcf.u_tag.way_valid[l][u_mcf.u_tag.way[l]];
     assign lookup_way[2*l+:2] = u_mcf.u_tag.way[l];
   end
 
