@@ -833,6 +833,7 @@ Parameter                      Value
 line                           16 luma samples or 8 chroma pairs by 4 rows
 sets, ways                     64, 4
 data banks                     4 of 2 x 128 x 128 bits
+tag lookups                    2 lines of one column per cycle
 fetch command queue            16 commands, then 16 looked-up commands
 outstanding fills              32 bursts of 1 to 16 beats
 output queue                   8 transfers
