@@ -161,7 +161,7 @@ synthesis jobs at a load of 14 to 29 on 8 cores, and Yosys runs under
 | hv_nbr | 197,802 | 6 | 29,073 | 228.5 | 772.3 | 408.4 | 228.5 | none | 0 | `u_mot.b_done[1]` to `nbr_mvp_mot_wr_ready` (24 levels) | 28.1 / 8.7 | 0.9 |
 | hv_cmd | 77,729 | 5 | 12,236 | 556.6 | 556.6 | 645.3 | 1171.0 | none | 0 | `u_fetch.fetch_pic_next[410]` to `u_ctx.ctx_seq[159]` (26 levels) | 5.8 / 5.4 | 0.6 |
 | hv_mvp | 101,527 | 5 | 15,349 | 246.7 | 771.8 | 870.3 | 851.4 | 246.7 | 0 | `vld_mvp_mb[1251]` to `mvp_vld_mb_ready` (12 levels) | 21.6 / 6.5 | 0.6 |
-| hv_mcf | 164,637 | 16 | 24,518 | 360.6 | 792.9 | 432.7 | 593.0 | 360.6 | 0 | `cmd_pic_start` to `mcf_mvp_fetch_ready` (8 levels) | 36.1 / 31.9 | 0.8 |
+| hv_mcf | 164,637 | 16 | 24,518 | 360.6 | 792.9 | 432.7 | 593.0 | 360.6 | 0 | `cmd_pic_start` to `mcf_mvp_fetch_ready` (8 levels) | 34.6 / 34.2 | 0.8 |
 | hv_interp | 142,759 | 0 | 19,237 | 897.6 | 897.6 | 1019.0 | 1080.7 | none | 0 | `u_vfilt.mid_half_s3[114]` to `u_vfilt.half_j_s4[166]` (23 levels) | 8.9 / 8.8 | 0.7 |
 
 The hv_vld row predates hv_cabac in the parse stage. On the merged RTL,
