@@ -683,7 +683,7 @@ sent.
 An 8x8 partition with both phases fractional takes 7 transfers for its
 13 luma rows and averages 9.1 predicted luma samples per cycle over its
 luma pass. A 16-wide partition takes 21 transfers and averages 12.2.
-hv_mcf delivers the 13 rows of such an 8x8 rectangle in 7 or 8 cycles
+hv_mcf delivers the 13 rows of such an 8x8 rectangle in 7 cycles
 (see the reference cache), so the pair of units sustains at least 8
 predicted luma samples per cycle for partitions 8 or more wide.
 
