@@ -341,8 +341,9 @@ macroblock pair) as the consumer needs it:
   fields. For an I_PCM macroblock the counts are 16.
 * unfiltered: the last luma row and the last chroma row
   (``luma_last``, ``chroma_last``, with Cb sample i in byte 2i and Cr
-  sample i in byte 2i+1), the rows above them in MBAFF pairs
-  (``luma_prev``, ``chroma_prev``), kind, slice number and field flag.
+  sample i in byte 2i+1), the rows above them (``luma_prev``,
+  ``chroma_prev``), kind, slice number and field flag. hv_ipred writes
+  ``kind_prev`` as zero.
 * filtered: luma rows 24 to 31 and chroma rows 12 to 15 of a pair, or in
   other pictures luma rows 12 to 15 in entries 4 to 7 and chroma rows 4
   to 7 in entries 0 to 3, together with QPY, kind, slice number, 8x8
@@ -355,11 +356,60 @@ macroblock pair) as the consumer needs it:
   4x4 blocks from left to right and both lists the used flag, the
   reference index and the vector.
 
-In MBAFF frames the producers still write one record per macroblock.
-hv_nbr keeps the bottom macroblock's record as the pair's record, and
-both macroblocks of a pair receive the bundle of the pair above. The
-syntax class needs both macroblocks of the pair above and will get a
-second record when MBAFF decoding is built.
+MBAFF pairs
+~~~~~~~~~~~
+
+In MBAFF frames hv_nbr walks the macroblocks in pair order, the top
+macroblock and then the bottom one, pair by pair. The producers write one
+record per macroblock, and hv_nbr stores one record per pair, which is
+the bottom macroblock's record with fields of the top macroblock merged
+in. Both macroblocks of a pair receive the bundle of the pairs above.
+
+The unfiltered pair record holds pair rows 30 and 31 in frame order.
+Row 31 is the bottom macroblock's last row in either structure. Row 30 is
+the top macroblock's last row in a field pair and the bottom macroblock's
+``luma_prev`` in a frame pair, and ``kind_prev`` is the kind of the
+macroblock that holds it. Chroma rows 14 and 15 follow the same rule.
+
+======================== ======================== ========================
+Pair record field        Frame pair               Field pair
+======================== ======================== ========================
+``luma_last``            bottom, row 15           bottom, row 15
+``luma_prev``            bottom, row 14           top, row 15
+``chroma_last``          bottom, row 7            bottom, row 7
+``chroma_prev``          bottom, row 6            top, row 7
+``kind``                 bottom                   bottom
+``kind_prev``            bottom                   top
+======================== ======================== ========================
+
+The syntax pair record carries the top macroblock's CABAC fields in
+``cabac.pair_top`` and its other fields (``nbr_syn_top_t``: kind, 8x8
+transform flag, CBP, chroma prediction mode, counts, prediction modes and
+coded flags of the bottom blocks) in ``cabac.pair_top_syn``. The slice
+number and field flag are those of the pair. The filtered and motion
+classes keep the bottom macroblock's record as it is written. The
+``above_top`` record of the filtered bundle is zero, because a second
+filtered record per column does not fit in the row scratch of 512 W
+bytes.
+
+A consumer reads the row above each macroblock from the pair records by
+the rules of ITU-T H.264 clause 6.4.12.2. The row above the bottom
+macroblock of a frame pair is the last row of its own top macroblock,
+which the consumer keeps itself.
+
+========================= ================= =====================
+Current macroblock        Row of B and C    Row of D
+========================= ================= =====================
+frame pair, top           31                31
+frame pair, bottom        own top, row 15   row 15 of the left pair
+field pair, top           30                30
+field pair, bottom        31                31
+========================= ================= =====================
+
+C is not available to the bottom macroblock of a frame pair.
+
+In frame and field pictures the records are stored as they are written,
+and ``kind_prev`` stays zero.
 
 The records are stored bit for bit in the row scratch, one row of
 records per class, and a read is issued only after the record it returns
@@ -633,7 +683,7 @@ sent.
 An 8x8 partition with both phases fractional takes 7 transfers for its
 13 luma rows and averages 9.1 predicted luma samples per cycle over its
 luma pass. A 16-wide partition takes 21 transfers and averages 12.2.
-hv_mcf delivers the 13 rows of such an 8x8 rectangle in 7 or 8 cycles
+hv_mcf delivers the 13 rows of such an 8x8 rectangle in 7 cycles
 (see the reference cache), so the pair of units sustains at least 8
 predicted luma samples per cycle for partitions 8 or more wide.
 
@@ -865,10 +915,10 @@ Positions are in luma samples. ``k`` is the DPB index of the co-located
 reference, ``b`` its bottom bit and ``p`` the parity of the current
 field. Halving rounds toward zero. The half ``f`` of a frame picture over
 a field pair is the field of RefPicList1[0] whose order count is nearer
-to ``cmd_mvp_poc``, the bottom field when both are equally near. Its two
-order counts are the POC word of the table entry and that word plus or
-minus bytes 1 to 3, and hv_mvp compares them for every slot in four
-register stages after the entry is written. Spatial direct takes
+to ``cmd_mvp_poc``, the bottom field when both are equally near. The two
+order counts follow from the POC word of its table entry and the
+difference in bytes 1 to 3, and hv_mvp compares them for every slot in
+four register stages after the entry is written. Spatial direct takes
 colZeroFlag from the same block and reference index, with the vector as
 stored.
 
@@ -952,6 +1002,7 @@ Parameter                      Value
 line                           16 luma samples or 8 chroma pairs by 4 rows
 sets, ways                     64, 4
 data banks                     4 of 2 x 128 x 128 bits
+tag lookups                    2 lines of one column per cycle
 fetch command queue            16 commands, then 16 looked-up commands
 outstanding fills              32 bursts of 1 to 16 beats
 output queue                   8 transfers
@@ -959,17 +1010,31 @@ output queue                   8 transfers
 
 A command passes three stages. The first clamps the rectangle to the
 picture, finds its line columns and macroblock rows and forms the address
-of its first macroblock. The tag stage then walks the command's lines one
-per cycle, column by column and top to bottom, and for each line compares
-the four ways of its set. A hit marks the rows the command needs as valid
-and records the command as the line's last user. A miss takes an empty
-way or else a way whose last user has already been served, in rotating
-order. The rows that were missing are requested, from the first to the
-last missing row of the line, so a valid row between two missing ones is
-read again. Missing rows of consecutive lines of one macroblock are merged
-into one burst (at most 16 beats for luma, 8 for chroma). Every burst is
+of its first macroblock. The tag stage then walks the command's lines
+column by column and top to bottom, two lines of one column per cycle,
+and compares the four ways of both sets at once. The two lines are
+consecutive in the walk and may belong to different macroblock rows. A
+column with an odd number of lines ends with a single line, so a pair
+never spans two columns. Because the sets of a command are distinct, the
+two lookups of a cycle never meet in a set.
+
+A hit marks the rows the command needs as valid and records the command
+as the line's last user. A miss takes an empty way or else a way whose
+last user has already been served, in rotating order. When the first
+line of a pair replaces a line, the rotation of the second line starts
+one way later, so a pair chooses exactly the ways that two single
+lookups would. Both lines can take the same way number of their own sets.
+When either line of a pair finds every way of its set pinned, the pair
+waits.
+
+The rows that were missing are requested, from the first to the last
+missing row of the line, so a valid row between two missing ones is read
+again. Missing rows of consecutive lines of one macroblock are merged
+into one burst (at most 16 beats for luma, 8 for chroma), across the two
+lines of a pair as well as from one pair to the next. Every burst is
 placed in a 32-entry fill queue in request order, and its beats are
-written into the banks as they return.
+written into the banks as they return. A pair can close up to three
+bursts, so the fill queue takes a pair only while it has room for three.
 
 The tag stage runs up to 16 commands ahead of the row side, so the
 fills of the next commands are issued while the rows of the current one
@@ -986,21 +1051,32 @@ row after clamping, so both come from the two RAMs of each bank at once.
 In a frame access to a stream with field-separated macroblocks the two
 rows share a RAM, and each transfer of such a rectangle takes two cycles.
 
-Because the tag stage walks one line per cycle, a command with more
-lines than transfers is limited by the walk. A 13x13 luma rectangle
-covers four line rows, so it takes 7 cycles in one line column and 8
-cycles across two. A 9x9 luma rectangle covers three line rows and takes
-5 or 6 cycles, and a chroma rectangle of 3 pairs by 3 rows takes 2 to 4.
-The figures below are measured by ``make unit_mcf`` with every line a
-hit and the same command repeated.
+The walk takes one cycle for every two lines of a column. A 13x13 luma
+rectangle covers four line rows, so it takes 2 cycles in one line column
+and 4 across two, against its 7 transfers. A 9x9 luma rectangle covers
+three line rows and takes 2 or 4 cycles against 5 transfers, and a chroma
+rectangle of 3 pairs by 3 rows takes 1 or 2 cycles against 2 transfers.
+In a stream without field-separated macroblocks the row side therefore
+sets the rate for every rectangle size that hv_mvp issues, except a
+chroma rectangle of 2 rows that spans two line columns, which takes 2
+cycles for its single transfer. The figures below are measured by ``make
+unit_mcf`` with every line a hit and the same command repeated.
 
 ============ ============= ==================== ===============
 Rectangle    Line columns  Transfers per cycle  Rows per cycle
 ============ ============= ==================== ===============
 21x21 luma   2             1.00                 1.00
-13x13 luma   2             0.88                 1.63
+13x13 luma   2             1.00                 1.86
 9x9 luma     1             1.00                 1.80
 ============ ============= ==================== ===============
+
+``make unit_mcf`` also measures a bi-predicted macroblock of sixteen 4x4
+partitions with every phase fractional and every line a hit. Each
+partition has its own vectors, chosen so that every 9x9 luma rectangle
+spans two line columns and every 3x3 chroma rectangle two line columns
+and two line rows. Its 64 fetch commands (32 luma and 32 chroma) take
+224 cycles per macroblock, one for each of the 224 transfers that
+hv_interp takes for the same macroblock.
 
 Each row is clamped to the picture before the line address is formed,
 and each sample is clamped in the same way, so a vector far outside the
@@ -1117,7 +1193,67 @@ Macroblock                                                         Cycles
 ================================================================== ======
 intra 4x4, every block predicted from the top right, chroma plane  91
 bi-predicted 16x16 with all 24 blocks coded                        31
+worst macroblock of the intra MBAFF pictures of the model clips    91
 ================================================================== ======
+
+MBAFF frames
+~~~~~~~~~~~~
+
+In MBAFF frames hv_ipred keeps the right columns of two pairs in frame
+order, 32 luma rows and 16 chroma rows each. The left pair's column is
+read by both macroblocks of the current pair. The current pair's column
+is written as its macroblocks are reconstructed and replaces the left
+one after the bottom macroblock. Row k of a macroblock is pair row k or
+16 + k in a frame pair and pair row 2k or 2k + 1 in a field pair, for the
+top and the bottom macroblock. Its left neighbour is the same pair row of
+the left pair, so a frame macroblock beside a field pair takes alternate
+rows from the two left macroblocks, and a field macroblock beside a frame
+pair takes its upper half from the left top macroblock and its lower half
+from the left bottom one.
+
+The rows above and the above-left sample are taken from the pair records
+as given under "MBAFF pairs" in the upper-row context. The bottom
+macroblock of a frame pair takes the row above from the top macroblock's
+last row, which hv_ipred still holds, and the above-left sample from row
+15 of the left pair, whatever the structure of that pair.
+
+With ``constrained_intra_pred`` set, a neighbouring row is available when
+the macroblock that holds it is. The left side is decided in two halves,
+rows 0 to 7 and 8 to 15 (chroma rows 0 to 3 and 4 to 7):
+
+============== ============== ============================ ============================
+Current pair   Left pair      Upper half                   Lower half
+============== ============== ============================ ============================
+frame or field same structure macroblock at the same place macroblock at the same place
+frame          field          both left macroblocks        both left macroblocks
+field          frame          left top                     left bottom
+============== ============== ============================ ============================
+
+A 4x4 or 8x8 block and a chroma DC block use the half that holds their
+rows. Intra16x16 prediction and the 16x16 DC need both halves. The corner
+sample of a block at the left edge (rows 3, 7 and 11) takes the
+macroblock that holds that one row, which for a frame macroblock beside a
+field pair is always the left bottom macroblock. The rows above take the
+kind of their own macroblock, ``kind`` for pair row 31 and ``kind_prev``
+for pair row 30.
+
+These are the sample rules of the standard. ffmpeg differs in two cases
+with mixed kinds in the left pair: it treats the corner of a frame
+macroblock beside a field pair as unavailable unless both left
+macroblocks are intra, and it decides the corner of the lower left 8x8
+block of a field macroblock beside a frame pair by the left bottom
+macroblock.
+
+The unit test runs random MBAFF pictures against the unit's golden
+model, which derives every neighbouring sample through table 6-4 of the
+standard, and the MBAFF pictures of seven clips through hv_ipred,
+with the residuals, kinds and modes of each macroblock and the pair
+records above it taken from the reference model's decode
+(``hv_model --mb-data``), and compares every sample and every record
+written. The clips mix frame and field pairs, are 48 and 176 samples
+wide, and two are coded with ``constrained_intra_pred``. A macroblock
+beside a pair of the other structure with mixed kinds under
+``constrained_intra_pred`` occurs only in the random pictures.
 
 Loop filter
 -----------

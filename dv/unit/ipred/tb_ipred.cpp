@@ -11,9 +11,13 @@
 
 #include "Vtb_hv_ipred.h"
 #include "ipred_golden.h"
+#include "mbaff_data.h"
 #include "verilated.h"
 
 using namespace ipred_golden;
+using mbaff_data::ModelMb;
+using mbaff_data::ModelPic;
+using mbaff_data::load_model_pictures;
 
 namespace {
 
@@ -23,6 +27,8 @@ constexpr int kMotionBits = 16 + 16 + 16 * 2 * 33;
 
 struct Job {
   Macroblock mb;
+  bool bottom = false;
+  Record want_wr;  // neighbour record of a model macroblock
   uint64_t misc = 0;
   std::array<Block, 24> expect{};
   std::vector<uint32_t> info_bits;  // captured when the record was taken
@@ -43,6 +49,9 @@ struct Options {
   int ready_pct = 70;  // output ready probability per cycle
   int clear_after = -1;  // cycles before an engine clear, or -1
   bool clear_by_reset = false;  // the cut is a reset instead of an engine clear
+  const ModelPic* model = nullptr;  // macroblocks of a reference model decode instead of random ones
+  bool mbaff = false;  // random MBAFF frame, height in macroblocks even
+  bool measure = false;  // report the worst record interval of interior macroblocks
 };
 
 struct Coverage {
@@ -64,6 +73,12 @@ struct Coverage {
   int checked_blocks = 0;
   int checked_records = 0;
   int checked_writes = 0;
+  int model_mbs = 0;
+  int model_field_under_frame = 0;  // field macroblocks of a pair below a frame pair
+  int model_frame_beside_field = 0;  // frame macroblocks whose left pair is a field pair
+  int model_cip_mixed = 0;  // intra macroblocks of a constrained picture beside or below a pair of mixed kinds
+  int mbaff_pics = 0;
+  int mbaff_cip_cross = 0;  // constrained intra macroblocks beside a pair of the other structure and mixed kinds
 };
 
 class Bench {
@@ -95,7 +110,12 @@ class Bench {
   // interval seen for interior macroblocks when asked to measure
   int run_picture(const Options& opt) {
     opt_ = opt;
-    build(opt);
+    if (opt.model) {
+      build_model(*opt.model);
+      opt_.width = opt.model->width;
+    } else {
+      build(opt);
+    }
     if (opt.mono) cov_.mono_pics++;
     if (opt.cip) cov_.cip_pics++;
 
@@ -103,6 +123,8 @@ class Bench {
     top_->cfg_mono = opt.mono;
     top_->cfg_cip = opt.cip;
     top_->cfg_conceal_copy = opt.conceal_copy;
+    top_->cfg_mbaff = opt.mbaff || (opt.model && opt.model->structure == 3);
+    if (opt.mbaff) cov_.mbaff_pics++;
     top_->pic_start = 1;
     step();
     top_->pic_start = 0;
@@ -137,7 +159,7 @@ class Bench {
       }
       if (rec_fired_) {
         const Macroblock& mb = jobs_[static_cast<size_t>(recs_done_ - 1)].mb;
-        if ((opt.worst_case || opt.inter_worst) && mb.x > 0 && mb.y > 0 && last_rec_cycle != 0)
+        if ((opt.worst_case || opt.inter_worst || opt.measure) && mb.x > 0 && mb.y > 0 && last_rec_cycle != 0)
           worst = std::max(worst, static_cast<int>(cycle_ - last_rec_cycle));
         last_rec_cycle = cycle_;
       }
@@ -298,23 +320,42 @@ class Bench {
 
   void build(const Options& opt) {
     golden_ = std::make_unique<Picture>(opt.width, opt.height, opt.mono, opt.cip, opt.conceal_copy, !tied_);
+    golden_->set_mbaff(opt.mbaff);
     jobs_.clear();
     pred_queue_.clear();
     int slice = rand_int(0, 1000);
-    for (int y = 0; y < opt.height; y++) {
-      for (int x = 0; x < opt.width; x++) {
+    bool pair_field = false;
+    for (int k = 0; k < opt.width * opt.height; k++) {
+      {
+        int x = k % opt.width;
+        int y = k / opt.width;
+        bool top_of_pair = true;
+        if (opt.mbaff) {
+          x = (k / 2) % opt.width;
+          y = 2 * ((k / 2) / opt.width) + k % 2;
+          top_of_pair = k % 2 == 0;
+          if (top_of_pair) pair_field = chance(50);
+        }
         Job job;
         Macroblock& mb = job.mb;
         mb.x = x;
         mb.y = y;
-        if (!opt.worst_case && (x + y) > 0 && chance(12)) slice++;
+        job.bottom = !top_of_pair;
+        if (!opt.worst_case && k > 0 && top_of_pair && chance(12)) slice++;
         mb.slice = slice;
         mb.kind = opt.worst_case ? KIND_I4X4 : (opt.inter_worst ? KIND_B : pick_kind(opt.profile));
         job.misc = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+        if (opt.mbaff) job.misc = (job.misc & ~1ull) | (pair_field ? 1u : 0u);
         mb.field = job.misc & 1;
-        Avail av = golden_->avail(x, y, mb.kind, mb.slice);
+        Avail av = opt.mbaff ? golden_->mbaff_mb_avail(mb, false) : golden_->avail(x, y, mb.kind, mb.slice);
         cov_.kind[mb.kind]++;
-        bool cip_loss = opt.cip && mb.kind <= KIND_I16X16 && loses_inter_neighbour(x, y, mb.slice);
+        bool cip_loss = opt.cip && mb.kind <= KIND_I16X16 && !opt.mbaff && loses_inter_neighbour(x, y, mb.slice);
+        if (opt.mbaff && opt.cip && mb.kind <= KIND_I16X16 && x > 0) {
+          int left = golden_->addr_of(x - 1, y & ~1);
+          bool mixed = is_inter(golden_->kind_at(left)) != is_inter(golden_->kind_at(left + 1));
+          if (mixed && golden_->field_at(left) != mb.field && golden_->slice_at(left) == mb.slice)
+            cov_.mbaff_cip_cross++;
+        }
         if (cip_loss) cov_.cip_inter_nb++;
 
         // inter prediction blocks and the motion record
@@ -339,8 +380,12 @@ class Bench {
         switch (mb.kind) {
           case KIND_I4X4:
             for (int blk = 0; blk < 16; blk++) {
-              bool t, l, c;
-              golden_->block_avail(av, blk, false, &t, &l, &c);
+              bool t, l, c, r;
+              if (opt.mbaff) {
+                golden_->mbaff_block_avail(mb, blk, false, &t, &l, &c, &r);
+              } else {
+                golden_->block_avail(av, blk, false, &t, &l, &c);
+              }
               mb.modes[blk] = pick_mode(t, l, c, opt.worst_case);
               cov_.mode4[mb.modes[blk]]++;
               if (blk == 5 && av.c && (mb.modes[blk] == 3 || mb.modes[blk] == 7)) cov_.right_used++;
@@ -348,8 +393,12 @@ class Bench {
             break;
           case KIND_I8X8:
             for (int b8 = 0; b8 < 4; b8++) {
-              bool t, l, c;
-              golden_->block_avail(av, b8, true, &t, &l, &c);
+              bool t, l, c, r;
+              if (opt.mbaff) {
+                golden_->mbaff_block_avail(mb, b8, true, &t, &l, &c, &r);
+              } else {
+                golden_->block_avail(av, b8, true, &t, &l, &c);
+              }
               int mode = pick_mode(t, l, c, false);
               for (int q = 0; q < 4; q++) mb.modes[4 * b8 + q] = mode;
               cov_.mode8[mode]++;
@@ -372,6 +421,7 @@ class Bench {
             break;
         }
         if (mb.kind <= KIND_I16X16) {
+          if (opt.mbaff) av = golden_->mbaff_mb_avail(mb, true);
           std::vector<int> legal = {0};
           if (av.a) legal.push_back(1);
           if (av.b) legal.push_back(2);
@@ -411,7 +461,7 @@ class Bench {
         job.expect = golden_->decode(mb);
 
         // the neighbour unit may serve a record unlike the decoded one
-        if (opt.alter_above && chance(30)) {
+        if (opt.alter_above && !opt.mbaff && chance(30)) {
           Record& rec = golden_->stored(y * opt.width + x);
           rec.kind = rand_int(0, 8);
           rec.slice = slice + rand_int(-1, 1);
@@ -424,6 +474,100 @@ class Bench {
         jobs_.push_back(job);
       }
     }
+  }
+
+  static bool inter_kind(int kind) { return kind >= KIND_P && kind <= KIND_B_SKIP; }
+
+  // neighbour record of one model macroblock as the unit writes it
+  static Record record_of(const ModelMb& m) {
+    Record r;
+    r.kind = m.kind;
+    r.slice = m.slice;
+    r.field = m.field;
+    for (int k = 0; k < 16; k++) {
+      r.luma_last[k] = static_cast<uint8_t>(m.luma(k, 15));
+      r.luma_prev[k] = static_cast<uint8_t>(m.luma(k, 14));
+      r.chroma_last[k] = static_cast<uint8_t>(m.chroma(k % 2, k / 2, 7));
+      r.chroma_prev[k] = static_cast<uint8_t>(m.chroma(k % 2, k / 2, 6));
+    }
+    return r;
+  }
+
+  void build_model(const ModelPic& pic) {
+    jobs_.clear();
+    pred_queue_.clear();
+    const int width = pic.width;
+    for (size_t i = 0; i < pic.mb.size(); i++) {
+      const ModelMb& m = pic.mb[i];
+      Job job;
+      Macroblock& mb = job.mb;
+      mb.x = m.x;
+      mb.y = m.y;
+      mb.slice = m.slice;
+      mb.kind = m.kind;
+      mb.field = m.field;
+      mb.i16_mode = m.i16;
+      mb.chroma_mode = m.cm;
+      for (int b = 0; b < 16; b++) mb.modes[b] = m.modes[b];
+      mb.res_sent = m.res_sent;
+      for (int b = 0; b < 24; b++)
+        for (int k = 0; k < 16; k++) {
+          bool sent = (m.res_sent >> b) & 1u;
+          mb.res[b][k] = sent ? m.res[b][k] : 0;
+          job.expect[static_cast<size_t>(b)][static_cast<size_t>(k)] = m.pix[b][k];
+          // any prediction that reconstructs the model's sample will do
+          mb.pred[b][k] = static_cast<uint8_t>(std::clamp(m.pix[b][k] - mb.res[b][k], 0, 255));
+        }
+      job.bottom = pic.structure == 3 && (m.addr & 1);
+      job.misc = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+      job.misc = (job.misc & ~1ull) | (m.field ? 1u : 0u);
+      job.want_wr = record_of(m);
+      cov_.kind[mb.kind]++;
+      cov_.model_mbs++;
+      if (inter_kind(mb.kind)) {
+        cov_.predicted_mbs++;
+        for (int blk = 0; blk < 24; blk++) pred_queue_.push_back({static_cast<int>(jobs_.size()), blk});
+      }
+      job.motion.assign(static_cast<size_t>(kMotionWords), 0);
+      for (int w = 0; w < kMotionWords && !tied_; w++) {
+        uint32_t word = rng_();
+        int bits = kMotionBits - 32 * w;
+        if (bits < 32) word &= (1u << bits) - 1;
+        job.motion[static_cast<size_t>(w)] = word;
+      }
+
+      // coverage of the pair combinations
+      int pair = m.addr / 2;
+      int px = pair % width, py = pair / width;
+      if (m.field && py > 0 && !pic.mb[static_cast<size_t>(2 * (pair - width))].field) cov_.model_field_under_frame++;
+      if (!m.field && px > 0 && pic.mb[static_cast<size_t>(2 * (pair - 1))].field) cov_.model_frame_beside_field++;
+      auto mixed = [&](int other) {
+        const ModelMb& t = pic.mb[static_cast<size_t>(2 * other)];
+        const ModelMb& b = pic.mb[static_cast<size_t>(2 * other + 1)];
+        return inter_kind(t.kind) != inter_kind(b.kind) && t.slice == m.slice;
+      };
+      if (pic.cip && mb.kind <= KIND_I16X16 && ((px > 0 && mixed(pair - 1)) || (py > 0 && mixed(pair - width))))
+        cov_.model_cip_mixed++;
+      jobs_.push_back(job);
+    }
+  }
+
+  // pair record of an mbaff pair: rows 30 and 31 in frame order
+  static Record pair_record(const ModelMb& top, const ModelMb& bottom) {
+    Record r;
+    r.kind = bottom.kind;
+    r.slice = bottom.slice;
+    r.field = bottom.field;
+    for (int k = 0; k < 16; k++) {
+      const ModelMb& row30 = bottom.field ? top : bottom;
+      int row30_luma = bottom.field ? 15 : 14;
+      int row30_chroma = bottom.field ? 7 : 6;
+      r.luma_last[k] = static_cast<uint8_t>(bottom.luma(k, 15));
+      r.luma_prev[k] = static_cast<uint8_t>(row30.luma(k, row30_luma));
+      r.chroma_last[k] = static_cast<uint8_t>(bottom.chroma(k % 2, k / 2, 7));
+      r.chroma_prev[k] = static_cast<uint8_t>(row30.chroma(k % 2, k / 2, row30_chroma));
+    }
+    return r;
   }
 
   // driving
@@ -504,6 +648,7 @@ class Bench {
         top_->mb_chroma_mode = static_cast<uint8_t>(mb.chroma_mode);
         top_->mb_res_sent = mb.res_sent;
         top_->mb_misc = job.misc & ((1ull << 55) - 1);
+        top_->mb_bottom = job.bottom;
         mb_in_valid_ = true;
       }
     }
@@ -512,12 +657,19 @@ class Bench {
 
     // neighbour bundles, once the records they hold have been written
     if (!up_in_valid_ && next_up_ < total && chance(opt_.valid_pct)) {
-      int x = next_up_ % opt_.width;
-      int y = next_up_ / opt_.width;
+      bool pairs = opt_.model || opt_.mbaff;
+      int unit = pairs ? next_up_ / 2 : next_up_;
+      int x = unit % opt_.width;
+      int y = unit / opt_.width;
       int need = -1;
       if (y > 0) need = (y - 1) * opt_.width + std::min(x + 1, opt_.width - 1);
+      if (pairs && need >= 0) need = 2 * need + 1;
       if (writes_done_ > need) {
-        load_bundle(x, y);
+        if (pairs) {
+          load_pair_bundle(x, y);
+        } else {
+          load_bundle(x, y);
+        }
         up_in_valid_ = true;
       }
     }
@@ -569,6 +721,64 @@ class Bench {
     for (int i = 0; i < 4; i++) top_->up_fill[i] = rng_();
   }
 
+  // pair record of the golden picture: pair rows 30 and 31
+  Record golden_pair(int px, int py, int* kind_prev) const {
+    int top = golden_->addr_of(px, 2 * py);
+    Record r;
+    r.kind = golden_->kind_at(top + 1);
+    r.slice = golden_->slice_at(top + 1);
+    r.field = golden_->field_at(top + 1);
+    *kind_prev = golden_->kind_at(r.field ? top : top + 1);
+    for (int k = 0; k < 16; k++) {
+      r.luma_last[k] = golden_->luma_at(16 * px + k, 32 * py + 31);
+      r.luma_prev[k] = golden_->luma_at(16 * px + k, 32 * py + 30);
+      r.chroma_last[k] = golden_->chroma_at(k % 2, 8 * px + k / 2, 16 * py + 15);
+      r.chroma_prev[k] = golden_->chroma_at(k % 2, 8 * px + k / 2, 16 * py + 14);
+    }
+    return r;
+  }
+
+  void load_pair_bundle(int x, int y) {
+    bool above = y > 0;
+    bool right = y > 0 && x + 1 < opt_.width;
+    Record junk;
+    junk.kind = rand_int(0, 8);
+    junk.slice = rand_int(0, 0x1ffff);
+    for (int k = 0; k < 16; k++) {
+      junk.luma_last[k] = static_cast<uint8_t>(rand_int(0, 255));
+      junk.luma_prev[k] = static_cast<uint8_t>(rand_int(0, 255));
+      junk.chroma_last[k] = static_cast<uint8_t>(rand_int(0, 255));
+      junk.chroma_prev[k] = static_cast<uint8_t>(rand_int(0, 255));
+    }
+    auto pair_at = [&](int px, int py, int* kind_prev) {
+      if (!opt_.model) return golden_pair(px, py, kind_prev);
+      size_t top = static_cast<size_t>(2 * (py * opt_.width + px));
+      Record rec = pair_record(opt_.model->mb[top], opt_.model->mb[top + 1]);
+      *kind_prev = opt_.model->mb[top + (rec.field ? 0 : 1)].kind;
+      return rec;
+    };
+    int a_kind_prev = junk.kind;
+    int r_kind_prev = junk.kind;
+    Record a = above ? pair_at(x, y - 1, &a_kind_prev) : junk;
+    Record r = right ? pair_at(x + 1, y - 1, &r_kind_prev) : junk;
+    top_->up_above_avail = above;
+    top_->up_right_avail = right;
+    top_->up_above_kind = static_cast<uint8_t>(a.kind);
+    top_->up_right_kind = static_cast<uint8_t>(r.kind);
+    top_->up_above_kind_prev = static_cast<uint8_t>(a_kind_prev);
+    top_->up_right_kind_prev = static_cast<uint8_t>(r_kind_prev);
+    top_->up_above_slice = static_cast<uint32_t>(a.slice) & 0x1ffff;
+    top_->up_right_slice = static_cast<uint32_t>(r.slice) & 0x1ffff;
+    set_wide(top_->up_above_luma.data(), 4, pack_bytes(a.luma_last, 16));
+    set_wide(top_->up_right_luma.data(), 4, pack_bytes(r.luma_last, 16));
+    set_wide(top_->up_above_chroma.data(), 4, pack_bytes(a.chroma_last, 16));
+    set_wide(top_->up_right_chroma.data(), 4, pack_bytes(r.chroma_last, 16));
+    set_wide(top_->up_above_luma_prev.data(), 4, pack_bytes(a.luma_prev, 16));
+    set_wide(top_->up_right_luma_prev.data(), 4, pack_bytes(r.luma_prev, 16));
+    set_wide(top_->up_above_chroma_prev.data(), 4, pack_bytes(a.chroma_prev, 16));
+    for (int i = 0; i < 4; i++) top_->up_fill[i] = rng_();
+  }
+
   void sample() {
     int total = static_cast<int>(jobs_.size());
     rec_fired_ = false;
@@ -612,7 +822,9 @@ class Bench {
           for (int k = 0; k < 16; k++) {
             int got = byte_of(top_->pix_data.data(), k);
             if (got != want[static_cast<size_t>(k)]) {
-              error("macroblock " + std::to_string(job.mb.x) + "," + std::to_string(job.mb.y) + " kind " +
+              error(std::string(opt_.model ? opt_.model->clip + " picture " + std::to_string(opt_.model->seq) + " " : "") +
+                    "macroblock " + std::to_string(job.mb.x) + "," + std::to_string(job.mb.y) +
+                    (job.mb.field ? " field" : " frame") + " kind " +
                     std::to_string(job.mb.kind) + " block " + std::to_string(blocks_out_) + " sample " +
                     std::to_string(k) + ": got " + std::to_string(got) + " want " +
                     std::to_string(want[static_cast<size_t>(k)]));
@@ -656,7 +868,8 @@ class Bench {
       if (writes_done_ >= total) {
         error("neighbour record beyond the picture");
       } else {
-        const Record& want = golden_->written(writes_done_);
+        const Record& want =
+            opt_.model ? jobs_[static_cast<size_t>(writes_done_)].want_wr : golden_->written(writes_done_);
         bool ok = top_->wr_kind == want.kind && static_cast<int>(top_->wr_slice) == (want.slice & 0x1ffff) &&
                   top_->wr_field == want.field && top_->wr_reserved_zero;
         for (int k = 0; k < 16 && ok; k++) {
@@ -713,9 +926,11 @@ int main(int argc, char** argv) {
   uint32_t seed = 1;
   int pictures = 120;
   bool tied = false;
+  std::vector<std::string> model_files;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg == "+tied") tied = true;
+    if (arg.rfind("+mbdata=", 0) == 0) model_files.push_back(arg.substr(8));
     if (arg.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(arg.substr(6)));
     if (arg.rfind("+pictures=", 0) == 0) pictures = std::stoi(arg.substr(10));
   }
@@ -748,6 +963,69 @@ int main(int argc, char** argv) {
     }
   }
 
+  // random mbaff pictures against the golden model
+  for (int p = 0; p < pictures / 2 && bench.errors() == 0; p++) {
+    Options opt;
+    opt.mbaff = true;
+    opt.width = pick(1, 6);
+    opt.height = 2 * pick(1, 3);
+    opt.mono = pick(0, 99) < 15;
+    opt.cip = pick(0, 99) < 60;
+    opt.conceal_copy = pick(0, 99) < 50;
+    opt.profile = p % 7;
+    opt.valid_pct = pick(30, 100);
+    opt.ready_pct = pick(20, 100);
+    bench.run_picture(opt);
+  }
+
+  // mbaff pictures of reference model decodes, with random stalls
+  int model_pics = 0;
+  bool widths_seen[2] = {false, false};
+  int model_errors = 0;
+  int mbaff_worst = 0;
+  std::vector<std::vector<ModelPic>> model_clips;
+  for (const std::string& file : model_files) {
+    model_clips.push_back(load_model_pictures(file));
+    const std::vector<ModelPic>& pics = model_clips.back();
+    if (pics.empty()) {
+      std::fprintf(stderr, "ERROR no pictures in %s\n", file.c_str());
+      model_errors++;
+    }
+    for (const ModelPic& pic : pics) {
+      if (bench.errors() != 0) break;
+      if (pic.structure != 3) continue;
+      if (static_cast<int>(pic.mb.size()) != pic.mbs) {
+        std::fprintf(stderr, "ERROR %s picture %d: %zu of %d macroblocks\n", pic.clip.c_str(), pic.seq,
+                     pic.mb.size(), pic.mbs);
+        model_errors++;
+        continue;
+      }
+      Options opt;
+      opt.model = &pic;
+      opt.cip = pic.cip;
+      opt.mono = pic.mono;
+      opt.valid_pct = pick(40, 100);
+      opt.ready_pct = pick(30, 100);
+      bench.run_picture(opt);
+      model_pics++;
+
+      // intra pictures once more without stalls, for the cycle figure
+      bool intra = true;
+      for (const ModelMb& m : pic.mb) intra = intra && m.kind <= KIND_IPCM;
+      if (intra && bench.errors() == 0) {
+        opt.valid_pct = 100;
+        opt.ready_pct = 100;
+        opt.measure = true;
+        mbaff_worst = std::max(mbaff_worst, bench.run_picture(opt));
+      }
+      if (pic.width == 3) widths_seen[0] = true;
+      if (pic.width == 11) widths_seen[1] = true;
+    }
+  }
+  if (!model_files.empty())
+    std::printf("%d mbaff pictures of the reference model from %zu clips, worst intra mbaff macroblock: %d cycles\n",
+                model_pics, model_files.size(), mbaff_worst);
+
   // throughput: interior macroblocks with every 4x4 block needing the top right
   // and chroma plane, no backpressure
   Options worst;
@@ -773,7 +1051,7 @@ int main(int argc, char** argv) {
   }
 
   const Coverage& cov = bench.coverage();
-  int errors = bench.errors();
+  int errors = bench.errors() + model_errors;
   auto need = [&](bool ok, const char* what) {
     if (!ok) {
       std::fprintf(stderr, "ERROR coverage: %s\n", what);
@@ -803,10 +1081,27 @@ int main(int argc, char** argv) {
     need(inter_cycles > 0 && inter_cycles <= 300, "inter macroblock over 300 cycles or not measured");
   }
   need(cov.checked_blocks > 0 && cov.checked_records > 0 && cov.checked_writes > 0, "nothing was checked");
+  need(cov.mbaff_pics > 0, "no random mbaff picture");
+  need(cov.mbaff_cip_cross > 0, "no constrained intra macroblock beside a pair of the other structure and mixed kinds");
+  if (!model_files.empty()) {
+    need(model_pics > 0, "no mbaff picture of the reference model");
+    need(widths_seen[0] && widths_seen[1], "mbaff pictures not both 48 and 176 wide");
+    need(cov.model_field_under_frame > 0, "no field macroblock below a frame pair");
+    need(cov.model_frame_beside_field > 0, "no frame macroblock beside a field pair");
+    need(mbaff_worst > 0 && mbaff_worst <= 300, "intra mbaff macroblock over 300 cycles or not measured");
+    need(cov.model_cip_mixed > 0, "no constrained intra macroblock beside or below a pair of mixed kinds");
+  }
   need(cycles > 0 && cycles <= 300, "worst-case macroblock over 300 cycles or not measured");
 
   std::printf("checked %d blocks, %d records, %d neighbour records in %llu cycles\n", cov.checked_blocks,
               cov.checked_records, cov.checked_writes, static_cast<unsigned long long>(bench.cycles()));
+  if (!model_files.empty())
+    std::printf("mbaff: %d model macroblocks, %d field below frame, %d frame beside field, %d constrained intra by "
+                "mixed pairs\n",
+                cov.model_mbs, cov.model_field_under_frame, cov.model_frame_beside_field, cov.model_cip_mixed);
+  std::printf("%d random mbaff pictures, %d constrained intra macroblocks beside a pair of the other structure and "
+              "mixed kinds\n",
+              cov.mbaff_pics, cov.mbaff_cip_cross);
   std::printf("%d predicted macroblocks (%d copy-concealed), %d DC-concealed, %d intra next to inter under "
               "constrained_intra_pred (%d with one-sided DC), %d resets\n",
               cov.predicted_mbs, cov.copy_conceal_mbs, cov.dc_conceal_mbs, cov.cip_inter_nb, cov.cip_dc_one_side,
