@@ -94,8 +94,8 @@ Findings
        and ``cabac_mbaff_*`` (CAVLC and CABAC, P and B, both direct
        modes, explicit and implicit weights, 48 and 1920 wide) and
        ``mbaff_gen_*`` run these streams against ffmpeg and the model.
-       They complete with UNSUPPORTED and are listed in
-       ``dv/tests/known_failures.txt``.
+       Their MBAFF frames complete with UNSUPPORTED, so the cases are
+       listed in ``dv/tests/known_failures.txt``.
    * - DR-8
      - critical
      - MPEG-4 had no row scratch, so vector prediction and AC/DC
