@@ -27,6 +27,15 @@ they need it. Tables that the picture uses are written before the pulse
 over the table-write bus (``cmd_tbl_wr_valid`` with ``tbl_wr_t``), which
 has no ready and is taken by every unit that owns the named table.
 
+``width_mbs`` and ``height_mbs`` always give the frame. A top or bottom
+field picture (``structure`` ``PIC_TOP`` or ``PIC_BOTTOM``) is decoded as
+a picture of ``height_mbs/2`` macroblock rows, and ``pic_mbs`` holds its
+own count, ``width_mbs * height_mbs / 2``. hv_cmd requires an even
+``height_mbs`` for a field picture, and everything that counts macroblocks
+(the slice count check, the range of first_mb_in_slice, concealment to
+the end of the picture and the completion count) uses ``pic_mbs``. MBAFF
+frames still complete with UNSUPPORTED.
+
 Every pipeline unit drives an ``idle`` output (``<unit>_cmd_idle``) that
 is high when it holds no work of the current picture. hv_cmd completes a
 picture when the writer has reported ``dbf_cmd_pic_done`` (the write
@@ -299,14 +308,14 @@ filtered rows and motion). For each class the producing stage writes one
 record per macroblock in decoding order, and the consuming stage reads
 one bundle per macroblock in decoding order.
 
-======== ============ ============= ======================== =================
-Class    Record       Producer      Consumer bundle          Bits per record
-======== ============ ============= ======================== =================
-syntax   ``nbr_syn_t`` hv_vld       ``nbr_syn_up_t``         512
-unfilt.  ``nbr_unf_t`` hv_ipred     ``nbr_unf_up_t``         1024
-filtered ``nbr_flt_t`` hv_dbf       ``nbr_flt_up_t``         2048
-motion   ``nbr_mot_t`` hv_mvp       ``nbr_mot_up_t``         512
-======== ============ ============= ======================== =================
+======== ============= ============= ======================== =================
+Class    Record        Producer      Consumer bundle          Bits per record
+======== ============= ============= ======================== =================
+syntax   ``nbr_syn_t`` hv_vld        ``nbr_syn_up_t``         512
+unfilt.  ``nbr_unf_t`` hv_ipred      ``nbr_unf_up_t``         1024
+filtered ``nbr_flt_t`` hv_dbf        ``nbr_flt_up_t``         2048
+motion   ``nbr_mot_t`` hv_mvp        ``nbr_mot_up_t``         512
+======== ============= ============= ======================== =================
 
 The write ports are ``<producer>_nbr_<class>_wr_valid``, ``_ready`` and
 the record, and the read ports ``nbr_<consumer>_<class>_up_valid``,
@@ -332,8 +341,9 @@ macroblock pair) as the consumer needs it:
   fields. For an I_PCM macroblock the counts are 16.
 * unfiltered: the last luma row and the last chroma row
   (``luma_last``, ``chroma_last``, with Cb sample i in byte 2i and Cr
-  sample i in byte 2i+1), the rows above them in MBAFF pairs
-  (``luma_prev``, ``chroma_prev``), kind, slice number and field flag.
+  sample i in byte 2i+1), the rows above them (``luma_prev``,
+  ``chroma_prev``), kind, slice number and field flag. hv_ipred writes
+  ``kind_prev`` as zero.
 * filtered: luma rows 24 to 31 and chroma rows 12 to 15 of a pair, or in
   other pictures luma rows 12 to 15 in entries 4 to 7 and chroma rows 4
   to 7 in entries 0 to 3, together with QPY, kind, slice number, 8x8
@@ -346,11 +356,60 @@ macroblock pair) as the consumer needs it:
   4x4 blocks from left to right and both lists the used flag, the
   reference index and the vector.
 
-In MBAFF frames the producers still write one record per macroblock.
-hv_nbr keeps the bottom macroblock's record as the pair's record, and
-both macroblocks of a pair receive the bundle of the pair above. The
-syntax class needs both macroblocks of the pair above and will get a
-second record when MBAFF decoding is built.
+MBAFF pairs
+~~~~~~~~~~~
+
+In MBAFF frames hv_nbr walks the macroblocks in pair order, the top
+macroblock and then the bottom one, pair by pair. The producers write one
+record per macroblock, and hv_nbr stores one record per pair, which is
+the bottom macroblock's record with fields of the top macroblock merged
+in. Both macroblocks of a pair receive the bundle of the pairs above.
+
+The unfiltered pair record holds pair rows 30 and 31 in frame order.
+Row 31 is the bottom macroblock's last row in either structure. Row 30 is
+the top macroblock's last row in a field pair and the bottom macroblock's
+``luma_prev`` in a frame pair, and ``kind_prev`` is the kind of the
+macroblock that holds it. Chroma rows 14 and 15 follow the same rule.
+
+======================== ======================== ========================
+Pair record field        Frame pair               Field pair
+======================== ======================== ========================
+``luma_last``            bottom, row 15           bottom, row 15
+``luma_prev``            bottom, row 14           top, row 15
+``chroma_last``          bottom, row 7            bottom, row 7
+``chroma_prev``          bottom, row 6            top, row 7
+``kind``                 bottom                   bottom
+``kind_prev``            bottom                   top
+======================== ======================== ========================
+
+The syntax pair record carries the top macroblock's CABAC fields in
+``cabac.pair_top`` and its other fields (``nbr_syn_top_t``: kind, 8x8
+transform flag, CBP, chroma prediction mode, counts, prediction modes and
+coded flags of the bottom blocks) in ``cabac.pair_top_syn``. The slice
+number and field flag are those of the pair. The filtered and motion
+classes keep the bottom macroblock's record as it is written. The
+``above_top`` record of the filtered bundle is zero, because a second
+filtered record per column does not fit in the row scratch of 512 W
+bytes.
+
+A consumer reads the row above each macroblock from the pair records by
+the rules of ITU-T H.264 clause 6.4.12.2. The row above the bottom
+macroblock of a frame pair is the last row of its own top macroblock,
+which the consumer keeps itself.
+
+========================= ================= =====================
+Current macroblock        Row of B and C    Row of D
+========================= ================= =====================
+frame pair, top           31                31
+frame pair, bottom        own top, row 15   row 15 of the left pair
+field pair, top           30                30
+field pair, bottom        31                31
+========================= ================= =====================
+
+C is not available to the bottom macroblock of a frame pair.
+
+In frame and field pictures the records are stored as they are written,
+and ``kind_prev`` stays zero.
 
 The records are stored bit for bit in the row scratch, one row of
 records per class, and a read is issued only after the record it returns
@@ -381,8 +440,10 @@ consecutive entries, and the two macroblocks of an MBAFF pair go to rows
 the motion area is only 128-byte aligned when ``N`` is odd. One entry
 already fills the longest burst, so entries are not merged. Records of
 pictures that are not H.264 reference pictures (``is_reference`` low) are
-taken and dropped. Field pictures are addressed like frame pictures,
-because field decoding is not built.
+taken and dropped. Macroblock (x, y) of a field picture goes to row
+``2y + p`` of the frame, where ``p`` is 1 for a bottom field, so the two
+fields of a frame fill one motion store. Frame pictures of interlaced
+streams keep the frame rows.
 
 When ``col_valid`` is set in ``cmd_pic_cfg``, hv_nbr reads the motion
 store of DPB buffer ``col_dpb``, at
@@ -402,8 +463,40 @@ slices only. Records that hv_mvp has not taken are dropped at the next
 ``cmd_pic_start`` or ``cmd_eng_clear``, and ``nbr_cmd_idle`` does not
 wait for them.
 
+In a stream opened with S_CFG.INTERLACED (``interlaced`` in
+``cmd_pic_cfg``), every picture other than an MBAFF frame reads both
+entries of the frame macroblock pair that holds its macroblock, the upper
+one first. For macroblock (x, y) these are rows ``2y`` and ``2y + 1`` in a
+field picture and rows ``2(y/2)`` and ``2(y/2) + 1`` (integer division)
+in a frame picture, so a frame picture reads each pair row twice. One
+record per
+macroblock is built from the two entries by the structure of the current
+picture and byte 136 [1] of the upper entry:
+
+=============== ============ =====================================================
+Current picture Upper entry  Record
+=============== ============ =====================================================
+field           field        the lower entry with ``col_bottom``, else the upper
+frame           frame        the lower entry for odd y, else the upper
+field           frame        quadrants 0 and 1 of the upper entry and 2 and 3 of
+                             the lower entry, byte 136 [1] clear
+frame           field        quadrants ``2(y mod 2)`` and ``2(y mod 2) + 1`` of the
+                             upper entry as quadrants 0 and 1 and those of the
+                             lower entry as 2 and 3, byte 136 [1] set
+=============== ============ =====================================================
+
+A quadrant moves with its four vectors of each list, its reference bytes
+and its reference indices. A combined record has byte 136 [0] set only
+when both entries are intra and is zero in bytes 137 to 139 and 148 to
+255. An intra entry holds 255 in every reference index, so its quadrants
+count as unused. Each macroblock of an interlaced stream costs 20 beats
+of co-located reads, and the buffer of four entries holds two
+macroblocks. ``col_bottom`` comes from D_COLOC[5], the parity of
+RefPicList1[0] in a field picture.
+
 hv_nbr takes ``width_mbs``, ``height_mbs``, ``pic_mbs``, ``structure``,
-``standard``, ``is_reference``, ``col_valid``, ``col_dpb`` and the
+``standard``, ``interlaced``, ``is_reference``, ``col_valid``,
+``col_dpb``, ``col_bottom`` and the
 ``target`` addresses from ``cmd_pic_cfg``, and ``dpb_base`` from
 ``cmd_fence_cfg``, at ``cmd_pic_start``. Its ports beyond those of the
 first three classes are:
@@ -590,7 +683,7 @@ sent.
 An 8x8 partition with both phases fractional takes 7 transfers for its
 13 luma rows and averages 9.1 predicted luma samples per cycle over its
 luma pass. A 16-wide partition takes 21 transfers and averages 12.2.
-hv_mcf delivers the 13 rows of such an 8x8 rectangle in 7 or 8 cycles
+hv_mcf delivers the 13 rows of such an 8x8 rectangle in 7 cycles
 (see the reference cache), so the pair of units sustains at least 8
 predicted luma samples per cycle for partitions 8 or more wide.
 
@@ -651,8 +744,7 @@ Port                        Dir.   Content
 
 The top ties ``cfg_vld_inter_enable`` high and connects the table ports
 to hv_cmd's reference-table write bus. With ``cfg_vld_inter_enable`` low,
-a P or B slice entry is concealed and the picture is reported as before. MBAFF and field pictures are not
-parsed, so the field flag of the records stays 0. With
+a P or B slice entry is concealed and the picture is reported as before. With
 ``constrained_intra_pred`` set, an inter neighbour counts as missing when
 Intra4x4PredMode or Intra8x8PredMode is predicted, but the check of a
 coded intra mode against its reference samples still treats it as
@@ -777,11 +869,64 @@ records. The vector is still used as computed, and hv_mcf clamps the
 position. Invalid reference-table entries never reach hv_mvp, because
 the parse stage treats them as syntax errors.
 
-hv_mvp derives vectors of frame pictures only. Its records carry the
-field and bottom flags of each macroblock, and its fetch commands have
-``field`` and ``bottom_field`` low. Field pictures and MBAFF frames need
-the neighbour rules of clause 6.4.12.2, field references in the lists
-and field scaling of co-located vectors, none of which is built.
+hv_mvp also reads ``structure`` from ``cmd_pic_cfg``. Every macroblock
+of a field picture (``PIC_TOP`` or ``PIC_BOTTOM``) is a field macroblock
+of the same field, so the neighbour rules of frame pictures apply, and
+vertical vectors are in field rows. A reference index of a field slice
+names a field, the DPB index and bottom bit of its table entry. Every
+fetch command of a field picture has ``field`` set and ``bottom_field``
+from that entry, with rows in field coordinates, and hv_mcf clamps it to
+the height of the field. A copy-concealed macroblock reads the field of
+its own parity. Temporal scaling and implicit weights take the POC words
+of the table and ``cmd_mvp_poc`` as they are, which in a field slice are
+field order counts.
+
+When a field refers to a field of the other parity, the vertical chroma
+vector is moved by -2 in a top field and by +2 in a bottom field (in
+eighths of a chroma sample), as clause 8.4.1.4 specifies. The moved
+vector gives both the chroma phase of the prediction command and the
+chroma rectangle of the fetch.
+
+The motion store record of a field picture has byte 136 [1] set, and its
+reference bytes carry the bottom bit of each field. hv_dbf compares
+references by ``ref_pic`` of ``mb_motion_t`` alone, which in a field
+picture must name a field. There ``ref_pic`` holds bits 3 to 0 of the DPB
+index followed by the bottom bit, so the two fields of a frame differ.
+Buffers 0 and 16 give the same value, and a field picture that refers to
+both can get a wrong boundary strength when N_DPB is 17. Frame pictures
+send the DPB index.
+
+The co-located record comes from hv_nbr as described under Motion store
+and co-located motion, and its byte 136 [1] tells how the structures
+meet. Interlaced streams have ``direct_8x8_inference``, and the block
+used for 8x8 block (x8, y8) of the current macroblock (x, y) is then:
+
+==================== ================ =============================== =========== ==========
+Current picture      Co-located       Block of the record             Vertical    Map byte
+                                                                      vector
+==================== ================ =============================== =========== ==========
+frame                frame            corner block of the 8x8 block   as stored   ``2k``
+field                field            corner block of the 8x8 block   as stored   ``2k + b``
+field                frame            (12 x8, 8 y8)                   halved      ``2k + p``
+frame                field            (12 x8, 4 y8) of half ``f``     doubled     ``2k``
+==================== ================ =============================== =========== ==========
+
+Positions are in luma samples. ``k`` is the DPB index of the co-located
+reference, ``b`` its bottom bit and ``p`` the parity of the current
+field. Halving rounds toward zero. The half ``f`` of a frame picture over
+a field pair is the field of RefPicList1[0] whose order count is nearer
+to ``cmd_mvp_poc``, the bottom field when both are equally near. The two
+order counts follow from the POC word of its table entry and the
+difference in bytes 1 to 3, and hv_mvp compares them for every slot in
+four register stages after the entry is written. Spatial direct takes
+colZeroFlag from the same block and reference index, with the vector as
+stored.
+
+MBAFF frames are not derived. They need the neighbour rules of clause
+6.4.12.2 and the field and frame neighbour scaling of clause 8.4.1.3.1,
+and a field picture over an MBAFF frame with field pairs needs the entry
+of its own parity rather than that of ``col_bottom``. None of these is
+built, and the fetch commands of MBAFF frames have ``field`` low.
 
 The figures below are measured by ``make unit_mvp_perf`` with no stalls.
 In the bi-predicted cases every vector is fractional, so no blocks merge.
@@ -802,6 +947,30 @@ bi-predicted 4 x 8x8   implicit   69 cycles            46 cycles
 bi-predicted 16 x 4x4  implicit   261 cycles           178 cycles
 B_Skip temporal 4x4    default    188 cycles           178 cycles
 ====================== ========== ==================== ===================
+
+Field pictures in the parse stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A field picture is parsed exactly as a frame picture of ``pic_mbs``
+macroblocks in ``height_mbs/2`` rows, so the slice sequencing, neighbour
+availability and the upper-row records follow the field's own rows. hv_vld
+samples the structure at ``cmd_pic_start``, and the picture then differs
+from a frame picture in three ways:
+
+* residual levels of CAVLC and CABAC blocks are placed with the field
+  scans (4x4 and 8x8), and hv_cabac takes the field significance and last
+  contexts (ctxIdx 277 to 337 and 338 to 398 for 4x4 blocks, 436 to 450 and
+  451 to 459 for 8x8 blocks);
+* the ``field`` bit of ``mb_info_t`` and of the upper-row record is set
+  for every macroblock, concealed ones included, which hv_mvp and hv_dbf
+  read;
+* ``num_ref_idx_active`` may reach 32 per list. The 5-bit
+  ``num_ref_l0_minus1`` and ``num_ref_l1_minus1``, the te(v) and unary
+  ref_idx decoders and the valid bits of all 32 list entries per slot
+  already cover that range.
+
+The ``field`` bit of ``cabac_mb_t`` stays 0 in a field picture, and the
+parse stage sets the record's bit from the picture.
 
 Reference cache
 ~~~~~~~~~~~~~~~
@@ -833,6 +1002,7 @@ Parameter                      Value
 line                           16 luma samples or 8 chroma pairs by 4 rows
 sets, ways                     64, 4
 data banks                     4 of 2 x 128 x 128 bits
+tag lookups                    2 lines of one column per cycle
 fetch command queue            16 commands, then 16 looked-up commands
 outstanding fills              32 bursts of 1 to 16 beats
 output queue                   8 transfers
@@ -840,17 +1010,31 @@ output queue                   8 transfers
 
 A command passes three stages. The first clamps the rectangle to the
 picture, finds its line columns and macroblock rows and forms the address
-of its first macroblock. The tag stage then walks the command's lines one
-per cycle, column by column and top to bottom, and for each line compares
-the four ways of its set. A hit marks the rows the command needs as valid
-and records the command as the line's last user. A miss takes an empty
-way or else a way whose last user has already been served, in rotating
-order. The rows that were missing are requested, from the first to the
-last missing row of the line, so a valid row between two missing ones is
-read again. Missing rows of consecutive lines of one macroblock are merged
-into one burst (at most 16 beats for luma, 8 for chroma). Every burst is
+of its first macroblock. The tag stage then walks the command's lines
+column by column and top to bottom, two lines of one column per cycle,
+and compares the four ways of both sets at once. The two lines are
+consecutive in the walk and may belong to different macroblock rows. A
+column with an odd number of lines ends with a single line, so a pair
+never spans two columns. Because the sets of a command are distinct, the
+two lookups of a cycle never meet in a set.
+
+A hit marks the rows the command needs as valid and records the command
+as the line's last user. A miss takes an empty way or else a way whose
+last user has already been served, in rotating order. When the first
+line of a pair replaces a line, the rotation of the second line starts
+one way later, so a pair chooses exactly the ways that two single
+lookups would. Both lines can take the same way number of their own sets.
+When either line of a pair finds every way of its set pinned, the pair
+waits.
+
+The rows that were missing are requested, from the first to the last
+missing row of the line, so a valid row between two missing ones is read
+again. Missing rows of consecutive lines of one macroblock are merged
+into one burst (at most 16 beats for luma, 8 for chroma), across the two
+lines of a pair as well as from one pair to the next. Every burst is
 placed in a 32-entry fill queue in request order, and its beats are
-written into the banks as they return.
+written into the banks as they return. A pair can close up to three
+bursts, so the fill queue takes a pair only while it has room for three.
 
 The tag stage runs up to 16 commands ahead of the row side, so the
 fills of the next commands are issued while the rows of the current one
@@ -867,21 +1051,32 @@ row after clamping, so both come from the two RAMs of each bank at once.
 In a frame access to a stream with field-separated macroblocks the two
 rows share a RAM, and each transfer of such a rectangle takes two cycles.
 
-Because the tag stage walks one line per cycle, a command with more
-lines than transfers is limited by the walk. A 13x13 luma rectangle
-covers four line rows, so it takes 7 cycles in one line column and 8
-cycles across two. A 9x9 luma rectangle covers three line rows and takes
-5 or 6 cycles, and a chroma rectangle of 3 pairs by 3 rows takes 2 to 4.
-The figures below are measured by ``make unit_mcf`` with every line a
-hit and the same command repeated.
+The walk takes one cycle for every two lines of a column. A 13x13 luma
+rectangle covers four line rows, so it takes 2 cycles in one line column
+and 4 across two, against its 7 transfers. A 9x9 luma rectangle covers
+three line rows and takes 2 or 4 cycles against 5 transfers, and a chroma
+rectangle of 3 pairs by 3 rows takes 1 or 2 cycles against 2 transfers.
+In a stream without field-separated macroblocks the row side therefore
+sets the rate for every rectangle size that hv_mvp issues, except a
+chroma rectangle of 2 rows that spans two line columns, which takes 2
+cycles for its single transfer. The figures below are measured by ``make
+unit_mcf`` with every line a hit and the same command repeated.
 
 ============ ============= ==================== ===============
 Rectangle    Line columns  Transfers per cycle  Rows per cycle
 ============ ============= ==================== ===============
 21x21 luma   2             1.00                 1.00
-13x13 luma   2             0.88                 1.63
+13x13 luma   2             1.00                 1.86
 9x9 luma     1             1.00                 1.80
 ============ ============= ==================== ===============
+
+``make unit_mcf`` also measures a bi-predicted macroblock of sixteen 4x4
+partitions with every phase fractional and every line a hit. Each
+partition has its own vectors, chosen so that every 9x9 luma rectangle
+spans two line columns and every 3x3 chroma rectangle two line columns
+and two line rows. Its 64 fetch commands (32 luma and 32 chroma) take
+224 cycles per macroblock, one for each of the 224 transfers that
+hv_interp takes for the same macroblock.
 
 Each row is clamped to the picture before the line address is formed,
 and each sample is clamped in the same way, so a vector far outside the
@@ -998,7 +1193,67 @@ Macroblock                                                         Cycles
 ================================================================== ======
 intra 4x4, every block predicted from the top right, chroma plane  91
 bi-predicted 16x16 with all 24 blocks coded                        31
+worst macroblock of the intra MBAFF pictures of the model clips    91
 ================================================================== ======
+
+MBAFF frames
+~~~~~~~~~~~~
+
+In MBAFF frames hv_ipred keeps the right columns of two pairs in frame
+order, 32 luma rows and 16 chroma rows each. The left pair's column is
+read by both macroblocks of the current pair. The current pair's column
+is written as its macroblocks are reconstructed and replaces the left
+one after the bottom macroblock. Row k of a macroblock is pair row k or
+16 + k in a frame pair and pair row 2k or 2k + 1 in a field pair, for the
+top and the bottom macroblock. Its left neighbour is the same pair row of
+the left pair, so a frame macroblock beside a field pair takes alternate
+rows from the two left macroblocks, and a field macroblock beside a frame
+pair takes its upper half from the left top macroblock and its lower half
+from the left bottom one.
+
+The rows above and the above-left sample are taken from the pair records
+as given under "MBAFF pairs" in the upper-row context. The bottom
+macroblock of a frame pair takes the row above from the top macroblock's
+last row, which hv_ipred still holds, and the above-left sample from row
+15 of the left pair, whatever the structure of that pair.
+
+With ``constrained_intra_pred`` set, a neighbouring row is available when
+the macroblock that holds it is. The left side is decided in two halves,
+rows 0 to 7 and 8 to 15 (chroma rows 0 to 3 and 4 to 7):
+
+============== ============== ============================ ============================
+Current pair   Left pair      Upper half                   Lower half
+============== ============== ============================ ============================
+frame or field same structure macroblock at the same place macroblock at the same place
+frame          field          both left macroblocks        both left macroblocks
+field          frame          left top                     left bottom
+============== ============== ============================ ============================
+
+A 4x4 or 8x8 block and a chroma DC block use the half that holds their
+rows. Intra16x16 prediction and the 16x16 DC need both halves. The corner
+sample of a block at the left edge (rows 3, 7 and 11) takes the
+macroblock that holds that one row, which for a frame macroblock beside a
+field pair is always the left bottom macroblock. The rows above take the
+kind of their own macroblock, ``kind`` for pair row 31 and ``kind_prev``
+for pair row 30.
+
+These are the sample rules of the standard. ffmpeg differs in two cases
+with mixed kinds in the left pair: it treats the corner of a frame
+macroblock beside a field pair as unavailable unless both left
+macroblocks are intra, and it decides the corner of the lower left 8x8
+block of a field macroblock beside a frame pair by the left bottom
+macroblock.
+
+The unit test runs random MBAFF pictures against the unit's golden
+model, which derives every neighbouring sample through table 6-4 of the
+standard, and the MBAFF pictures of seven clips through hv_ipred,
+with the residuals, kinds and modes of each macroblock and the pair
+records above it taken from the reference model's decode
+(``hv_model --mb-data``), and compares every sample and every record
+written. The clips mix frame and field pairs, are 48 and 176 samples
+wide, and two are coded with ``constrained_intra_pred``. A macroblock
+beside a pair of the other structure with mixed kinds under
+``constrained_intra_pred`` occurs only in the random pictures.
 
 Loop filter
 -----------
@@ -1540,13 +1795,17 @@ Field                   Bits    Content
 ``cb_ac_cbf``,          2 + 2   coded_block_flag of the bottom chroma AC blocks
 ``cr_ac_cbf``
 ``ref_gt0``             2 x 2   ref_idx above 0 per list and bottom 8x8 block
-``abs_mvd``             96      absolute mvd per list, bottom 4x4 column and
-                                component, saturated at 63
+``abs_mvd``             112     absolute mvd per list, bottom 4x4 column and
+                                component, saturated at 127
 ======================= ======= ================================================
 
 I_PCM sets every coded_block_flag field. ``ref_gt0`` is 0 for an unused
 list, a direct 8x8 block and every intra or skipped macroblock, and
-``abs_mvd`` is 0 for intra and skipped macroblocks.
+``abs_mvd`` is 0 for intra and skipped macroblocks. Only the sum of two
+``abs_mvd`` values is compared (against 3 and 32), but the field holds
+values up to 127 because an MBAFF field macroblock halves the vertical
+value of a frame neighbour, and a value of 66 must still count as above
+32 after halving.
 
 Errors
 ~~~~~~
@@ -1699,30 +1958,38 @@ against a reference queue that also counts every cycle in which
 
 The RAM instances are the same in the full and AVC builds.
 
-======== ================================= ============= ====== ========================
-Unit     Instance                          Depth x width Bits   Implementation
-======== ================================= ============= ====== ========================
-hv_bsf   ``u_fetch.u_buffer``              64 x 128      8,192  2 fakeregfile_64x64
-hv_vld   ``u_coef.g_ram[0..3].u_blocks``   16 x 256      4,096  flops
-hv_vld   ``u_out.u_entries``               4 x 1273      5,092  28 fakeregfile_32x46
-hv_itq   ``u_bank_even``                   32 x 256      8,192  6 fakeregfile_32x46
-hv_itq   ``u_bank_odd``                    32 x 256      8,192  6 fakeregfile_32x46
-hv_itq   ``g_scale[0..1].u_scale``         28 x 32       896    flops
-hv_ipred ``u_res_ram``                     48 x 144      6,912  3 fakeregfile_64x64
-hv_dbf   ``u_filt.u_in.u_in_ram``          64 x 128      8,192  2 fakeregfile_64x64
-hv_dbf   ``u_nv12.u_gather_ram``           256 x 128     32,768 4 fakeregfile_128x64
-hv_dbf   ``u_out.u_data_fifo``             28 x 145      4,060  flops
-hv_nbr   ``u_syn.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
-hv_nbr   ``u_unf.u_ra_ram``, ``u_wb_ram``  32 x 128      4,096  flops
-hv_nbr   ``u_flt.u_ra_ram``, ``u_wb_ram``  64 x 128      8,192  2 fakeregfile_64x64 each
-hv_cmd   ``u_ctx.u_cpl_ram``               128 x 70      8,960  2 fakeregfile_128x64
-hv_cmd   ``u_regs.u_dpb_lo``               272 x 24      6,528  3 fakeregfile_128x64
-hv_cmd   ``u_regs.u_dpb_hi``               272 x 8       2,176  flops
-hv_cmd   ``u_fetch.u_tbl_ram``             14 x 128      1,792  flops
-======== ================================= ============= ====== ========================
+========= ================================= ============= ====== ========================
+Unit      Instance                          Depth x width Bits   Implementation
+========= ================================= ============= ====== ========================
+hv_bsf    ``u_fetch.u_buffer``              64 x 128      8,192  2 fakeregfile_64x64
+hv_vld    ``u_coef.g_ram[0..3].u_blocks``   16 x 256      4,096  flops
+hv_vld    ``u_out.u_entries``               4 x 1273      5,092  28 fakeregfile_32x46
+hv_itq    ``u_bank_even``                   32 x 256      8,192  6 fakeregfile_32x46
+hv_itq    ``u_bank_odd``                    32 x 256      8,192  6 fakeregfile_32x46
+hv_itq    ``g_scale[0..1].u_scale``         28 x 32       896    flops
+hv_ipred  ``u_res_ram``                     48 x 144      6,912  3 fakeregfile_64x64
+hv_dbf    ``u_filt.u_in.u_in_ram``          64 x 128      8,192  2 fakeregfile_64x64
+hv_dbf    ``u_nv12.u_gather_ram``           256 x 128     32,768 4 fakeregfile_128x64
+hv_dbf    ``u_out.u_data_fifo``             28 x 145      4,060  flops
+hv_nbr    ``u_syn.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
+hv_nbr    ``u_unf.u_ra_ram``, ``u_wb_ram``  32 x 128      4,096  flops
+hv_nbr    ``u_flt.u_ra_ram``, ``u_wb_ram``  64 x 128      8,192  2 fakeregfile_64x64 each
+hv_nbr    ``u_mot.u_ra_ram``, ``u_wb_ram``  16 x 128      2,048  flops
+hv_nbr    ``u_col.u_ram``                   64 x 128      8,192  2 fakeregfile_64x64
+hv_mvp    ``u_tbl.u_ent_l0``, ``u_ent_l1``, 128 x 40      5,120  1 fakeregfile_128x64 each
+          ``u_ent_direct``
+hv_mvp    ``u_tbl.u_wgt_l0``, ``u_wgt_l1``  128 x 51      6,528  1 fakeregfile_128x64 each
+hv_mvp    ``u_tbl.u_colmap``                64 x 32       2,048  flops
+hv_mcf    ``g_ram[0..7].u_ram``             128 x 128     16,384 2 fakeregfile_128x64 each
+hv_interp ``u_wgt.u_hold_ram``              24 x 128      3,072  flops
+hv_interp ``u_buf.g_lane[0..7].u_ram``      48 x 16       768    flops
+hv_cmd    ``u_ctx.u_cpl_ram``               128 x 70      8,960  2 fakeregfile_128x64
+hv_cmd    ``u_regs.u_dpb_lo``               272 x 24      6,528  3 fakeregfile_128x64
+hv_cmd    ``u_regs.u_dpb_hi``               272 x 8       2,176  flops
+hv_cmd    ``u_fetch.u_tbl_ram``             14 x 128      1,792  flops
+hv_cmd    ``u_ref.u_buf``                   32 x 128      4,096  flops
+========= ================================= ============= ====== ========================
 
-The RAMs of hv_mvp, hv_mcf and hv_interp, the co-located buffer of
-hv_nbr and the reference-table buffer of hv_cmd are described with their
-units and are not yet listed here. No unit instantiates ``hv_ram_sp``. hv_itq splits its coefficient blocks
+No unit instantiates ``hv_ram_sp``. hv_itq splits its coefficient blocks
 over two banks so that one cycle reads an even and an odd block, because
 a fakeregfile has one read port.

@@ -260,6 +260,7 @@ with chroma 128.
 | `-j` | prints every picture job with its slices and reference lists |
 | `--direct` | decodes every picture from the job without the descriptor |
 | `--mb-dump file` | writes one line per macroblock with its syntax fields, `field` for a field macroblock of an MBAFF frame, and for P and B macroblocks the inter fields of `format_motion` |
+| `--mb-data file` | writes a `picture` line per picture (sequence number, width in macroblocks, macroblock count, structure, constrained_intra_pred, chroma format, CABAC) and one `mb` line per macroblock in decoding order with its address, position, slice, kind, field flag, modes, CBP, coefficient counts, residual blocks and samples before the loop filter, which the unit testbenches of hv_nbr and hv_ipred read (`dv/model/mbaff_unit_data.sh`) |
 | `--hw-view` | writes every picture decoded through its descriptor as NV12 output and into a tiled DPB buffer, both filled with 0xa5 before, and counts a picture as an error when a written row differs from the model's DPB frame or a row that the picture must not write was written |
 
 `hv_gen_pcm` mixes I_PCM, Intra16x16 and I_NxN macroblocks in two slices per
@@ -410,10 +411,12 @@ bits and ffmpeg wraps where the model saturates.
 | `--bottom-first` | the bottom field of every frame is coded first |
 | `--reorder` | list 1 of every B field starts with the other-parity field of the previous frame, so co-located fields of both parities occur |
 | `--frame-pct P` | share of frames after the first that are coded as one frame picture, with the bottom field 2 after the top field in order count |
+| `--frames-only` | every frame, the first one included, is coded as one frame picture, so the stream is interlaced but holds no field picture |
 | `--mbaff` | mb_adaptive_frame_field_flag 1, so the frame pictures are MBAFF frames with a random field flag per pair (inferred for pairs of two skipped macroblocks) |
 | `--skip-pct P`, `--intra-pct P`, `--far-pct P` | shares of skipped, intra and far vector differences |
 | `--deblock 0\|1\|2` | disable_deblocking_filter_idc of every slice (random by default) |
 | `--cabac` | instead, CABAC field pictures of P and B slices from the generator of `hv_streamgen` with `--inter --field --cabac`, which its own command line does not allow (POC type 2, so both fields of a frame share an order count), taking only the options above `--bottom-first` and `--skip-pct` |
+| `--all-kinds` | instead, P and B field pictures of the same generator, CAVLC unless `--cabac` is given, with transform_size_8x8_flag allowed, so every partition shape, every intra macroblock kind and prediction mode (I8x8 in CABAC only) and I_PCM occur in field pictures |
 | `--add-weights IN` | instead of writing field pictures, copies stream IN with weighted_pred_flag 1, weighted_bipred_idc 1 and a random pred_weight_table in every P and B slice, the slice data unchanged (realigned after the header in CABAC slices) |
 
 ## Library interface
