@@ -400,11 +400,30 @@ package hv_pkg;
 
   localparam int unsigned NBR_CABAC_BITS = $bits(nbr_cabac_t);
 
-  // an MBAFF bottom macroblock also carries the fields of its top macroblock
+  // syntax of the top macroblock of an MBAFF pair, kept beside the bottom one
   typedef struct packed {
-    logic [NBR_SYN_BITS-NBR_SYN_USED-2*NBR_CABAC_BITS-1:0] spare;
-    nbr_cabac_t                                            pair_top;
-    nbr_cabac_t                                            own;
+    mb_kind_e         kind;
+    logic             transform_8x8;
+    logic [5:0]       cbp;
+    logic [1:0]       chroma_mode;
+    logic [3:0][4:0]  luma_total;
+    logic [1:0][4:0]  cb_total;
+    logic [1:0][4:0]  cr_total;
+    logic [3:0][3:0]  intra_modes;
+    logic [2:0]       dc_coded;
+    logic [3:0]       luma_coded;
+    logic [1:0]       cb_coded;
+    logic [1:0]       cr_coded;
+  } nbr_syn_top_t;
+
+  localparam int unsigned NBR_SYN_TOP_BITS = $bits(nbr_syn_top_t);
+
+  // an MBAFF pair record also carries the fields of its top macroblock
+  typedef struct packed {
+    logic [NBR_SYN_BITS-NBR_SYN_USED-2*NBR_CABAC_BITS-NBR_SYN_TOP_BITS-1:0] spare;
+    nbr_syn_top_t                                                           pair_top_syn;
+    nbr_cabac_t                                                             pair_top;
+    nbr_cabac_t                                                             own;
   } nbr_syn_cabac_t;
 
   typedef struct packed {

@@ -284,6 +284,7 @@ struct ClipPicture {
 };
 size_t clip_bin_pos = 0;
 bool clip_mode = false;
+bool clip_mbaff = false;  // keep only the MBAFF frames of a clip
 std::vector<uint8_t> clip;
 std::vector<ClipPicture> clip_pictures;
 size_t clip_next = 0;
@@ -504,8 +505,9 @@ void tb_new_picture(int damage_kind, int* w, int* h, int* mono_out, int* t8_out,
   *expect_error = damage == 1 || damage == 3 ? 1 : damage == 2 ? 2 : 0;
 }
 
-// reads a clip and keeps its CABAC frame and field pictures, returns how many
-int tb_open_clip(const char* path) {
+// reads a clip and keeps its CABAC frame and field pictures, or with mbaff set its MBAFF frames, returns how many
+int tb_open_clip(const char* path, int mbaff) {
+  clip_mbaff = mbaff != 0;
   FILE* f = fopen(path, "rb");
   if (!f) return 0;
   uint8_t buf[65536];
@@ -528,7 +530,7 @@ int tb_open_clip(const char* path) {
       pic = ClipPicture();
       pic.job = ev.job;
       hv::PictureResult r = model.decode_picture(ev.job, mem);
-      if (ev.job.cabac && ev.job.structure != hv::PIC_MBAFF && ev.job.chroma <= 1 && !r.parse_error &&
+      if (ev.job.cabac && (ev.job.structure == hv::PIC_MBAFF) == clip_mbaff && ev.job.chroma <= 1 && !r.parse_error &&
           r.concealed == 0 && !r.unsupported)
         clip_pictures.push_back(pic);
     }
@@ -543,7 +545,7 @@ int tb_open_clip(const char* path) {
 }
 
 void tb_clip_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, int* slice_count,
-                     int* direct_8x8) {
+                     int* direct_8x8, int* mbaff) {
   clip_pic = &clip_pictures[clip_next++];
   clip_bin_pos = 0;
   const hv::PictureJob& j = clip_pic->job;
@@ -560,6 +562,7 @@ void tb_clip_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out,
   *field_out = field;
   *slice_count = (int)j.slices.size();
   *direct_8x8 = j.direct_8x8_inference;
+  *mbaff = j.structure == hv::PIC_MBAFF;
 }
 
 void tb_clip_slice(int k, int* first, int* count, int* qp, long long* addr, int* bit, long long* end, int* type,

@@ -50,7 +50,10 @@ module tb_cabac_mb;
     input int end_of_slice
   );
   import "DPI-C" function int tb_summary();
-  import "DPI-C" function int tb_open_clip(input string path);
+  import "DPI-C" function int tb_open_clip(
+    input string path,
+    input int    mbaff
+  );
   import "DPI-C" function int tb_clip_bin(
     input int ctx_idx,
     input int bin
@@ -62,7 +65,8 @@ module tb_cabac_mb;
     output int t8,
     output int field,
     output int slice_count,
-    output int direct_8x8
+    output int direct_8x8,
+    output int mbaff
   );
   import "DPI-C" function void tb_clip_slice(
     input  int     k,
@@ -241,6 +245,21 @@ module tb_cabac_mb;
   int records = 0;
   int slice_first = 0;
   nbr_syn_t nbr_rows[MAX_MBS];
+  bit mbaff_pic = 1'b0;
+
+  // pair record of an MBAFF pair as hv_nbr stores it, the bottom record with the top one merged in
+  function automatic nbr_syn_t pair_record(input int pair);
+    nbr_syn_t top;
+    nbr_syn_t rec;
+    top = nbr_rows[2*pair];
+    rec = nbr_rows[2*pair+1];
+    rec.cabac.pair_top = top.cabac.own;
+    rec.cabac.pair_top_syn.kind = top.kind;
+    rec.cabac.pair_top_syn.transform_8x8 = top.transform_8x8;
+    rec.cabac.pair_top_syn.cbp = top.cbp;
+    rec.cabac.pair_top_syn.chroma_mode = top.chroma_mode;
+    return rec;
+  endfunction
   longint mb_cycles = 0;
   longint mb_count = 0;
   longint type_cycles[3] = '{0, 0, 0};
@@ -377,7 +396,7 @@ module tb_cabac_mb;
         transform_8x8_mode: t8[0],
         mono: mono[0],
         field: field[0],
-        mbaff: 1'b0,
+        mbaff: mbaff_pic,
         num_ref_minus1: inter_cfg.num_ref_minus1,
         direct_8x8_inference: inter_cfg.direct_8x8_inference
     };
@@ -392,15 +411,29 @@ module tb_cabac_mb;
       int x;
       int y;
       mb = first + k;
-      x  = mb % width;
-      y  = mb / width;
       if (!fast) repeat (tb_rand(3)) @(negedge clk);
-      mb_nbr.left_ok  = (x > 0) && (k > 0);
-      mb_nbr.above_ok = (y > 0) && (mb - width >= first);
-      mb_nbr.prev_ok  = (k > 0);
-      while (records < mb - width + ((x < width - 1) ? 1 : 0) + 1 && y > 0 && !error_seen && !done_seen)
-      @(negedge clk);
-      mb_nbr.above = (y > 0) ? nbr_rows[mb-width] : nbr_syn_t'(tb_rand(1 << 30));
+      if (mbaff_pic) begin
+        int pair;
+        pair = mb / 2;
+        x = pair % width;
+        y = pair / width;
+        mb_nbr.left_ok  = (x > 0) && (2 * pair - 2 >= first);
+        mb_nbr.above_ok = (y > 0) && (2 * (pair - width) >= first);
+        mb_nbr.prev_ok  = (k > 0);
+        while (records < 2 * (pair - width + ((x < width - 1) ? 1 : 0)) + 2 && y > 0 && !error_seen
+            && !done_seen)
+        @(negedge clk);
+        mb_nbr.above = (y > 0) ? pair_record(pair - width) : nbr_syn_t'(tb_rand(1 << 30));
+      end else begin
+        x = mb % width;
+        y = mb / width;
+        mb_nbr.left_ok  = (x > 0) && (k > 0);
+        mb_nbr.above_ok = (y > 0) && (mb - width >= first);
+        mb_nbr.prev_ok  = (k > 0);
+        while (records < mb - width + ((x < width - 1) ? 1 : 0) + 1 && y > 0 && !error_seen && !done_seen)
+        @(negedge clk);
+        mb_nbr.above = (y > 0) ? nbr_rows[mb-width] : nbr_syn_t'(tb_rand(1 << 30));
+      end
       // ready only changes at a clock edge, so a high ready here is taken at the next one
       mb_valid = 1'b1;
       t_mb = cycle;
@@ -472,7 +505,7 @@ module tb_cabac_mb;
     int pictures;
     int p_pictures;
     int b_pictures;
-    pictures = tb_open_clip(path);
+    pictures = tb_open_clip(path, $test$plusargs("mbaff") ? 1 : 0);
     clip_run = 1'b1;
     if (pictures == 0) begin
       $display("ERROR: no CABAC picture in %s", path);
@@ -484,7 +517,9 @@ module tb_cabac_mb;
       int field;
       int slice_count;
       int direct_8x8;
-      tb_clip_picture(width, height, mono, t8, field, slice_count, direct_8x8);
+      int mbaff;
+      tb_clip_picture(width, height, mono, t8, field, slice_count, direct_8x8, mbaff);
+      mbaff_pic = mbaff[0];
       records = 0;
       for (int k = 0; k < slice_count && errors == 0; k++) begin
         int first;
