@@ -48,7 +48,8 @@ module hv_vld_chk
     input logic                                cabac_blk_valid,
     input logic [BLK_IDX_W-1:0]                cabac_blk_idx,
     input logic                                bank_free,
-    input logic                                field_pic
+    input logic                                field_pic,
+    input logic                                mbaff_pic
 );
 
   // producers hold their payload until taken
@@ -87,13 +88,32 @@ module hv_vld_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       vld_itq_mb_valid |-> vld_itq_mb.info.qp_y < QP_W'(52));
 
-  // the field bit follows the picture structure while MBAFF frames are not parsed
+  // the field bit follows the picture structure outside MBAFF frames
   a_field_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vld_itq_mb_valid |-> vld_itq_mb.info.field == field_pic);
+      vld_itq_mb_valid && !mbaff_pic |-> vld_itq_mb.info.field == field_pic);
   a_field_upper_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vld_nbr_syn_wr_valid |-> vld_nbr_syn_wr.field == field_pic);
+      vld_nbr_syn_wr_valid && !mbaff_pic |-> vld_nbr_syn_wr.field == field_pic);
+  a_bottom_only_mbaff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vld_itq_mb_valid && !mbaff_pic |-> !vld_itq_mb.info.bottom);
+
+  // both macroblocks of an MBAFF pair are frame or field macroblocks
+  logic pair_top_field;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_top_field <= 1'b0;
+    end else if (vld_itq_mb_valid && itq_vld_mb_ready && !vld_itq_mb.info.bottom) begin
+      pair_top_field <= vld_itq_mb.info.field;
+    end
+  end
+
+  a_pair_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vld_itq_mb_valid && mbaff_pic && vld_itq_mb.info.bottom && vld_itq_mb.info.kind != MB_CONCEAL
+      |-> vld_itq_mb.info.field == pair_top_field);
 
   // inter syntax only in P and B records, skipped macroblocks carry no residual
   logic record_inter;
@@ -215,6 +235,7 @@ bind hv_vld hv_vld_chk u_hv_vld_chk (
     .cabac_blk_valid(cabac_blk_valid),
     .cabac_blk_idx(cabac_blk.blk),
     .bank_free(bank_free),
-    .field_pic(field_pic)
+    .field_pic(field_pic),
+    .mbaff_pic(mbaff_pic)
 );
 /* verilator lint_on SYNCASYNCNET */

@@ -124,6 +124,15 @@ module hv_vld
   logic mode_8x8;
   logic [3:0] mode_flag;
   logic [3:0][2:0] mode_rem;
+  logic rec_bottom;
+  logic infer_field;
+  logic field_load;
+  logic field_value;
+  logic mb_field;
+  logic [1:0] bank_field;
+  logic mbaff_pic;
+
+  assign mbaff_pic = (cmd_pic_cfg.structure == PIC_MBAFF);
 
   hv_vld_ctx u_ctx (
       .clk            (clk),
@@ -134,6 +143,11 @@ module hv_vld
       .left_ok        (ctx_left_ok),
       .corner_ok      (ctx_corner_ok),
       .constrained    (cmd_pic_cfg.constrained_intra_pred),
+      .mbaff          (mbaff_pic),
+      .mb_bottom      (rec_bottom),
+      .field_load     (field_load),
+      .field_value    (field_value),
+      .infer_field    (infer_field),
       .mode_bad       (mode_bad),
       .mb_left_avail  (mb_left_avail),
       .mb_above_avail (mb_above_avail),
@@ -179,7 +193,7 @@ module hv_vld
       .clk           (clk),
       .rst_n         (rst_n),
       .abort         (parse_abort || cmd_eng_clear || cmd_pic_start),
-      .field_scan    (field_pic),
+      .field_scan    (field_pic ? 2'b11 : bank_field),
       .op_valid      (op_valid),
       .op            (op),
       .levels        (levels),
@@ -312,6 +326,7 @@ module hv_vld
       .ctx_prev_ok            (ctx_prev_ok),
       .rec_mb_x               (rec_mb_x),
       .rec_mb_y               (rec_mb_y),
+      .rec_bottom             (rec_bottom),
       .rec_slot               (rec_slot),
       .rec_slice_num          (rec_slice_num),
       .rec_qp                 (rec_qp),
@@ -364,6 +379,12 @@ module hv_vld
       .push_valid           (push_valid),
       .push_ready           (push_ready),
       .mb_begin             (cavlc_begin),
+      .mb_bottom            (rec_bottom),
+      .infer_field          (infer_field),
+      .field_load           (field_load),
+      .field_value          (field_value),
+      .mb_field             (mb_field),
+      .bank_field           (bank_field),
       .mb_complete          (cavlc_complete),
       .mb_error             (cavlc_error),
       .data_end             (data_end),
@@ -525,7 +546,8 @@ module hv_vld
       .concealing     (concealing),
       .mb_x           (rec_mb_x),
       .mb_y           (rec_mb_y),
-      .mb_field       (field_pic),
+      .mb_bottom      (rec_bottom),
+      .mb_field       (field_pic || mb_field),
       .rec_slot       (rec_slot),
       .rec_slice_num  (rec_slice_num),
       .rec_qp         (rec_qp),

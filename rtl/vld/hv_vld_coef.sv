@@ -10,7 +10,7 @@ module hv_vld_coef
     input logic clk,
     input logic rst_n,
     input logic abort,
-    input logic field_scan,
+    input logic [1:0] field_scan,
 
     input logic                         op_valid,
     input place_op_t                    op,
@@ -246,7 +246,7 @@ module hv_vld_coef
         for (int pos = 0; pos < 16; pos++) begin
           logic [5:0] raster8;
           logic [5:0] dest;
-          raster8 = field_scan ? FIELD_8X8[4*pos+32'(op.sub)] : ZIGZAG_8X8[4*pos+32'(op.sub)];
+          raster8 = field_scan[op.bank] ? FIELD_8X8[4*pos+32'(op.sub)] : ZIGZAG_8X8[4*pos+32'(op.sub)];
           dest = quadrant_index(raster8);
           if (scan_write[pos]) begin
             collect_write[dest] = 1'b1;
@@ -263,7 +263,7 @@ module hv_vld_coef
       default: begin
         for (int pos = 0; pos < 16; pos++) begin
           logic [3:0] dest;
-          dest = field_scan ? FIELD_4X4[pos] : ZIGZAG_4X4[pos];
+          dest = field_scan[op.bank] ? FIELD_4X4[pos] : ZIGZAG_4X4[pos];
           collect_write[6'(dest)] = scan_write[pos];
           collect_value[6'(dest)] = scan_value[pos];
         end

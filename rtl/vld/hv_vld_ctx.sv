@@ -12,6 +12,13 @@ module hv_vld_ctx
     input logic     corner_ok,
     input logic     constrained,
 
+    // MBAFF pair position, and the field flag at the start or once it is read
+    input  logic mbaff,
+    input  logic mb_bottom,
+    input  logic field_load,
+    input  logic field_value,
+    output logic infer_field,
+
     // total coefficients of the block just read
     input logic       tc_write,
     input logic [4:0] tc_slot,
@@ -49,7 +56,8 @@ module hv_vld_ctx
   localparam logic [2:0] NC_CHROMA_DC = 3'd4;
 
   // left neighbour, right column of the previous macroblock
-  logic left_intra;
+  logic [3:0] left_intra;
+  logic [3:0] left_inter;
   logic [3:0][3:0] left_modes;
   logic [3:0][4:0] left_luma_tc;
   logic [1:0][4:0] left_cb_tc;
@@ -71,11 +79,8 @@ module hv_vld_ctx
 
   // with constrained_pred an inter neighbour predicts as if it were missing
   logic above_mode_avail;
-  logic left_mode_avail;
   logic above_inter;
-  logic left_inter;
   assign above_mode_avail = above_avail && !(constrained && above_inter);
-  assign left_mode_avail  = left_avail && !(constrained && left_inter);
 
   function automatic logic inter_kind(input mb_kind_e kind);
     return kind inside {MB_P, MB_B, MB_P_SKIP, MB_B_SKIP};
@@ -91,7 +96,7 @@ module hv_vld_ctx
     if (x != 2'd0) begin
       return {1'b1, modes[blk_of(x-1'b1, y)]};
     end
-    return {left_mode_avail, left_intra ? left_modes[y] : MODE_DC};
+    return {left_avail && !(constrained && left_inter[y]), left_intra[y] ? left_modes[y] : MODE_DC};
   endfunction
 
   function automatic logic [4:0] above_mode(input logic [1:0] x, input logic [1:0] y,
@@ -296,6 +301,167 @@ module hv_vld_ctx
     end
   end
 
+  // MBAFF pairs keep both macroblocks of the left pair, and the top macroblock of the current pair
+  typedef struct packed {
+    mb_kind_e        kind;
+    logic [3:0][3:0] modes;
+    logic [3:0][4:0] luma_tc;
+    logic [1:0][4:0] cb_tc;
+    logic [1:0][4:0] cr_tc;
+  } edge_t;
+
+  edge_t cur_column;
+  edge_t cur_row;
+  edge_t [1:0] left_pair;
+  logic left_pair_field;
+  edge_t top_row;
+  logic cur_field;
+
+  always_comb begin
+    cur_column.kind = mb_kind;
+    cur_row.kind = mb_kind;
+    for (int k = 0; k < 4; k++) begin
+      cur_column.modes[k] = cur_modes[blk_of(2'd3, 2'(k))];
+      cur_column.luma_tc[k] = (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_luma_tc[blk_of(2'd3, 2'(k))];
+      cur_row.modes[k] = cur_modes[blk_of(2'(k), 2'd3)];
+      cur_row.luma_tc[k] = (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_luma_tc[blk_of(2'(k), 2'd3)];
+    end
+    for (int k = 0; k < 2; k++) begin
+      cur_column.cb_tc[k] = (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_cb_tc[2*k+1];
+      cur_column.cr_tc[k] = (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_cr_tc[2*k+1];
+      cur_row.cb_tc[k] = (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_cb_tc[2+k];
+      cur_row.cr_tc[k] = (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_cr_tc[2+k];
+    end
+  end
+
+  // the top macroblock parks its column until the bottom one has read the left pair
+  edge_t top_column;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_pair <= '0;
+      left_pair_field <= 1'b0;
+      top_row <= '0;
+      top_column <= '0;
+    end else if (mb_finish && mbaff) begin
+      if (mb_bottom) begin
+        left_pair[0] <= top_column;
+        left_pair[1] <= cur_column;
+        left_pair_field <= cur_field;
+      end else begin
+        top_column <= cur_column;
+        top_row <= cur_row;
+      end
+    end
+  end
+
+  // the bundle is taken at the macroblock start, and a field flag read later reloads from these copies
+  edge_t above_bottom_hold;
+  edge_t above_top_hold;
+  logic  above_field_hold;
+  logic  above_ok_hold;
+  logic  left_ok_hold;
+  logic  corner_ok_hold;
+
+  edge_t above_bottom_in;
+  edge_t above_top_in;
+  assign above_bottom_in = '{
+          kind: above.kind,
+          modes: above.intra_modes,
+          luma_tc: above.luma_total,
+          cb_tc: above.cb_total,
+          cr_tc: above.cr_total
+      };
+  assign above_top_in = '{
+          kind: above.cabac.pair_top_syn.kind,
+          modes: above.cabac.pair_top_syn.intra_modes,
+          luma_tc: above.cabac.pair_top_syn.luma_total,
+          cb_tc: above.cabac.pair_top_syn.cb_total,
+          cr_tc: above.cabac.pair_top_syn.cr_total
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_bottom_hold <= '0;
+      above_top_hold <= '0;
+      above_field_hold <= 1'b0;
+      above_ok_hold <= 1'b0;
+      left_ok_hold <= 1'b0;
+      corner_ok_hold <= 1'b0;
+    end else if (mb_begin) begin
+      above_bottom_hold <= above_bottom_in;
+      above_top_hold <= above_top_in;
+      above_field_hold <= above.field;
+      above_ok_hold <= above_ok;
+      left_ok_hold <= left_ok;
+      corner_ok_hold <= corner_ok;
+    end
+  end
+
+  // skipped pairs take the field flag of the left pair, else of the pair above, else frame
+  assign infer_field = left_ok ? left_pair_field : (above_ok && above.field);
+
+  // neighbour sources of the macroblock (ITU-T H.264, 6.4.12.2)
+  logic load;
+  edge_t src_above_bottom;
+  edge_t src_above_top;
+  logic src_above_field;
+  logic src_above_ok;
+  logic src_left_ok;
+  logic src_corner_ok;
+  edge_t pick_above;
+  logic pick_above_ok;
+  logic pick_corner_ok;
+  logic [3:0] left_src;
+  logic [3:0][1:0] left_row;
+  logic [1:0] chroma_src;
+  logic [1:0] chroma_row;
+
+  assign load = mb_begin || field_load;
+  assign src_above_bottom = mb_begin ? above_bottom_in : above_bottom_hold;
+  assign src_above_top = mb_begin ? above_top_in : above_top_hold;
+  assign src_above_field = mb_begin ? above.field : above_field_hold;
+  assign src_above_ok = mb_begin ? above_ok : above_ok_hold;
+  assign src_left_ok = mb_begin ? left_ok : left_ok_hold;
+  assign src_corner_ok = mb_begin ? corner_ok : corner_ok_hold;
+
+  always_comb begin
+    pick_above = src_above_bottom;
+    pick_above_ok = src_above_ok;
+    pick_corner_ok = src_corner_ok;
+    if (mbaff && !field_value && mb_bottom) begin
+      pick_above = top_row;
+      pick_above_ok = 1'b1;
+      pick_corner_ok = src_left_ok;
+    end else if (mbaff && field_value && !mb_bottom && src_above_field) begin
+      pick_above = src_above_top;
+    end
+    for (int row = 0; row < 4; row++) begin
+      if (field_value == left_pair_field) begin
+        left_src[row] = mb_bottom;
+        left_row[row] = 2'(row);
+      end else if (!field_value) begin
+        left_src[row] = 1'b0;
+        left_row[row] = {mb_bottom, 1'(row / 2)};
+      end else begin
+        left_src[row] = (row >= 2);
+        left_row[row] = {1'(row % 2), 1'b0};
+      end
+    end
+    for (int row = 0; row < 2; row++) begin
+      if (field_value == left_pair_field) begin
+        chroma_src[row] = mb_bottom;
+        chroma_row[row] = 1'(row);
+      end else if (!field_value) begin
+        chroma_src[row] = 1'b0;
+        chroma_row[row] = mb_bottom;
+      end else begin
+        chroma_src[row] = 1'(row);
+        chroma_row[row] = 1'b0;
+      end
+    end
+  end
+
   // neighbour state, an unavailable or concealed neighbour was resolved by the caller
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,16 +474,18 @@ module hv_vld_ctx
       above_cr_tc <= '0;
       left_avail <= 1'b0;
       corner_avail <= 1'b0;
-    end else if (mb_begin) begin
-      above_avail <= above_ok;
-      above_intra <= intra_nxn(above.kind);
-      above_inter <= inter_kind(above.kind);
-      above_modes <= above.intra_modes;
-      above_luma_tc <= above.luma_total;
-      above_cb_tc <= above.cb_total;
-      above_cr_tc <= above.cr_total;
-      left_avail <= left_ok;
-      corner_avail <= corner_ok;
+      cur_field <= 1'b0;
+    end else if (load) begin
+      above_avail <= pick_above_ok;
+      above_intra <= intra_nxn(pick_above.kind);
+      above_inter <= inter_kind(pick_above.kind);
+      above_modes <= pick_above.modes;
+      above_luma_tc <= pick_above.luma_tc;
+      above_cb_tc <= pick_above.cb_tc;
+      above_cr_tc <= pick_above.cr_tc;
+      left_avail <= src_left_ok;
+      corner_avail <= pick_corner_ok;
+      cur_field <= field_value;
     end
   end
 
@@ -327,23 +495,30 @@ module hv_vld_ctx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      left_intra   <= 1'b0;
-      left_inter   <= 1'b0;
+      left_intra   <= '0;
+      left_inter   <= '0;
       left_modes   <= '0;
       left_luma_tc <= '0;
       left_cb_tc   <= '0;
       left_cr_tc   <= '0;
-    end else if (mb_finish) begin
-      left_intra <= intra_nxn(mb_kind);
-      left_inter <= inter_kind(mb_kind);
+    end else if (mbaff && load) begin
       for (int row = 0; row < 4; row++) begin
-        left_modes[row]   <= cur_modes[blk_of(2'd3, 2'(row))];
-        left_luma_tc[row] <= (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_luma_tc[blk_of(2'd3, 2'(row))];
+        left_intra[row]   <= intra_nxn(left_pair[left_src[row]].kind);
+        left_inter[row]   <= inter_kind(left_pair[left_src[row]].kind);
+        left_modes[row]   <= left_pair[left_src[row]].modes[left_row[row]];
+        left_luma_tc[row] <= left_pair[left_src[row]].luma_tc[left_row[row]];
       end
       for (int row = 0; row < 2; row++) begin
-        left_cb_tc[row] <= (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_cb_tc[2*row+1];
-        left_cr_tc[row] <= (mb_kind == MB_IPCM) ? PCM_TOTAL : cur_cr_tc[2*row+1];
+        left_cb_tc[row] <= left_pair[chroma_src[row]].cb_tc[chroma_row[row]];
+        left_cr_tc[row] <= left_pair[chroma_src[row]].cr_tc[chroma_row[row]];
       end
+    end else if (mb_finish && !mbaff) begin
+      left_intra   <= {4{intra_nxn(mb_kind)}};
+      left_inter   <= {4{inter_kind(mb_kind)}};
+      left_modes   <= cur_column.modes;
+      left_luma_tc <= cur_column.luma_tc;
+      left_cb_tc   <= cur_column.cb_tc;
+      left_cr_tc   <= cur_column.cr_tc;
     end
   end
 

@@ -12,6 +12,7 @@ module hv_vld_inter
     input logic      [SLOT_W-1:0]      slot,
     input logic                        b_slice,
     input logic      [       1:0][4:0] num_ref_minus1,
+    input logic                        field_refs,
     input logic                        direct_8x8_inference,
     input logic                        type_load,
     input logic      [       4:0]      type_code,
@@ -213,7 +214,7 @@ module hv_vld_inter
         inter_error = !view.ue_valid || (view.ue_value > (b_slice ? 32'd12 : 32'd3))
             || ((sub_count == 2'd3) && implied_bad);
       end else if (ref_turn) begin
-        inter_error = !ref_in_range || !ref_valid[slot][list][ref_value];
+        inter_error = !ref_in_range || !ref_valid[slot][list][field_refs?ref_value>>1 : ref_value];
       end else begin
         inter_error = !view.ue_valid || ($signed(view.se_value) < -32'sd32768) ||
             ($signed(view.se_value) > 32'sd32767);

@@ -31,6 +31,12 @@ module hv_vld_mb
     input  logic                             push_valid,
     input  logic                             push_ready,
     output logic                             mb_begin,
+    input  logic                             mb_bottom,
+    input  logic                             infer_field,
+    output logic                             field_load,
+    output logic                             field_value,
+    output logic                             mb_field,
+    output logic        [          1:0]      bank_field,
     output logic                             mb_complete,
     output logic                             mb_error,
     output logic                             data_end,
@@ -88,7 +94,8 @@ module hv_vld_mb
     ST_PCM,
     ST_MB_END,
     ST_SKIP_RUN,
-    ST_INTER
+    ST_INTER,
+    ST_FIELD
   } state_e;
 
   localparam logic [3:0] MODE_DC = 4'd2;
@@ -117,6 +124,30 @@ module hv_vld_mb
   logic begin_decode;
   logic [MB_ADDR_W-1:0] skip_left;
   logic run_pending;
+
+  // mb_field_decoding_flag is read by a top macroblock, and by a bottom one whose top was skipped
+  logic mbaff;
+  logic mb_field_q;
+  logic prev_skipped;
+  logic field_read;
+  logic field_at_begin;
+  assign mbaff = (cmd_pic_cfg.structure == PIC_MBAFF);
+  assign field_read = mbaff && (!mb_bottom || prev_skipped);
+  assign field_at_begin = field_read ? infer_field : mb_field_q;
+
+  // a field macroblock indexes the fields of the lists, twice as many as the frames
+  logic field_refs;
+  logic [1:0][4:0] field_num_ref_minus1;
+  assign field_refs = mbaff && mb_field_q;
+  assign field_num_ref_minus1 = {{num_ref_minus1[1][3:0], 1'b1}, {num_ref_minus1[0][3:0], 1'b1}};
+
+  // a skipped top macroblock whose bottom is coded takes the flag that the bottom reads next
+  logic skip_peek;
+  assign skip_peek = mbaff && !mb_bottom && (state == ST_MB_END) && (skip_left == '0)
+      && ((kind == MB_P_SKIP) || (kind == MB_B_SKIP)) && view_valid && !view.trailing;
+  assign mb_field = skip_peek ? view.window[63] : mb_field_q;
+  assign field_load = (state == ST_FIELD) && step;
+  assign field_value = (state == ST_FIELD) ? view.window[63] : field_at_begin;
 
   // syntax elements at the head of the window
   logic [4:0] ue_code;
@@ -208,7 +239,8 @@ module hv_vld_mb
       .ref_wr              (ref_wr),
       .slot                (cur_slot),
       .b_slice             (b_slice),
-      .num_ref_minus1      (num_ref_minus1),
+      .num_ref_minus1      (field_refs ? field_num_ref_minus1 : num_ref_minus1),
+      .field_refs          (field_refs),
       .direct_8x8_inference(cmd_pic_cfg.direct_8x8_inference),
       .type_load           (inter_type_load),
       .type_code           (type_code),
@@ -269,7 +301,8 @@ module hv_vld_mb
   logic header_consume;
 
   assign parse_state = (state inside {ST_MB_TYPE, ST_TRANSFORM, ST_PRED, ST_CHROMA, ST_CBP, ST_QP,
-                                      ST_RESIDUAL, ST_PCM_ALIGN, ST_PCM, ST_SKIP_RUN, ST_INTER});
+                                      ST_RESIDUAL, ST_PCM_ALIGN, ST_PCM, ST_SKIP_RUN, ST_INTER,
+                                      ST_FIELD});
   always_comb begin
     header_consume = 1'b0;
     header_bits = '0;
@@ -283,7 +316,7 @@ module hv_vld_mb
           header_consume = inter_consume_valid;
           header_bits = inter_consume_bits;
         end
-        ST_TRANSFORM: begin
+        ST_TRANSFORM, ST_FIELD: begin
           header_consume = 1'b1;
           header_bits = 6'd1;
         end
@@ -405,6 +438,28 @@ module hv_vld_mb
     end
   end
 
+  // field flag of the macroblock and of the macroblock that owns each coefficient bank
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mb_field_q   <= 1'b0;
+      bank_field   <= '0;
+      prev_skipped <= 1'b0;
+    end else if (cmd_eng_clear || cmd_pic_start) begin
+      mb_field_q   <= 1'b0;
+      bank_field   <= '0;
+      prev_skipped <= 1'b0;
+    end else begin
+      if (begin_decode || field_load) begin
+        mb_field_q <= mbaff && field_value;
+        bank_field[bank] <= mbaff && field_value;
+      end
+      if (finish_done) begin
+        prev_skipped <= (kind == MB_P_SKIP) || (kind == MB_B_SKIP);
+        mb_field_q   <= mb_field;
+      end
+    end
+  end
+
   // state machine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,7 +505,7 @@ module hv_vld_mb
             cbp_chroma <= '0;
             pred_count <= '0;
             if (!inter_slice) begin
-              state <= ST_MB_TYPE;
+              state <= field_read ? ST_FIELD : ST_MB_TYPE;
             end else if (skip_left != '0) begin
               kind <= b_slice ? MB_B_SKIP : MB_P_SKIP;
               skip_left <= skip_left - 1'b1;
@@ -459,20 +514,25 @@ module hv_vld_mb
               state <= ST_SKIP_RUN;
             end else begin
               run_pending <= 1'b1;
-              state <= ST_MB_TYPE;
+              state <= field_read ? ST_FIELD : ST_MB_TYPE;
             end
           end
         end
         ST_SKIP_RUN: begin
           if (step) begin
             if (view.ue_value[MB_ADDR_W-1:0] == '0) begin
-              state <= ST_MB_TYPE;
+              state <= field_read ? ST_FIELD : ST_MB_TYPE;
             end else begin
               kind <= b_slice ? MB_B_SKIP : MB_P_SKIP;
               skip_left <= view.ue_value[MB_ADDR_W-1:0] - 1'b1;
               run_pending <= 1'b0;
               state <= ST_MB_END;
             end
+          end
+        end
+        ST_FIELD: begin
+          if (step) begin
+            state <= ST_MB_TYPE;
           end
         end
         ST_INTER: begin

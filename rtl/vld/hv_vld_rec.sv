@@ -5,6 +5,7 @@ module hv_vld_rec
     input logic                                               concealing,
     input logic          [     MB_X_W-1:0]                    mb_x,
     input logic          [     MB_Y_W-1:0]                    mb_y,
+    input logic                                               mb_bottom,
     input logic                                               mb_field,
     input logic          [     SLOT_W-1:0]                    rec_slot,
     input logic          [SLICE_NUM_W-1:0]                    rec_slice_num,
@@ -87,6 +88,7 @@ module hv_vld_rec
     info = '0;
     info.mb_x = mb_x;
     info.mb_y = mb_y;
+    info.bottom = mb_bottom;
     info.field = mb_field;
     info.slot = rec_slot;
     info.slice_num = rec_slice_num;

@@ -53,6 +53,7 @@ module hv_vld_slice
 
     output logic          [     MB_X_W-1:0] rec_mb_x,
     output logic          [     MB_Y_W-1:0] rec_mb_y,
+    output logic                            rec_bottom,
     output logic          [     SLOT_W-1:0] rec_slot,
     output logic          [SLICE_NUM_W-1:0] rec_slice_num,
     output logic          [       QP_W-1:0] rec_qp,
@@ -90,15 +91,20 @@ module hv_vld_slice
   logic [MB_ADDR_W-1:0] cur_mb;
   logic [MB_DIM_W-1:0] mb_x;
   logic [MB_DIM_W-1:0] mb_y;
+  logic mb_bottom;
+  logic mbaff;
   logic pic_full;
   logic done_seen;
   logic [MB_ADDR_W-1:0] concealed;
   logic parse_error;
 
-  assign last_mb  = (cur_mb == cmd_pic_cfg.pic_mbs - 1'b1);
+  assign last_mb = (cur_mb == cmd_pic_cfg.pic_mbs - 1'b1);
   assign pic_full = (cur_mb >= cmd_pic_cfg.pic_mbs);
+  // an MBAFF frame walks pairs, and mb_y then counts pair rows
+  assign mbaff = (cmd_pic_cfg.structure == PIC_MBAFF);
   assign rec_mb_x = MB_X_W'(mb_x);
-  assign rec_mb_y = MB_Y_W'(mb_y);
+  assign rec_mb_y = mbaff ? MB_Y_W'({mb_y, mb_bottom}) : MB_Y_W'(mb_y);
+  assign rec_bottom = mbaff && mb_bottom;
 
   // slice command and the slot records carry
   slice_cmd_t slice;
@@ -137,15 +143,27 @@ module hv_vld_slice
   // the bundle of the current macroblock is already taken by a parse that failed
   assign up_held = up_done;
 
-  // above and left availability (ITU-T H.264, 6.4.9), a concealed neighbour is never available
+  // above and left availability (ITU-T H.264, 6.4.9 and 6.4.10), a concealed neighbour is never available
   logic left_decoded;
   logic above_in_slice;
-  assign above_in_slice = ({1'b0, cur_mb} >= {1'b0, slice_first_mb} + (MB_ADDR_W + 1)'(cmd_pic_cfg.width_mbs));
+  logic left_in_slice;
+  logic corner_in_slice;
+  logic [MB_ADDR_W:0] row_step;
+  logic [MB_ADDR_W:0] cur_in_slice;
+
+  // in MBAFF frames the pairs above and left are tested from the top macroblock of the current pair
+  assign row_step = mbaff ? (MB_ADDR_W + 1)'({cmd_pic_cfg.width_mbs, 1'b0})
+      : (MB_ADDR_W + 1)'(cmd_pic_cfg.width_mbs);
+  assign cur_in_slice = {1'b0, cur_mb} - (MB_ADDR_W + 1)'(rec_bottom) - {1'b0, slice_first_mb};
+  assign above_in_slice = !cur_in_slice[MB_ADDR_W] && (cur_in_slice >= row_step);
+  assign left_in_slice = mbaff ? !cur_in_slice[MB_ADDR_W] && (cur_in_slice >= (MB_ADDR_W + 1)'(2))
+      : (cur_mb > slice_first_mb);
+  assign corner_in_slice = !cur_in_slice[MB_ADDR_W]
+      && (mbaff ? (cur_in_slice >= row_step + (MB_ADDR_W + 1)'(2)) : (cur_in_slice > row_step));
   assign ctx_above_ok = !concealing && !up_done && up_above_avail && (up_above_kind != MB_CONCEAL)
       && above_in_slice;
-  assign ctx_left_ok = !concealing && (mb_x != '0) && (cur_mb > slice_first_mb) && left_decoded;
-  assign ctx_corner_ok = !concealing && (mb_x != '0)
-      && ({1'b0, cur_mb} > {1'b0, slice_first_mb} + (MB_ADDR_W + 1)'(cmd_pic_cfg.width_mbs));
+  assign ctx_left_ok = !concealing && (mb_x != '0) && left_in_slice && left_decoded;
+  assign ctx_corner_ok = !concealing && (mb_x != '0) && corner_in_slice;
   assign ctx_prev_ok = !concealing && (cur_mb > slice_first_mb) && left_decoded;
 
   // bitstream start and commands
@@ -189,6 +207,7 @@ module hv_vld_slice
       cur_mb <= '0;
       mb_x <= '0;
       mb_y <= '0;
+      mb_bottom <= 1'b0;
       done_seen <= 1'b0;
       concealed <= '0;
       parse_error <= 1'b0;
@@ -214,6 +233,7 @@ module hv_vld_slice
       cur_mb <= '0;
       mb_x <= '0;
       mb_y <= '0;
+      mb_bottom <= 1'b0;
       done_seen <= 1'b0;
       concealed <= '0;
       parse_error <= 1'b0;
@@ -248,13 +268,16 @@ module hv_vld_slice
       if (finish_done) begin
         slot_used <= 1'b1;
         cur_mb <= cur_mb + 1'b1;
-        if (mb_x == cmd_pic_cfg.width_mbs - 1'b1) begin
-          mb_x <= '0;
-          mb_y <= mb_y + 1'b1;
-        end else begin
-          mb_x <= mb_x + 1'b1;
+        mb_bottom <= mbaff && !mb_bottom;
+        if (!mbaff || mb_bottom) begin
+          left_decoded <= !concealing;
+          if (mb_x == cmd_pic_cfg.width_mbs - 1'b1) begin
+            mb_x <= '0;
+            mb_y <= mb_y + 1'b1;
+          end else begin
+            mb_x <= mb_x + 1'b1;
+          end
         end
-        left_decoded <= !concealing;
         if (concealing) begin
           concealed   <= concealed + 1'b1;
           parse_error <= 1'b1;

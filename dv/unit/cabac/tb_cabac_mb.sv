@@ -417,9 +417,9 @@ module tb_cabac_mb;
         pair = mb / 2;
         x = pair % width;
         y = pair / width;
-        mb_nbr.left_ok  = (x > 0) && (2 * pair - 2 >= first);
+        mb_nbr.left_ok = (x > 0) && (2 * pair - 2 >= first);
         mb_nbr.above_ok = (y > 0) && (2 * (pair - width) >= first);
-        mb_nbr.prev_ok  = (k > 0);
+        mb_nbr.prev_ok = (k > 0);
         while (records < 2 * (pair - width + ((x < width - 1) ? 1 : 0)) + 2 && y > 0 && !error_seen
             && !done_seen)
         @(negedge clk);
@@ -427,9 +427,9 @@ module tb_cabac_mb;
       end else begin
         x = mb % width;
         y = mb / width;
-        mb_nbr.left_ok  = (x > 0) && (k > 0);
+        mb_nbr.left_ok = (x > 0) && (k > 0);
         mb_nbr.above_ok = (y > 0) && (mb - width >= first);
-        mb_nbr.prev_ok  = (k > 0);
+        mb_nbr.prev_ok = (k > 0);
         while (records < mb - width + ((x < width - 1) ? 1 : 0) + 1 && y > 0 && !error_seen && !done_seen)
         @(negedge clk);
         mb_nbr.above = (y > 0) ? nbr_rows[mb-width] : nbr_syn_t'(tb_rand(1 << 30));
@@ -520,7 +520,7 @@ module tb_cabac_mb;
       int mbaff;
       tb_clip_picture(width, height, mono, t8, field, slice_count, direct_8x8, mbaff);
       mbaff_pic = mbaff[0];
-      records = 0;
+      records   = 0;
       for (int k = 0; k < slice_count && errors == 0; k++) begin
         int first;
         int count;

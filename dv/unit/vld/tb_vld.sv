@@ -151,7 +151,8 @@ module tb_vld;
     input int i16,
     input bit [63:0] modes,
     input int chroma_mode,
-    input int field
+    input int field,
+    input int bottom
   );
   import "DPI-C" function void tb_inter_result(
     output int mbs,
@@ -160,6 +161,8 @@ module tb_vld;
   );
   import "DPI-C" function int tb_inter_records();
   import "DPI-C" function int tb_inter_summary(input int want_errors);
+  import "DPI-C" function void tb_inter_mbaff_run();
+  import "DPI-C" function int tb_inter_mbaff_summary();
 
   localparam int unsigned MAX_MBS = 128;
 
@@ -333,6 +336,29 @@ module tb_vld;
   int nbr_served = 0;
   int width = 4;
   int height = 3;
+  bit mbaff_pic = 1'b0;
+
+  // pair record of an MBAFF pair as hv_nbr stores it, the bottom record with the top one merged in
+  function automatic nbr_syn_t pair_record(input int pair);
+    nbr_syn_t top;
+    nbr_syn_t rec;
+    top = nbr_rows[2*pair];
+    rec = nbr_rows[2*pair+1];
+    rec.cabac.pair_top = top.cabac.own;
+    rec.cabac.pair_top_syn.kind = top.kind;
+    rec.cabac.pair_top_syn.transform_8x8 = top.transform_8x8;
+    rec.cabac.pair_top_syn.cbp = top.cbp;
+    rec.cabac.pair_top_syn.chroma_mode = top.chroma_mode;
+    rec.cabac.pair_top_syn.luma_total = top.luma_total;
+    rec.cabac.pair_top_syn.cb_total = top.cb_total;
+    rec.cabac.pair_top_syn.cr_total = top.cr_total;
+    rec.cabac.pair_top_syn.intra_modes = top.intra_modes;
+    rec.cabac.pair_top_syn.dc_coded = top.dc_coded;
+    rec.cabac.pair_top_syn.luma_coded = top.luma_coded;
+    rec.cabac.pair_top_syn.cb_coded = top.cb_coded;
+    rec.cabac.pair_top_syn.cr_coded = top.cr_coded;
+    return rec;
+  endfunction
 
   always @(negedge clk) nbr_vld_syn_wr_ready <= (tb_rand(100) < ready_pct);
 
@@ -368,18 +394,35 @@ module tb_vld;
       int idx;
       int x;
       int y;
+      int need;
+      int above;
       idx = nbr_served;
-      x   = idx % width;
-      y   = idx / width;
-      if (idx < width * height && ((y == 0) || ((idx - width + ((x < width - 1) ? 1 : 0)) < nbr_written))
-          && tb_rand(
-              100
-          ) < ready_pct) begin
-        nbr_vld_syn_up_valid <= 1'b1;
-        nbr_vld_syn_up.above_avail <= (y > 0);
-        nbr_vld_syn_up.above_right_avail <= (y > 0) && (x < width - 1);
-        nbr_vld_syn_up.above <= (y > 0) ? nbr_rows[idx-width] : nbr_syn_t'(tb_rand(1 << 30));
-        nbr_vld_syn_up.above_right <= ((y > 0) && (x < width - 1)) ? nbr_rows[idx-width+1] : '0;
+      if (mbaff_pic) begin
+        // both macroblocks of a pair take the pair records of the pairs above
+        x = (idx / 2) % width;
+        y = (idx / 2) / width;
+        above = idx / 2 - width;
+        need = (y == 0) ? 0 : 2 * (above + ((x < width - 1) ? 1 : 0)) + 2;
+        if (idx < width * height && nbr_written >= need && tb_rand(100) < ready_pct) begin
+          nbr_vld_syn_up_valid <= 1'b1;
+          nbr_vld_syn_up.above_avail <= (y > 0);
+          nbr_vld_syn_up.above_right_avail <= (y > 0) && (x < width - 1);
+          nbr_vld_syn_up.above <= (y > 0) ? pair_record(above) : nbr_syn_t'(tb_rand(1 << 30));
+          nbr_vld_syn_up.above_right <= ((y > 0) && (x < width - 1)) ? pair_record(above + 1) : '0;
+        end
+      end else begin
+        x = idx % width;
+        y = idx / width;
+        if (idx < width * height && ((y == 0) || ((idx - width + ((x < width - 1) ? 1 : 0)) < nbr_written))
+            && tb_rand(
+                100
+            ) < ready_pct) begin
+          nbr_vld_syn_up_valid <= 1'b1;
+          nbr_vld_syn_up.above_avail <= (y > 0);
+          nbr_vld_syn_up.above_right_avail <= (y > 0) && (x < width - 1);
+          nbr_vld_syn_up.above <= (y > 0) ? nbr_rows[idx-width] : nbr_syn_t'(tb_rand(1 << 30));
+          nbr_vld_syn_up.above_right <= ((y > 0) && (x < width - 1)) ? nbr_rows[idx-width+1] : '0;
+        end
       end
     end
   end
@@ -428,7 +471,8 @@ module tb_vld;
                 int'(i.i16_mode),
                 i.intra_modes,
                 int'(i.chroma_mode),
-                int'(i.field)
+                int'(i.field),
+                int'(i.bottom)
             ) != 0) begin
           errors++;
         end
@@ -494,7 +538,7 @@ module tb_vld;
     longint start;
     logic result_seen;
     inter_mode = (stream_picture >= 0);
-    inference = 0;
+    inference  = 0;
     if (inter_mode) tb_inter_picture(stream_picture, width, height, mono, t8, inference, count);
     else tb_new_picture(kind, width, height, mono, t8, count);
     nbr_written = 0;
@@ -504,6 +548,7 @@ module tb_vld;
     cmd_pic_cfg = '0;
     cmd_pic_cfg.standard = STD_H264;
     cmd_pic_cfg.structure = inter_mode ? pic_struct_e'(tb_inter_structure()) : PIC_FRAME;
+    mbaff_pic = (cmd_pic_cfg.structure == PIC_MBAFF);
     cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
     cmd_pic_cfg.transform_8x8_mode = t8[0];
     cmd_pic_cfg.direct_8x8_inference = inference[0];
@@ -583,7 +628,8 @@ module tb_vld;
           cmd_vld_slice.cfg.beta_offset_div2 = 4'(beta);
           cmd_vld_slice.cfg.num_ref_l0_minus1 = 5'(refs_l0);
           cmd_vld_slice.cfg.num_ref_l1_minus1 = 5'(refs_l1);
-          if (inter_mode && cmd_pic_cfg.cabac) cmd_vld_slice.cfg.cabac_init_idc = 2'(tb_inter_cabac_init(k));
+          if (inter_mode && cmd_pic_cfg.cabac)
+            cmd_vld_slice.cfg.cabac_init_idc = 2'(tb_inter_cabac_init(k));
           // ready only changes at a clock edge, so a high ready here is taken at the next one
           cmd_vld_slice_valid = 1'b1;
           while (!vld_cmd_slice_ready) @(negedge clk);
@@ -657,11 +703,12 @@ module tb_vld;
     inter_mode = 1'b1;
     tb_inter_picture(stream_picture, width, height, mono, t8, inference, count);
     nbr_written = 0;
-    nbr_served = 0;
+    nbr_served  = 0;
     @(negedge clk);
     cmd_pic_cfg = '0;
     cmd_pic_cfg.standard = STD_H264;
     cmd_pic_cfg.structure = inter_mode ? pic_struct_e'(tb_inter_structure()) : PIC_FRAME;
+    mbaff_pic = (cmd_pic_cfg.structure == PIC_MBAFF);
     cmd_pic_cfg.chroma = mono ? CHROMA_MONO : CHROMA_420;
     cmd_pic_cfg.transform_8x8_mode = t8[0];
     cmd_pic_cfg.direct_8x8_inference = inference[0];
@@ -675,8 +722,8 @@ module tb_vld;
     cmd_pic_start = 1'b1;
     @(negedge clk);
     cmd_pic_start = 1'b0;
-    tb_inter_entry(0, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr, slice_type,
-                   qp, deblock_idc, alpha, beta, refs_l0, refs_l1);
+    tb_inter_entry(0, slice_num, last, entry_error, first_mb, data_addr, data_bit, end_addr,
+                   slice_type, qp, deblock_idc, alpha, beta, refs_l0, refs_l1);
     for (int list = 0; list < 2; list++) begin
       for (int idx = 0; idx < 32; idx++) begin
         cmd_vld_ref_wr_valid = 1'b1;
@@ -728,6 +775,31 @@ module tb_vld;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    // one MBAFF stream against the model, records and blocks
+    begin
+      string path;
+      if ($value$plusargs("mbaff=%s", path)) begin
+        int pictures;
+        tb_inter_mbaff_run();
+        ready_pct = 70;
+        lat_max   = 40;
+        pictures  = tb_inter_load(path);
+        if (pictures <= 0) begin
+          $display("ERROR: no pictures in %s", path);
+          errors++;
+        end
+        for (int p = 0; p < pictures && errors == 0; p++) run_picture(0, cycles, longest, p);
+        if (tb_inter_mbaff_summary() == 0) errors++;
+        if (errors == 0) begin
+          $display("PASS");
+        end else begin
+          $display("FAIL: %0d errors", errors);
+          $fatal(1);
+        end
+        $finish;
+      end
+    end
+
     for (int p = 0; p < 30 && errors == 0; p++) run_picture(p % 4 == 3 ? 1 : 0, cycles, longest);
     for (int p = 0; p < 30 && errors == 0; p++) run_picture(1, cycles, longest);
     for (int p = 0; p < 8 && errors == 0; p++) run_picture(5, cycles, longest);
@@ -763,7 +835,7 @@ module tb_vld;
       int want_errors;
       if (!$value$plusargs("inter_errors=%d", want_errors)) want_errors = 0;
       ready_pct = 70;
-      lat_max = 40;
+      lat_max   = 40;
       for (stream = 0; errors == 0; stream++) begin
         int pictures;
         if (!$value$plusargs($sformatf("inter%0d=%%s", stream), path)) break;
@@ -789,7 +861,7 @@ module tb_vld;
 
       // B_8x8 with four B_Bi_4x4 sub-macroblocks and every block coded, fast memory and no backpressure
       ready_pct = 100;
-      lat_max = 4;
+      lat_max   = 4;
       if (errors == 0) begin
         longint total;
         longint worst;
@@ -802,8 +874,9 @@ module tb_vld;
           total += cycles;
           if (longest > worst) worst = longest;
         end
-        $display("every block coded: %0d cycles per inter B_8x8 4x4 bi-predicted macroblock, %0d at most",
-                 total / (4 * (width * height - 1)), worst);
+        $display(
+            "every block coded: %0d cycles per inter B_8x8 4x4 bi-predicted macroblock, %0d at most",
+            total / (4 * (width * height - 1)), worst);
       end
       if (tb_inter_summary(want_errors) == 0) errors++;
     end

@@ -49,6 +49,8 @@ int seen[9] = {};
 int seen_sub8x8 = 0, seen_ref_error = 0, seen_bi = 0;
 int cabac_pictures = 0, cabac_records = 0;
 int field_pictures = 0, field_records = 0;
+bool mbaff_run = false;
+int mbaff_pictures = 0, mbaff_field_mbs = 0, mbaff_frame_mbs = 0;
 
 bool read_file(const char* path, std::vector<uint8_t>& out) {
   FILE* f = fopen(path, "rb");
@@ -215,7 +217,8 @@ void tb_inter_picture(int index, int* width, int* height, int* mono, int* t8, in
   *count = (int)j.slices.size();
   if (j.cabac) cabac_pictures++;
   if (j.field()) field_pictures++;
-  if (j.structure == hv::PIC_MBAFF) {
+  if (j.structure == hv::PIC_MBAFF) mbaff_pictures++;
+  if (j.structure == hv::PIC_MBAFF && !mbaff_run) {
     printf("ERROR: picture %d is an MBAFF frame\n", index);
     errors++;
   }
@@ -263,7 +266,7 @@ int tb_inter_check(int mb_x, int mb_y, int slice_num, int kind, int t8, int cbp,
                    int luma_dc_nz, int chroma_dc_nz, int cb_ac_nz, int cr_ac_nz, int coef_sent, int partition,
                    const svBitVecVal* sub_type, const svBitVecVal* ref_l0, const svBitVecVal* ref_l1,
                    const svBitVecVal* mvd_l0, const svBitVecVal* mvd_l1, int i16, const svBitVecVal* modes,
-                   int chroma_mode, int field) {
+                   int chroma_mode, int field, int bottom) {
   const InterPicture& p = pic();
   int idx = next_record++;
   records_checked++;
@@ -288,6 +291,10 @@ int tb_inter_check(int mb_x, int mb_y, int slice_num, int kind, int t8, int cbp,
   expect("kind", kind, want_kind);
   expect("field", field, p.job.field() || e.field);
   if (p.job.field()) field_records++;
+  if (p.job.structure == hv::PIC_MBAFF) {
+    expect("bottom", bottom, e.addr & 1);
+    (e.field ? mbaff_field_mbs : mbaff_frame_mbs)++;
+  }
   if (want_kind >= 0 && want_kind <= 8) seen[want_kind]++;
   if (want_kind == hv::MB_CONCEAL) {
     expect("coef_sent", coef_sent, 0);
@@ -401,6 +408,18 @@ void tb_inter_result(int* mbs, int* concealed, int* error) {
 }
 
 int tb_inter_records() { return next_record; }
+
+// MBAFF frames are taken only in the run of one MBAFF stream
+void tb_inter_mbaff_run() { mbaff_run = true; }
+
+int tb_inter_mbaff_summary() {
+  printf("mbaff: %d pictures, %d records, %d blocks checked, %d field and %d frame macroblocks, P %d, B %d, "
+         "P_Skip %d, B_Skip %d, intra %d, CABAC pictures %d\n",
+         mbaff_pictures, records_checked, blocks_checked, mbaff_field_mbs, mbaff_frame_mbs, seen[hv::MB_P],
+         seen[hv::MB_B], seen[hv::MB_P_SKIP], seen[hv::MB_B_SKIP], seen[0] + seen[1] + seen[2] + seen[3],
+         cabac_pictures);
+  return errors == 0 && mbaff_pictures > 0 && records_checked > 0;
+}
 
 int tb_inter_summary(int want_errors) {
   printf("inter: %d records, %d blocks checked, P %d, B %d, P_Skip %d, B_Skip %d, intra %d, concealed %d, "
