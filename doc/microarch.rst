@@ -922,6 +922,75 @@ from a frame picture in three ways:
 The ``field`` bit of ``cabac_mb_t`` stays 0 in a field picture, and the
 parse stage sets the record's bit from the picture.
 
+MBAFF frames in the parse stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In an MBAFF frame (``structure`` ``PIC_MBAFF``) the parse stage walks the
+macroblocks in pair order, the top macroblock and then the bottom one,
+pair by pair. ``first_mb`` of a slice is the macroblock address, twice
+first_mb_in_slice. The record's ``mb_y`` is twice the pair row plus the
+``bottom`` bit, and its ``field`` bit is the pair's
+mb_field_decoding_flag. hv_mvp and hv_cmd do not take MBAFF frames yet, so
+the parse stage is run on them by its unit testbenches only.
+
+mb_field_decoding_flag is read by the top macroblock of a pair, and by
+the bottom one when the top one was skipped. A pair whose two macroblocks
+are skipped takes the flag of the left pair, else of the pair above, else
+frame. In CAVLC a skipped top macroblock whose bottom macroblock is coded
+takes the flag from the bit that follows mb_skip_run, which is the flag
+the bottom macroblock reads next. In CABAC the flag uses ctxIdx 70 to 72,
+with one increment for a field pair on the left and one for a field pair
+above, and end_of_slice_flag follows the bottom macroblock of a pair only.
+
+The neighbours A and B of a macroblock follow clause 6.4.12.2 of ITU-T
+H.264. The parse stage keeps the right column of both macroblocks of the
+left pair and the bottom row of the current pair's top macroblock, and
+hv_nbr delivers the pair record of the pair above with the top
+macroblock's fields in ``cabac.pair_top`` and ``cabac.pair_top_syn``. Both
+macroblocks of a pair receive the same bundle. The neighbours are taken
+once the field flag is known. In CABAC this takes a cycle without a bin
+after the flag, so an MBAFF macroblock spends one cycle more than a frame
+macroblock.
+
+============== ======================== ==========================
+Current        A (left, 4x4 row ``r``)  B (above)
+============== ======================== ==========================
+frame, top     left pair top, row r     pair above, bottom
+frame, bottom  left pair bottom, row r  own top macroblock
+field, top     left pair top, row r     pair above, top if field
+field, bottom  left pair bottom, row r  pair above, bottom
+============== ======================== ==========================
+
+The table holds when the left pair has the current pair's structure. A
+frame macroblock beside a field pair takes row ``r/2`` (top) or ``r/2 + 2``
+(bottom) of the left pair's top macroblock. A field macroblock beside a
+frame pair takes rows 0 and 2 of the left pair's top macroblock for its
+rows 0 and 1, and rows 0 and 2 of the bottom macroblock for its rows 2
+and 3. Chroma rows and 8x8 rows follow the same luma positions. These
+rules feed nC of CAVLC, the intra prediction mode predictors and every
+ctxIdxInc of CABAC that reads A or B. The above neighbour of a frame
+bottom macroblock is its own top macroblock, so it is always available,
+and its corner is available with the left pair.
+
+A field macroblock places its residual with the field scans and, in
+CABAC, takes the field significance and last contexts, exactly as a field
+picture does. Its ref_idx indexes the fields of the lists, so the active
+count is doubled for the te(v) range, the CABAC binarisation and the
+range check, and index ``i`` is checked against list entry ``i/2``. In the
+first mvd bin of CABAC the vertical absMvdComp of a frame neighbour is
+halved for a field macroblock and that of a field neighbour doubled for a
+frame macroblock.
+
+The following MBAFF rules are not built:
+
+* In CABAC a skipped top macroblock whose bottom macroblock is coded
+  keeps its inferred field flag, because the flag is decoded only after
+  the bottom macroblock's mb_skip_flag.
+* refIdxZeroFlagN of CABAC ref_idx, which compares the reference index of
+  a field neighbour of a frame macroblock with 1, needs a ref_gt1 bit in
+  ``nbr_cabac_t`` that the record does not have yet.
+* Concealment inside an MBAFF frame walks macroblocks, not pairs.
+
 Reference cache
 ~~~~~~~~~~~~~~~
 
@@ -1399,7 +1468,9 @@ The motion syntax decoder takes the mb_type and sub_mb_type tables from
 its bins in ``hv_cabac_mb_ctx``, schedules and sends the residual blocks
 through ``hv_cabac_blk`` and assembles its record in ``hv_cabac_rec``. hv_cabac
 delivers its own macroblock record (``cabac_mb_t``) and takes its upper
-neighbours from its client. MBAFF frames are not decoded. It is placed in the parse stage beside
+neighbours from its client. MBAFF frames are decoded as described for the
+parse stage, with the ``field`` bit of ``cabac_mb_t`` carrying each pair's
+flag. It is placed in the parse stage beside
 the CAVLC macroblock layer.
 
 Engine
@@ -1525,9 +1596,9 @@ its first bin, in which its ctxIdxInc is formed from registers only. The
 next pending element is kept in a register that follows the element
 masks a cycle late, so a macroblock spends two more cycles before its
 first element. The hand-over to and from the syntax machine costs two
-cycles. The refIdxZeroFlagN rule and the field scaling of absMvdComp of
-MBAFF are not built, and the neighbour state carries the field bit they
-would need.
+cycles. The field scaling of absMvdComp in MBAFF frames is applied to
+the neighbour's saturated value, and the refIdxZeroFlagN rule is not
+built.
 
 The unit testbench measures the following on libx264 clips with memory
 and consumers that never stall. A slice counts from its start to its

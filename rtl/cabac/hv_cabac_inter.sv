@@ -13,6 +13,8 @@ module hv_cabac_inter
     /* verilator lint_off UNUSEDSIGNAL */
     input  cabac_side_t left,
     input  cabac_side_t above,
+    input  logic        mbaff,
+    input  logic        field,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output bin_req_t [1:0] next_req,
@@ -119,15 +121,26 @@ module hv_cabac_inter
   // ctxIdxInc of the first bin of the current element (clause 9.3.3.1.1.6 and 9.3.3.1.1.7)
   logic [1:0] elem_inc;
 
+  // vertical mvd of a neighbour across the frame and field macroblocks of an MBAFF frame
+  function automatic logic [MVD_SAT_W:0] scaled(input logic [MVD_SAT_W-1:0] value,
+                                                input logic neighbour_field);
+    if (mbaff && cur.comp && field && !neighbour_field) begin
+      return {2'b00, value[MVD_SAT_W-1:1]};
+    end else if (mbaff && cur.comp && !field && neighbour_field) begin
+      return {value, 1'b0};
+    end
+    return {1'b0, value};
+  endfunction
+
   always_comb begin
     logic [1:0] quad;
     logic [1:0] x;
     logic [1:0] y;
     logic cond_a;
     logic cond_b;
-    logic [MVD_SAT_W-1:0] abs_a;
-    logic [MVD_SAT_W-1:0] abs_b;
-    logic [MVD_SAT_W:0] sum;
+    logic [MVD_SAT_W:0] abs_a;
+    logic [MVD_SAT_W:0] abs_b;
+    logic [MVD_SAT_W+1:0] sum;
     quad = cur.blk[3:2];
     x = {cur.blk[2], cur.blk[0]};
     y = {cur.blk[3], cur.blk[1]};
@@ -136,21 +149,21 @@ module hv_cabac_inter
     abs_a = '0;
     abs_b = '0;
     if (x != 2'd0) begin
-      abs_a = abs_mvd[cur.list][luma_blk_at(x-1'b1, y)][cur.comp];
+      abs_a = {1'b0, abs_mvd[cur.list][luma_blk_at(x-1'b1, y)][cur.comp]};
     end else if (left.ok) begin
-      abs_a = left.abs_mvd[cur.list][y][cur.comp];
+      abs_a = scaled(left.abs_mvd[cur.list][y][cur.comp], left.field);
     end
     if (y != 2'd0) begin
-      abs_b = abs_mvd[cur.list][luma_blk_at(x, y-1'b1)][cur.comp];
+      abs_b = {1'b0, abs_mvd[cur.list][luma_blk_at(x, y-1'b1)][cur.comp]};
     end else if (above.ok) begin
-      abs_b = above.abs_mvd[cur.list][x][cur.comp];
+      abs_b = scaled(above.abs_mvd[cur.list][x][cur.comp], above.field);
     end
     sum = {1'b0, abs_a} + {1'b0, abs_b};
     if (cur.is_ref) begin
       elem_inc = {cond_b, cond_a};
-    end else if (sum < (MVD_SAT_W + 1)'(3)) begin
+    end else if (sum < (MVD_SAT_W + 2)'(3)) begin
       elem_inc = 2'd0;
-    end else if (sum > (MVD_SAT_W + 1)'(32)) begin
+    end else if (sum > (MVD_SAT_W + 2)'(32)) begin
       elem_inc = 2'd2;
     end else begin
       elem_inc = 2'd1;

@@ -82,6 +82,88 @@ module hv_cabac_mb
           cr_ac_cbf: mb_nbr.above.cabac.own.cr_ac_cbf
       };
 
+  // MBAFF pairs: the top macroblock of the pair above, the left pair and the own top macroblock
+  logic mbaff;
+  logic mb_bottom;
+  logic prev_skipped;
+  logic pair_field;
+  logic left_pair_field;
+  logic field_infer;
+  cabac_side_t above_top_in;
+  cabac_side_t above_bottom_hold;
+  cabac_side_t above_top_hold;
+  logic above_field_hold;
+  logic left_ok_hold;
+  cabac_side_t [1:0] left_pair;
+  cabac_side_t top_left;
+  cabac_side_t top_above;
+  cabac_side_t own_above;
+  cabac_side_t [1:0] left_map;
+  cabac_side_t [1:0] above_map;
+  logic [1:0] field_inc;
+
+  assign mbaff = cfg.mbaff;
+  assign above_top_in = '{
+          ok: mb_nbr.above_ok,
+          kind: mb_nbr.above.cabac.pair_top_syn.kind,
+          field: mb_nbr.above.field,
+          skip: mb_nbr.above.cabac.pair_top.skip,
+          direct_16x16: mb_nbr.above.cabac.pair_top.direct_16x16,
+          ref_gt0: mb_nbr.above.cabac.pair_top.ref_gt0,
+          abs_mvd: mb_nbr.above.cabac.pair_top.abs_mvd,
+          transform_8x8: mb_nbr.above.cabac.pair_top_syn.transform_8x8,
+          cbp: mb_nbr.above.cabac.pair_top_syn.cbp,
+          chroma_mode: mb_nbr.above.cabac.pair_top_syn.chroma_mode,
+          luma_dc_cbf: mb_nbr.above.cabac.pair_top.luma_dc_cbf,
+          chroma_dc_cbf: mb_nbr.above.cabac.pair_top.chroma_dc_cbf,
+          luma_cbf: mb_nbr.above.cabac.pair_top.luma_cbf,
+          cb_ac_cbf: mb_nbr.above.cabac.pair_top.cb_ac_cbf,
+          cr_ac_cbf: mb_nbr.above.cabac.pair_top.cr_ac_cbf
+      };
+
+  // skipped pairs take the field flag of the left pair, else of the pair above, else frame
+  assign field_infer = left_ok_hold ? left_pair_field : (above_bottom_hold.ok && above_field_hold);
+  assign field_inc = {above_bottom_hold.ok && above_field_hold, left_ok_hold && left_pair_field};
+
+  // the neighbours A and B of clause 6.4.12.2 for a frame (0) or field (1) macroblock
+  always_comb begin
+    for (int f = 0; f < 2; f++) begin
+      left_map[f] = left_pair[mb_bottom];
+      if (1'(f) != left_pair_field) begin
+        left_map[f] = left_pair[0];
+        for (int row = 0; row < 4; row++) begin
+          if (f == 0) begin
+            left_map[f].luma_cbf[row]   = left_pair[0].luma_cbf[{mb_bottom, 1'(row/2)}];
+            left_map[f].abs_mvd[0][row] = left_pair[0].abs_mvd[0][{mb_bottom, 1'(row/2)}];
+            left_map[f].abs_mvd[1][row] = left_pair[0].abs_mvd[1][{mb_bottom, 1'(row/2)}];
+          end else begin
+            left_map[f].luma_cbf[row]   = left_pair[row/2].luma_cbf[{1'(row%2), 1'b0}];
+            left_map[f].abs_mvd[0][row] = left_pair[row/2].abs_mvd[0][{1'(row%2), 1'b0}];
+            left_map[f].abs_mvd[1][row] = left_pair[row/2].abs_mvd[1][{1'(row%2), 1'b0}];
+          end
+        end
+        for (int row = 0; row < 2; row++) begin
+          if (f == 0) begin
+            left_map[f].cb_ac_cbf[row] = left_pair[0].cb_ac_cbf[mb_bottom];
+            left_map[f].cr_ac_cbf[row] = left_pair[0].cr_ac_cbf[mb_bottom];
+            left_map[f].cbp[row*2+1] = left_pair[0].cbp[{1'b0, mb_bottom, 1'b1}];
+            left_map[f].ref_gt0[0][row] = left_pair[0].ref_gt0[0][mb_bottom];
+            left_map[f].ref_gt0[1][row] = left_pair[0].ref_gt0[1][mb_bottom];
+          end else begin
+            left_map[f].cb_ac_cbf[row] = left_pair[row].cb_ac_cbf[0];
+            left_map[f].cr_ac_cbf[row] = left_pair[row].cr_ac_cbf[0];
+            left_map[f].cbp[row*2+1] = left_pair[row].cbp[1];
+            left_map[f].ref_gt0[0][row] = left_pair[row].ref_gt0[0][0];
+            left_map[f].ref_gt0[1][row] = left_pair[row].ref_gt0[1][0];
+          end
+        end
+      end
+      left_map[f].ok = left_ok_hold;
+    end
+    above_map[0] = mb_bottom ? top_above : above_bottom_hold;
+    above_map[1] = (!mb_bottom && above_field_hold) ? above_top_hold : above_bottom_hold;
+  end
+
   function automatic logic inter_kind(input mb_kind_e kind);
     return (kind == MB_P) || (kind == MB_B);
   endfunction
@@ -130,12 +212,32 @@ module hv_cabac_mb
         n = '0;
         n.state = i_slice ? MB_ST_TYPE : MB_ST_SKIP;
         n.kind = MB_I4X4;
+        if (mbaff) begin
+          n.field = (mb_bottom && !prev_skipped) ? pair_field : field_infer;
+          n.state = (i_slice && (!mb_bottom || prev_skipped)) ? MB_ST_FIELD : MB_ST_FIELD_SET;
+        end
+      end
+      MB_ST_FIELD: begin
+        if (decoded) begin
+          n.field = b;
+          n.field_seen = 1'b1;
+          n.state = MB_ST_FIELD_SET;
+        end
+      end
+      MB_ST_FIELD_SET: begin
+        if (i_slice) begin
+          n.state = MB_ST_TYPE;
+        end else begin
+          n.state = s.field_seen ? MB_ST_PB_TYPE : MB_ST_SKIP;
+        end
       end
       MB_ST_SKIP: begin
         if (decoded) begin
           if (b) begin
             n.kind  = (cfg.slice_type == SLICE_B) ? MB_B_SKIP : MB_P_SKIP;
             n.state = MB_ST_END;
+          end else if (mbaff && (!mb_bottom || prev_skipped)) begin
+            n.state = MB_ST_FIELD;
           end else begin
             n.state = MB_ST_PB_TYPE;
           end
@@ -340,8 +442,12 @@ module hv_cabac_mb
         end
       end
       MB_ST_PCM_INIT: if (decoded) n.state = MB_ST_END;
+      // end_of_slice_flag follows the bottom macroblock of an MBAFF pair only
       MB_ST_END: begin
-        if (decoded) begin
+        if (mbaff && !mb_bottom) begin
+          n.end_of_slice = 1'b0;
+          n.state = MB_ST_RECORD;
+        end else if (decoded) begin
           n.end_of_slice = b;
           n.state = MB_ST_RECORD;
         end
@@ -369,7 +475,7 @@ module hv_cabac_mb
       .cbp_luma     (cur.cbp_luma),
       .cbp_chroma   (cur.cbp_chroma),
       .mono         (cfg.mono),
-      .field        (cfg.field),
+      .field        (cfg.field || cur.field),
       .left         (left),
       .above        (above),
       .residual     (cur.state == MB_ST_RESIDUAL),
@@ -409,10 +515,16 @@ module hv_cabac_mb
   logic [1:0][15:0][1:0][MVD_SAT_W-1:0] inter_abs_mvd;
   inter_job_t inter_job;
 
+  // a field macroblock of an MBAFF frame indexes the fields of the lists
+  logic [1:0][4:0] field_num_ref_minus1;
+  assign field_num_ref_minus1 = {
+    {cfg.num_ref_minus1[1][3:0], 1'b1}, {cfg.num_ref_minus1[0][3:0], 1'b1}
+  };
+
   assign inter_job = '{
           b_slice: cfg.slice_type == SLICE_B,
           type_code: cur.type_code,
-          num_ref_minus1: cfg.num_ref_minus1,
+          num_ref_minus1: cur.field ? field_num_ref_minus1 : cfg.num_ref_minus1,
           direct_8x8_inference: cfg.direct_8x8_inference
       };
   assign inter_take = (cur.state == MB_ST_INTER) && !inter_busy && step;
@@ -428,6 +540,8 @@ module hv_cabac_mb
       .busy       (inter_busy),
       .left       (left),
       .above      (above),
+      .mbaff      (mbaff),
+      .field      (cur.field),
       .next_req   (inter_req),
       .step       (step),
       .bin_valid  (bin_valid),
@@ -455,6 +569,8 @@ module hv_cabac_mb
       .above     (above),
       .prev_ok   (prev_ok),
       .prev_qp_nz(prev_qp_nz),
+      .field_inc (field_inc),
+      .pair_top  (mbaff && !mb_bottom),
       .succ      (succ),
       .next_req  (mb_req)
   );
@@ -518,12 +634,32 @@ module hv_cabac_mb
       .cbf          (cbf),
       .sent         (sent),
       .direct_16x16 (cur.kind == MB_B && cur.type_code == '0),
+      .field        (cur.field),
       .inter_syn    (inter_syn),
       .ref_gt0      (inter_ref_gt0),
       .abs_mvd      (inter_abs_mvd),
       .rec          (rec),
       .left_next    (left_next)
   );
+
+  // the finished top macroblock as the upper neighbour of a frame bottom macroblock
+  assign own_above = '{
+          ok: 1'b1,
+          kind: cur.kind,
+          field: cur.field,
+          skip: rec.nbr.skip,
+          direct_16x16: rec.nbr.direct_16x16,
+          ref_gt0: rec.nbr.ref_gt0,
+          abs_mvd: rec.nbr.abs_mvd,
+          transform_8x8: cur.transform_8x8,
+          cbp: rec.cbp,
+          chroma_mode: cur.chroma_mode,
+          luma_dc_cbf: rec.nbr.luma_dc_cbf,
+          chroma_dc_cbf: rec.nbr.chroma_dc_cbf,
+          luma_cbf: rec.nbr.luma_cbf,
+          cb_ac_cbf: rec.nbr.cb_ac_cbf,
+          cr_ac_cbf: rec.nbr.cr_ac_cbf
+      };
 
   // errors end the slice
   logic res_fail;
@@ -569,11 +705,56 @@ module hv_cabac_mb
         qp <= qp_next;
       end
 
+      // an MBAFF macroblock takes its neighbours once its field flag is known
+      if (mbaff && nxt.state == MB_ST_FIELD_SET && cur.state != MB_ST_FIELD_SET && step) begin
+        left  <= left_map[nxt.field];
+        above <= above_map[nxt.field];
+      end
+
       // neighbours for the next macroblock
-      if (rec_valid && rec_ready) begin
+      if (rec_valid && rec_ready && !mbaff) begin
         left <= left_next;
         prev_qp_nz <= (cur.kind != MB_IPCM) && (rec.cbp != '0 || cur.kind == MB_I16X16)
             && (qp_delta_bins != 6'd1);
+      end
+    end
+  end
+
+  // MBAFF pair state, the bundle copies are taken with the macroblock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mb_bottom <= 1'b0;
+      prev_skipped <= 1'b0;
+      pair_field <= 1'b0;
+      left_pair_field <= 1'b0;
+      above_bottom_hold <= '0;
+      above_top_hold <= '0;
+      above_field_hold <= 1'b0;
+      left_ok_hold <= 1'b0;
+      left_pair <= '0;
+      top_left <= '0;
+      top_above <= '0;
+    end else if (clear) begin
+      prev_skipped <= 1'b0;
+    end else begin
+      if (cur.state == MB_ST_MB_WAIT && mb_valid) begin
+        mb_bottom <= mb_nbr.bottom;
+        above_bottom_hold <= above_in;
+        above_top_hold <= above_top_in;
+        above_field_hold <= mb_nbr.above.field;
+        left_ok_hold <= mb_nbr.left_ok;
+      end
+      if (rec_valid && rec_ready && mbaff) begin
+        prev_skipped <= (cur.kind == MB_P_SKIP) || (cur.kind == MB_B_SKIP);
+        pair_field   <= cur.field;
+        if (mb_bottom) begin
+          left_pair[0] <= top_left;
+          left_pair[1] <= left_next;
+          left_pair_field <= cur.field;
+        end else begin
+          top_left  <= left_next;
+          top_above <= own_above;
+        end
       end
     end
   end

@@ -2,11 +2,13 @@ module hv_cabac_mb_ctx
   import hv_pkg::*;
   import hv_cabac_pkg::*;
 (
-    input slice_type_e slice_type,
-    input cabac_side_t left,
-    input cabac_side_t above,
-    input logic        prev_ok,
-    input logic        prev_qp_nz,
+    input slice_type_e       slice_type,
+    input cabac_side_t       left,
+    input cabac_side_t       above,
+    input logic              prev_ok,
+    input logic              prev_qp_nz,
+    input logic        [1:0] field_inc,
+    input logic              pair_top,
 
     input  cabac_mb_state_t [1:0] succ,
     output bin_req_t        [1:0] next_req
@@ -67,7 +69,10 @@ module hv_cabac_mb_ctx
         req.ctx = intra_type_ctx(slice_type, 6'd3, 6'd17, 6'd32) +
             CTX_W'(i_slice && not_nxn(left)) + CTX_W'(i_slice && not_nxn(above));
       end
-      MB_ST_TYPE_PCM, MB_ST_END: req.kind = BIN_TERMINATE;
+      MB_ST_FIELD:
+      req = '{kind: BIN_DECISION, ctx: CTX_W'(70) + CTX_W'(field_inc[0]) + CTX_W'(field_inc[1])};
+      MB_ST_TYPE_PCM: req.kind = BIN_TERMINATE;
+      MB_ST_END: req.kind = pair_top ? BIN_NONE : BIN_TERMINATE;
       MB_ST_TYPE_LUMA:
       req = '{kind: BIN_DECISION, ctx: intra_type_ctx(slice_type, 6'd6, 6'd18, 6'd33)};
       MB_ST_TYPE_CHROMA:

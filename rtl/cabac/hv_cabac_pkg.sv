@@ -83,6 +83,7 @@ package hv_cabac_pkg;
     logic     left_ok;
     logic     prev_ok;
     nbr_syn_t above;
+    logic     bottom;
   } cabac_nbr_t;
 
   // state of a neighbour that ctxIdxInc reads, ref_gt0 and abs_mvd along the shared edge
@@ -168,7 +169,9 @@ package hv_cabac_pkg;
     MB_ST_PCM_OUT,
     MB_ST_PCM_INIT,
     MB_ST_END,
-    MB_ST_RECORD
+    MB_ST_RECORD,
+    MB_ST_FIELD,
+    MB_ST_FIELD_SET
   } cabac_mb_state_e;
 
   typedef struct packed {
@@ -187,6 +190,8 @@ package hv_cabac_pkg;
     logic [1:0]       cbp_chroma;
     logic             end_of_slice;
     logic             syntax_error;
+    logic             field;
+    logic             field_seen;
   } cabac_mb_state_t;
 
   // the I types of P and B slices take their own contexts and no ctxIdxInc

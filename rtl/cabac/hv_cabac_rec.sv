@@ -15,6 +15,7 @@ module hv_cabac_rec
     input logic          [NUM_COEF_BLKS-1:0]                           cbf,
     input logic          [NUM_COEF_BLKS-1:0]                           sent,
     input logic                                                        direct_16x16,
+    input logic                                                        field,
     input mb_inter_syn_t                                               inter_syn,
     input logic          [              1:0][ 3:0]                     ref_gt0,
     input logic          [              1:0][15:0][1:0][MVD_SAT_W-1:0] abs_mvd,
@@ -37,6 +38,7 @@ module hv_cabac_rec
   always_comb begin
     rec = '0;
     rec.kind = kind;
+    rec.field = field;
     rec.transform_8x8 = transform_8x8;
     rec.i16_mode = i16_mode;
     rec.prev_flag = prev_flag;
@@ -78,6 +80,7 @@ module hv_cabac_rec
     left_next = '0;
     left_next.ok = 1'b1;
     left_next.kind = kind;
+    left_next.field = field;
     left_next.skip = skip;
     left_next.direct_16x16 = direct_16x16 || (kind == MB_B_SKIP);
     for (int list = 0; list < 2; list++) begin

@@ -31,7 +31,9 @@ module hv_cabac_chk
     input logic                    res_busy,
     input logic                    inter_job_valid,
     input logic                    inter_busy,
-    input logic                    inter_done
+    input logic                    inter_done,
+    input logic                    mbaff,
+    input logic                    mb_bottom
 );
 
   // producers hold their payload until taken
@@ -91,6 +93,14 @@ module hv_cabac_chk
   a_inter_done :
   assert property (@(posedge clk) disable iff (!rst_n) inter_done |-> !inter_busy);
 
+  // MBAFF pairs: only a bottom macroblock ends a slice, and only MBAFF records carry the field bit
+  a_pair_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cabac_mb_valid && mbaff && !mb_bottom |-> !cabac_mb.end_of_slice);
+  a_field_mbaff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cabac_mb_valid && !mbaff |-> !cabac_mb.field);
+
 endmodule
 
 bind hv_cabac hv_cabac_chk u_hv_cabac_chk (
@@ -119,6 +129,8 @@ bind hv_cabac hv_cabac_chk u_hv_cabac_chk (
     .res_busy               (res_busy),
     .inter_job_valid        (u_mb.inter_take),
     .inter_busy             (u_mb.inter_busy),
-    .inter_done             (u_mb.inter_done)
+    .inter_done             (u_mb.inter_done),
+    .mbaff                  (u_mb.mbaff),
+    .mb_bottom              (u_mb.mb_bottom)
 );
 /* verilator lint_on SYNCASYNCNET */

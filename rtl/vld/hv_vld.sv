@@ -129,6 +129,16 @@ module hv_vld
   logic field_load;
   logic field_value;
   logic mb_field;
+  logic cavlc_field_load;
+  logic cavlc_field_value;
+  logic cavlc_field;
+  logic cabac_field_load;
+  logic cabac_field_value;
+  logic cabac_field;
+
+  assign field_load = cavlc_field_load || cabac_field_load;
+  assign field_value = cabac_pic ? cabac_field_value : cavlc_field_value;
+  assign mb_field = cabac_pic ? cabac_field : cavlc_field;
   logic [1:0] bank_field;
   logic mbaff_pic;
 
@@ -381,9 +391,9 @@ module hv_vld
       .mb_begin             (cavlc_begin),
       .mb_bottom            (rec_bottom),
       .infer_field          (infer_field),
-      .field_load           (field_load),
-      .field_value          (field_value),
-      .mb_field             (mb_field),
+      .field_load           (cavlc_field_load),
+      .field_value          (cavlc_field_value),
+      .mb_field             (cavlc_field),
       .bank_field           (bank_field),
       .mb_complete          (cavlc_complete),
       .mb_error             (cavlc_error),
@@ -469,6 +479,10 @@ module hv_vld
       .ctx_above_ok           (ctx_above_ok),
       .ctx_left_ok            (ctx_left_ok),
       .ctx_prev_ok            (ctx_prev_ok),
+      .mb_bottom              (rec_bottom),
+      .field_load             (cabac_field_load),
+      .field_value            (cabac_field_value),
+      .mb_field               (cabac_field),
       .bank_free              (bank_free),
       .last_mb                (last_mb),
       .finish_done            (finish_done),

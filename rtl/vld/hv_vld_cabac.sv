@@ -29,6 +29,10 @@ module hv_vld_cabac
     input  logic     ctx_above_ok,
     input  logic     ctx_left_ok,
     input  logic     ctx_prev_ok,
+    input  logic     mb_bottom,
+    output logic     field_load,
+    output logic     field_value,
+    output logic     mb_field,
     input  logic     bank_free,
     input  logic     last_mb,
     input  logic     finish_done,
@@ -117,7 +121,8 @@ module hv_vld_cabac
           above_ok: ctx_above_ok,
           left_ok: ctx_left_ok,
           prev_ok: ctx_prev_ok,
-          above: up_above
+          above: up_above,
+          bottom: mb_bottom
       };
 
   hv_cabac u_cabac (
@@ -192,12 +197,16 @@ module hv_vld_cabac
     end
   end
 
-  // a reference index in use whose list entry is not valid
+  // a reference index in use whose list entry is not valid, field indices name half a frame entry
   always_comb begin
     ref_bad = 1'b0;
     for (int quad = 0; quad < 4; quad++) begin
-      if (block_lists[quad][0] && !slot_ref_valid[0][inter_syn.ref_idx_l0[quad]]) ref_bad = 1'b1;
-      if (block_lists[quad][1] && !slot_ref_valid[1][inter_syn.ref_idx_l1[quad]]) ref_bad = 1'b1;
+      logic [4:0] entry_l0;
+      logic [4:0] entry_l1;
+      entry_l0 = mb_field ? inter_syn.ref_idx_l0[quad] >> 1 : inter_syn.ref_idx_l0[quad];
+      entry_l1 = mb_field ? inter_syn.ref_idx_l1[quad] >> 1 : inter_syn.ref_idx_l1[quad];
+      if (block_lists[quad][0] && !slot_ref_valid[0][entry_l0]) ref_bad = 1'b1;
+      if (block_lists[quad][1] && !slot_ref_valid[1][entry_l1]) ref_bad = 1'b1;
     end
   end
 
@@ -252,6 +261,10 @@ module hv_vld_cabac
   assign mb_begin = mb_valid && mb_ready;
   assign mb_up_ready = (mb_begin || ((state == ST_FAIL) && nbr_vld_syn_up_valid)) && !up_held;
   assign rec_ready = (state == ST_MB);
+
+  // the neighbour context reloads with the field flag of an MBAFF record
+  assign field_load = rec_valid && rec_ready && slice.mbaff;
+  assign field_value = rec.field;
 
   // a slice error reported after the record was taken still belongs to its macroblock
   assign mb_error = ((state == ST_FAIL) && (nbr_vld_syn_up_valid || up_held))
@@ -343,7 +356,9 @@ module hv_vld_cabac
       nbr <= '0;
       inter_syn <= '0;
       slice_end <= 1'b0;
+      mb_field <= 1'b0;
     end else if (rec_valid && rec_ready) begin
+      mb_field <= rec.field;
       kind <= rec.kind;
       transform_8x8 <= rec.transform_8x8;
       i16_mode <= rec.i16_mode;
@@ -363,7 +378,7 @@ module hv_vld_cabac
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{cabac_idle, cmd_pic_cfg, rec.field};
+  assign unused_inputs = ^{cabac_idle, cmd_pic_cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -321,6 +321,7 @@ module tb_cabac_mb;
       row.transform_8x8 = cabac_mb.transform_8x8;
       row.cbp = cabac_mb.cbp;
       row.chroma_mode = cabac_mb.chroma_mode;
+      row.field = cabac_mb.field;
       row.cabac.own = cabac_mb.nbr;
       if (clip_run) begin
         int kind;
@@ -420,6 +421,7 @@ module tb_cabac_mb;
         mb_nbr.left_ok = (x > 0) && (2 * pair - 2 >= first);
         mb_nbr.above_ok = (y > 0) && (2 * (pair - width) >= first);
         mb_nbr.prev_ok = (k > 0);
+        mb_nbr.bottom = mb[0];
         while (records < 2 * (pair - width + ((x < width - 1) ? 1 : 0)) + 2 && y > 0 && !error_seen
             && !done_seen)
         @(negedge clk);
@@ -430,6 +432,7 @@ module tb_cabac_mb;
         mb_nbr.left_ok = (x > 0) && (k > 0);
         mb_nbr.above_ok = (y > 0) && (mb - width >= first);
         mb_nbr.prev_ok = (k > 0);
+        mb_nbr.bottom = 1'b0;
         while (records < mb - width + ((x < width - 1) ? 1 : 0) + 1 && y > 0 && !error_seen && !done_seen)
         @(negedge clk);
         mb_nbr.above = (y > 0) ? nbr_rows[mb-width] : nbr_syn_t'(tb_rand(1 << 30));
