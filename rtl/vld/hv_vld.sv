@@ -50,12 +50,15 @@ module hv_vld
   // entropy coding and structure of the picture
   logic cabac_pic;
   logic field_pic;
+  logic mbaff_pic;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cabac_pic <= 1'b0;
       field_pic <= 1'b0;
+      mbaff_pic <= 1'b0;
     end else if (cmd_pic_start) begin
+      mbaff_pic <= (cmd_pic_cfg.structure == PIC_MBAFF);
       cabac_pic <= cmd_pic_cfg.cabac;
       field_pic <= (cmd_pic_cfg.structure == PIC_TOP) || (cmd_pic_cfg.structure == PIC_BOTTOM);
     end
@@ -140,9 +143,6 @@ module hv_vld
   assign field_value = cabac_pic ? cabac_field_value : cavlc_field_value;
   assign mb_field = cabac_pic ? cabac_field : cavlc_field;
   logic [1:0] bank_field;
-  logic mbaff_pic;
-
-  assign mbaff_pic = (cmd_pic_cfg.structure == PIC_MBAFF);
 
   hv_vld_ctx u_ctx (
       .clk            (clk),
@@ -337,6 +337,7 @@ module hv_vld
       .rec_mb_x               (rec_mb_x),
       .rec_mb_y               (rec_mb_y),
       .rec_bottom             (rec_bottom),
+      .mbaff_pic              (mbaff_pic),
       .rec_slot               (rec_slot),
       .rec_slice_num          (rec_slice_num),
       .rec_qp                 (rec_qp),
@@ -390,6 +391,7 @@ module hv_vld
       .push_ready           (push_ready),
       .mb_begin             (cavlc_begin),
       .mb_bottom            (rec_bottom),
+      .mbaff_pic            (mbaff_pic),
       .infer_field          (infer_field),
       .field_load           (cavlc_field_load),
       .field_value          (cavlc_field_value),
@@ -480,6 +482,7 @@ module hv_vld
       .ctx_left_ok            (ctx_left_ok),
       .ctx_prev_ok            (ctx_prev_ok),
       .mb_bottom              (rec_bottom),
+      .mbaff_pic              (mbaff_pic),
       .field_load             (cabac_field_load),
       .field_value            (cabac_field_value),
       .mb_field               (cabac_field),

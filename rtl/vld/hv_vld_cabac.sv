@@ -30,6 +30,7 @@ module hv_vld_cabac
     input  logic     ctx_left_ok,
     input  logic     ctx_prev_ok,
     input  logic     mb_bottom,
+    input  logic     mbaff_pic,
     output logic     field_load,
     output logic     field_value,
     output logic     mb_field,
@@ -107,7 +108,7 @@ module hv_vld_cabac
           transform_8x8_mode: cmd_pic_cfg.transform_8x8_mode,
           mono: mono,
           field: (cmd_pic_cfg.structure == PIC_TOP) || (cmd_pic_cfg.structure == PIC_BOTTOM),
-          mbaff: (cmd_pic_cfg.structure == PIC_MBAFF),
+          mbaff: mbaff_pic,
           num_ref_minus1: num_ref_minus1,
           direct_8x8_inference: cmd_pic_cfg.direct_8x8_inference
       };
@@ -263,7 +264,7 @@ module hv_vld_cabac
   assign rec_ready = (state == ST_MB);
 
   // the neighbour context reloads with the field flag of an MBAFF record
-  assign field_load = rec_valid && rec_ready && slice.mbaff;
+  assign field_load = rec_valid && rec_ready && mbaff_pic;
   assign field_value = rec.field;
 
   // a slice error reported after the record was taken still belongs to its macroblock

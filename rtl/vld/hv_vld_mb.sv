@@ -32,6 +32,7 @@ module hv_vld_mb
     input  logic                             push_ready,
     output logic                             mb_begin,
     input  logic                             mb_bottom,
+    input  logic                             mbaff_pic,
     input  logic                             infer_field,
     output logic                             field_load,
     output logic                             field_value,
@@ -131,7 +132,7 @@ module hv_vld_mb
   logic prev_skipped;
   logic field_read;
   logic field_at_begin;
-  assign mbaff = (cmd_pic_cfg.structure == PIC_MBAFF);
+  assign mbaff = mbaff_pic;
   assign field_read = mbaff && (!mb_bottom || prev_skipped);
   assign field_at_begin = field_read ? infer_field : mb_field_q;
 

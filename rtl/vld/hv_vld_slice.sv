@@ -54,6 +54,7 @@ module hv_vld_slice
     output logic          [     MB_X_W-1:0] rec_mb_x,
     output logic          [     MB_Y_W-1:0] rec_mb_y,
     output logic                            rec_bottom,
+    input  logic                            mbaff_pic,
     output logic          [     SLOT_W-1:0] rec_slot,
     output logic          [SLICE_NUM_W-1:0] rec_slice_num,
     output logic          [       QP_W-1:0] rec_qp,
@@ -101,7 +102,7 @@ module hv_vld_slice
   assign last_mb = (cur_mb == cmd_pic_cfg.pic_mbs - 1'b1);
   assign pic_full = (cur_mb >= cmd_pic_cfg.pic_mbs);
   // an MBAFF frame walks pairs, and mb_y then counts pair rows
-  assign mbaff = (cmd_pic_cfg.structure == PIC_MBAFF);
+  assign mbaff = mbaff_pic;
   assign rec_mb_x = MB_X_W'(mb_x);
   assign rec_mb_y = mbaff ? MB_Y_W'({mb_y, mb_bottom}) : MB_Y_W'(mb_y);
   assign rec_bottom = mbaff && mb_bottom;
