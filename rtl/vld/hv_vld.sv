@@ -50,12 +50,15 @@ module hv_vld
   // entropy coding and structure of the picture
   logic cabac_pic;
   logic field_pic;
+  logic mbaff_pic;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cabac_pic <= 1'b0;
       field_pic <= 1'b0;
+      mbaff_pic <= 1'b0;
     end else if (cmd_pic_start) begin
+      mbaff_pic <= (cmd_pic_cfg.structure == PIC_MBAFF);
       cabac_pic <= cmd_pic_cfg.cabac;
       field_pic <= (cmd_pic_cfg.structure == PIC_TOP) || (cmd_pic_cfg.structure == PIC_BOTTOM);
     end
@@ -124,6 +127,22 @@ module hv_vld
   logic mode_8x8;
   logic [3:0] mode_flag;
   logic [3:0][2:0] mode_rem;
+  logic rec_bottom;
+  logic infer_field;
+  logic field_load;
+  logic field_value;
+  logic mb_field;
+  logic cavlc_field_load;
+  logic cavlc_field_value;
+  logic cavlc_field;
+  logic cabac_field_load;
+  logic cabac_field_value;
+  logic cabac_field;
+
+  assign field_load = cavlc_field_load || cabac_field_load;
+  assign field_value = cabac_pic ? cabac_field_value : cavlc_field_value;
+  assign mb_field = cabac_pic ? cabac_field : cavlc_field;
+  logic [1:0] bank_field;
 
   hv_vld_ctx u_ctx (
       .clk            (clk),
@@ -134,6 +153,11 @@ module hv_vld
       .left_ok        (ctx_left_ok),
       .corner_ok      (ctx_corner_ok),
       .constrained    (cmd_pic_cfg.constrained_intra_pred),
+      .mbaff          (mbaff_pic),
+      .mb_bottom      (rec_bottom),
+      .field_load     (field_load),
+      .field_value    (field_value),
+      .infer_field    (infer_field),
       .mode_bad       (mode_bad),
       .mb_left_avail  (mb_left_avail),
       .mb_above_avail (mb_above_avail),
@@ -179,7 +203,7 @@ module hv_vld
       .clk           (clk),
       .rst_n         (rst_n),
       .abort         (parse_abort || cmd_eng_clear || cmd_pic_start),
-      .field_scan    (field_pic),
+      .field_scan    (field_pic ? 2'b11 : bank_field),
       .op_valid      (op_valid),
       .op            (op),
       .levels        (levels),
@@ -312,6 +336,8 @@ module hv_vld
       .ctx_prev_ok            (ctx_prev_ok),
       .rec_mb_x               (rec_mb_x),
       .rec_mb_y               (rec_mb_y),
+      .rec_bottom             (rec_bottom),
+      .mbaff_pic              (mbaff_pic),
       .rec_slot               (rec_slot),
       .rec_slice_num          (rec_slice_num),
       .rec_qp                 (rec_qp),
@@ -364,6 +390,13 @@ module hv_vld
       .push_valid           (push_valid),
       .push_ready           (push_ready),
       .mb_begin             (cavlc_begin),
+      .mb_bottom            (rec_bottom),
+      .mbaff_pic            (mbaff_pic),
+      .infer_field          (infer_field),
+      .field_load           (cavlc_field_load),
+      .field_value          (cavlc_field_value),
+      .mb_field             (cavlc_field),
+      .bank_field           (bank_field),
       .mb_complete          (cavlc_complete),
       .mb_error             (cavlc_error),
       .data_end             (data_end),
@@ -448,6 +481,11 @@ module hv_vld
       .ctx_above_ok           (ctx_above_ok),
       .ctx_left_ok            (ctx_left_ok),
       .ctx_prev_ok            (ctx_prev_ok),
+      .mb_bottom              (rec_bottom),
+      .mbaff_pic              (mbaff_pic),
+      .field_load             (cabac_field_load),
+      .field_value            (cabac_field_value),
+      .mb_field               (cabac_field),
       .bank_free              (bank_free),
       .last_mb                (last_mb),
       .finish_done            (finish_done),
@@ -525,7 +563,8 @@ module hv_vld
       .concealing     (concealing),
       .mb_x           (rec_mb_x),
       .mb_y           (rec_mb_y),
-      .mb_field       (field_pic),
+      .mb_bottom      (rec_bottom),
+      .mb_field       (field_pic || mb_field),
       .rec_slot       (rec_slot),
       .rec_slice_num  (rec_slice_num),
       .rec_qp         (rec_qp),
