@@ -29,8 +29,8 @@ which the testbench's driver includes.
 
 | Build | AXI data | Standards decoded at the top level | File list |
 |---|---|---|---|
-| full | 128 bits | H.264 CAVLC and CABAC I, P and B frame pictures | `rtl/hv_full.f` |
-| avc | 64 bits | H.264 CAVLC and CABAC I, P and B frame pictures | `rtl/hv_avc.f` |
+| full | 128 bits | H.264 CAVLC and CABAC I, P and B frame and field pictures | `rtl/hv_full.f` |
+| avc | 64 bits | H.264 CAVLC and CABAC I, P and B frame and field pictures | `rtl/hv_avc.f` |
 
 ## Features that work now
 
@@ -45,6 +45,16 @@ which the testbench's driver includes.
   prediction, quarter-sample luma and eighth-sample chroma interpolation
   through a 16 KB reference cache, the motion store of reference
   pictures and the co-located read of B pictures.
+- Interlaced streams (S_CFG.INTERLACED) with field pictures of either
+  parity, frames whose second field refers to the first, and frame
+  pictures between them, all stored field-separated in the DPB buffers:
+  field references with their parity, the vertical chroma offset between
+  fields of opposite parity, temporal and spatial direct over field and
+  frame co-located pictures, implicit weights and temporal scaling from
+  field order counts, up to 32 references per list in field slices, the
+  field scan and CABAC field contexts, the loop filter rules of field
+  pictures, the motion store at its interlaced placement and NV12
+  output of the two fields into one image.
 - Output is bit-exact to the reference model, and to ffmpeg where the
   case names its clip, on every case of the top-level list, including
   the t720 command of the requirements' usage section (without its JPEG
@@ -61,8 +71,10 @@ which the testbench's driver includes.
   concealment reference when it names one, and DC predicted otherwise.
 - hv_bsf finds MPEG-2 slice start codes, MPEG-4 start codes and resync
   markers and JPEG markers (unit level, no parser uses the search yet).
-- hv_dbf writes field pictures into the field-separated tiled layout and
-  into every other NV12 row (unit level, field decoding is not built).
+- MBAFF frames at unit level only (see the known issues): the parse
+  stage, hv_nbr's syntax and unfiltered classes, hv_ipred and hv_dbf
+  decode, predict and filter macroblock pairs bit-exact to the model in
+  their unit testbenches.
 
 The reference model (`dv/model`) decodes CAVLC and CABAC I, P and B
 pictures bit-exact to ffmpeg on every clip of its lists, frame, field
@@ -75,18 +87,18 @@ The top-level figures come from `make test_top`, with the case named.
 
 | Quantity | Result | Target |
 |---|---|---|
-| Cycles per macroblock, usage clip t720 (1280x720 CABAC B, AXI latency 60 to 300, `usage_t720`) | 160.7 | at most 400 |
-| Cycles per macroblock, 3840x2160 CABAC B clip, 3 pictures (`target_b2160`) | 159.2 | at most 434 |
-| Cycles per macroblock, 352x288 CAVLC B clip (`target_b352_scroll`) | 134.1 | at most 400 |
+| Cycles per macroblock, usage clip t720 (1280x720 CABAC B, AXI latency 60 to 300, `usage_t720`) | 160.9 | at most 400 |
+| Cycles per macroblock, 3840x2160 CABAC B clip, 3 pictures (`target_b2160`) | 159.4 | at most 434 |
+| Cycles per macroblock, 352x288 CAVLC B clip (`target_b352_scroll`) | 134.6 | at most 400 |
 | Reference bytes per output pixel, same three clips | 2.05, 1.36, 2.35 (B pictures alone 2.80, 2.58, 2.88) | at most 3.0 |
-| Mean reference read burst, same three clips | 7.76, 9.79, 6.72 beats | at least 4 |
-| Stream switch, last write response to next slice-data read | 75 to 79 cycles on intra streams, 1,384 at most with P/B table loads (`usage_t720`) | at most 2,000 |
-| Cycles per macroblock, CAVLC B clips of libx264 (`inter_b*`) | 98.2 to 120.4 | |
-| Cycles per macroblock, 1280x720 CAVLC intra (`clip_hd720_slice40`) | 102.1 | |
+| Mean reference read burst, same three clips | 7.76, 9.79, 6.73 beats | at least 4 |
+| Stream switch, last write response to next slice-data read | 76 to 77 cycles on intra streams, 1,420 at most with P/B table loads (`field_frames_explicit`, AXI latency 200 to 300) | at most 2,000 |
+| Cycles per macroblock, CAVLC B clips of libx264 (`inter_b*`) | 99.3 to 119.4 | |
+| Cycles per macroblock, 1280x720 CAVLC intra (`clip_hd720_slice40`) | 102.3 | |
 | Cycles per macroblock, 1280x720 CABAC intra at 150 bytes per macroblock (`cabac_hd720_q16_rate`) | 1,672.8 | |
 | hv_itq, every block coded (I4x4, I8x8, I16x16), `unit_itq` | 77, 108, 85 cycles | at most 300 |
-| hv_ipred, worst intra 4x4 / bi-predicted 16x16 macroblock, `unit_ipred` | 91 / 31 cycles | at most 300 |
-| hv_dbf, tiled / NV12 / field picture, `unit_dbf` | 80.8 / 87.8 / 87.6 cycles | at most 300 |
+| hv_ipred, worst intra 4x4 / bi-predicted 16x16 / MBAFF intra macroblock, `unit_ipred` | 91 / 31 / 91 cycles | at most 300 |
+| hv_dbf, tiled / NV12 / field picture / MBAFF frame with NV12, `unit_dbf` | 89.6 / 95.7 / 95.5 / 112.6 cycles | at most 300 |
 | hv_vld, intra 4x4 with all 384 coefficients, `unit_vld` | 267 to 269 cycles, 283 at most | at most 300 |
 | hv_vld, intra 4x4 with every block coded, `unit_vld` | 194 to 203 cycles, 296 at most | at most 300 |
 | hv_vld, B_8x8 of bi-predicted 4x4 blocks, every block coded, `unit_vld` | 273 to 306 cycles, 375 at most | at most 300 |
@@ -97,37 +109,79 @@ The top-level figures come from `make test_top`, with the case named.
 | hv_interp, predicted luma samples per cycle on 8x8 partitions, `unit_interp` | 9.1 | at least 8 |
 | hv_mcf, rows per cycle on 13x13 rectangles (two 13-sample rows per transfer), `unit_mcf` | 1.86 | at least 8 samples per cycle |
 | hv_mcf, bi-predicted 16 x 4x4 with every line a hit, `unit_mcf` | 224 cycles | at most 300 |
-| Top-level cases, `test_top` | 159 pass, no known failures | |
+| Cycles per macroblock, field pictures of 176x128 and 1920x64 (`field_b176_temporal_nv12`, `field_pb1920_nv12`, `cabac_field_pb1920`) | 140.5, 99.6, 254.0 | |
+| Top-level cases, `test_top` | 197 pass, 24 known failures (the MBAFF cases) | |
 | Mutants (deliberate test bugs), all twelve units in the run, `mutants` | 32 of 32 run killed, 4 proved equivalent, 2 waived (38 rows) | every one killed or proved |
 
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
 setup uncertainty, is in `syn/README.md` with its make targets. Every
-unit meets it at unit level except hv_vld (-775.5 ps).
+unit meets it at unit level except hv_vld (-502.7 ps) and hv_dbf
+(-28.3 ps on its last measured RTL, see the known issues).
 
 ## Known issues
 
-- Not built at the top level: field and MBAFF pictures, MPEG-2, MPEG-4,
-  JPEG, TRANSFORM_BYPASS and 4:2:2 or 4:4:4. Their descriptors complete
-  with UNSUPPORTED. The avc build therefore lacks JPEG as well.
-- Interlaced decoding exists in the reference model and in the output
-  writer of hv_dbf only. Not built: mb_field_decoding_flag in hv_vld and
-  hv_cabac, the MBAFF neighbour rules of every unit, field references in
-  hv_mvp and hv_mcf, the field placement of the motion store, and the
-  acceptance of field structures in hv_cmd. The model shows that the
-  saturated absolute mvd of the CABAC neighbour fields must hold values
-  up to 66 for MBAFF, where it now stops at 63.
+- Not built at the top level: MBAFF frames, MPEG-2, MPEG-4, JPEG,
+  TRANSFORM_BYPASS and 4:2:2 or 4:4:4. Their descriptors complete with
+  UNSUPPORTED. The avc build therefore lacks JPEG as well.
+- MBAFF is built at unit level in the parse stage, hv_nbr's syntax and
+  unfiltered classes, hv_ipred and hv_dbf, but not in hv_mvp (the
+  neighbour scaling between frame and field pairs, the left pair as
+  context and the MBAFF co-located rules), not in hv_nbr's motion class
+  (the pair above) and not in its filtered class: hv_dbf needs the record
+  of the top macroblock of the pair above (`above_top`), which is tied
+  to zero, because the row scratch of the DPB buffer has no room for a
+  second record per column. The 24 MBAFF cases of the top-level list
+  are listed as known failures and complete with UNSUPPORTED.
+- In the parse stage, CABAC MBAFF frames lack two rules: a skipped top
+  macroblock whose bottom macroblock is coded keeps its inferred field
+  flag (the real flag is decoded after the bottom's mb_skip_flag), and
+  refIdxZeroFlagN of the ref_idx contexts is not built. Three streams of
+  `unit_vld_mbaff` and two of `unit_cabac_mbaff` fail for these reasons
+  and are listed. Concealment inside an MBAFF frame steps per
+  macroblock, not per pair.
+- hv_dbf failed 425 MHz at unit level by 28.3 ps on the RTL before its
+  last commit (`synth_unit UNIT=dbf`, input to output from
+  `cmd_pic_cfg` to `dbf_nbr_flt_wr` through the writer's MBAFF flag).
+  That commit registers the flag at the picture start, which removes the
+  path, and has not been measured yet. The MBAFF pair stores more than
+  doubled the unit's area (19,642 to 45,418 µm²).
+- In field pictures the reference identity that hv_dbf compares for the
+  boundary strength is bits 3:0 of the DPB index with the field bit, so
+  buffers 0 and 16 look alike. The strength can be wrong only in a
+  stream with 17 DPB buffers whose field picture refers to both.
+- hv_nbr reads both entries of the co-located frame macroblock pair for
+  every macroblock of an interlaced stream, 20 beats instead of 10. A
+  field picture over an MBAFF frame with field pairs would take the
+  parity of D_COLOC[5] rather than its own, which cannot occur until
+  MBAFF is decoded.
+- Not tested at the top: engine reset and close during a field picture,
+  single unpaired fields, and the tie of the co-located field choice
+  (no stream has them).
+- For constrained intra prediction beside an MBAFF pair of the other
+  structure whose macroblocks differ in kind, hv_ipred follows the
+  standard's rule per sample. The reference model decides by the first
+  row of each block and ffmpeg departs from the standard in two corner
+  cases (described in the microarchitecture document). No libx264 clip
+  reaches these cases, so only the random pictures of `unit_ipred`
+  cover them.
 - Not built in the units: MPEG half-sample interpolation in hv_interp
   and the MPEG-4 data-partitioning cursors in hv_bsf.
 - A picture whose D_COLOC is valid must contain B slices only, because
   hv_mvp takes co-located records for B macroblocks alone.
-- hv_vld misses 425 MHz at unit level by 775.5 ps (`synth_unit
-  UNIT=vld`, figures in `syn/README.md`). Two restructuring attempts on
-  the bitstream window loop left it failing by 547.7 ps under the two
-  port budgets of a unit run, the entry store of `u_out` fails through
-  one unbuffered net that drives 28 macros, and internal paths of
-  `u_res`, `u_mb` and `u_coef` fail by up to 219.1 ps. The whole design has no timing figure on the current RTL,
-  because `make synth` needs more than three hours per build on this
-  machine, and the avc build has never completed.
+- hv_vld misses 425 MHz at unit level by 502.7 ps (`synth_unit
+  UNIT=vld` on the parse stage with MBAFF, before its last commit, which
+  only registers the MBAFF flag at the picture start). The worst path is
+  the bitstream window loop from the view of hv_bsf to
+  `vld_bsf_consume_bits`, which carries both port budgets of a unit run
+  and failed by 547.7 ps after two restructuring attempts. The internal
+  paths of `u_ctx` (-58.8 ps) and `u_coef` (-30.8 ps) fail as well, and
+  the entry store of `u_out` has failed in earlier runs through one
+  unbuffered net to its 28 macros.
+- The whole design has no timing figure on the current RTL, because
+  `make synth` needs more than three hours per build on this machine. A
+  run of the full build on the RTL at the start of the interlaced work
+  was still in the liberty mapping after 2 h 30 min and was stopped. The
+  avc build has never completed.
 - hv_vld takes up to 375 cycles for a B_8x8 macroblock of bi-predicted
   4x4 blocks with every block coded, above the stage budget of 300. No
   attempt has been made to shorten it.
@@ -161,7 +215,10 @@ make ci
 ```
 
 runs `lint` (Verilator `-Wall` and slang on both builds), `test` (the unit
-testbenches `unit_<unit>` and the top-level list `test_top`), `elab`
+testbenches `unit_<unit>`, the MBAFF runs of the parse stage
+`unit_vld_mbaff` and `unit_cabac_mbaff`, whose failing streams are
+listed in `dv/unit/vld/known_failures.txt` and
+`dv/unit/cabac/known_failures.txt`, and the top-level list `test_top`), `elab`
 (Yosys reads each build and checks for latches, loops and undriven or
 multiply driven nets) and `mutants`. It needs Verilator, slang, Yosys,
 g++ and ffmpeg with libx264, and `.ci/run` installs the Debian packages.
@@ -182,11 +239,14 @@ already known is listed with that reason in
 `dv/tests/known_failures.txt` and does not fail the run.
 
 Each picture the block writes is compared with the reference model,
-which decodes CAVLC and CABAC I, P and B frame pictures, and output
-frames are also compared with ffmpeg where the case names its clip with
-`@`. In streams with P or B pictures the motion store of each reference
-picture is compared with the model too, because direct prediction reads
-it back. A reference-pixel read (ARID 4) must lie inside one macroblock
+which decodes CAVLC and CABAC I, P and B frame, field and MBAFF
+pictures, and output frames are also compared with ffmpeg where the case
+names its clip with `@`. In streams with P or B pictures the motion store
+of each reference picture is compared with the model too, because direct
+prediction reads it back. In interlaced streams the tiled buffers are
+compared in their field-separated layout, each field on the rows of its
+own parity, the second field of a frame also on the rows of the first,
+and the two fields of a frame as one NV12 image. A reference-pixel read (ARID 4) must lie inside one macroblock
 of a DPB buffer's planes, within the current picture's size, and a
 co-located read (ARID 3) inside the motion store of the buffer that
 D_COLOC names.

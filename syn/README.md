@@ -184,6 +184,24 @@ listed below with the worst path of each class.
 | reg2out | -22.8 | `u_res.zeros_left[1]` | `vld_bsf_consume_bits[0]` | 31 |
 | internal | -3.2 | `u_slice.cur_mb[1]` | `u_out.u_entries.g_ram.stored[1]` | 24 |
 
+Field pictures and the MBAFF units changed six units after the table
+above was measured. Their runs with `make synth_unit UNIT=<unit>` are
+below, each on the RTL named.
+
+| Unit | RTL | Standard cells | Worst slack | Notes |
+|---|---|---|---|---|
+| hv_vld | MBAFF parse stage before its last commit | 247,211 | -502.7 | window loop; `u_ctx` -58.8, `u_coef` -30.8 |
+| hv_cabac | MBAFF parse stage before its last commit | 77,648 | 299.2 | |
+| hv_cmd | field pictures accepted | | 815.3 | |
+| hv_mvp | field pictures | 108,928 | 286.5 | internal 708.3, worst path `vld_mvp_mb[1251]` to `mvp_vld_mb_ready` |
+| hv_nbr | merged field and MBAFF work (this branch) | 209,626 | 402.4 | internal 822.9, in2reg 456.1, reg2out 402.4 |
+| hv_ipred | MBAFF neighbours | 79,100 | 403.5 | |
+| hv_dbf | MBAFF filter before its last commit | 358k | -28.3 | in2out `cmd_pic_cfg` to `dbf_nbr_flt_wr`, area 45,418 |
+
+The last commit of hv_dbf registers the MBAFF flag that the failing
+path ran through, and that of hv_vld registers the MBAFF structure at
+the picture start. Neither has been synthesised yet.
+
 The in2out and reg2out paths lie on the bitstream window loop, from the
 view of hv_bsf through the decoders of hv_vld to `vld_bsf_consume_bits`,
 and at unit level they carry one or both 706 ps port budgets. The
@@ -232,4 +250,6 @@ There are therefore no top figures for the current RTL, and the avc
 build has never been synthesised. A second `make -j2 synth`, on an
 early merge of the inter units and hv_cabac into hv_top, was stopped
 after 2 h 34 min of wall time, with both builds in the liberty mapping
-by ABC (about 5.5 GB each).
+by ABC (about 5.5 GB each). A third run, `make syn_top_full` on the RTL just
+before field decoding, reached the liberty mapping after 1 h 43 min and
+was stopped there after 2 h 30 min.
