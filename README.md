@@ -202,11 +202,13 @@ unit meets it at unit level except hv_vld (-502.7 ps) and hv_dbf
 - A slice whose data starts at address 0 or 1 is untested: hv_bsf fetches
   from two bytes before the data address to learn the emulation-prevention
   state, and below address 0 that lead-in is not defined.
-- `make ci` (through `.ci/run` on a clean clone) took 16 min 3 s on 8
-  cores and 96 minutes of CPU time, so about 50 minutes on 2 cores
-  (estimated from the CPU time, not measured), above the ten minutes
-  that CI aims at. The two largest top-level cases (`target_b2160` and
-  `usage_t720`) take about 13 minutes of it on one core.
+- `make ci` (through `.ci/run` on a clean clone) took 26 min 29 s on 8
+  cores, with a unit synthesis run on the same machine, above the ten
+  minutes that CI aims at. The two largest top-level cases
+  (`target_b2160` and `usage_t720`) take about 13 minutes of it on one
+  core, and each mutant of hv_dbf and hv_mvp needs about 11 minutes of
+  build and test, because their unit testbenches now run the field and
+  MBAFF streams.
 
 ## Testing
 
