@@ -202,7 +202,7 @@ unit meets it at unit level except hv_vld (-502.7 ps) and hv_dbf
 - A slice whose data starts at address 0 or 1 is untested: hv_bsf fetches
   from two bytes before the data address to learn the emulation-prevention
   state, and below address 0 that lead-in is not defined.
-- `make ci` (through `.ci/run` on a clean clone) took 26 min 29 s on 8
+- `make ci` (through `.ci/run` on a clean clone) took 27 min 9 s on 8
   cores, with a unit synthesis run on the same machine, above the ten
   minutes that CI aims at. The two largest top-level cases
   (`target_b2160` and `usage_t720`) take about 13 minutes of it on one
