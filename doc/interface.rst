@@ -66,7 +66,8 @@ ARID   Read traffic                       AWID   Write traffic
 4      reference pixels
 ====== ================================== ====== ====================================
 
-APB transfers follow APB4. The block inserts at most 8 wait states.
+APB transfers follow APB4. The block inserts at most 8 wait states. A
+register write acts in the second cycle of its access phase.
 A write with ``pstrb`` other than 1111 gets ``pslverr`` and changes
 nothing. An access to an address that is not in the register map gets
 ``pslverr`` and reads return zero.
@@ -80,8 +81,11 @@ edge of ``clk`` after ``rst_n`` rises. While ``rst_n`` is low and until the
 synchroniser releases it, ``pready`` is low, ``irq`` is low and no AXI
 ``VALID`` is high. The hardware reset clears every register, closes every
 stream, empties every completion FIFO and clears every ring head, so no
-stream can start before software opens it. In the first cycle after
-reset an APB access is accepted normally.
+stream can start before software opens it. The DPB address tables keep
+their contents through ``rst_n`` and are undefined after power-up. The AXI
+interconnect and memory must be reset together with ``rst_n``, because
+transactions in flight are abandoned. In the first cycle after reset an
+APB access is accepted normally.
 
 The engine reset (``CTRL.ENGINE_RESET``) resets the decode engine and
 keeps the registers. It is described under Engine reset below.
@@ -322,8 +326,9 @@ For MPEG-2, MPEG-4 and JPEG the list holds exactly one entry whose data
 and end addresses cover the picture data after the picture header, and
 whose E_SLICE[7:2] holds the initial quantiser where the standard has
 one. The hardware finds slices, video packets and restart intervals
-itself. It reads no byte at or beyond the end address, and a start code
-or marker cut by it is not found.
+itself. Slice data is read in aligned 16-byte units, none lying wholly
+at or beyond the end address or wholly below the data address minus 2,
+and a start code or marker cut by the end address is not found.
 
 Tables
 ~~~~~~
@@ -402,8 +407,10 @@ reference of each 8x8 block (bytes 128 to 131 and 132 to 135, each [4:0]
 DPB index, [5] bottom field, [6] long-term, [7] valid), at byte 136 [0]
 intra and [1] field macroblock, and the list 0 and list 1 reference
 indices of each 8x8 block (bytes 140 to 143 and 144 to 147, 255 where the
-list is unused), which spatial direct needs for colZeroFlag. A concealed
-macroblock is stored as intra. Only H.264 reference pictures write it.
+list is unused), which spatial direct needs for colZeroFlag. An intra or
+concealed macroblock has byte 136 [0] set, bit 7 clear in its reference
+bytes and 255 in its reference indices. Its vectors are not specified.
+Only H.264 reference pictures write the motion store.
 
 In interlaced streams the entry is placed by the macroblock's position in
 the frame. The two macroblocks of an MBAFF pair in pair row y take
@@ -555,8 +562,9 @@ starts interval ``b + ((n + 1 - b) mod 8)``, so a run of eight or more
 lost markers resumes eight intervals early. The MCUs up to the first MCU
 of that interval are concealed, and decoding resumes after the marker
 with the DC predictors reset. An EOI, or the end address without a
-marker, conceals every MCU to the end of the picture. Data after the
-last MCU, EOI included, is not read.
+marker, conceals every MCU to the end of the picture, and so does an
+RSTn that names an interval after the last. Data after the last MCU, EOI
+included, is not read.
 
 A concealed macroblock has zero residual. With D_CTRL.CONCEAL_REF_VALID
 it is a copy of the co-located macroblock of the concealment reference
@@ -567,7 +575,9 @@ macroblock type, and a concealed macroblock counts as decoded), and 128
 is used where none is. For MPEG-2 and JPEG
 only the left neighbour is used. The loop filter treats a concealed
 macroblock as an intra macroblock with its slice's QP and filter
-controls. For parsing and intra prediction of later macroblocks a
+controls. A slice whose entry or reference table cannot be used takes
+the SliceQPY and filter controls of the last usable entry before it, or
+QP 26 and filter controls 0 when no usable entry came before. For parsing and intra prediction of later macroblocks a
 concealed macroblock is not available, and vector prediction treats
 it as an unavailable neighbour.
 
@@ -581,7 +591,8 @@ An AXI error response (any response other than OKAY):
   slice, and the picture completes with AXI_ERROR. The first four slice entries and the scaling table are read
   before the picture starts, so an error on them counts as a table
   error. A slice entry that lies outside D_BS_ADDR and D_BS_LEN, or whose
-  end is not above its data address, is concealed the same way;
+  end is not above its data address, is concealed the same way, and the
+  picture completes with CONCEALED;
 * on a slice-data, row-scratch, co-located or reference-pixel read, and on
   any write, marks the picture AXI_ERROR while decoding continues with the
   returned data.
@@ -623,7 +634,8 @@ Requests                                          Outcome
 ================================================= =================================================
 S_TAIL written in the cycle a completion moves    both take effect, because each field has one
 S_HEAD                                            writer
-S_CPL_POP written in the cycle a record is pushed both take effect
+S_CPL_POP written in the cycle a record is pushed both take effect, but a pop of an empty
+                                                  FIFO has none and the pushed record stays
 CLOSE while a picture of the stream is in flight  the picture finishes normally, then the rest
                                                   of the ring completes with ABORTED
 OPEN while closing                                ``pslverr``, nothing changes

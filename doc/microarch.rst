@@ -129,8 +129,10 @@ stage frees it on ``vld_cmd_slot_free_valid``. Both may pulse in the same
 cycle. Records of concealed macroblocks in a gap between slices take the
 slot of the slice before the gap, or of the slice after it when the gap is
 at the start of the picture. A concealed record carries its slot's
-SliceQPY and filter controls (QP 26 and filter controls 0 when its slice
-entry could not be used), DC modes and a CBP of zero. Because a gap at
+SliceQPY and filter controls, DC modes and a CBP of zero. A slot whose
+slice entry or reference table could not be used keeps the SliceQPY and
+filter controls of the last usable entry before it, or QP 26 and filter
+controls 0 when no usable entry came before. Because a gap at
 the start of the picture takes the next slice's number, consumers treat
 ``MB_CONCEAL`` as unavailable by its kind, not by its slice number.
 
@@ -297,12 +299,15 @@ Field                           MPEG-2 content
 ``qp_y``                        quantiser_scale_code (1 to 31)
 ``cbp``                         bit ``b`` set when block ``b`` is coded (0 to 3 luma, 4 Cb, 5 Cr)
 ``dct_field``                   dct_type, field DCT of a frame picture
-``slice_num``                   number of the slice in the picture, 0 for the first slice found
+``slice_num``                   number of the slice in the picture, 0 for the first slice found,
+                                not specified for ``MB_CONCEAL`` records
 ``first_in_slice``              first macroblock after a slice header
 ``partition``                   frame_motion_type (1 field, 2 frame, 3 dual prime) in frame
                                 pictures, field_motion_type (1 field, 2 16x8, 3 dual prime) in
-                                field pictures, as the standard infers it where it is not coded
-``sub_type[0][0]``              macroblock_motion_forward
+                                field pictures, as the standard infers it where it is not coded,
+                                0 in intra macroblocks
+``sub_type[0][0]``              macroblock_motion_forward as coded, 0 for a P macroblock without
+                                forward motion
 ``sub_type[0][1]``              macroblock_motion_backward
 ``sub_type[0][2]``              an intra macroblock with concealment motion vectors
 ``ref_idx_l0[r]``               motion_vertical_field_select[r][0]
@@ -3853,7 +3858,7 @@ is recorded with the zero vector of its own parity (partition 1 or 2,
 are recorded as ``delta`` of the standard, ``(|motion_code| - 1) *
 2^r_size + motion_residual + 1`` with the sign of motion_code. Skipped
 macroblocks carry the syntax that the standard infers for them: the
-quantiser of the slice, frame prediction (field prediction of the same
+current quantiser_scale_code, frame prediction (field prediction of the same
 parity in a field picture), forward motion in a P picture and the
 directions of the previous macroblock in a B picture. A skipped
 macroblock resets the DC predictors, and so does every non-intra
