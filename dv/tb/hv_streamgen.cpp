@@ -263,7 +263,6 @@ class Generator {
   void cabac_residual(int cur, int cat, int comp, int blk, const std::vector<int>& levels, int max_coeff);
   void cabac_residual_8x8(const std::vector<int>& levels);
   bool coded_block_cond(int cur, int cat, int comp, int blk, int n) const;
-  void cabac_exp_golomb(int value, int k);
   void cabac_skip(int cur, bool skip);
   void cabac_inter_mb_type(int cur, int type);
   void cabac_sub_mb_type(int type);
@@ -572,6 +571,79 @@ const int kCodedBlockCatOffset[5] = {0, 4, 8, 12, 16};
 const int kSigCatOffset[5] = {0, 15, 29, 44, 47};
 const int kAbsCatOffset[5] = {0, 10, 20, 30, 39};
 
+// bins of the syntax elements whose contexts do not depend on the picture
+// structure, shared with the MBAFF writer of hv_fieldgen
+void cabac_exp_golomb_bins(hv::CabacEncoder& enc, int value, int k) {
+  while (value >= (1 << k)) {
+    enc.bypass(1);
+    value -= 1 << k;
+    ++k;
+  }
+  enc.bypass(0);
+  while (k--) enc.bypass((value >> k) & 1);
+}
+
+// mb_type of I slices, 0 I_NxN, 1 to 24 Intra16x16, 25 I_PCM
+void cabac_intra_mb_type_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int inc, int type) {
+  enc.decision(ctx[CTX_MB_TYPE_I + inc], type != 0);
+  if (type == 0) return;
+  enc.terminate(type == 25);
+  if (type == 25) return;
+  int chroma = ((type - 1) / 4) % 3;
+  enc.decision(ctx[CTX_MB_TYPE_I + 3], type >= 13);
+  enc.decision(ctx[CTX_MB_TYPE_I + 4], chroma != 0);
+  if (chroma) enc.decision(ctx[CTX_MB_TYPE_I + 5], chroma == 2);
+  int mode = (type - 1) % 4;
+  enc.decision(ctx[CTX_MB_TYPE_I + 6], mode >> 1);
+  enc.decision(ctx[CTX_MB_TYPE_I + 7], mode & 1);
+}
+
+void cabac_chroma_mode_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int inc, int mode) {
+  enc.decision(ctx[CTX_CHROMA_MODE + inc], mode > 0);
+  if (mode > 0) enc.decision(ctx[CTX_CHROMA_MODE + 3], mode > 1);
+  if (mode > 1) enc.decision(ctx[CTX_CHROMA_MODE + 3], mode > 2);
+}
+
+void cabac_qp_delta_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int inc, int delta) {
+  int mapped = delta > 0 ? 2 * delta - 1 : -2 * delta;
+  for (int k = 0; k <= mapped; ++k) enc.decision(ctx[CTX_QP_DELTA + (k == 0 ? inc : k == 1 ? 2 : 3)], k < mapped);
+}
+
+// significance map and levels of a 4x4 or DC block whose coded_block_flag is 1
+void cabac_level_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int cat, bool field, const std::vector<int>& levels,
+                      int max_coeff) {
+  int last = -1;
+  for (int i = 0; i < max_coeff; ++i)
+    if (levels[i]) last = i;
+  for (int i = 0; i < max_coeff - 1; ++i) {
+    int ctx_inc = cat == CAT_CHROMA_DC ? (i < 2 ? i : 2) : i;
+    enc.decision(ctx[(field ? CTX_SIG_FIELD : CTX_SIG) + kSigCatOffset[cat] + ctx_inc], levels[i] != 0);
+    if (!levels[i]) continue;
+    enc.decision(ctx[(field ? CTX_LAST_FIELD : CTX_LAST) + kSigCatOffset[cat] + ctx_inc], i == last);
+    if (i == last) break;
+  }
+  int eq1 = 0, gt1 = 0;
+  int base = CTX_ABS_LEVEL + kAbsCatOffset[cat];
+  for (int i = last; i >= 0; --i) {
+    if (!levels[i]) continue;
+    int abs_minus1 = (levels[i] < 0 ? -levels[i] : levels[i]) - 1;
+    enc.decision(ctx[base + (gt1 ? 0 : std::min(4, 1 + eq1))], abs_minus1 > 0);
+    if (abs_minus1 > 0) {
+      int inc1 = 5 + std::min(cat == CAT_CHROMA_DC ? 3 : 4, gt1);
+      for (int k = 1; k < 14; ++k) {
+        enc.decision(ctx[base + inc1], k < abs_minus1);
+        if (k >= abs_minus1) break;
+      }
+      if (abs_minus1 >= 14) cabac_exp_golomb_bins(enc, abs_minus1 - 14, 0);
+    }
+    if (abs_minus1)
+      ++gt1;
+    else
+      ++eq1;
+    enc.bypass(levels[i] < 0);
+  }
+}
+
 // type 0 I_NxN, 1 to 24 Intra16x16, 25 I_PCM, tables 9-36 and 9-37
 void Generator::cabac_mb_type(int cur, int type) {
   if (pic_type_ != PIC_I) {
@@ -606,17 +678,7 @@ void Generator::cabac_mb_type(int cur, int type) {
     int n = nb_addr(cur, dx, dx ? 0 : -1);
     if (mb_avail(cur, n) && mbs_[n].kind != K_I4X4 && mbs_[n].kind != K_I8X8) ++inc;
   }
-  enc_.decision(ctx_[CTX_MB_TYPE_I + inc], type != 0);
-  if (type == 0) return;
-  enc_.terminate(type == 25);
-  if (type == 25) return;
-  int chroma = ((type - 1) / 4) % 3;
-  enc_.decision(ctx_[CTX_MB_TYPE_I + 3], type >= 13);
-  enc_.decision(ctx_[CTX_MB_TYPE_I + 4], chroma != 0);
-  if (chroma) enc_.decision(ctx_[CTX_MB_TYPE_I + 5], chroma == 2);
-  int mode = (type - 1) % 4;
-  enc_.decision(ctx_[CTX_MB_TYPE_I + 6], mode >> 1);
-  enc_.decision(ctx_[CTX_MB_TYPE_I + 7], mode & 1);
+  cabac_intra_mb_type_bins(enc_, ctx_, inc, type);
 }
 
 void Generator::cabac_chroma_mode(int cur, int mode) {
@@ -625,9 +687,7 @@ void Generator::cabac_chroma_mode(int cur, int mode) {
     int n = nb_addr(cur, dx, dx ? 0 : -1);
     if (mb_avail(cur, n) && mbs_[n].kind != K_PCM && mbs_[n].chroma_mode != 0) ++inc;
   }
-  enc_.decision(ctx_[CTX_CHROMA_MODE + inc], mode > 0);
-  if (mode > 0) enc_.decision(ctx_[CTX_CHROMA_MODE + 3], mode > 1);
-  if (mode > 1) enc_.decision(ctx_[CTX_CHROMA_MODE + 3], mode > 2);
+  cabac_chroma_mode_bins(enc_, ctx_, inc, mode);
 }
 
 // prefix bins of the luma 8x8 blocks, then the chroma suffix
@@ -666,8 +726,7 @@ void Generator::cabac_cbp(int cur, int cbp) {
 void Generator::cabac_qp_delta(int cur, int delta) {
   int prev = cur - 1;
   int inc = prev >= 0 && mb_avail(cur, prev) && mbs_[prev].kind != K_PCM && mbs_[prev].qp_delta != 0;
-  int mapped = delta > 0 ? 2 * delta - 1 : -2 * delta;
-  for (int k = 0; k <= mapped; ++k) enc_.decision(ctx_[CTX_QP_DELTA + (k == 0 ? inc : k == 1 ? 2 : 3)], k < mapped);
+  cabac_qp_delta_bins(enc_, ctx_, inc, delta);
 }
 
 // condTermFlagN of coded_block_flag for neighbour n (0 left, 1 above)
@@ -705,16 +764,6 @@ bool Generator::coded_block_cond(int cur, int cat, int comp, int blk, int n) con
   }
 }
 
-void Generator::cabac_exp_golomb(int value, int k) {
-  while (value >= (1 << k)) {
-    enc_.bypass(1);
-    value -= 1 << k;
-    ++k;
-  }
-  enc_.bypass(0);
-  while (k--) enc_.bypass((value >> k) & 1);
-}
-
 // residual_block_cabac
 void Generator::cabac_residual(int cur, int cat, int comp, int blk, const std::vector<int>& levels, int max_coeff) {
   int last = -1;
@@ -722,34 +771,7 @@ void Generator::cabac_residual(int cur, int cat, int comp, int blk, const std::v
     if (levels[i]) last = i;
   int inc = coded_block_cond(cur, cat, comp, blk, 0) + 2 * coded_block_cond(cur, cat, comp, blk, 1);
   enc_.decision(ctx_[CTX_CODED_BLOCK + kCodedBlockCatOffset[cat] + inc], last >= 0);
-  if (last < 0) return;
-  for (int i = 0; i < max_coeff - 1; ++i) {
-    int ctx_inc = cat == CAT_CHROMA_DC ? (i < 2 ? i : 2) : i;
-    enc_.decision(ctx_[(opt_.field ? CTX_SIG_FIELD : CTX_SIG) + kSigCatOffset[cat] + ctx_inc], levels[i] != 0);
-    if (!levels[i]) continue;
-    enc_.decision(ctx_[(opt_.field ? CTX_LAST_FIELD : CTX_LAST) + kSigCatOffset[cat] + ctx_inc], i == last);
-    if (i == last) break;
-  }
-  int eq1 = 0, gt1 = 0;
-  int base = CTX_ABS_LEVEL + kAbsCatOffset[cat];
-  for (int i = last; i >= 0; --i) {
-    if (!levels[i]) continue;
-    int abs_minus1 = (levels[i] < 0 ? -levels[i] : levels[i]) - 1;
-    enc_.decision(ctx_[base + (gt1 ? 0 : std::min(4, 1 + eq1))], abs_minus1 > 0);
-    if (abs_minus1 > 0) {
-      int inc1 = 5 + std::min(cat == CAT_CHROMA_DC ? 3 : 4, gt1);
-      for (int k = 1; k < 14; ++k) {
-        enc_.decision(ctx_[base + inc1], k < abs_minus1);
-        if (k >= abs_minus1) break;
-      }
-      if (abs_minus1 >= 14) cabac_exp_golomb(abs_minus1 - 14, 0);
-    }
-    if (abs_minus1)
-      ++gt1;
-    else
-      ++eq1;
-    enc_.bypass(levels[i] < 0);
-  }
+  if (last >= 0) cabac_level_bins(enc_, ctx_, cat, opt_.field, levels, max_coeff);
 }
 
 // residual_block_cabac of an 8x8 block, which has no coded_block_flag in 4:2:0
@@ -774,7 +796,7 @@ void Generator::cabac_residual_8x8(const std::vector<int>& levels) {
         enc_.decision(ctx_[CTX_ABS_LEVEL_8X8 + 5 + std::min(4, gt1)], k < abs_minus1);
         if (k >= abs_minus1) break;
       }
-      if (abs_minus1 >= 14) cabac_exp_golomb(abs_minus1 - 14, 0);
+      if (abs_minus1 >= 14) cabac_exp_golomb_bins(enc_, abs_minus1 - 14, 0);
     }
     if (abs_minus1)
       ++gt1;
@@ -881,7 +903,7 @@ void Generator::cabac_mvd(int cur, int list, int x, int y, int w, int h) {
       int ctx = k == 0 ? (sum < 3 ? 0 : sum > 32 ? 2 : 1) : k < 4 ? k + 2 : 6;
       enc_.decision(ctx_[base + ctx], k < prefix);
     }
-    if (abs_value >= 9) cabac_exp_golomb(abs_value - 9, 3);
+    if (abs_value >= 9) cabac_exp_golomb_bins(enc_, abs_value - 9, 3);
     if (abs_value) enc_.bypass(value[c] < 0);
   }
   for (int yy = y; yy < y + h; yy += 4)
