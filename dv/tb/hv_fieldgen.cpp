@@ -214,14 +214,17 @@ int FieldWriter::nc_of(int cur, int xN, int yN, bool chroma, int comp) const {
   return chroma ? m.total_chroma[comp][2 * (yN / 4) + xN / 4] : m.total_luma[blk_at(xN, yN)];
 }
 
-// neighbouring locations in MBAFF frames, clause 6.4.12.2 (table 6-4)
-int FieldWriter::mbaff_locate(int cur, int xN, int yN, int max_w, int max_h, int& xW, int& yW) const {
-  int pair = cur / 2, px = pair % w_, py = pair / w_;
-  bool top = cur % 2 == 0, frame = !mbs_[cur].field;
+// neighbouring locations in MBAFF frames, clause 6.4.12.2 (table 6-4), with
+// field_of(addr) giving mb_field_decoding_flag of a decoded macroblock
+template <typename FieldOf>
+int mbaff_neighbour(int width_mbs, int cur, int xN, int yN, int max_w, int max_h, int& xW, int& yW,
+                    FieldOf field_of) {
+  int pair = cur / 2, px = pair % width_mbs, py = pair / width_mbs;
+  bool top = cur % 2 == 0, frame = !field_of(cur);
   int a = px > 0 ? 2 * (pair - 1) : -1;
-  int b = py > 0 ? 2 * (pair - w_) : -1;
-  int d = px > 0 && py > 0 ? 2 * (pair - w_ - 1) : -1;
-  int c = py > 0 && px < w_ - 1 ? 2 * (pair - w_ + 1) : -1;
+  int b = py > 0 ? 2 * (pair - width_mbs) : -1;
+  int d = px > 0 && py > 0 ? 2 * (pair - width_mbs - 1) : -1;
+  int c = py > 0 && px < width_mbs - 1 ? 2 * (pair - width_mbs + 1) : -1;
   xW = (xN + max_w) % max_w;
   int addr = -1, y = yN;
   if (yN >= max_h || (xN >= max_w && yN >= 0)) return -1;
@@ -229,7 +232,7 @@ int FieldWriter::mbaff_locate(int cur, int xN, int yN, int max_w, int max_h, int
     addr = cur;
   } else if (xN < 0 && yN >= 0) {
     if (a < 0) return -1;
-    bool a_field = mbs_[a].field;
+    bool a_field = field_of(a);
     if (frame && top) {
       addr = a + (a_field && (yN & 1));
       y = a_field ? yN >> 1 : yN;
@@ -246,8 +249,8 @@ int FieldWriter::mbaff_locate(int cur, int xN, int yN, int max_w, int max_h, int
     int n = xN < 0 ? d : xN < max_w ? b : c;
     if (xN < 0 && frame && !top) {
       if (a < 0) return -1;
-      addr = mbs_[a].field ? a + 1 : a;
-      y = mbs_[a].field ? (yN + max_h) >> 1 : yN;
+      addr = field_of(a) ? a + 1 : a;
+      y = field_of(a) ? (yN + max_h) >> 1 : yN;
     } else if (xN >= 0 && xN < max_w && frame && !top) {
       addr = cur - 1;
     } else if (xN >= max_w && frame && !top) {
@@ -257,12 +260,16 @@ int FieldWriter::mbaff_locate(int cur, int xN, int yN, int max_w, int max_h, int
     } else if (frame || !top) {
       addr = n + 1;
     } else {
-      addr = mbs_[n].field ? n : n + 1;
-      y = mbs_[n].field ? yN : 2 * yN;
+      addr = field_of(n) ? n : n + 1;
+      y = field_of(n) ? yN : 2 * yN;
     }
   }
   yW = (y + max_h) % max_h;
   return addr;
+}
+
+int FieldWriter::mbaff_locate(int cur, int xN, int yN, int max_w, int max_h, int& xW, int& yW) const {
+  return mbaff_neighbour(w_, cur, xN, yN, max_w, max_h, xW, yW, [this](int addr) { return mbs_[addr].field; });
 }
 
 // the flag of a pair whose macroblocks are both skipped, clause 7.4.4
@@ -835,8 +842,12 @@ bool WeightInjector::run(const std::vector<uint8_t>& in, std::vector<uint8_t>& o
 
 }  // namespace
 
+#include "hv_cabac_mbaff.h"
+
 int main(int argc, char** argv) {
   FieldOptions o;
+  CabacMbaffOptions mo;
+  bool cabac_mbaff = false;
   for (int i = 1; i < argc; ++i) {
     std::string a = argv[i];
     auto value = [&]() {
@@ -865,7 +876,35 @@ int main(int argc, char** argv) {
     else if (a == "--cabac") o.cabac = true;
     else if (a == "--all-kinds") o.all_kinds = true;
     else if (a == "--add-weights") o.add_weights = value();
-    else field_usage(("unknown option " + a).c_str());
+    else if (a == "--cabac-mbaff") cabac_mbaff = true;
+    else if (a == "--layout") mo.layout = value();
+    else if (a == "--field-pct") mo.field_pct = atoi(value().c_str());
+    else if (a == "--pcm-pct") mo.pcm_pct = atoi(value().c_str());
+    else if (a == "--i16-pct") mo.i16_pct = atoi(value().c_str());
+    else if (a == "--coded-pct") mo.coded_pct = atoi(value().c_str());
+    else if (a == "--qp") {
+      std::string v = value();
+      if (sscanf(v.c_str(), "%d:%d", &mo.qp_min, &mo.qp_max) != 2) field_usage("--qp wants MIN:MAX");
+    } else if (a == "--qp-deltas") {
+      // ADDR:DELTA pairs separated by commas, ADDR a macroblock address or last,
+      // or none for every delta 0
+      mo.deltas_given = true;
+      std::string v = value();
+      size_t start = v == "none" ? v.size() : 0;
+      while (start < v.size()) {
+        size_t end = v.find(',', start);
+        if (end == std::string::npos) end = v.size();
+        std::string item = v.substr(start, end - start);
+        size_t colon = item.find(':');
+        if (colon == std::string::npos) field_usage("--qp-deltas wants ADDR:DELTA,...");
+        std::string addr = item.substr(0, colon);
+        mo.deltas[addr == "last" ? -1 : atoi(addr.c_str())] = atoi(item.c_str() + colon + 1);
+        start = end + 1;
+      }
+    } else if (a == "--lead-plain") {
+      mo.lead_plain = true;
+      mo.lead_delta = atoi(value().c_str());
+    } else field_usage(("unknown option " + a).c_str());
   }
   if (o.out.empty()) field_usage("no --out given");
   std::vector<uint8_t> bytes;
@@ -889,11 +928,24 @@ int main(int argc, char** argv) {
   }
   if (o.width < 48 || o.width % 16 || o.height < 64 || o.height % 32) field_usage("--size wants whole macroblock pairs");
   if (o.refs < 1 || o.refs > 15) field_usage("--refs must be 1 to 15");
-  if (o.frames < 1 || o.frames > 60) field_usage("--frames must be 1 to 60");
+  if (o.frames < (cabac_mbaff && mo.lead_plain ? 0 : 1) || o.frames > 60) field_usage("--frames must be 1 to 60");
   if (o.mvd_max < 0 || o.mvd_max > 300) field_usage("--mvd-max must be 0 to 300");
   if (o.weights != "none" && o.weights != "explicit" && o.weights != "implicit") field_usage("bad --weights");
   if (o.direct != "spatial" && o.direct != "temporal" && o.direct != "random") field_usage("bad --direct");
-  if (o.cabac || o.all_kinds) {
+  if (cabac_mbaff) {
+    if (mo.qp_min < 0 || mo.qp_max > 51 || mo.qp_min > mo.qp_max) field_usage("--qp wants 0 <= MIN <= MAX <= 51");
+    if (mo.pcm_pct + mo.i16_pct > 100) field_usage("--pcm-pct and --i16-pct add up to more than 100");
+    mo.seed = o.seed;
+    mo.width = o.width;
+    mo.height = o.height;
+    mo.frames = o.frames;
+    CabacMbaffWriter g(mo);
+    bytes = g.run();
+    if (!g.error.empty()) {
+      fprintf(stderr, "error: %s\n", g.error.c_str());
+      return 1;
+    }
+  } else if (o.cabac || o.all_kinds) {
     // CABAC field pictures and those with every macroblock kind come from the
     // stream writer's own generator, whose command line keeps --inter and
     // --field apart

@@ -1,0 +1,475 @@
+#pragma once
+// Included at the end of hv_fieldgen.cpp, after the writers whose bit writer,
+// NAL framing, MBAFF neighbour location and CABAC bins it uses.
+
+namespace {
+
+struct CabacMbaffOptions {
+  uint64_t seed = 1;
+  int width = 48;
+  int height = 64;
+  int frames = 1;
+  std::string layout;
+  int field_pct = 50;
+  int pcm_pct = 15;
+  int i16_pct = 40;
+  int coded_pct = 50;
+  int qp_min = 20;
+  int qp_max = 36;
+  bool deltas_given = false;
+  std::map<int, int> deltas;  // address -1 is the last macroblock
+  bool lead_plain = false;
+  int lead_delta = 0;
+};
+
+// planned and coded state of one macroblock, as its neighbours read it
+struct CabacMbaffMb {
+  bool field = false;
+  Kind kind = K_I4X4;
+  bool luma_ac = false;
+  int modes[16] = {};
+  int chroma_mode = 0;
+  int cbp = 0;
+  int qp_delta = 0;
+  int planned_delta = 0;
+  bool flag_luma_dc = false;
+  bool flag_luma[16] = {};
+  bool flag_chroma_dc[2] = {};
+  bool flag_chroma[2][4] = {};
+};
+
+// CABAC I pictures, MBAFF frames with an optional plain frame picture ahead
+class CabacMbaffWriter {
+ public:
+  explicit CabacMbaffWriter(const CabacMbaffOptions& o)
+      : opt_(o), rng_(o.seed), width_mbs_(o.width / 16), height_mbs_(o.height / 16) {}
+  std::vector<uint8_t> run();
+  std::string error;
+
+ private:
+  int rnd(int lo, int hi) { return lo + static_cast<int>(rng_() % static_cast<uint64_t>(hi - lo + 1)); }
+  bool chance(int pct) { return rnd(0, 99) < pct; }
+
+  std::vector<uint8_t> sps(int id, bool mbaff);
+  std::vector<uint8_t> pps(int id);
+  bool plan(bool plain_lead);
+  std::vector<uint8_t> picture(int pps_id, bool idr, int idr_id, int frame_num, int poc);
+  void write_mb(int cur, int& qp);
+  void write_pcm(int cur);
+  void write_residual(int cur, int cat, int comp, int blk, int max_coeff);
+  bool block_cond(int cur, int cat, int comp, int blk, int n) const;
+  std::vector<int> random_levels(int count);
+
+  int locate(int cur, int xN, int yN, int max_w, int max_h, int& xW, int& yW) const;
+  int neighbour(int cur, int xN, int yN) const {
+    int xW, yW;
+    return locate(cur, xN, yN, 16, 16, xW, yW);
+  }
+
+  CabacMbaffOptions opt_;
+  std::mt19937_64 rng_;
+  int width_mbs_, height_mbs_;
+  bool mbaff_ = true;
+  int pic_init_qp_ = 26;
+  std::vector<CabacMbaffMb> mbs_;
+  hv::CabacEncoder enc_;
+  hv::CabacCtx ctx_[hv::CABAC_NUM_CTX];
+};
+
+const int kCtxFieldFlag = 70;
+
+// clause 6.4.12.2 in MBAFF frames, clause 6.4.12.1 otherwise; one slice per
+// picture, so every macroblock that exists before the current one is available
+int CabacMbaffWriter::locate(int cur, int xN, int yN, int max_w, int max_h, int& xW, int& yW) const {
+  if (mbaff_)
+    return mbaff_neighbour(width_mbs_, cur, xN, yN, max_w, max_h, xW, yW,
+                           [this](int addr) { return mbs_[addr].field; });
+  int x = cur % width_mbs_, y = cur / width_mbs_;
+  if (yN >= max_h || (xN >= max_w && yN >= 0)) return -1;
+  int dx = xN < 0 ? -1 : xN >= max_w ? 1 : 0, dy = yN < 0 ? -1 : 0;
+  xW = xN - dx * max_w;
+  yW = yN - dy * max_h;
+  if (x + dx < 0 || x + dx >= width_mbs_ || y + dy < 0) return -1;
+  return cur + dy * width_mbs_ + dx;
+}
+
+std::vector<uint8_t> CabacMbaffWriter::sps(int id, bool mbaff) {
+  BitWriter bw;
+  bw.u(8, 77);
+  bw.u(8, 0);
+  bw.u(8, 40);
+  bw.ue(static_cast<uint32_t>(id));
+  bw.ue(0);  // log2_max_frame_num_minus4
+  bw.ue(0);  // pic_order_cnt_type
+  bw.ue(4);
+  bw.ue(1);  // max_num_ref_frames
+  bw.u(1, 0);
+  bw.ue(static_cast<uint32_t>(width_mbs_ - 1));
+  bw.ue(static_cast<uint32_t>(height_mbs_ / 2 - 1));
+  bw.u(1, 0);  // frame_mbs_only_flag
+  bw.u(1, mbaff);
+  bw.u(1, 1);
+  bw.u(1, 0);
+  bw.u(1, 0);
+  bw.trailing();
+  return bw.bytes();
+}
+
+std::vector<uint8_t> CabacMbaffWriter::pps(int id) {
+  BitWriter bw;
+  bw.ue(static_cast<uint32_t>(id));
+  bw.ue(static_cast<uint32_t>(id));
+  bw.u(1, 1);  // entropy_coding_mode_flag
+  bw.u(1, 1);  // bottom_field_pic_order_in_frame_present_flag
+  bw.ue(0);
+  bw.ue(0);
+  bw.ue(0);
+  bw.u(1, 0);
+  bw.u(2, 0);
+  bw.se(pic_init_qp_ - 26);
+  bw.se(0);
+  bw.se(rnd(-4, 4));
+  bw.u(1, 1);
+  bw.u(1, 0);
+  bw.u(1, 0);
+  bw.trailing();
+  return bw.bytes();
+}
+
+// Layout tokens name one pair each, cycled over the picture: F (frame), f
+// (field) or r (random), then the kinds of the top and bottom macroblock,
+// n (I_NxN), d (Intra16x16 without AC), a (Intra16x16 with AC), p (I_PCM)
+// or r (random).
+bool CabacMbaffWriter::plan(bool plain_lead) {
+  int count = width_mbs_ * height_mbs_;
+  mbs_.assign(count, CabacMbaffMb());
+  std::vector<std::string> tokens;
+  if (!plain_lead) {
+    size_t start = 0;
+    while (start <= opt_.layout.size() && !opt_.layout.empty()) {
+      size_t end = opt_.layout.find(',', start);
+      if (end == std::string::npos) end = opt_.layout.size();
+      tokens.push_back(opt_.layout.substr(start, end - start));
+      start = end + 1;
+    }
+  }
+  for (const std::string& t : tokens)
+    if (t.size() != 3 || !strchr("Ffr", t[0]) || !strchr("ndapr", t[1]) || !strchr("ndapr", t[2])) {
+      error = "bad layout token '" + t + "'";
+      return false;
+    }
+
+  for (int cur = 0; cur < count; ++cur) {
+    CabacMbaffMb& mb = mbs_[cur];
+    char kind = 'r';
+    if (plain_lead) {
+      kind = 'd';
+    } else if (!tokens.empty()) {
+      const std::string& t = tokens[(cur / 2) % tokens.size()];
+      char structure = t[0];
+      if (cur % 2 == 0) mb.field = structure == 'f' || (structure == 'r' && chance(opt_.field_pct));
+      kind = t[1 + cur % 2];
+    } else if (cur % 2 == 0) {
+      mb.field = chance(opt_.field_pct);
+    }
+    if (cur % 2) mb.field = mbs_[cur - 1].field;
+    if (kind == 'r') {
+      int draw = rnd(0, 99);
+      kind = draw < opt_.pcm_pct ? 'p' : draw < opt_.pcm_pct + opt_.i16_pct ? (chance(50) ? 'a' : 'd') : 'n';
+    }
+    mb.kind = kind == 'p' ? K_PCM : kind == 'n' ? K_I4X4 : K_I16X16;
+    mb.luma_ac = kind == 'a';
+  }
+
+  // named deltas, every other macroblock 0
+  std::map<int, int> deltas = opt_.deltas;
+  if (plain_lead) deltas = {{-1, opt_.lead_delta}};
+  for (auto& [addr, delta] : deltas) {
+    int at = addr < 0 ? count - 1 : addr;
+    if (at >= count || (mbaff_ && mbs_[at].kind == K_PCM)) {
+      error = "--qp-deltas names macroblock " + std::to_string(at) + ", which is missing or I_PCM";
+      return false;
+    }
+    mbs_[at].planned_delta = delta;
+  }
+  return true;
+}
+
+// Few and small levels keep every transform value inside 16 bits.
+std::vector<int> CabacMbaffWriter::random_levels(int count) {
+  std::vector<int> levels(count, 0);
+  if (!chance(opt_.coded_pct)) return levels;
+  int n = rnd(1, std::min(count, 4));
+  for (int k = 0; k < n; ++k) {
+    int v = chance(70) ? 1 : rnd(2, 3);
+    levels[rnd(0, count - 1)] = chance(50) ? v : -v;
+  }
+  return levels;
+}
+
+// condTermFlagN of coded_block_flag, clause 9.3.3.1.1.9, n 0 for A and 1 for B
+bool CabacMbaffWriter::block_cond(int cur, int cat, int comp, int blk, int n) const {
+  int m = -1, k = 0, xW = 0, yW = 0;
+  if (cat == CAT_LUMA_DC || cat == CAT_CHROMA_DC) {
+    m = neighbour(cur, -(n == 0), -(n == 1));
+  } else if (cat == CAT_CHROMA_AC) {
+    m = locate(cur, (blk % 2) * 4 - (n == 0), (blk / 2) * 4 - (n == 1), 8, 8, xW, yW);
+    k = 2 * (yW / 4) + xW / 4;
+  } else {
+    m = locate(cur, kBlkX[blk] - (n == 0), kBlkY[blk] - (n == 1), 16, 16, xW, yW);
+    k = blk_at(xW, yW);
+  }
+  if (m < 0) return true;
+  const CabacMbaffMb& s = mbs_[m];
+  if (s.kind == K_PCM) return true;
+  switch (cat) {
+    case CAT_LUMA_DC:
+      return s.kind == K_I16X16 && s.flag_luma_dc;
+    case CAT_CHROMA_DC:
+      return (s.cbp >> 4) != 0 && s.flag_chroma_dc[comp];
+    case CAT_CHROMA_AC:
+      return (s.cbp >> 4) == 2 && s.flag_chroma[comp][k];
+    default:
+      return ((s.cbp >> (k / 4)) & 1) && s.flag_luma[k];
+  }
+}
+
+void CabacMbaffWriter::write_residual(int cur, int cat, int comp, int blk, int max_coeff) {
+  CabacMbaffMb& mb = mbs_[cur];
+  std::vector<int> levels = random_levels(max_coeff);
+  bool coded = false;
+  for (int v : levels) coded |= v != 0;
+  int inc = block_cond(cur, cat, comp, blk, 0) + 2 * block_cond(cur, cat, comp, blk, 1);
+  enc_.decision(ctx_[CTX_CODED_BLOCK + kCodedBlockCatOffset[cat] + inc], coded);
+  if (coded) cabac_level_bins(enc_, ctx_, cat, mb.field && mbaff_, levels, max_coeff);
+  if (cat == CAT_LUMA_DC)
+    mb.flag_luma_dc = coded;
+  else if (cat == CAT_CHROMA_DC)
+    mb.flag_chroma_dc[comp] = coded;
+  else if (cat == CAT_CHROMA_AC)
+    mb.flag_chroma[comp][blk] = coded;
+  else
+    mb.flag_luma[blk] = coded;
+}
+
+// The terminate bin of mb_type flushes the engine, and the decoder starts
+// again after the samples (clause 9.3.1.2).
+void CabacMbaffWriter::write_pcm(int cur) {
+  CabacMbaffMb& mb = mbs_[cur];
+  while (!enc_.byte_aligned()) enc_.put_bits(0, 1);
+  for (int i = 0; i < 384; ++i) enc_.put_bits(chance(5) ? 0 : static_cast<uint32_t>(rnd(0, 255)), 8);
+  enc_.start();
+  mb.cbp = 0x2f;
+  mb.flag_luma_dc = true;
+  for (bool& f : mb.flag_luma) f = true;
+  for (int c = 0; c < 2; ++c) {
+    mb.flag_chroma_dc[c] = true;
+    for (bool& f : mb.flag_chroma[c]) f = true;
+  }
+}
+
+void CabacMbaffWriter::write_mb(int cur, int& qp) {
+  CabacMbaffMb& mb = mbs_[cur];
+  int a = neighbour(cur, -1, 0), b = neighbour(cur, 0, -1), d = neighbour(cur, -1, -1);
+
+  // mb_field_decoding_flag, from the left and upper pairs
+  if (mbaff_ && cur % 2 == 0) {
+    int pair = cur / 2, inc = 0;
+    if (pair % width_mbs_ > 0) inc += mbs_[cur - 2].field;
+    if (pair / width_mbs_ > 0) inc += mbs_[cur - 2 * width_mbs_].field;
+    enc_.decision(ctx_[kCtxFieldFlag + inc], mb.field);
+  }
+
+  // mb_type
+  int mode16 = 2, cbp_chroma = 0;
+  if (mb.kind == K_I16X16) {
+    std::vector<int> ok = {2};
+    if (b >= 0) ok.push_back(0);
+    if (a >= 0) ok.push_back(1);
+    if (a >= 0 && b >= 0 && d >= 0) ok.push_back(3);
+    mode16 = ok[rnd(0, static_cast<int>(ok.size()) - 1)];
+  }
+  if (mb.kind != K_PCM && opt_.coded_pct > 0) cbp_chroma = rnd(0, 2);
+  int type = mb.kind == K_PCM ? 25 : mb.kind == K_I4X4 ? 0 : 1 + mode16 + 4 * cbp_chroma + (mb.luma_ac ? 12 : 0);
+  int inc = (a >= 0 && mbs_[a].kind != K_I4X4) + (b >= 0 && mbs_[b].kind != K_I4X4);
+  cabac_intra_mb_type_bins(enc_, ctx_, inc, type);
+  if (mb.kind == K_PCM) {
+    write_pcm(cur);
+    return;
+  }
+
+  // Intra4x4PredMode of each block, clause 8.3.1.1
+  if (mb.kind == K_I4X4)
+    for (int blk = 0; blk < 16; ++blk) {
+      int xA, yA, xB, yB, xD, yD;
+      int ma = locate(cur, kBlkX[blk] - 1, kBlkY[blk], 16, 16, xA, yA);
+      int mb_above = locate(cur, kBlkX[blk], kBlkY[blk] - 1, 16, 16, xB, yB);
+      int md = locate(cur, kBlkX[blk] - 1, kBlkY[blk] - 1, 16, 16, xD, yD);
+      std::vector<int> ok = {2};
+      if (mb_above >= 0) ok.insert(ok.end(), {0, 3, 7});
+      if (ma >= 0) ok.insert(ok.end(), {1, 8});
+      if (ma >= 0 && mb_above >= 0 && md >= 0) ok.insert(ok.end(), {4, 5, 6});
+      int mode = ok[rnd(0, static_cast<int>(ok.size()) - 1)];
+      int pred = 2;
+      if (ma >= 0 && mb_above >= 0) {
+        int mode_a = mbs_[ma].kind == K_I4X4 ? mbs_[ma].modes[blk_at(xA, yA)] : 2;
+        int mode_b = mbs_[mb_above].kind == K_I4X4 ? mbs_[mb_above].modes[blk_at(xB, yB)] : 2;
+        pred = std::min(mode_a, mode_b);
+      }
+      enc_.decision(ctx_[CTX_PREV_INTRA_MODE], mode == pred);
+      if (mode != pred) {
+        int rem = mode < pred ? mode : mode - 1;
+        for (int k = 0; k < 3; ++k) enc_.decision(ctx_[CTX_REM_INTRA_MODE], (rem >> k) & 1);
+      }
+      mb.modes[blk] = mode;
+    }
+
+  // intra_chroma_pred_mode
+  {
+    std::vector<int> ok = {0};
+    if (a >= 0) ok.push_back(1);
+    if (b >= 0) ok.push_back(2);
+    if (a >= 0 && b >= 0 && d >= 0) ok.push_back(3);
+    mb.chroma_mode = ok[rnd(0, static_cast<int>(ok.size()) - 1)];
+    int chroma_inc = 0;
+    for (int n : {a, b})
+      if (n >= 0 && mbs_[n].kind != K_PCM && mbs_[n].chroma_mode != 0) ++chroma_inc;
+    cabac_chroma_mode_bins(enc_, ctx_, chroma_inc, mb.chroma_mode);
+  }
+
+  // coded_block_pattern of I_NxN, clause 9.3.3.1.1.4
+  if (mb.kind == K_I4X4) {
+    int luma = 0;
+    for (int b8 = 0; b8 < 4; ++b8)
+      if (chance(opt_.coded_pct)) luma |= 1 << b8;
+    mb.cbp = luma | (cbp_chroma << 4);
+    for (int b8 = 0; b8 < 4; ++b8) {
+      int cond[2];
+      for (int n = 0; n < 2; ++n) {
+        int xW, yW;
+        int m = locate(cur, (b8 % 2) * 8 - (n == 0), (b8 / 2) * 8 - (n == 1), 16, 16, xW, yW);
+        int b8n = 2 * (yW / 8) + xW / 8;
+        if (m < 0 || mbs_[m].kind == K_PCM)
+          cond[n] = 0;
+        else
+          cond[n] = ((mbs_[m].cbp >> b8n) & 1) == 0;
+      }
+      enc_.decision(ctx_[CTX_CBP_LUMA + cond[0] + 2 * cond[1]], (luma >> b8) & 1);
+    }
+    int c[2][2];
+    for (int n = 0; n < 2; ++n) {
+      int m = n == 0 ? a : b;
+      int v = m < 0 ? 0 : mbs_[m].kind == K_PCM ? 2 : mbs_[m].cbp >> 4;
+      c[n][0] = v != 0;
+      c[n][1] = v == 2;
+    }
+    enc_.decision(ctx_[CTX_CBP_CHROMA + c[0][0] + 2 * c[1][0]], cbp_chroma != 0);
+    if (cbp_chroma) enc_.decision(ctx_[CTX_CBP_CHROMA + 4 + c[0][1] + 2 * c[1][1]], cbp_chroma == 2);
+  } else {
+    mb.cbp = (mb.luma_ac ? 15 : 0) | (cbp_chroma << 4);
+  }
+
+  // mb_qp_delta, whose previous macroblock in decoding order is cur - 1
+  if (mb.kind == K_I16X16 || mb.cbp) {
+    int delta = mb.planned_delta;
+    if (mbaff_ && !opt_.deltas_given) {
+      delta = chance(30) ? rnd(-4, 4) : 0;
+      if (qp + delta < opt_.qp_min || qp + delta > opt_.qp_max) delta = 0;
+    }
+    if (qp + delta < 0 || qp + delta > 51) error = "mb_qp_delta leaves QP 0 to 51 at macroblock " + std::to_string(cur);
+    int delta_inc = cur > 0 && mbs_[cur - 1].qp_delta != 0;
+    cabac_qp_delta_bins(enc_, ctx_, delta_inc, delta);
+    mb.qp_delta = delta;
+    qp += delta;
+  } else if (mb.planned_delta) {
+    error = "mb_qp_delta on macroblock " + std::to_string(cur) + ", which codes no residual";
+  }
+
+  // residual blocks
+  if (mb.kind == K_I16X16) {
+    write_residual(cur, CAT_LUMA_DC, 0, 0, 16);
+    if (mb.luma_ac)
+      for (int blk = 0; blk < 16; ++blk) write_residual(cur, CAT_LUMA_AC, 0, blk, 15);
+  } else {
+    for (int blk = 0; blk < 16; ++blk)
+      if ((mb.cbp >> (blk / 4)) & 1) write_residual(cur, CAT_LUMA_4X4, 0, blk, 16);
+  }
+  if (cbp_chroma)
+    for (int comp = 0; comp < 2; ++comp) write_residual(cur, CAT_CHROMA_DC, comp, 0, 4);
+  if (cbp_chroma == 2)
+    for (int comp = 0; comp < 2; ++comp)
+      for (int blk = 0; blk < 4; ++blk) write_residual(cur, CAT_CHROMA_AC, comp, blk, 15);
+}
+
+std::vector<uint8_t> CabacMbaffWriter::picture(int pps_id, bool idr, int idr_id, int frame_num, int poc) {
+  BitWriter bw;
+  int qp = rnd(opt_.qp_min, opt_.qp_max);
+  bw.ue(0);
+  bw.ue(7);  // I, every slice of the picture
+  bw.ue(static_cast<uint32_t>(pps_id));
+  bw.u(4, static_cast<uint32_t>(frame_num & 15));
+  bw.u(1, 0);  // field_pic_flag
+  if (idr) bw.ue(static_cast<uint32_t>(idr_id));
+  bw.u(8, static_cast<uint32_t>(poc & 255));
+  bw.se(1);  // delta_pic_order_cnt_bottom
+  if (idr) {
+    bw.u(1, 0);
+    bw.u(1, 0);
+  } else {
+    bw.u(1, 0);
+  }
+  bw.se(qp - pic_init_qp_);
+  int idc = rnd(0, 2);
+  bw.ue(static_cast<uint32_t>(idc));
+  if (idc != 1) {
+    bw.se(rnd(-3, 3));
+    bw.se(rnd(-3, 3));
+  }
+  while (!bw.aligned()) bw.bit(1);
+
+  hv::cabac_init_contexts(ctx_, hv::SLICE_I, 0, qp);
+  enc_ = hv::CabacEncoder();
+  enc_.start();
+  int count = static_cast<int>(mbs_.size());
+  for (int cur = 0; cur < count; ++cur) {
+    write_mb(cur, qp);
+    if (!mbaff_ || cur % 2) enc_.terminate(cur == count - 1);
+  }
+  enc_.finish();
+  std::vector<uint8_t> rbsp = bw.bytes();
+  rbsp.insert(rbsp.end(), enc_.bytes().begin(), enc_.bytes().end());
+  return rbsp;
+}
+
+// SPS and PPS 0 are MBAFF, 1 plain frames. Every picture is a reference I
+// frame, and the first MBAFF frame after a plain one is an IDR picture so
+// that it can activate its own SPS.
+std::vector<uint8_t> CabacMbaffWriter::run() {
+  std::vector<uint8_t> out;
+  pic_init_qp_ = rnd(opt_.qp_min, opt_.qp_max);
+  put_nal(out, 0x67, sps(0, true));
+  if (opt_.lead_plain) put_nal(out, 0x67, sps(1, false));
+  put_nal(out, 0x68, pps(0));
+  if (opt_.lead_plain) put_nal(out, 0x68, pps(1));
+
+  int frame_num = 0, idr_id = 0;
+  if (opt_.lead_plain) {
+    mbaff_ = false;
+    if (!plan(true)) return {};
+    std::vector<uint8_t> rbsp = picture(1, true, idr_id++, 0, 0);
+    if (!error.empty()) return {};
+    put_nal(out, 0x65, rbsp);
+  }
+  mbaff_ = true;
+  for (int k = 0; k < opt_.frames; ++k) {
+    bool idr = k == 0;
+    frame_num = idr ? 0 : frame_num + 1;
+    if (!plan(false)) return {};
+    std::vector<uint8_t> rbsp = picture(0, idr, idr_id++, frame_num, 4 * k);
+    if (!error.empty()) return {};
+    put_nal(out, idr ? 0x65 : 0x61, rbsp);
+  }
+  return out;
+}
+
+}  // namespace
