@@ -431,6 +431,21 @@ bits and ffmpeg wraps where the model saturates.
 | `--cabac` | instead, CABAC field pictures of P and B slices from the generator of `hv_streamgen` with `--inter --field --cabac`, which its own command line does not allow (POC type 2, so both fields of a frame share an order count), taking only the options above `--bottom-first` and `--skip-pct` |
 | `--all-kinds` | instead, P and B field pictures of the same generator, CAVLC unless `--cabac` is given, with transform_size_8x8_flag allowed, so every partition shape, every intra macroblock kind and prediction mode (I8x8 in CABAC only) and I_PCM occur in field pictures |
 | `--add-weights IN` | instead of writing field pictures, copies stream IN with weighted_pred_flag 1, weighted_bipred_idc 1 and a random pred_weight_table in every P and B slice, the slice data unchanged (realigned after the header in CABAC slices) |
+| `--cabac-mbaff` | instead, CABAC MBAFF I frames (`dv/tb/hv_cabac_mbaff.h`), one slice each, the first an IDR picture, with `--size`, `--frames` and `--seed` and the options below |
+| `--layout T,T,...` | one token per pair in raster order, repeated over the picture: `F` frame, `f` field or `r` random pair, then the top and bottom macroblock as `n` I_NxN, `d` Intra16x16 without AC blocks, `a` Intra16x16 with AC blocks, `p` I_PCM or `r` random (random pairs and kinds without it) |
+| `--field-pct P`, `--pcm-pct P`, `--i16-pct P` | shares of field pairs (50), I_PCM (15) and Intra16x16 (40) among random pairs and kinds |
+| `--coded-pct P` | share of coded 8x8 blocks in coded_block_pattern and of residual blocks with levels (50), 0 for no coefficients and cbp chroma 0 |
+| `--qp MIN:MAX` | range of SliceQPY and of QPY under random mb_qp_delta (20:36) |
+| `--qp-deltas A:D,...` | mb_qp_delta D on macroblock address A (`last` for the last one) and 0 on every other, `none` for 0 everywhere, instead of random values |
+| `--lead-plain D` | a CABAC frame picture that is not MBAFF (SPS 1, mb_adaptive_frame_field_flag 0) ahead of the MBAFF frames, Intra16x16 with mb_qp_delta 0 except D on its last macroblock. The first MBAFF frame is then an IDR picture as well, and `--frames 0` writes this picture alone |
+
+The CABAC MBAFF frames take every ctxIdxInc of clause 9.3.3.1.1 from the
+neighbours of clause 6.4.12.2. mb_qp_delta reads the macroblock before it
+in decoding order, which is the top macroblock of the same pair before a
+bottom macroblock and the bottom macroblock of the previous pair before a
+top one. Intra 4x4, Intra16x16 and chroma modes other than DC are chosen
+only where the samples they read are available, and a residual block holds
+at most four levels of magnitude 3 or less.
 
 ## Library interface
 
