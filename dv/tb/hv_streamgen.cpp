@@ -609,6 +609,51 @@ void cabac_qp_delta_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int inc, int 
   for (int k = 0; k <= mapped; ++k) enc.decision(ctx[CTX_QP_DELTA + (k == 0 ? inc : k == 1 ? 2 : 3)], k < mapped);
 }
 
+// intra mb_type after the prefix of a P or B slice, base 17 or 32
+void cabac_intra_suffix_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int base, int type) {
+  enc.decision(ctx[base], type != 0);
+  if (type == 0) return;
+  enc.terminate(type == 25);
+  if (type == 25) return;
+  int chroma = ((type - 1) / 4) % 3, mode = (type - 1) % 4;
+  enc.decision(ctx[base + 1], type >= 13);
+  enc.decision(ctx[base + 2], chroma != 0);
+  if (chroma) enc.decision(ctx[base + 2], chroma == 2);
+  enc.decision(ctx[base + 3], mode >> 1);
+  enc.decision(ctx[base + 3], mode & 1);
+}
+
+// inter mb_type of P slices, 0 to 3
+void cabac_p_mb_type_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int type) {
+  static const int kBins[4][2] = {{0, 0}, {1, 1}, {1, 0}, {0, 1}};
+  enc.decision(ctx[CTX_MB_TYPE_P], 0);
+  enc.decision(ctx[CTX_MB_TYPE_P + 1], kBins[type][0]);
+  enc.decision(ctx[CTX_MB_TYPE_P + (kBins[type][0] ? 3 : 2)], kBins[type][1]);
+}
+
+void cabac_p_sub_mb_type_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int type) {
+  enc.decision(ctx[CTX_SUB_TYPE_P], type == 0);
+  if (type == 0) return;
+  enc.decision(ctx[CTX_SUB_TYPE_P + 1], type != 1);
+  if (type != 1) enc.decision(ctx[CTX_SUB_TYPE_P + 2], type == 2);
+}
+
+void cabac_ref_idx_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int inc, int value) {
+  for (int k = 0; k <= value; ++k) enc.decision(ctx[CTX_REF_IDX + (k == 0 ? inc : k == 1 ? 4 : 5)], k < value);
+}
+
+// one mvd component, sum being the absMvdComp sum of neighbours A and B
+void cabac_mvd_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int base, int sum, int value) {
+  int abs_value = std::abs(value);
+  int prefix = std::min(abs_value, 9);
+  for (int k = 0; k <= prefix && k < 9; ++k) {
+    int inc = k == 0 ? (sum < 3 ? 0 : sum > 32 ? 2 : 1) : k < 4 ? k + 2 : 6;
+    enc.decision(ctx[base + inc], k < prefix);
+  }
+  if (abs_value >= 9) cabac_exp_golomb_bins(enc, abs_value - 9, 3);
+  if (abs_value) enc.bypass(value < 0);
+}
+
 // significance map and levels of a 4x4 or DC block whose coded_block_flag is 1
 void cabac_level_bins(hv::CabacEncoder& enc, hv::CabacCtx* ctx, int cat, bool field, const std::vector<int>& levels,
                       int max_coeff) {
@@ -661,16 +706,7 @@ void Generator::cabac_mb_type(int cur, int type) {
       for (int k = 0; k < 6; ++k) enc_.decision(ctx_[CTX_MB_TYPE_B + (k == 0 ? inc : k < 3 ? k + 2 : 5)], kBins[k]);
       base = CTX_MB_TYPE_B_INTRA;
     }
-    enc_.decision(ctx_[base], type != 0);
-    if (type == 0) return;
-    enc_.terminate(type == 25);
-    if (type == 25) return;
-    int chroma = ((type - 1) / 4) % 3, mode = (type - 1) % 4;
-    enc_.decision(ctx_[base + 1], type >= 13);
-    enc_.decision(ctx_[base + 2], chroma != 0);
-    if (chroma) enc_.decision(ctx_[base + 2], chroma == 2);
-    enc_.decision(ctx_[base + 3], mode >> 1);
-    enc_.decision(ctx_[base + 3], mode & 1);
+    cabac_intra_suffix_bins(enc_, ctx_, base, type);
     return;
   }
   int inc = 0;
@@ -818,10 +854,7 @@ void Generator::cabac_skip(int cur, bool skip) {
 // inter mb_type of P slices (0 to 3) and B slices (0 to 22), table 9-37
 void Generator::cabac_inter_mb_type(int cur, int type) {
   if (pic_type_ == PIC_P) {
-    static const int kBins[4][2] = {{0, 0}, {1, 1}, {1, 0}, {0, 1}};
-    enc_.decision(ctx_[CTX_MB_TYPE_P], 0);
-    enc_.decision(ctx_[CTX_MB_TYPE_P + 1], kBins[type][0]);
-    enc_.decision(ctx_[CTX_MB_TYPE_P + (kBins[type][0] ? 3 : 2)], kBins[type][1]);
+    cabac_p_mb_type_bins(enc_, ctx_, type);
     return;
   }
   int inc = 0;
@@ -845,10 +878,7 @@ void Generator::cabac_inter_mb_type(int cur, int type) {
 // sub_mb_type, table 9-38
 void Generator::cabac_sub_mb_type(int type) {
   if (pic_type_ == PIC_P) {
-    enc_.decision(ctx_[CTX_SUB_TYPE_P], type == 0);
-    if (type == 0) return;
-    enc_.decision(ctx_[CTX_SUB_TYPE_P + 1], type != 1);
-    if (type != 1) enc_.decision(ctx_[CTX_SUB_TYPE_P + 2], type == 2);
+    cabac_p_sub_mb_type_bins(enc_, ctx_, type);
     return;
   }
   enc_.decision(ctx_[CTX_SUB_TYPE_B], type != 0);
@@ -879,8 +909,7 @@ void Generator::cabac_ref_idx(int cur, int list, int x, int y, int value) {
     const MbState& s = mbs_[m];
     if (s.kind == K_INTER && !s.skip && !s.direct8[k / 4] && s.ref_idx[list][k / 4] > 0) inc += n ? 2 : 1;
   }
-  for (int k = 0; k <= value; ++k)
-    enc_.decision(ctx_[CTX_REF_IDX + (k == 0 ? inc : k == 1 ? 4 : 5)], k < value);
+  cabac_ref_idx_bins(enc_, ctx_, inc, value);
 }
 
 // Only one difference in five is far, as in the CAVLC writer.
@@ -896,15 +925,7 @@ void Generator::cabac_mvd(int cur, int list, int x, int y, int w, int h) {
       if (!luma_avail(cur, x - (n == 0), y - (n == 1), -1, &m, &k)) continue;
       if (mbs_[m].kind == K_INTER) sum += std::abs(mbs_[m].mvd[list][k][c]);
     }
-    int base = c ? CTX_MVD_Y : CTX_MVD_X;
-    int abs_value = std::abs(value[c]);
-    int prefix = std::min(abs_value, 9);
-    for (int k = 0; k <= prefix && k < 9; ++k) {
-      int ctx = k == 0 ? (sum < 3 ? 0 : sum > 32 ? 2 : 1) : k < 4 ? k + 2 : 6;
-      enc_.decision(ctx_[base + ctx], k < prefix);
-    }
-    if (abs_value >= 9) cabac_exp_golomb_bins(enc_, abs_value - 9, 3);
-    if (abs_value) enc_.bypass(value[c] < 0);
+    cabac_mvd_bins(enc_, ctx_, c ? CTX_MVD_Y : CTX_MVD_X, sum, value[c]);
   }
   for (int yy = y; yy < y + h; yy += 4)
     for (int xx = x; xx < x + w; xx += 4) {
