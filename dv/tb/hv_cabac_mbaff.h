@@ -20,6 +20,11 @@ struct CabacMbaffOptions {
   std::map<int, int> deltas;  // address -1 is the last macroblock
   bool lead_plain = false;
   int lead_delta = 0;
+  bool p_frames = false;
+  int refs = 2;
+  int skip_pct = 20;
+  int intra_pct = 10;
+  int mvd_max = 12;
 };
 
 // planned and coded state of one macroblock, as its neighbours read it
@@ -36,9 +41,12 @@ struct CabacMbaffMb {
   bool flag_luma[16] = {};
   bool flag_chroma_dc[2] = {};
   bool flag_chroma[2][4] = {};
+  bool skip = false;
+  int ref_idx[4] = {};
+  int mvd[16][2] = {};
 };
 
-// CABAC I pictures, MBAFF frames with an optional plain frame picture ahead
+// CABAC I and P pictures, MBAFF frames with an optional plain frame picture ahead
 class CabacMbaffWriter {
  public:
   explicit CabacMbaffWriter(const CabacMbaffOptions& o)
@@ -54,7 +62,13 @@ class CabacMbaffWriter {
   std::vector<uint8_t> pps(int id);
   bool plan(bool plain_lead);
   std::vector<uint8_t> picture(int pps_id, bool idr, int idr_id, int frame_num, int poc);
+  void write_field_flag(int top, bool field);
+  bool inferred_field(int top) const;
   void write_mb(int cur, int& qp);
+  void write_inter_mb(int cur, int& qp);
+  void write_coded_part(int cur, int& qp, int cbp_chroma);
+  int ref_idx_inc(int cur, int x, int y) const;
+  int mvd_sum(int cur, int x, int y, int comp) const;
   void write_pcm(int cur);
   void write_residual(int cur, int cat, int comp, int blk, int max_coeff);
   bool block_cond(int cur, int cat, int comp, int blk, int n) const;
@@ -70,6 +84,8 @@ class CabacMbaffWriter {
   std::mt19937_64 rng_;
   int width_mbs_, height_mbs_;
   bool mbaff_ = true;
+  bool p_slice_ = false;
+  int num_ref_ = 0;
   int pic_init_qp_ = 26;
   std::vector<CabacMbaffMb> mbs_;
   hv::CabacEncoder enc_;
@@ -102,7 +118,7 @@ std::vector<uint8_t> CabacMbaffWriter::sps(int id, bool mbaff) {
   bw.ue(0);  // log2_max_frame_num_minus4
   bw.ue(0);  // pic_order_cnt_type
   bw.ue(4);
-  bw.ue(1);  // max_num_ref_frames
+  bw.ue(static_cast<uint32_t>(opt_.p_frames ? opt_.refs : 1));
   bw.u(1, 0);
   bw.ue(static_cast<uint32_t>(width_mbs_ - 1));
   bw.ue(static_cast<uint32_t>(height_mbs_ / 2 - 1));
@@ -173,6 +189,13 @@ bool CabacMbaffWriter::plan(bool plain_lead) {
       mb.field = chance(opt_.field_pct);
     }
     if (cur % 2) mb.field = mbs_[cur - 1].field;
+    if (kind == 'r' && p_slice_) {
+      if (chance(opt_.skip_pct)) mb.skip = true;
+      if (mb.skip || !chance(opt_.intra_pct)) {
+        mb.kind = K_INTER;
+        continue;
+      }
+    }
     if (kind == 'r') {
       int draw = rnd(0, 99);
       kind = draw < opt_.pcm_pct ? 'p' : draw < opt_.pcm_pct + opt_.i16_pct ? (chance(50) ? 'a' : 'd') : 'n';
@@ -186,8 +209,8 @@ bool CabacMbaffWriter::plan(bool plain_lead) {
   if (plain_lead) deltas = {{-1, opt_.lead_delta}};
   for (auto& [addr, delta] : deltas) {
     int at = addr < 0 ? count - 1 : addr;
-    if (at >= count || (mbaff_ && mbs_[at].kind == K_PCM)) {
-      error = "--qp-deltas names macroblock " + std::to_string(at) + ", which is missing or I_PCM";
+    if (at >= count || (mbaff_ && (mbs_[at].kind == K_PCM || mbs_[at].skip))) {
+      error = "--qp-deltas names macroblock " + std::to_string(at) + ", which is missing, skipped or I_PCM";
       return false;
     }
     mbs_[at].planned_delta = delta;
@@ -219,7 +242,7 @@ bool CabacMbaffWriter::block_cond(int cur, int cat, int comp, int blk, int n) co
     m = locate(cur, kBlkX[blk] - (n == 0), kBlkY[blk] - (n == 1), 16, 16, xW, yW);
     k = blk_at(xW, yW);
   }
-  if (m < 0) return true;
+  if (m < 0) return mbs_[cur].kind != K_INTER;
   const CabacMbaffMb& s = mbs_[m];
   if (s.kind == K_PCM) return true;
   switch (cat) {
@@ -272,14 +295,6 @@ void CabacMbaffWriter::write_mb(int cur, int& qp) {
   CabacMbaffMb& mb = mbs_[cur];
   int a = neighbour(cur, -1, 0), b = neighbour(cur, 0, -1), d = neighbour(cur, -1, -1);
 
-  // mb_field_decoding_flag, from the left and upper pairs
-  if (mbaff_ && cur % 2 == 0) {
-    int pair = cur / 2, inc = 0;
-    if (pair % width_mbs_ > 0) inc += mbs_[cur - 2].field;
-    if (pair / width_mbs_ > 0) inc += mbs_[cur - 2 * width_mbs_].field;
-    enc_.decision(ctx_[kCtxFieldFlag + inc], mb.field);
-  }
-
   // mb_type
   int mode16 = 2, cbp_chroma = 0;
   if (mb.kind == K_I16X16) {
@@ -291,8 +306,13 @@ void CabacMbaffWriter::write_mb(int cur, int& qp) {
   }
   if (mb.kind != K_PCM && opt_.coded_pct > 0) cbp_chroma = rnd(0, 2);
   int type = mb.kind == K_PCM ? 25 : mb.kind == K_I4X4 ? 0 : 1 + mode16 + 4 * cbp_chroma + (mb.luma_ac ? 12 : 0);
-  int inc = (a >= 0 && mbs_[a].kind != K_I4X4) + (b >= 0 && mbs_[b].kind != K_I4X4);
-  cabac_intra_mb_type_bins(enc_, ctx_, inc, type);
+  if (p_slice_) {
+    enc_.decision(ctx_[CTX_MB_TYPE_P], 1);
+    cabac_intra_suffix_bins(enc_, ctx_, CTX_MB_TYPE_P_INTRA, type);
+  } else {
+    int inc = (a >= 0 && mbs_[a].kind != K_I4X4) + (b >= 0 && mbs_[b].kind != K_I4X4);
+    cabac_intra_mb_type_bins(enc_, ctx_, inc, type);
+  }
   if (mb.kind == K_PCM) {
     write_pcm(cur);
     return;
@@ -336,9 +356,14 @@ void CabacMbaffWriter::write_mb(int cur, int& qp) {
       if (n >= 0 && mbs_[n].kind != K_PCM && mbs_[n].chroma_mode != 0) ++chroma_inc;
     cabac_chroma_mode_bins(enc_, ctx_, chroma_inc, mb.chroma_mode);
   }
+  write_coded_part(cur, qp, cbp_chroma);
+}
 
-  // coded_block_pattern of I_NxN, clause 9.3.3.1.1.4
-  if (mb.kind == K_I4X4) {
+// coded_block_pattern (clause 9.3.3.1.1.4), mb_qp_delta and the residual
+void CabacMbaffWriter::write_coded_part(int cur, int& qp, int cbp_chroma) {
+  CabacMbaffMb& mb = mbs_[cur];
+  int a = neighbour(cur, -1, 0), b = neighbour(cur, 0, -1);
+  if (mb.kind != K_I16X16) {
     int luma = 0;
     for (int b8 = 0; b8 < 4; ++b8)
       if (chance(opt_.coded_pct)) luma |= 1 << b8;
@@ -401,23 +426,123 @@ void CabacMbaffWriter::write_mb(int cur, int& qp) {
       for (int blk = 0; blk < 4; ++blk) write_residual(cur, CAT_CHROMA_AC, comp, blk, 15);
 }
 
+// mb_field_decoding_flag, from the left and upper pairs
+void CabacMbaffWriter::write_field_flag(int top, bool field) {
+  int pair = top / 2, inc = 0;
+  if (pair % width_mbs_ > 0) inc += mbs_[top - 2].field;
+  if (pair / width_mbs_ > 0) inc += mbs_[top - 2 * width_mbs_].field;
+  enc_.decision(ctx_[kCtxFieldFlag + inc], field);
+}
+
+// the flag of a pair that has not coded its own yet, clause 7.4.4
+bool CabacMbaffWriter::inferred_field(int top) const {
+  int pair = top / 2;
+  if (pair % width_mbs_ > 0) return mbs_[top - 2].field;
+  if (pair / width_mbs_ > 0) return mbs_[top - 2 * width_mbs_].field;
+  return false;
+}
+
+// condTermFlagA + 2 condTermFlagB of ref_idx_l0, clause 9.3.3.1.1.6
+int CabacMbaffWriter::ref_idx_inc(int cur, int x, int y) const {
+  int inc = 0;
+  for (int n = 0; n < 2; ++n) {
+    int xW, yW;
+    int m = locate(cur, x - (n == 0), y - (n == 1), 16, 16, xW, yW);
+    if (m < 0 || mbs_[m].kind != K_INTER || mbs_[m].skip) continue;
+    int ref = mbs_[m].ref_idx[blk_at(xW, yW) / 4];
+    bool frame_over_field = mbaff_ && !mbs_[cur].field && mbs_[m].field;
+    if (ref > (frame_over_field ? 1 : 0)) inc += n ? 2 : 1;
+  }
+  return inc;
+}
+
+// absMvdComp of A plus B, clause 9.3.3.1.1.7, vertical values scaled between frame and field
+int CabacMbaffWriter::mvd_sum(int cur, int x, int y, int comp) const {
+  int sum = 0;
+  for (int n = 0; n < 2; ++n) {
+    int xW, yW;
+    int m = locate(cur, x - (n == 0), y - (n == 1), 16, 16, xW, yW);
+    if (m < 0 || mbs_[m].kind != K_INTER || mbs_[m].skip) continue;
+    int v = std::abs(mbs_[m].mvd[blk_at(xW, yW)][comp]);
+    if (comp == 1 && mbaff_ && !mbs_[cur].field && mbs_[m].field) v *= 2;
+    if (comp == 1 && mbaff_ && mbs_[cur].field && !mbs_[m].field) v /= 2;
+    sum += v;
+  }
+  return sum;
+}
+
+// P_L0_16x16, P_L0_L0_16x8, P_L0_L0_8x16 or P_8x8, every sub_mb_type
+void CabacMbaffWriter::write_inter_mb(int cur, int& qp) {
+  static const int kSubW[4] = {8, 8, 4, 4};
+  static const int kSubH[4] = {8, 4, 8, 4};
+  CabacMbaffMb& mb = mbs_[cur];
+  int refs = num_ref_ * (mbaff_ && mb.field ? 2 : 1);
+  int type = rnd(0, 3);
+  cabac_p_mb_type_bins(enc_, ctx_, type);
+  int sub[4] = {};
+  if (type == 3)
+    for (int& t : sub) {
+      t = rnd(0, 3);
+      cabac_p_sub_mb_type_bins(enc_, ctx_, t);
+    }
+
+  // partitions as x, y, width and height
+  std::vector<std::vector<int>> parts;
+  if (type == 0) parts = {{0, 0, 16, 16}};
+  if (type == 1) parts = {{0, 0, 16, 8}, {0, 8, 16, 8}};
+  if (type == 2) parts = {{0, 0, 8, 16}, {8, 0, 8, 16}};
+  if (type == 3) parts = {{0, 0, 8, 8}, {8, 0, 8, 8}, {0, 8, 8, 8}, {8, 8, 8, 8}};
+
+  for (const auto& part : parts) {
+    int ref = refs > 1 ? rnd(0, refs - 1) : 0;
+    if (refs > 1) cabac_ref_idx_bins(enc_, ctx_, ref_idx_inc(cur, part[0], part[1]), ref);
+    for (int b8 = 0; b8 < 4; ++b8)
+      if ((b8 % 2) * 8 >= part[0] && (b8 % 2) * 8 < part[0] + part[2] && (b8 / 2) * 8 >= part[1] &&
+          (b8 / 2) * 8 < part[1] + part[3])
+        mb.ref_idx[b8] = ref;
+  }
+
+  for (size_t i = 0; i < parts.size(); ++i) {
+    int w = type == 3 ? kSubW[sub[i]] : parts[i][2], h = type == 3 ? kSubH[sub[i]] : parts[i][3];
+    for (int y = parts[i][1]; y < parts[i][1] + parts[i][3]; y += h)
+      for (int x = parts[i][0]; x < parts[i][0] + parts[i][2]; x += w) {
+        int value[2];
+        for (int c = 0; c < 2; ++c) {
+          value[c] = chance(5) ? rnd(-64, 64) : rnd(-opt_.mvd_max, opt_.mvd_max);
+          cabac_mvd_bins(enc_, ctx_, c ? CTX_MVD_Y : CTX_MVD_X, mvd_sum(cur, x, y, c), value[c]);
+        }
+        for (int yy = y; yy < y + h; yy += 4)
+          for (int xx = x; xx < x + w; xx += 4)
+            for (int c = 0; c < 2; ++c) mb.mvd[blk_at(xx, yy)][c] = value[c];
+      }
+  }
+  write_coded_part(cur, qp, opt_.coded_pct > 0 ? rnd(0, 2) : 0);
+}
+
 std::vector<uint8_t> CabacMbaffWriter::picture(int pps_id, bool idr, int idr_id, int frame_num, int poc) {
   BitWriter bw;
   int qp = rnd(opt_.qp_min, opt_.qp_max);
   bw.ue(0);
-  bw.ue(7);  // I, every slice of the picture
+  bw.ue(p_slice_ ? 5 : 7);  // one type for every slice of the picture
   bw.ue(static_cast<uint32_t>(pps_id));
   bw.u(4, static_cast<uint32_t>(frame_num & 15));
   bw.u(1, 0);  // field_pic_flag
   if (idr) bw.ue(static_cast<uint32_t>(idr_id));
   bw.u(8, static_cast<uint32_t>(poc & 255));
   bw.se(1);  // delta_pic_order_cnt_bottom
+  if (p_slice_) {
+    bw.u(1, 1);
+    bw.ue(static_cast<uint32_t>(num_ref_ - 1));
+    bw.u(1, 0);
+  }
   if (idr) {
     bw.u(1, 0);
     bw.u(1, 0);
   } else {
     bw.u(1, 0);
   }
+  int cabac_init_idc = p_slice_ ? rnd(0, 2) : 0;
+  if (p_slice_) bw.ue(static_cast<uint32_t>(cabac_init_idc));
   bw.se(qp - pic_init_qp_);
   int idc = rnd(0, 2);
   bw.ue(static_cast<uint32_t>(idc));
@@ -427,13 +552,42 @@ std::vector<uint8_t> CabacMbaffWriter::picture(int pps_id, bool idr, int idr_id,
   }
   while (!bw.aligned()) bw.bit(1);
 
-  hv::cabac_init_contexts(ctx_, hv::SLICE_I, 0, qp);
+  hv::cabac_init_contexts(ctx_, p_slice_ ? hv::SLICE_P : hv::SLICE_I, cabac_init_idc, qp);
   enc_ = hv::CabacEncoder();
   enc_.start();
   int count = static_cast<int>(mbs_.size());
-  for (int cur = 0; cur < count; ++cur) {
-    write_mb(cur, qp);
-    if (!mbaff_ || cur % 2) enc_.terminate(cur == count - 1);
+  if (!p_slice_) {
+    for (int cur = 0; cur < count; ++cur) {
+      if (mbaff_ && cur % 2 == 0) write_field_flag(cur, mbs_[cur].field);
+      write_mb(cur, qp);
+      if (!mbaff_ || cur % 2) enc_.terminate(cur == count - 1);
+    }
+  }
+
+  // The skip flags of a pair see the inferred field flag until the pair
+  // codes its own, which a skipped top macroblock then takes as well.
+  for (int top = 0; p_slice_ && top < count; top += 2) {
+    bool inferred = inferred_field(top);
+    bool field = mbs_[top].skip && mbs_[top + 1].skip ? inferred : mbs_[top].field;
+    mbs_[top].field = mbs_[top + 1].field = inferred;
+    for (int cur = top; cur < top + 2; ++cur) {
+      CabacMbaffMb& mb = mbs_[cur];
+      int inc = 0;
+      for (int n : {neighbour(cur, -1, 0), neighbour(cur, 0, -1)}) inc += n >= 0 && !mbs_[n].skip;
+      enc_.decision(ctx_[CTX_SKIP_P + inc], mb.skip);
+      if (!mb.skip) {
+        if (cur == top || mbs_[top].skip) {
+          write_field_flag(top, field);
+          mbs_[top].field = mbs_[top + 1].field = field;
+        }
+        if (mb.kind == K_INTER)
+          write_inter_mb(cur, qp);
+        else
+          write_mb(cur, qp);
+      }
+    }
+    mbs_[top].field = mbs_[top + 1].field = field;
+    enc_.terminate(top + 2 == count);
   }
   enc_.finish();
   std::vector<uint8_t> rbsp = bw.bytes();
@@ -441,7 +595,7 @@ std::vector<uint8_t> CabacMbaffWriter::picture(int pps_id, bool idr, int idr_id,
   return rbsp;
 }
 
-// SPS and PPS 0 are MBAFF, 1 plain frames. Every picture is a reference I
+// SPS and PPS 0 are MBAFF, 1 plain frames. Every picture is a reference
 // frame, and the first MBAFF frame after a plain one is an IDR picture so
 // that it can activate its own SPS.
 std::vector<uint8_t> CabacMbaffWriter::run() {
@@ -464,6 +618,8 @@ std::vector<uint8_t> CabacMbaffWriter::run() {
   for (int k = 0; k < opt_.frames; ++k) {
     bool idr = k == 0;
     frame_num = idr ? 0 : frame_num + 1;
+    p_slice_ = opt_.p_frames && k > 0;
+    if (p_slice_) num_ref_ = rnd(1, std::min(k, opt_.refs));
     if (!plan(false)) return {};
     std::vector<uint8_t> rbsp = picture(0, idr, idr_id++, frame_num, 4 * k);
     if (!error.empty()) return {};

@@ -901,6 +901,8 @@ int main(int argc, char** argv) {
         mo.deltas[addr == "last" ? -1 : atoi(addr.c_str())] = atoi(item.c_str() + colon + 1);
         start = end + 1;
       }
+    } else if (a == "--p-frames") {
+      mo.p_frames = true;
     } else if (a == "--lead-plain") {
       mo.lead_plain = true;
       mo.lead_delta = atoi(value().c_str());
@@ -939,6 +941,10 @@ int main(int argc, char** argv) {
     mo.width = o.width;
     mo.height = o.height;
     mo.frames = o.frames;
+    mo.refs = o.refs;
+    mo.skip_pct = o.skip_pct;
+    mo.intra_pct = o.intra_pct;
+    mo.mvd_max = o.mvd_max;
     CabacMbaffWriter g(mo);
     bytes = g.run();
     if (!g.error.empty()) {
