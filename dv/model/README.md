@@ -437,13 +437,16 @@ bits and ffmpeg wraps where the model saturates.
 | `--coded-pct P` | share of coded 8x8 blocks in coded_block_pattern and of residual blocks with levels (50), 0 for no coefficients and cbp chroma 0 |
 | `--qp MIN:MAX` | range of SliceQPY and of QPY under random mb_qp_delta (20:36) |
 | `--qp-deltas A:D,...` | mb_qp_delta D on macroblock address A (`last` for the last one) and 0 on every other, `none` for 0 everywhere, instead of random values |
+| `--p-frames` | frames after the first are P frames of one slice, with `--refs`, `--skip-pct`, `--intra-pct` and `--mvd-max` as above and every P mb_type and sub_mb_type where the layout names a random kind |
 | `--lead-plain D` | a CABAC frame picture that is not MBAFF (SPS 1, mb_adaptive_frame_field_flag 0) ahead of the MBAFF frames, Intra16x16 with mb_qp_delta 0 except D on its last macroblock. The first MBAFF frame is then an IDR picture as well, and `--frames 0` writes this picture alone |
 
 The CABAC MBAFF frames take every ctxIdxInc of clause 9.3.3.1.1 from the
 neighbours of clause 6.4.12.2. mb_qp_delta reads the macroblock before it
 in decoding order, which is the top macroblock of the same pair before a
 bottom macroblock and the bottom macroblock of the previous pair before a
-top one. Intra 4x4, Intra16x16 and chroma modes other than DC are chosen
+top one. In P frames the skip flags of a pair take the field flag inferred
+from the neighbouring pairs until the pair codes its own, and a pair of two
+skipped macroblocks keeps the inferred flag. Intra 4x4, Intra16x16 and chroma modes other than DC are chosen
 only where the samples they read are available, and a residual block holds
 at most four levels of magnitude 3 or less.
 
