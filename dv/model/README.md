@@ -395,6 +395,7 @@ error or a warning and the hardware view of every picture is right.
 | --- | --- |
 | `dv/tests/cases/mbaff_clips.txt` (default) | libx264 MBAFF clips (`-flags +ildct+ilme`) in CAVLC and CABAC, top and bottom field first, 48, 176 and 1920 wide, some with explicit weights added by `hv_fieldgen` |
 | `dv/tests/cases/field_clips.txt` | field pictures of `hv_fieldgen`, alone and among frame and MBAFF frame pictures, and CABAC field pictures |
+| `dv/tests/cases/cabac_mbaff_gen_streams.txt` | CABAC MBAFF I and P frames of `hv_fieldgen --cabac-mbaff` |
 
 libx264 chooses field pairs only where the picture shows combing, so the
 MBAFF clips interlace a scrolling source (`interlace` filter at 50 frames
@@ -446,9 +447,10 @@ in decoding order, which is the top macroblock of the same pair before a
 bottom macroblock and the bottom macroblock of the previous pair before a
 top one. In P frames the skip flags of a pair take the field flag inferred
 from the neighbouring pairs until the pair codes its own, and a pair of two
-skipped macroblocks keeps the inferred flag. Intra 4x4, Intra16x16 and chroma modes other than DC are chosen
-only where the samples they read are available, and a residual block holds
-at most four levels of magnitude 3 or less.
+skipped macroblocks keeps the inferred flag. Intra 4x4, Intra16x16 and
+chroma modes other than DC are chosen only where the samples they read are
+available, and a residual block holds at most four levels of magnitude 3 or
+less.
 
 ## Library interface
 
