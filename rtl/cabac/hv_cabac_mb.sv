@@ -717,6 +717,7 @@ module hv_cabac_mb
         cfg <= slice;
         qp <= slice.slice_qp;
         left <= '0;
+        prev_qp_nz <= 1'b0;
         cur <= '0;
         cur.state <= MB_ST_SLICE_ALIGN;
       end else if (step) begin
@@ -743,9 +744,9 @@ module hv_cabac_mb
         above <= above_map[nxt.field];
       end
 
-      // neighbours for the next macroblock
-      if (rec_valid && rec_ready && !mbaff) begin
-        left <= left_next;
+      // neighbours for the next macroblock, the previous one in decoding order also in MBAFF pairs
+      if (rec_valid && rec_ready) begin
+        if (!mbaff) left <= left_next;
         prev_qp_nz <= (cur.kind != MB_IPCM) && (rec.cbp != '0 || cur.kind == MB_I16X16)
             && (qp_delta_bins != 6'd1);
       end

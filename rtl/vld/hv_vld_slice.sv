@@ -205,7 +205,8 @@ module hv_vld_slice
       && above_in_slice;
   assign ctx_left_ok = !concealing && (mb_x != '0) && left_in_slice && left_decoded;
   assign ctx_corner_ok = !concealing && (mb_x != '0) && corner_in_slice;
-  assign ctx_prev_ok = !concealing && prev_in_slice && left_decoded;
+  // the macroblock before a bottom one is the top one of its own pair
+  assign ctx_prev_ok = !concealing && prev_in_slice && (rec_bottom || left_decoded);
 
   // bitstream start and commands
   assign vld_bsf_start_valid = (state == ST_SLICE_START);
