@@ -50,7 +50,7 @@ module hv_cabac_blk
   logic inter;
   assign inter = (kind == MB_P) || (kind == MB_B);
 
-  // coded_block_flag ctxIdxInc of a syntax slot
+  // coded_block_flag ctxIdxInc of a syntax slot, an I_PCM neighbour already reads as coded
   function automatic logic [1:0] cbf_inc(input logic [4:0] slot,
                                          input logic [NUM_COEF_BLKS-1:0] flags, input logic intra);
     logic cond_a;
@@ -63,8 +63,8 @@ module hv_cabac_blk
     cond_a = intra;
     cond_b = intra;
     if (slot == 5'd0) begin
-      if (left.ok) cond_a = (left.kind == MB_IPCM) || left.luma_dc_cbf;
-      if (above.ok) cond_b = (above.kind == MB_IPCM) || above.luma_dc_cbf;
+      if (left.ok) cond_a = left.luma_dc_cbf;
+      if (above.ok) cond_b = above.luma_dc_cbf;
     end else if (slot <= 5'd16) begin
       b = 4'(slot - 1'b1);
       x = {b[2], b[0]};
@@ -72,17 +72,17 @@ module hv_cabac_blk
       if (x != 2'd0) begin
         cond_a = flags[5'd1+5'(luma_blk_at(x-1'b1, y))];
       end else if (left.ok) begin
-        cond_a = (left.kind == MB_IPCM) || left.luma_cbf[y];
+        cond_a = left.luma_cbf[y];
       end
       if (y != 2'd0) begin
         cond_b = flags[5'd1+5'(luma_blk_at(x, y-1'b1))];
       end else if (above.ok) begin
-        cond_b = (above.kind == MB_IPCM) || above.luma_cbf[x];
+        cond_b = above.luma_cbf[x];
       end
     end else if (slot <= 5'd18) begin
       comp = (slot == 5'd18);
-      if (left.ok) cond_a = (left.kind == MB_IPCM) || left.chroma_dc_cbf[comp];
-      if (above.ok) cond_b = (above.kind == MB_IPCM) || above.chroma_dc_cbf[comp];
+      if (left.ok) cond_a = left.chroma_dc_cbf[comp];
+      if (above.ok) cond_b = above.chroma_dc_cbf[comp];
     end else begin
       comp = (slot >= 5'd23);
       comp_base = 2'(slot - (comp ? 5'd23 : 5'd19));
@@ -91,12 +91,12 @@ module hv_cabac_blk
       if (x[0]) begin
         cond_a = flags[slot-1'b1];
       end else if (left.ok) begin
-        cond_a = (left.kind == MB_IPCM) || (comp ? left.cr_ac_cbf[y[0]] : left.cb_ac_cbf[y[0]]);
+        cond_a = comp ? left.cr_ac_cbf[y[0]] : left.cb_ac_cbf[y[0]];
       end
       if (y[0]) begin
         cond_b = flags[slot-5'd2];
       end else if (above.ok) begin
-        cond_b = (above.kind == MB_IPCM) || (comp ? above.cr_ac_cbf[x[0]] : above.cb_ac_cbf[x[0]]);
+        cond_b = comp ? above.cr_ac_cbf[x[0]] : above.cb_ac_cbf[x[0]];
       end
     end
     return {cond_b, cond_a};

@@ -32,11 +32,11 @@ module hv_cabac_mb_ctx
   endfunction
 
   function automatic logic luma_zero(input cabac_side_t n, input logic [1:0] b8);
-    return n.ok && (n.kind != MB_IPCM) && !n.cbp[{1'b0, b8}];
+    return n.ok && !n.cbp[{1'b0, b8}];
   endfunction
 
   function automatic logic chroma_coded(input cabac_side_t n, input logic two);
-    return n.ok && ((n.kind == MB_IPCM) || (two ? (n.cbp[5:4] == 2'd2) : (n.cbp[5:4] != 2'd0)));
+    return n.ok && (two ? (n.cbp[5:4] == 2'd2) : (n.cbp[5:4] != 2'd0));
   endfunction
 
   // request of the bin a state decodes (clause 9.3.3.1, table 9-34)

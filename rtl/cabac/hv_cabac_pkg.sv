@@ -87,6 +87,8 @@ package hv_cabac_pkg;
   } cabac_nbr_t;
 
   // state of a neighbour that ctxIdxInc reads, ref_gt0 and abs_mvd along the shared edge
+  // The cbp and coded_block_flag bits of an I_PCM macroblock read as coded, so that a left record
+  // merged from the two macroblocks of a frame pair keeps the I_PCM state of each row.
   typedef struct packed {
     logic                                ok;
     mb_kind_e                            kind;
@@ -105,6 +107,11 @@ package hv_cabac_pkg;
     logic [1:0]                          cb_ac_cbf;
     logic [1:0]                          cr_ac_cbf;
   } cabac_side_t;
+
+  // coded_block_pattern of a neighbour record
+  function automatic logic [5:0] side_cbp(input mb_kind_e kind, input logic [5:0] cbp);
+    return (kind == MB_IPCM) ? 6'b10_1111 : cbp;
+  endfunction
 
   // luma4x4BlkIdx from block coordinates
   function automatic logic [3:0] luma_blk_at(input logic [1:0] x, input logic [1:0] y);

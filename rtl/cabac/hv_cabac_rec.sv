@@ -95,7 +95,7 @@ module hv_cabac_rec
       end
     end
     left_next.transform_8x8 = transform_8x8;
-    left_next.cbp = (kind == MB_IPCM) ? '0 : {cbp_chroma, cbp_luma};
+    left_next.cbp = side_cbp(kind, {cbp_chroma, cbp_luma});
     left_next.chroma_mode = chroma_mode;
     left_next.luma_dc_cbf = (kind == MB_IPCM) || cbf[0];
     left_next.chroma_dc_cbf = (kind == MB_IPCM) ? 2'b11 : cbf[18:17];
