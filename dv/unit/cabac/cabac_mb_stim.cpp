@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "cabac_res_enc.h"
@@ -34,6 +35,7 @@ struct Mb {
   int qp_delta = 0;
   int qp = 26;
   int slice = 0;
+  int field = 0;
   bool end_of_slice = false;
   Block blk[27];  // by syntax slot
   int cbf[27] = {0};
@@ -410,6 +412,382 @@ int clip_pictures_of(int type) {
   }
   return n;
 }
+
+// I pictures for the neighbour rules of MBAFF pairs. They are written here and decoded by the
+// model, whose bins and records the decoder is checked against like those of a clip.
+struct GenPicture {
+  bool mbaff = false;
+  int width = 3, height = 4, qp = 26;
+  std::vector<Mb> mbs;
+};
+
+// macroblock holding (xN, yN) left of or above macroblock cur, clause 6.4.12 and table 6-4, or -1
+int gen_locate(const GenPicture& p, int cur, int xN, int yN, int max, int& xW, int& yW) {
+  xW = (xN + max) % max;
+  yW = (yN + max) % max;
+  if (!p.mbaff) {
+    int x = cur % p.width, y = cur / p.width;
+    if (xN < 0) return x > 0 ? cur - 1 : -1;
+    return y > 0 ? cur - p.width : -1;
+  }
+  int pair = cur / 2, px = pair % p.width, py = pair / p.width;
+  bool top = cur % 2 == 0, field = p.mbs[cur].field;
+  if (xN < 0) {
+    if (px == 0) return -1;
+    int a = cur - cur % 2 - 2;
+    bool a_field = p.mbs[a].field;
+    if (!field) {
+      yW = a_field ? (yN + (top ? 0 : max)) >> 1 : yN;
+      return a_field ? a + (yN & 1) : a + !top;
+    }
+    if (a_field) return a + !top;
+    int row = 2 * yN + !top;
+    yW = row % max;
+    return a + (row >= max);
+  }
+  if (!field && !top) return cur - 1;
+  if (py == 0) return -1;
+  int b = 2 * (pair - p.width);
+  if (field && top && p.mbs[b].field) return b;
+  return b + 1;
+}
+
+int gen_blk_level() {
+  int v = 1 + (int)rnd(3);
+  return rnd(2) ? -v : v;
+}
+
+cabac_tb::Block gen_block(int cat, bool field_mb, bool filled) {
+  static const int kMax[5] = {16, 15, 16, 4, 15};
+  cabac_tb::Block b;
+  b.cat = cat;
+  b.field = field_mb;
+  b.max_coeff = kMax[cat];
+  b.coef.assign(b.max_coeff, 0);
+  if (filled)
+    for (int i = 0, n = 1 + (int)rnd(3); i < n; ++i) b.coef[rnd(b.max_coeff)] = gen_blk_level();
+  return b;
+}
+
+// Every luma prediction is DC, so that no mode needs samples that are not available.
+void gen_mb(Mb& m, int kind, int cbp_luma, int cbp_chroma, int qp_delta) {
+  m = Mb();
+  m.kind = kind;
+  m.i16 = 2;
+  for (int k = 0; k < 16 && kind == kI4x4; ++k) m.prev[k] = 1;
+  m.cbp_luma = kind == kIpcm ? 0 : cbp_luma;
+  m.cbp_chroma = kind == kIpcm ? 0 : cbp_chroma;
+  m.qp_delta = qp_delta;
+  for (int k = 0; k < 384; ++k) m.pcm[k] = rnd(256);
+}
+
+void gen_write_mb(hv::CabacEncoder& enc, GenPicture& p, int cur, int& qp, int prev) {
+  Mb& m = p.mbs[cur];
+  bool field_mb = p.mbaff && m.field;
+  int xW, yW;
+  auto at = [&](int xN, int yN, int max) { return gen_locate(p, cur, xN, yN, max, xW, yW); };
+
+  // mb_field_decoding_flag of the pair
+  if (p.mbaff && cur % 2 == 0) {
+    int pair = cur / 2, inc = 0;
+    if (pair % p.width > 0) inc += p.mbs[cur - 2].field;
+    if (pair / p.width > 0) inc += p.mbs[2 * (pair - p.width)].field;
+    enc.decision(ctx[70 + inc], m.field);
+  }
+
+  // mb_type
+  int left = at(-1, 0, 16), above = at(0, -1, 16);
+  auto not_nxn = [&](int n) { return n >= 0 && p.mbs[n].kind != kI4x4; };
+  enc.decision(ctx[3 + not_nxn(left) + not_nxn(above)], m.kind != kI4x4);
+  if (m.kind == kIpcm) {
+    enc.terminate(1);
+    while (!enc.byte_aligned()) enc.put_bits(0, 1);
+    for (int k = 0; k < 384; ++k) enc.put_bits(m.pcm[k], 8);
+    enc.start();
+    m.qp = qp;
+    m.qp_delta = 0;
+    return;
+  }
+  if (m.kind == kI16x16) {
+    enc.terminate(0);
+    enc.decision(ctx[6], m.cbp_luma != 0);
+    enc.decision(ctx[7], m.cbp_chroma != 0);
+    if (m.cbp_chroma) enc.decision(ctx[8], m.cbp_chroma == 2);
+    enc.decision(ctx[9], m.i16 >> 1);
+    enc.decision(ctx[10], m.i16 & 1);
+  } else {
+    for (int k = 0; k < 16; ++k) {
+      enc.decision(ctx[68], m.prev[k]);
+      if (!m.prev[k])
+        for (int b = 0; b < 3; ++b) enc.decision(ctx[69], (m.rem[k] >> b) & 1);
+    }
+  }
+
+  // intra_chroma_pred_mode, horizontal or vertical only with the samples they need
+  if (m.kind != kIpcm) {
+    uint32_t r = rnd(3);
+    m.chroma = (r == 1 && left >= 0) || (r == 2 && above >= 0) ? (int)r : 0;
+  }
+  auto chroma_nz = [&](int n) { return n >= 0 && p.mbs[n].kind != kIpcm && p.mbs[n].chroma != 0; };
+  for (int b = 0; b < 3; ++b) {
+    int bit = m.chroma > b;
+    enc.decision(ctx[b == 0 ? 64 + chroma_nz(left) + chroma_nz(above) : 67], bit);
+    if (!bit) break;
+  }
+
+  // coded_block_pattern, the luma bins by the 8x8 block holding each neighbouring row
+  if (m.kind == kI4x4) {
+    auto luma_zero = [&](int n, int xw, int yw) {
+      return n >= 0 && p.mbs[n].kind != kIpcm && !((p.mbs[n].cbp_luma >> (2 * (yw / 8) + xw / 8)) & 1);
+    };
+    for (int b8 = 0; b8 < 4; ++b8) {
+      int x = (b8 % 2) * 8, y = (b8 / 2) * 8, a, b;
+      if (b8 & 1) {
+        a = !((m.cbp_luma >> (b8 - 1)) & 1);
+      } else {
+        int n = at(-1, y, 16);
+        a = luma_zero(n, xW, yW);
+      }
+      if (b8 & 2) {
+        b = !((m.cbp_luma >> (b8 - 2)) & 1);
+      } else {
+        int n = at(x, -1, 16);
+        b = luma_zero(n, xW, yW);
+      }
+      enc.decision(ctx[73 + a + 2 * b], (m.cbp_luma >> b8) & 1);
+    }
+    auto coded = [&](int n, int two) {
+      return n >= 0 && (p.mbs[n].kind == kIpcm || (two ? p.mbs[n].cbp_chroma == 2 : p.mbs[n].cbp_chroma != 0));
+    };
+    enc.decision(ctx[77 + coded(left, 0) + 2 * coded(above, 0)], m.cbp_chroma != 0);
+    if (m.cbp_chroma) enc.decision(ctx[81 + coded(left, 1) + 2 * coded(above, 1)], m.cbp_chroma == 2);
+  }
+
+  // mb_qp_delta after the macroblock before this one in decoding order
+  if (m.kind == kI16x16 || m.cbp_luma || m.cbp_chroma) {
+    const Mb* pm = prev >= 0 ? &p.mbs[prev] : nullptr;
+    int prev_nz =
+        pm && pm->kind != kIpcm && (pm->kind == kI16x16 || pm->cbp_luma || pm->cbp_chroma) && pm->qp_delta != 0;
+    int mapped = m.qp_delta > 0 ? 2 * m.qp_delta - 1 : -2 * m.qp_delta;
+    for (int k = 0; k <= mapped; ++k) enc.decision(ctx[k == 0 ? 60 + prev_nz : k == 1 ? 62 : 63], k < mapped);
+    qp = (qp + m.qp_delta + 52) % 52;
+  } else {
+    m.qp_delta = 0;
+  }
+  m.qp = qp;
+
+  // residual blocks, coded_block_flag of a neighbour from the macroblock holding the row
+  auto nbr_flag = [&](int n, int slot) { return n < 0 || p.mbs[n].kind == kIpcm ? 1 : p.mbs[n].cbf[slot]; };
+  for (int slot = 0; slot < 27; ++slot) m.cbf[slot] = 0;
+  for (int slot = 0; slot < 27; ++slot) {
+    int cat, a, b;
+    if (slot == 0) {
+      if (m.kind != kI16x16) continue;
+      cat = 0;
+      a = nbr_flag(left, 0);
+      b = nbr_flag(above, 0);
+    } else if (slot <= 16) {
+      if (!((m.cbp_luma >> ((slot - 1) / 4)) & 1)) continue;
+      cat = m.kind == kI16x16 ? 1 : 2;
+      int blk = slot - 1, x = (blk & 1) | ((blk >> 1) & 2), y = ((blk >> 1) & 1) | ((blk >> 2) & 2);
+      if (x > 0) {
+        a = m.cbf[1 + blk_at(x - 1, y)];
+      } else {
+        int n = at(-1, 4 * y, 16);
+        a = nbr_flag(n, 1 + blk_at(xW / 4, yW / 4));
+      }
+      if (y > 0) {
+        b = m.cbf[1 + blk_at(x, y - 1)];
+      } else {
+        int n = at(4 * x, -1, 16);
+        b = nbr_flag(n, 1 + blk_at(xW / 4, yW / 4));
+      }
+    } else if (slot <= 18) {
+      if (!m.cbp_chroma) continue;
+      cat = 3;
+      a = nbr_flag(left, slot);
+      b = nbr_flag(above, slot);
+    } else {
+      if (m.cbp_chroma != 2) continue;
+      cat = 4;
+      int base = slot >= 23 ? 23 : 19, i = slot - base, x = i & 1, y = i >> 1;
+      if (x) {
+        a = m.cbf[slot - 1];
+      } else {
+        int n = at(-1, 4 * y, 8);
+        a = nbr_flag(n, base + 2 * (yW / 4) + xW / 4);
+      }
+      if (y) {
+        b = m.cbf[slot - 2];
+      } else {
+        int n = at(4 * x, -1, 8);
+        b = nbr_flag(n, base + 2 * (yW / 4) + xW / 4);
+      }
+    }
+    cabac_tb::Block blk = gen_block(cat, field_mb, rnd(3) != 0);
+    blk.cbf_inc = a + 2 * b;
+    cabac_tb::encode_block(enc, ctx, blk);
+    bool any = false;
+    for (int v : blk.coef) any = any || v;
+    m.cbf[slot] = any;
+  }
+}
+
+// one slice over the picture, decoded by the model, false when the model finds an error
+bool gen_add_picture(GenPicture& p) {
+  int total = p.width * p.height;
+  hv::cabac_init_contexts(ctx, hv::SLICE_I, 0, p.qp);
+  hv::CabacEncoder enc;
+  enc.start();
+  int qp = p.qp;
+  for (int cur = 0; cur < total; ++cur) {
+    gen_write_mb(enc, p, cur, qp, cur - 1);
+    if (!p.mbaff || cur % 2) enc.terminate(cur == total - 1);
+  }
+  enc.finish();
+  std::vector<uint8_t> nal = escape(enc.bytes());
+
+  hv::PictureJob job;
+  job.structure = p.mbaff ? hv::PIC_MBAFF : hv::PIC_FRAME;
+  job.interlaced = true;
+  job.cabac = true;
+  job.width_mbs = p.width;
+  job.height_mbs = p.height;
+  job.pic_mbs = total;
+  for (auto& list : job.scaling4x4)
+    for (uint8_t& v : list) v = 16;
+  for (auto& list : job.scaling8x8)
+    for (uint8_t& v : list) v = 16;
+  hv::JobSlice s;
+  s.last = true;
+  s.slice_qp = p.qp;
+  s.deblock_idc = 1;
+  clip.insert(clip.end(), {0x5a, 0x5a});
+  s.data_addr = kClipBase + clip.size();
+  clip.insert(clip.end(), nal.begin(), nal.end());
+  s.end_addr = kClipBase + clip.size();
+  clip.insert(clip.end(), 16, 0xc3);
+  job.slices.push_back(s);
+
+  hv::SpanMem mem(clip.data(), clip.size(), kClipBase);
+  hv::H264Model model;
+  ClipPicture pic;
+  pic.job = job;
+  model.on_mb = [&](const hv::MbRecord& r) { pic.mbs.push_back(r); };
+  model.on_cabac_bin = [&](int addr, int ctx_idx, int bin) { pic.bins.push_back({addr, ctx_idx, bin}); };
+  hv::PictureResult r = model.decode_picture(job, mem);
+  bool ok = !r.parse_error && r.concealed == 0 && (int)pic.mbs.size() == total;
+  for (int a = 0; ok && a < total; ++a) {
+    const hv::MbRecord& got = pic.mbs[a];
+    const Mb& want = p.mbs[a];
+    ok = got.kind == want.kind && got.field == (p.mbaff && want.field) && got.qp_y == want.qp;
+  }
+  if (!ok) {
+    printf("the model does not decode written picture %zu as written\n", clip_pictures.size());
+    for (const std::string& e : r.errors) printf("  %s\n", e.c_str());
+    return false;
+  }
+  clip_pictures.push_back(pic);
+  return true;
+}
+
+// pairs of a 3x4 MBAFF picture, kinds of top and bottom, field flag and luma and chroma patterns
+struct GenPair {
+  int kind[2], field, cbp_luma[2], cbp_chroma[2];
+};
+
+GenPicture gen_pairs(const std::vector<GenPair>& pairs) {
+  GenPicture p;
+  p.mbaff = true;
+  p.qp = 10 + rnd(30);
+  p.mbs.resize(12);
+  for (int pair = 0; pair < 6; ++pair) {
+    const GenPair& g = pairs[pair];
+    for (int k = 0; k < 2; ++k) {
+      gen_mb(p.mbs[2 * pair + k], g.kind[k], g.cbp_luma[k], g.cbp_chroma[k], 0);
+      p.mbs[2 * pair + k].field = g.field;
+    }
+  }
+  return p;
+}
+
+// every macroblock Intra16x16 without coefficients, mb_qp_delta of delta at macroblock at
+GenPicture gen_flat(bool mbaff, int at, int delta) {
+  GenPicture p;
+  p.mbaff = mbaff;
+  p.qp = 10 + rnd(30);
+  p.mbs.resize(12);
+  for (int k = 0; k < 12; ++k) gen_mb(p.mbs[k], kI16x16, 0, 0, k == at ? delta : 0);
+  return p;
+}
+
+GenPicture gen_random(bool mbaff) {
+  GenPicture p;
+  p.mbaff = mbaff;
+  p.width = 1 + rnd(5);
+  p.height = 2 * (1 + rnd(3));
+  p.qp = 10 + rnd(30);
+  p.mbs.resize(p.width * p.height);
+  for (size_t k = 0; k < p.mbs.size(); ++k) {
+    uint32_t r = rnd(100);
+    int kind = r < 25 ? kIpcm : r < 60 ? kI16x16 : kI4x4;
+    int luma = kind == kI16x16 ? (rnd(2) ? 15 : 0) : rnd(16);
+    gen_mb(p.mbs[k], kind, luma, rnd(3), rnd(3) ? 0 : (int)rnd(21) - 10);
+    p.mbs[k].field = k % 2 ? p.mbs[k - 1].field : rnd(2);
+  }
+  return p;
+}
+
+bool gen_case(const std::string& name) {
+  const int frame = 0, field = 1, pcm = kIpcm, nxn = kI4x4, i16 = kI16x16;
+  std::vector<GenPicture> pics;
+  if (name == "mbaff_qp_delta") {
+    // a nonzero delta on a top, a bottom and a last macroblock, each read by the next
+    pics.push_back(gen_flat(true, 0, 5));
+    pics.push_back(gen_flat(true, 3, -4));
+    pics.push_back(gen_flat(true, 6, 2));
+  } else if (name == "mbaff_qp_delta_after_frame") {
+    pics.push_back(gen_flat(false, 11, 1 + rnd(5)));
+    pics.push_back(gen_flat(true, -1, 0));
+  } else if (name == "mbaff_cbp_pcm") {
+    // a field pair beside frame pairs of I_PCM and Intra4x4 in both orders, and a frame pair after it
+    pics.push_back(gen_pairs({{{nxn, pcm}, frame, {0, 0}, {0, 0}},
+                              {{nxn, nxn}, field, {0, 0}, {0, 0}},
+                              {{nxn, nxn}, frame, {0, 0}, {0, 0}},
+                              {{pcm, nxn}, frame, {0, 0}, {0, 0}},
+                              {{nxn, nxn}, field, {0, 0}, {0, 0}},
+                              {{nxn, nxn}, frame, {0, 0}, {0, 0}}}));
+    pics.push_back(gen_pairs({{{nxn, pcm}, frame, {15, 0}, {2, 0}},
+                              {{nxn, nxn}, field, {5, 10}, {1, 2}},
+                              {{pcm, nxn}, frame, {0, 15}, {0, 2}},
+                              {{pcm, nxn}, frame, {0, 0}, {0, 0}},
+                              {{nxn, nxn}, field, {0, 0}, {0, 0}},
+                              {{nxn, nxn}, frame, {0, 0}, {0, 0}}}));
+  } else if (name == "mbaff_cbf_pcm") {
+    // a field pair with AC blocks beside frame pairs of I_PCM and Intra16x16 without AC blocks
+    pics.push_back(gen_pairs({{{pcm, i16}, frame, {0, 0}, {0, 0}},
+                              {{i16, i16}, field, {15, 15}, {2, 2}},
+                              {{i16, i16}, frame, {15, 15}, {2, 2}},
+                              {{i16, pcm}, frame, {0, 0}, {0, 0}},
+                              {{i16, i16}, field, {15, 15}, {2, 2}},
+                              {{pcm, i16}, frame, {0, 15}, {0, 2}}}));
+    pics.push_back(gen_pairs({{{pcm, nxn}, frame, {0, 0}, {0, 0}},
+                              {{nxn, nxn}, field, {15, 15}, {2, 2}},
+                              {{nxn, pcm}, frame, {15, 0}, {2, 0}},
+                              {{nxn, pcm}, frame, {0, 0}, {0, 0}},
+                              {{nxn, nxn}, field, {15, 15}, {2, 2}},
+                              {{i16, i16}, frame, {0, 0}, {0, 0}}}));
+  } else if (name == "mbaff_random") {
+    for (int k = 0; k < 12; ++k) pics.push_back(gen_random(k % 4 != 3));
+  } else {
+    printf("no written case %s\n", name.c_str());
+    return false;
+  }
+  for (GenPicture& p : pics)
+    if (!gen_add_picture(p)) return false;
+  return true;
+}
+
 }  // namespace
 
 extern "C" {
@@ -548,6 +926,14 @@ int tb_open_clip(const char* path, int mbaff) {
   drv.flush();
   drain();
   return (int)clip_pictures.size();
+}
+
+// written pictures of a named case instead of a clip, returns how many
+int tb_open_case(const char* name, int seed) {
+  rng.seed((uint64_t)seed * 0x9e3779b97f4a7c15ull + 11);
+  clip_mode = true;
+  clip_mbaff = true;
+  return gen_case(name) ? (int)clip_pictures.size() : 0;
 }
 
 void tb_clip_picture(int* w, int* h, int* mono_out, int* t8_out, int* field_out, int* slice_count,

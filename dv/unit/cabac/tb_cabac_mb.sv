@@ -54,6 +54,10 @@ module tb_cabac_mb;
     input string path,
     input int    mbaff
   );
+  import "DPI-C" function int tb_open_case(
+    input string name,
+    input int    seed
+  );
   import "DPI-C" function int tb_clip_bin(
     input int ctx_idx,
     input int bin
@@ -514,15 +518,13 @@ module tb_cabac_mb;
     end
   endtask
 
-  // every CABAC frame picture of a clip against the reference model
-  task automatic run_clip(input string path);
-    int pictures;
+  // every CABAC picture of a clip or of a written case against the reference model
+  task automatic run_clip(input int pictures, input string source);
     int p_pictures;
     int b_pictures;
-    pictures = tb_open_clip(path, $test$plusargs("mbaff") ? 1 : 0);
     clip_run = 1'b1;
     if (pictures == 0) begin
-      $display("ERROR: no CABAC picture in %s", path);
+      $display("ERROR: no CABAC picture in %s", source);
       errors++;
     end
     for (int p = 0; p < pictures && errors == 0; p++) begin
@@ -571,6 +573,7 @@ module tb_cabac_mb;
 
   initial begin
     string clip_path;
+    string case_name;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_seed(seed);
@@ -589,8 +592,12 @@ module tb_cabac_mb;
       lat_max = 4;
     end
 
-    if ($value$plusargs("clip=%s", clip_path)) begin
-      run_clip(clip_path);
+    if ($value$plusargs("case=%s", case_name)) begin
+      run_clip(tb_open_case(case_name, seed), case_name);
+    end else if ($value$plusargs("clip=%s", clip_path)) begin
+      run_clip(tb_open_clip(clip_path, $test$plusargs("mbaff") ? 1 : 0), clip_path);
+    end
+    if (clip_run) begin
       if (tb_summary() == 0) errors++;
       if (errors != 0) begin
         $display("FAIL: %0d errors", errors);
