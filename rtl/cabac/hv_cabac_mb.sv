@@ -74,7 +74,7 @@ module hv_cabac_mb
           ref_gt1: mb_nbr.above.cabac.own.ref_gt1,
           abs_mvd: mb_nbr.above.cabac.own.abs_mvd,
           transform_8x8: mb_nbr.above.transform_8x8,
-          cbp: mb_nbr.above.cbp,
+          cbp: side_cbp(mb_nbr.above.kind, mb_nbr.above.cbp),
           chroma_mode: mb_nbr.above.chroma_mode,
           luma_dc_cbf: mb_nbr.above.cabac.own.luma_dc_cbf,
           chroma_dc_cbf: mb_nbr.above.cabac.own.chroma_dc_cbf,
@@ -117,7 +117,7 @@ module hv_cabac_mb
           ref_gt1: mb_nbr.above.cabac.pair_top.ref_gt1,
           abs_mvd: mb_nbr.above.cabac.pair_top.abs_mvd,
           transform_8x8: mb_nbr.above.cabac.pair_top_syn.transform_8x8,
-          cbp: mb_nbr.above.cabac.pair_top_syn.cbp,
+          cbp: side_cbp(mb_nbr.above.cabac.pair_top_syn.kind, mb_nbr.above.cabac.pair_top_syn.cbp),
           chroma_mode: mb_nbr.above.cabac.pair_top_syn.chroma_mode,
           luma_dc_cbf: mb_nbr.above.cabac.pair_top.luma_dc_cbf,
           chroma_dc_cbf: mb_nbr.above.cabac.pair_top.chroma_dc_cbf,
@@ -684,7 +684,7 @@ module hv_cabac_mb
           ref_gt1: rec.nbr.ref_gt1,
           abs_mvd: rec.nbr.abs_mvd,
           transform_8x8: cur.transform_8x8,
-          cbp: rec.cbp,
+          cbp: side_cbp(cur.kind, rec.cbp),
           chroma_mode: cur.chroma_mode,
           luma_dc_cbf: rec.nbr.luma_dc_cbf,
           chroma_dc_cbf: rec.nbr.chroma_dc_cbf,
@@ -717,6 +717,7 @@ module hv_cabac_mb
         cfg <= slice;
         qp <= slice.slice_qp;
         left <= '0;
+        prev_qp_nz <= 1'b0;
         cur <= '0;
         cur.state <= MB_ST_SLICE_ALIGN;
       end else if (step) begin
@@ -743,9 +744,9 @@ module hv_cabac_mb
         above <= above_map[nxt.field];
       end
 
-      // neighbours for the next macroblock
-      if (rec_valid && rec_ready && !mbaff) begin
-        left <= left_next;
+      // neighbours for the next macroblock, the previous one in decoding order also in MBAFF pairs
+      if (rec_valid && rec_ready) begin
+        if (!mbaff) left <= left_next;
         prev_qp_nz <= (cur.kind != MB_IPCM) && (rec.cbp != '0 || cur.kind == MB_I16X16)
             && (qp_delta_bins != 6'd1);
       end
