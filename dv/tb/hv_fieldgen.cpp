@@ -28,6 +28,8 @@ struct FieldOptions {
   bool mbaff = false;
   bool cabac = false;
   bool all_kinds = false;
+  bool b_second_field = false;
+  bool older_frame = false;
   std::string add_weights;
 };
 
@@ -38,7 +40,7 @@ struct FieldOptions {
           "                   [--weights none|explicit|implicit] [--direct spatial|temporal|random]\n"
           "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--mvd-max N]\n"
           "                   [--deblock 0|1|2] [--reorder] [--frame-pct P] [--frames-only] [--mbaff] [--cabac]\n"
-          "                   [--all-kinds]\n"
+          "                   [--all-kinds] [--b-second-field [--older-frame]]\n"
           "       hv_fieldgen --out FILE --add-weights IN [--seed N]\n",
           why);
   exit(2);
@@ -69,6 +71,7 @@ class FieldWriter {
   std::vector<uint8_t> sps();
   std::vector<uint8_t> pps();
   std::vector<uint8_t> picture(int type, bool idr, int frame_num, int parity, int poc);
+  void b_second_field(std::vector<uint8_t>& out);
   void pred_weight_table(BitWriter& bw, int type);
   void write_mb(BitWriter& bw, int cur, int type, int& qp);
   void write_ref_idx(BitWriter& bw, int list);
@@ -562,8 +565,9 @@ std::vector<uint8_t> FieldWriter::picture(int type, bool idr, int frame_num, int
     for (int k = 0; k < count; ++k) write_mb(bw, k, type, qp);
   } else {
     int run = 0;
+    int skip_pct = b && opt_.b_second_field ? 100 : opt_.skip_pct;
     for (int k = 0; k < count; ++k) {
-      if (chance(opt_.skip_pct)) {
+      if (chance(skip_pct)) {
         mbs_[k].coded = true;
         ++run;
         continue;
@@ -588,6 +592,10 @@ std::vector<uint8_t> FieldWriter::run() {
   chroma_qp_offset_ = rnd(-4, 4);
   nal(out, 3, 7, sps());
   nal(out, 3, 8, pps());
+  if (opt_.b_second_field) {
+    b_second_field(out);
+    return out;
+  }
   for (int k = 0; k < opt_.frames; ++k) {
     int display = k == 0 ? 0 : k % 2 ? k + 1 : k - 1;
     int type = k == 0 ? PIC_I : k % 2 ? PIC_P : PIC_B;
@@ -619,6 +627,31 @@ std::vector<uint8_t> FieldWriter::run() {
   return out;
 }
 
+// One frame of an I field and a B second field over it, every macroblock of
+// the B field skipped, so both lists hold the I field alone. With
+// --older-frame the frames I P I P I come first, one reference frame each.
+// The harness's driver gives a new frame the lowest free DPB buffer and every
+// IDR frees the others, so the second P frame and then the field pair land
+// in buffer 0.
+void FieldWriter::b_second_field(std::vector<uint8_t>& out) {
+  int frame_num = 0;
+  if (opt_.older_frame) {
+    for (int k = 0; k < 5; ++k) {
+      bool idr = k % 2 == 0;
+      num_ref_[0] = idr ? 0 : 1;
+      num_ref_[1] = 0;
+      nal(out, 1, idr ? 5 : 1, picture(idr ? PIC_I : PIC_P, idr, idr ? 0 : 1, 0, idr ? 0 : 4));
+    }
+    frame_num = 1;
+  }
+
+  int first = opt_.bottom_first ? 2 : 1;
+  bool idr = !opt_.older_frame;
+  num_ref_[0] = num_ref_[1] = 0;
+  nal(out, 1, idr ? 5 : 1, picture(PIC_I, idr, frame_num, first, 4 * frame_num));
+  num_ref_[0] = num_ref_[1] = 1;
+  nal(out, 1, 1, picture(PIC_B, false, frame_num, 3 - first, 4 * frame_num + 2));
+}
 
 // Rewrites a stream so that its P and B slices carry explicit weights. The
 // picture parameter sets get weighted_pred_flag 1 and weighted_bipred_idc 1,
@@ -864,6 +897,8 @@ int main(int argc, char** argv) {
     else if (a == "--mbaff") o.mbaff = true;
     else if (a == "--cabac") o.cabac = true;
     else if (a == "--all-kinds") o.all_kinds = true;
+    else if (a == "--b-second-field") o.b_second_field = true;
+    else if (a == "--older-frame") o.older_frame = true;
     else if (a == "--add-weights") o.add_weights = value();
     else field_usage(("unknown option " + a).c_str());
   }
@@ -889,6 +924,7 @@ int main(int argc, char** argv) {
   }
   if (o.width < 48 || o.width % 16 || o.height < 64 || o.height % 32) field_usage("--size wants whole macroblock pairs");
   if (o.refs < 1 || o.refs > 15) field_usage("--refs must be 1 to 15");
+  if (o.b_second_field && o.refs != 1) field_usage("--b-second-field wants --refs 1");
   if (o.frames < 1 || o.frames > 60) field_usage("--frames must be 1 to 60");
   if (o.mvd_max < 0 || o.mvd_max > 300) field_usage("--mvd-max must be 0 to 300");
   if (o.weights != "none" && o.weights != "explicit" && o.weights != "implicit") field_usage("bad --weights");
