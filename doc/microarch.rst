@@ -735,21 +735,33 @@ entries of the frame macroblock pair that holds its macroblock, the upper
 one first. For macroblock (x, y) these are rows ``2y`` and ``2y + 1`` in a
 field picture and rows ``2(y/2)`` and ``2(y/2) + 1`` (integer division)
 in a frame picture, so a frame picture reads each pair row twice. One
-record per
-macroblock is built from the two entries by the structure of the current
-picture and byte 136 [1] of the upper entry:
+record per macroblock is built from the two entries by the structure of
+the current picture and byte 136 [1] of the deciding entry. In a field
+picture the deciding entry is the one of the parity that ``col_bottom``
+names (the lower entry when it is set), and in a frame picture it is the
+upper entry:
 
-=============== ============ =====================================================
-Current picture Upper entry  Record
-=============== ============ =====================================================
-field           field        the lower entry with ``col_bottom``, else the upper
-frame           frame        the lower entry for odd y, else the upper
-field           frame        quadrants 0 and 1 of the upper entry and 2 and 3 of
-                             the lower entry, byte 136 [1] clear
-frame           field        quadrants ``2(y mod 2)`` and ``2(y mod 2) + 1`` of the
-                             upper entry as quadrants 0 and 1 and those of the
-                             lower entry as 2 and 3, byte 136 [1] set
-=============== ============ =====================================================
+=============== ============== =====================================================
+Current picture Deciding entry Record
+=============== ============== =====================================================
+field           field          the deciding entry
+frame           frame          the lower entry for odd y, else the upper
+field           frame          quadrants 0 and 1 of the upper entry and 2 and 3 of
+                               the lower entry, byte 136 [1] clear
+frame           field          quadrants ``2(y mod 2)`` and ``2(y mod 2) + 1`` of the
+                               upper entry as quadrants 0 and 1 and those of the
+                               lower entry as 2 and 3, byte 136 [1] set
+=============== ============== =====================================================
+
+The deciding entry is always written by the co-located picture. When
+RefPicList1[0] of a field picture is a field decoded as a field picture,
+only the entry of its own parity belongs to it. The other entry belongs
+to the other field of the frame, which may be the field being decoded or
+may never be decoded as a reference, and can still hold an older picture
+of the same DPB buffer or memory that was never written. A field of a
+frame or MBAFF frame has both entries written by that frame, with the
+same structure. RefPicList1[0] of a frame picture is a frame or a
+complementary reference field pair, and both of its entries are written.
 
 A quadrant moves with its four vectors of each list, its reference bytes
 and its reference indices. A combined record has byte 136 [0] set only

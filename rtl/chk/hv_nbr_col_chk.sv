@@ -24,7 +24,13 @@ module hv_nbr_col_chk
     input logic       [  CNT_W-1:0] filled,
     input logic                     rec_done,
     input logic       [  OUT_W-1:0] beats_out,
-    input logic       [  OUT_W-1:0] stale
+    input logic       [  OUT_W-1:0] stale,
+    input logic                     cfg_pair,
+    input logic                     cfg_field,
+    input logic                     cfg_col_bottom,
+    input logic                     col_load,
+    input logic                     upper_field,
+    input logic                     lower_field
 );
 
   // handshakes hold until taken, a clear drops them
@@ -54,6 +60,13 @@ module hv_nbr_col_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_rsp_valid |-> (beats_out != '0) || (stale != '0));
 
+  // a field picture takes the structure of the entry of the co-located parity
+  a_col_structure :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      col_load && cfg_pair && cfg_field |=> col.flags[1] == $past(
+      cfg_col_bottom ? lower_field : upper_field
+  ));
+
   // bursts stay inside one 4 KB page
   a_req_page :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -66,23 +79,29 @@ bind hv_nbr_col hv_nbr_col_chk #(
     .CNT_W(CNT_W),
     .OUT_W(OUT_W)
 ) u_hv_nbr_col_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .clear       (clear),
-    .entries     (entries),
-    .col_valid   (col_valid),
-    .col_ready   (col_ready),
-    .col         (col),
-    .rd_req_valid(rd_req_valid),
-    .rd_req_ready(rd_req_ready),
-    .rd_req      (rd_req),
-    .rd_rsp_valid(rd_rsp_valid),
-    .issue       (issue),
-    .issued      (issued),
-    .reserved    (reserved),
-    .filled      (filled),
-    .rec_done    (rec_done),
-    .beats_out   (beats_out),
-    .stale       (stale)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clear         (clear),
+    .entries       (entries),
+    .col_valid     (col_valid),
+    .col_ready     (col_ready),
+    .col           (col),
+    .rd_req_valid  (rd_req_valid),
+    .rd_req_ready  (rd_req_ready),
+    .rd_req        (rd_req),
+    .rd_rsp_valid  (rd_rsp_valid),
+    .issue         (issue),
+    .issued        (issued),
+    .reserved      (reserved),
+    .filled        (filled),
+    .rec_done      (rec_done),
+    .beats_out     (beats_out),
+    .stale         (stale),
+    .cfg_pair      (cfg_pair),
+    .cfg_field     (cfg_field),
+    .cfg_col_bottom(cfg_col_bottom),
+    .col_load      (col_load),
+    .upper_field   (upper_rec.flags[1]),
+    .lower_field   (lower_rec.flags[1])
 );
 /* verilator lint_on SYNCASYNCNET */

@@ -279,17 +279,26 @@ module hv_nbr_col
   // meets a frame pair, the top half comes from the upper and the bottom half from the lower
   // entry. Where a frame picture meets a field pair, half (y mod 2) of the upper entry becomes
   // the top half and that of the lower entry the bottom half, and hv_mvp picks the parity.
+  // A field picture takes the structure from the entry of the parity that D_COLOC names,
+  // because the other entry may hold the field being decoded, an older picture of the buffer
+  // or memory that was never written.
   function automatic mot_store_t pair_record(input mot_store_t upper, input mot_store_t lower,
                                              input logic row_odd);
     mot_store_t out;
-    if (cfg_field && upper.flags[1]) begin
-      return cfg_col_bottom ? lower : upper;
+    mot_store_t named;
+    logic       col_field;
+
+    named = (cfg_field && cfg_col_bottom) ? lower : upper;
+    col_field = named.flags[1];
+    if (cfg_field && col_field) begin
+      return named;
     end
-    if (!cfg_field && !upper.flags[1]) begin
+    if (!cfg_field && !col_field) begin
       return row_odd ? lower : upper;
     end
+
     out = '0;
-    out.flags = {6'd0, upper.flags[1], upper.flags[0] && lower.flags[0]};
+    out.flags = {6'd0, col_field, upper.flags[0] && lower.flags[0]};
     for (int quad = 0; quad < 4; quad++) begin
       logic [1:0] from;
       from = cfg_field ? 2'(quad) : {row_odd, quad[0]};

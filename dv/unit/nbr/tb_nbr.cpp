@@ -400,6 +400,7 @@ struct MotionAgent {
       return r;
     };
     col_case.assign(static_cast<size_t>(mbs), -1);
+    col_mixed.assign(static_cast<size_t>(mbs), false);
     for (int k = 0; k < mbs; k++) {
       Record& out = col_expect[static_cast<size_t>(k)];
       int& pair_case = col_case[static_cast<size_t>(k)];
@@ -411,17 +412,21 @@ struct MotionAgent {
       int x = k % width, y = k / width;
       int pair_row = field ? y : y / 2;
       Record upper = entry_bytes(2 * pair_row * width + x), lower = entry_bytes((2 * pair_row + 1) * width + x);
-      bool upper_field = upper[136] & 2;
-      if (field && upper_field) {
-        out = p.col_bottom ? lower : upper;
+      // A field picture decides by the entry of the co-located parity, because
+      // the other one can be stale. The entries are random, so they often differ.
+      const Record& named = field && p.col_bottom ? lower : upper;
+      bool col_field = named[136] & 2;
+      col_mixed[static_cast<size_t>(k)] = field && p.col_bottom && ((upper[136] ^ lower[136]) & 2);
+      if (field && col_field) {
+        out = named;
         pair_case = 0;
-      } else if (!field && !upper_field) {
+      } else if (!field && !col_field) {
         out = (y & 1) ? lower : upper;
         pair_case = 1;
       } else {
         pair_case = field ? 2 : 3;
         out.assign(kStoreBytes, 0);
-        out[136] = static_cast<uint8_t>((upper[136] & 2) | (upper[136] & lower[136] & 1));
+        out[136] = static_cast<uint8_t>((named[136] & 2) | (upper[136] & lower[136] & 1));
         for (int q = 0; q < 4; q++) {
           int from = field ? q : 2 * (y & 1) + q % 2;
           const Record& src = q >= 2 ? lower : upper;
@@ -436,7 +441,9 @@ struct MotionAgent {
   }
   // co-located pairs checked: field over field, frame over frame, field over frame, frame over field
   std::vector<int> col_case;
+  std::vector<bool> col_mixed;
   uint64_t pair_cases[4] = {0, 0, 0, 0};
+  uint64_t mixed_pairs = 0;  // bottom co-located field under an upper entry of the other structure
 
   bool done() const { return stored == mbs && (!colocated || col_taken == mbs); }
 
@@ -463,6 +470,7 @@ struct MotionAgent {
               "co-located record %d differs", col_taken);
     int pair_case = col_case[static_cast<size_t>(col_taken)];
     if (pair_case >= 0) pair_cases[pair_case]++;
+    if (col_mixed[static_cast<size_t>(col_taken)]) mixed_pairs++;
     col_taken++;
     cols++;
   }
@@ -1039,8 +1047,9 @@ int main(int argc, char** argv) {
   HVU_CHECK(resets == 1, "the reset case did not run");
   HVU_CHECK(col_errors > 0, "no error on a co-located read");
   for (int c = 0; c < 4; c++) HVU_CHECK(motion.pair_cases[c] > 0, "co-located pair case %d never checked", c);
+  HVU_CHECK(motion.mixed_pairs > 0, "no bottom co-located field under an upper entry of the other structure");
   std::printf("hv_nbr AXI_DW=%d seed=%llu: %llu cycles, %llu/%llu/%llu/%llu bundles, %llu stores, %llu co-located, "
-              "%llu co-located errors, %llu early starts, %llu AR, %llu AW, pairs %llu/%llu/%llu/%llu\n",
+              "%llu co-located errors, %llu early starts, %llu AR, %llu AW, pairs %llu/%llu/%llu/%llu, %llu mixed\n",
               bus_bytes * 8, (unsigned long long)seed, (unsigned long long)hvu::g_cycle,
               (unsigned long long)agents[0].bundles, (unsigned long long)agents[1].bundles,
               (unsigned long long)agents[2].bundles, (unsigned long long)agents[3].bundles,
@@ -1048,7 +1057,7 @@ int main(int argc, char** argv) {
               (unsigned long long)early_starts, (unsigned long long)slave->rd_bursts,
               (unsigned long long)slave->wr_bursts, (unsigned long long)motion.pair_cases[0],
               (unsigned long long)motion.pair_cases[1], (unsigned long long)motion.pair_cases[2],
-              (unsigned long long)motion.pair_cases[3]);
+              (unsigned long long)motion.pair_cases[3], (unsigned long long)motion.mixed_pairs);
   if (hvu::g_failed) {
     std::printf("FAIL\n");
     return 1;
