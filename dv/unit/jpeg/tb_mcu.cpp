@@ -457,6 +457,203 @@ std::vector<size_t> markers(const std::vector<uint8_t>& stored) {
   return found;
 }
 
+// the first marker at or after a byte of the stored scan, the size when there is none
+size_t next_marker(const std::vector<uint8_t>& stored, size_t from) {
+  for (size_t i = from; i + 1 < stored.size(); i++) {
+    if (stored[i] == 0xFF && stored[i + 1] != 0x00) return i;
+  }
+  return stored.size();
+}
+
+bool same_result(const jp::ScanResult& a, const jp::ScanResult& b) {
+  if (a.concealed != b.concealed || a.error != b.error || a.mcus.size() != b.mcus.size()) return false;
+  for (size_t m = 0; m < a.mcus.size(); m++) {
+    const jp::McuRecord& x = a.mcus[m];
+    const jp::McuRecord& y = b.mcus[m];
+    if (x.concealed != y.concealed || x.interval != y.interval || x.blocks.size() != y.blocks.size()) {
+      return false;
+    }
+    for (size_t k = 0; k < x.blocks.size(); k++) {
+      if (x.blocks[k].levels != y.blocks[k].levels) return false;
+    }
+  }
+  return true;
+}
+
+// Records of damaged data by the rule of the interface specification, with the model's entropy
+// decoder. An MCU that needs bits at or beyond the next marker or the end address fails, and the
+// marker search starts at that marker when the failing MCU has read past it.
+jp::ScanResult rule_scan(const jp::Picture& picture, const std::vector<uint8_t>& stored) {
+  jp::ScanResult result;
+  std::vector<jp::BlockSlot> slots = jp::mcu_blocks(picture, result.columns, result.rows);
+  const int total = result.columns * result.rows;
+  const int restart = picture.restart_interval;
+
+  std::vector<uint8_t> kept;
+  std::vector<size_t> kept_at;
+  std::vector<size_t> kept_before(stored.size() + 1);
+  for (size_t i = 0; i < stored.size(); i++) {
+    kept_before[i] = kept.size();
+    if (stored[i] == 0x00 && i > 0 && stored[i - 1] == 0xFF) continue;
+    kept.push_back(stored[i]);
+    kept_at.push_back(i);
+  }
+  kept_before[stored.size()] = kept.size();
+
+  int mcu = 0;
+  int interval = 0;
+  int in_interval = 0;
+  auto record = [&](bool concealed, std::vector<jp::Block> blocks) {
+    jp::McuRecord rec;
+    rec.concealed = concealed;
+    rec.interval = interval;
+    rec.blocks = std::move(blocks);
+    result.mcus.push_back(std::move(rec));
+    if (concealed) result.concealed++;
+    mcu++;
+    if (restart && ++in_interval == restart) {
+      in_interval = 0;
+      interval++;
+    }
+  };
+  auto conceal_to_end = [&]() {
+    result.error = true;
+    while (mcu < total) record(true, {});
+  };
+
+  jp::EntropyDecoder decoder(picture);
+  size_t bit_pos = 0;
+  size_t marker = next_marker(stored, 0);
+  while (mcu < total) {
+    decoder.reset_predictors();
+    size_t limit = kept_before[marker] * 8;
+    bool failed = false;
+    while (mcu < total && !failed) {
+      std::vector<jp::Block> blocks;
+      for (const jp::BlockSlot& slot : slots) {
+        jp::Block block;
+        if (!decoder.decode_block(kept, bit_pos, slot, block) || bit_pos > limit) {
+          failed = true;
+          break;
+        }
+        blocks.push_back(block);
+      }
+      if (failed) break;
+      record(false, std::move(blocks));
+      if (restart && in_interval == 0) break;
+    }
+    if (mcu >= total) break;
+    if (failed && !restart) {
+      conceal_to_end();
+      break;
+    }
+
+    size_t first_kept = (bit_pos + 7) / 8;
+    size_t at = first_kept < kept.size() ? kept_at[first_kept] : stored.size();
+    at = std::min(at, marker);
+    int base = failed ? interval + 1 : interval;
+    bool resumed = false;
+    while (!resumed) {
+      while (at + 1 < stored.size() &&
+             !(stored[at] == 0xFF && stored[at + 1] != 0x00 && stored[at + 1] != 0xFF)) {
+        at++;
+      }
+      if (at + 1 >= stored.size() || stored[at + 1] == 0xD9) break;
+      int code = stored[at + 1];
+      if (code >= 0xD0 && code <= 0xD7) {
+        int ahead = ((code & 7) + 1 - base) & 7;
+        if (failed || ahead != 0) result.error = true;
+        int target = base + ahead;
+        while (mcu < total && !(interval == target && in_interval == 0)) record(true, {});
+        bit_pos = kept_before[at + 2] * 8;
+        marker = next_marker(stored, at + 2);
+        resumed = true;
+      } else {
+        at += 2;
+      }
+    }
+    if (!resumed) {
+      conceal_to_end();
+      break;
+    }
+  }
+  return result;
+}
+
+// a byte of the clean scan as the model's segments hold it
+struct ScanPos {
+  int segment = 0;
+  size_t kept = 0;
+};
+
+ScanPos scan_pos(const std::vector<uint8_t>& stored, size_t at) {
+  ScanPos pos;
+  for (size_t i = 0; i < at; i++) {
+    if (stored[i] == 0xFF && i + 1 < stored.size() && stored[i + 1] >= 0xD0 && stored[i + 1] <= 0xD7) {
+      pos.segment++;
+      pos.kept = 0;
+      i++;
+    } else if (stored[i] == 0xFF && i + 1 < stored.size() && stored[i + 1] == 0x00) {
+      pos.kept++;
+      i++;
+    } else {
+      pos.kept++;
+    }
+  }
+  return pos;
+}
+
+// where each MCU of the clean picture ends: its segment and the bit after its last code
+struct McuEnd {
+  int segment = 0;
+  size_t bits = 0;
+};
+
+std::vector<McuEnd> mcu_ends(const jp::Picture& picture, size_t mcus) {
+  int columns = 0;
+  int rows = 0;
+  size_t per_mcu = jp::mcu_blocks(picture, columns, rows).size();
+  std::vector<jp::BlockSlot> order = jp::block_order(picture);
+  jp::EntropyDecoder decoder(picture);
+  std::vector<McuEnd> ends(mcus);
+  size_t bit_pos = 0;
+  for (size_t b = 0; b < order.size() && b / per_mcu < mcus; b++) {
+    if (order[b].interval_start) {
+      decoder.reset_predictors();
+      bit_pos = 0;
+    }
+    jp::Block block;
+    decoder.decode_block(picture.segments[size_t(order[b].segment)], bit_pos, order[b], block);
+    ends[b / per_mcu] = McuEnd{order[b].segment, bit_pos};
+  }
+  return ends;
+}
+
+// Records when the data reaches a marker at a byte of the clean scan. The first MCU whose data
+// ends beyond that byte fails, and the MCUs from it to the end of its interval are concealed, or
+// to the end of the picture without intervals or when the marker is EOI.
+jp::ScanResult marker_rule(const jp::ScanResult& clean, const std::vector<McuEnd>& ends,
+                           ScanPos pos, int restart, bool eoi, int& failing) {
+  jp::ScanResult want = clean;
+  int total = int(clean.mcus.size());
+  failing = -1;
+  for (int m = 0; m < total; m++) {
+    if (ends[size_t(m)].segment == pos.segment && ends[size_t(m)].bits > 8 * pos.kept) {
+      failing = m;
+      break;
+    }
+  }
+  if (failing < 0) return want;
+  int last = (restart && !eoi) ? std::min(total, (failing / restart + 1) * restart) : total;
+  for (int m = failing; m < last; m++) {
+    want.mcus[size_t(m)].concealed = true;
+    want.mcus[size_t(m)].blocks.clear();
+    want.concealed++;
+  }
+  want.error = true;
+  return want;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -534,6 +731,10 @@ int main(int argc, char** argv) {
   int known_failures = 0;
   int columns_unused = 0;
   int rows_unused = 0;
+  int inserted_seen[6][2] = {};
+  int marker_runs = 0;
+  int marker_runs_failed = 0;
+  int early_seen[2][2] = {};
 
   for (const std::string& name : names) {
     std::vector<uint8_t> file;
@@ -661,7 +862,12 @@ int main(int argc, char** argv) {
           bad.entry_error = true;
           break;
       }
-      jp::ScanResult bad_model = jp::decode_scan(bad.picture, bad.stored);
+      // a marker that damage puts inside the data is taken by the rule, and where damage
+      // cannot put one the rule must agree with the model
+      jp::ScanResult bad_model = rule_scan(bad.picture, bad.stored);
+      if (trial >= 2 && trial <= 4 && !same_result(bad_model, jp::decode_scan(bad.picture, bad.stored))) {
+        bench.fail(bad.name + ": the rule and the model differ");
+      }
       if (bad.entry_error) {
         bad_model.mcus.assign(size_t(total), jp::McuRecord{true, 0, {}});
         int restart = base.picture.restart_interval;
@@ -672,6 +878,74 @@ int main(int argc, char** argv) {
       bench.run(bad, bad_model, kTraffics[size_t(rand_int(0, 3))], data_offset());
       damaged++;
     }
+    // a marker inserted into the data, and an RSTn or EOI that an MCU reaches early because the
+    // data in front of it was cut
+    size_t eoi = base.stored.size();
+    for (size_t i = 0; i + 1 < base.stored.size(); i++) {
+      if (base.stored[i] == 0xFF && base.stored[i + 1] == 0xD9) eoi = i;
+    }
+    std::vector<McuEnd> ends = mcu_ends(base.picture, model.mcus.size());
+    const int restart = base.picture.restart_interval;
+    auto marker_run = [&](Case& bad, size_t at, bool eoi_reached, int& failing) {
+      jp::ScanResult want = marker_rule(model, ends, scan_pos(base.stored, at), restart, eoi_reached,
+                                        failing);
+      if (!same_result(want, rule_scan(bad.picture, bad.stored))) {
+        bench.fail(bad.name + ": the expected records differ from the rule on the damaged data");
+      }
+      int before = bench.stats().failures;
+      bench.run(bad, want, kTraffics[size_t(rand_int(0, 3))], data_offset());
+      marker_runs++;
+      if (bench.stats().failures != before) marker_runs_failed++;
+      damaged++;
+    };
+
+    std::vector<size_t> inside;
+    for (size_t at = 0; at < eoi; at++) {
+      bool after_ff = at >= 1 && base.stored[at - 1] == 0xFF;
+      bool after_pair = at >= 2 && base.stored[at - 2] == 0xFF;
+      if (base.stored[at] != 0xFF && !after_ff && !after_pair) inside.push_back(at);
+    }
+    static const uint8_t kCodes[] = {0x01, 0x02, 0x80, 0xC4, 0xE0, 0xFE};
+    for (size_t kind = 0; kind < std::size(kCodes) && !inside.empty(); kind++) {
+      size_t at = inside[size_t(rand_int(0, int(inside.size()) - 1))];
+      Case bad = base;
+      char code[8];
+      std::snprintf(code, sizeof code, "FF%02X", kCodes[kind]);
+      bad.name = name + " marker " + code + " at byte " + std::to_string(at);
+      bad.stored.insert(bad.stored.begin() + long(at), {uint8_t(0xFF), kCodes[kind]});
+      int failing = -1;
+      marker_run(bad, at, false, failing);
+      if (failing >= 0) inserted_seen[kind][restart ? 1 : 0]++;
+    }
+
+    // the segment ends: every RSTn, then EOI
+    std::vector<size_t> segment_end = rst;
+    segment_end.push_back(eoi);
+    for (int trial = 0; trial < 2; trial++) {
+      bool eoi_reached = trial == 1;
+      if (!eoi_reached && rst.empty()) continue;
+      size_t segment = eoi_reached ? rst.size() : size_t(rand_int(0, int(rst.size()) - 1));
+      size_t end = segment_end[segment];
+      size_t first = segment == 0 ? 0 : segment_end[segment - 1] + 2;
+      size_t last_bits = 0;
+      for (const McuEnd& mcu_end : ends) {
+        if (size_t(mcu_end.segment) == segment) last_bits = std::max(last_bits, mcu_end.bits);
+      }
+      std::vector<size_t> cuts;
+      for (size_t at = first; at < end; at++) {
+        bool after_ff = at > first && base.stored[at - 1] == 0xFF;
+        if (!after_ff && 8 * scan_pos(base.stored, at).kept < last_bits) cuts.push_back(at);
+      }
+      if (cuts.empty()) continue;
+      size_t at = cuts[size_t(rand_int(0, int(cuts.size()) - 1))];
+      Case bad = base;
+      bad.name = name + (eoi_reached ? " EOI" : " RST") + " early, cut at byte " + std::to_string(at);
+      bad.stored.erase(bad.stored.begin() + long(at), bad.stored.begin() + long(end));
+      int failing = -1;
+      marker_run(bad, at, eoi_reached, failing);
+      if (failing >= 0) early_seen[eoi_reached ? 1 : 0][restart ? 1 : 0]++;
+    }
+
     if (known) {
       known_failures++;
       if (!bench.known_seen()) bench.fail_always(name + " is listed as a known failure but passes");
@@ -687,12 +961,28 @@ int main(int argc, char** argv) {
               (unsigned long long)stats.records, (unsigned long long)stats.concealed,
               (unsigned long long)stats.quads);
   std::printf("known failures %d\n", known_failures);
+  std::printf("runs with a marker in the data %d, %d of them failing\n", marker_runs,
+              marker_runs_failed);
   if (rate_mcus) {
     std::printf("cycles per MCU %.2f, cycles per 8x8 block %.2f (traffic 0, %llu MCUs)\n",
                 double(rate_cycles) / double(rate_mcus), double(rate_cycles) / double(rate_blocks),
                 (unsigned long long)rate_mcus);
   }
   if (stats.concealed == 0) bench.fail("no MCU concealed");
+  for (int kind = 0; kind < 6; kind++) {
+    for (int with_restart = 0; with_restart < 2; with_restart++) {
+      if (inserted_seen[kind][with_restart] == 0) {
+        bench.fail("no failing MCU at inserted marker " + std::to_string(kind) +
+                   (with_restart ? " with" : " without") + " restart intervals");
+      }
+    }
+  }
+  for (int with_restart = 0; with_restart < 2; with_restart++) {
+    if (early_seen[0][1] == 0 || early_seen[1][with_restart] == 0) {
+      bench.fail(std::string("no MCU reaching RSTn or EOI") +
+                 (with_restart ? " with" : " without") + " restart intervals");
+    }
+  }
   for (size_t offset = 0; offset < offsets_seen.size(); offset++) {
     if (offsets_seen[offset] == 0) {
       bench.fail("no picture at byte offset " + std::to_string(offset) + " of a beat");
