@@ -27,6 +27,7 @@ struct Case {
   int64_t stop = -1;          // bit index of the last one bit
   std::vector<uint8_t> stored;  // search cases: bytes from the data address to the end
   bool partial_end = false;     // the data ends inside a marker
+  int64_t limit = 0;            // JPEG: bit of the first marker from the window start, or the end
 };
 
 enum Find { kFindStart = 0, kFindSlice = 1, kFindResync = 2, kFindJpeg = 3 };
@@ -37,6 +38,8 @@ constexpr uint32_t kLowSize = 4096;
 std::vector<uint8_t> low_mem(kLowSize);
 int low_addr_seen[2];
 int low_kept_seen = 0;
+int low_jpeg_seen[2];
+int marker_limit_seen = 0;
 Case cur;
 int epb_offset_seen[16];
 int ff00_split_seen = 0;
@@ -216,6 +219,23 @@ std::vector<uint8_t> unstuff(const std::vector<uint8_t>& stored, int mode, std::
   return out;
 }
 
+// The view of JPEG data ends at the first marker from the window start, a 0xff
+// followed by a byte other than 0x00 (ITU-T T.81, clause B.1.1.2), or at the end.
+void set_limit(size_t window_from) {
+  cur.limit = (int64_t)cur.bits.size();
+  if (cur.mode != kJpeg || cur.stored.empty()) return;
+  std::vector<size_t> raw_index;
+  std::vector<uint8_t> rbsp = unstuff(cur.stored, cur.mode, &raw_index);
+  for (size_t r = window_from; r < rbsp.size(); ++r) {
+    size_t i = raw_index[r];
+    if (cur.stored[i] == 0xff && i + 1 < cur.stored.size() && cur.stored[i + 1] != 0) {
+      cur.limit = (int64_t)r * 8 - cur.bit;
+      marker_limit_seen++;
+      return;
+    }
+  }
+}
+
 }  // namespace
 
 extern "C" {
@@ -229,13 +249,19 @@ void tb_seed(int seed) {
 int tb_rand(int n) { return (int)rnd((uint32_t)n); }
 
 // kind: 0 H.264 bytes, 1 JPEG bytes, 2 raw bytes, 3 H.264 Exp-Golomb codes,
-// 4 long H.264 stream, 5 short H.264 stream, 10 H.264 data at address 0 or 1
+// 4 long H.264 stream, 5 short H.264 stream, 10 H.264 data at address 0 or 1,
+// 11 JPEG data at address 0 or 1
 void tb_new_search_case(int kind, int* mode, long long* addr, int* bit, long long* end_addr);
 void tb_new_low_case(int* mode, long long* addr, int* bit, long long* end_addr);
+void tb_new_low_jpeg_case(int* mode, long long* addr, int* bit, long long* end_addr);
 
 void tb_new_case(int kind, int* mode, long long* addr, int* bit, long long* end_addr) {
   if (kind == 10) {
     tb_new_low_case(mode, addr, bit, end_addr);
+    return;
+  }
+  if (kind == 11) {
+    tb_new_low_jpeg_case(mode, addr, bit, end_addr);
     return;
   }
   if (kind >= 6) {
@@ -306,6 +332,7 @@ void tb_new_case(int kind, int* mode, long long* addr, int* bit, long long* end_
   cur.start = data_addr;
   cur.bit = data_bit;
   cur.end = nal + stored.size();
+  cur.limit = (int64_t)(rbsp_bits.size() - header_bits);
   cur.bits.assign(rbsp_bits.begin() + header_bits, rbsp_bits.end());
   cur.lead.assign(rbsp_bits.begin() + header_bits - data_bit, rbsp_bits.begin() + header_bits);
   for (int64_t i = (int64_t)cur.bits.size() - 1; i >= 0; --i)
@@ -338,6 +365,7 @@ int tb_mem(long long addr) {
 }
 
 int tb_total_bits() { return (int)cur.bits.size(); }
+int tb_limit_bits() { return (int)cur.limit; }
 int tb_stop_bit() { return (int)cur.stop; }
 // 32 expected bits from a position, which may lie in the first byte before the
 // first data bit, zeros past the end
@@ -446,6 +474,40 @@ void tb_new_low_case(int* mode, long long* addr, int* bit, long long* end_addr) 
     }
   cur.start = start;
   cur.end = start + stored.size();
+  cur.limit = (int64_t)cur.bits.size();
+  *mode = cur.mode;
+  *addr = (long long)cur.start;
+  *bit = cur.bit;
+  *end_addr = (long long)cur.end;
+}
+
+// kind 11: JPEG scan data at address 0 or 1 that starts with a 0x00 byte. No
+// byte lies before address 0, so the first 0x00 is data. At address 1 the byte
+// at address 0 is not 0xff, so the first 0x00 is data there too.
+void tb_new_low_jpeg_case(int* mode, long long* addr, int* bit, long long* end_addr) {
+  cur = Case();
+  cur.mode = kJpeg;
+  uint64_t start = rnd(2);
+  size_t n = 8 + rnd(200);
+  std::vector<uint8_t> data = {0x00};
+  while (data.size() < n) data.push_back(skewed_byte(kJpeg));
+  data.push_back(0x80);
+  std::vector<uint8_t> stored = escape_jpeg(data);
+  if (start == 1) low_mem[0] = rnd(2) ? 0x00 : (uint8_t)rnd(0xff);
+  for (size_t i = 0; i < stored.size(); ++i) low_mem[start + i] = stored[i];
+  low_jpeg_seen[start]++;
+  cur.bit = (int)rnd(8);
+  for (size_t i = (size_t)cur.bit; i < data.size() * 8; ++i)
+    cur.bits.push_back((data[i / 8] >> (7 - i % 8)) & 1);
+  for (int i = 0; i < cur.bit; ++i) cur.lead.push_back((data[0] >> (7 - i)) & 1);
+  for (int64_t i = (int64_t)cur.bits.size() - 1; i >= 0; --i)
+    if (cur.bits[i]) {
+      cur.stop = i;
+      break;
+    }
+  cur.start = start;
+  cur.end = start + stored.size();
+  cur.limit = (int64_t)cur.bits.size();
   *mode = cur.mode;
   *addr = (long long)cur.start;
   *bit = cur.bit;
@@ -453,9 +515,11 @@ void tb_new_low_case(int* mode, long long* addr, int* bit, long long* end_addr) 
 }
 
 int tb_low_coverage_ok() {
-  if (!low_addr_seen[0] || !low_addr_seen[1] || !low_kept_seen) {
-    printf("coverage: data at address 0 %d, at address 1 %d, three bytes kept at the start %d\n",
-           low_addr_seen[0], low_addr_seen[1], low_kept_seen);
+  if (!low_addr_seen[0] || !low_addr_seen[1] || !low_kept_seen || !low_jpeg_seen[0] ||
+      !low_jpeg_seen[1]) {
+    printf("coverage: data at address 0 %d, at address 1 %d, three bytes kept at the start %d, "
+           "JPEG data at address 0 %d and 1 %d\n",
+           low_addr_seen[0], low_addr_seen[1], low_kept_seen, low_jpeg_seen[0], low_jpeg_seen[1]);
     return 0;
   }
   return 1;
@@ -486,6 +550,7 @@ void tb_new_search_case(int kind, int* mode, long long* addr, int* bit, long lon
       cur.stop = i;
       break;
     }
+  set_limit(0);
 
   *mode = cur.mode;
   *addr = (long long)cur.start;
@@ -495,7 +560,9 @@ void tb_new_search_case(int kind, int* mode, long long* addr, int* bit, long lon
 
 // The first marker from a bit position of the expected stream, found on the
 // stored bytes. Byte codes begin on a byte boundary at or after the position
-// and a resync marker's zeros all lie at or after it.
+// and a resync marker's zeros all lie at or after it. A JPEG search that does
+// not keep the marker starts at the view's end marker when the position lies
+// beyond it.
 void tb_search(int pos, int kind, int zeros, int keep, int* found, int* code, int* new_pos) {
   const std::vector<uint8_t>& st = cur.stored;
   std::vector<size_t> raw_index;
@@ -503,10 +570,12 @@ void tb_search(int pos, int kind, int zeros, int keep, int* found, int* code, in
   std::vector<int64_t> rbsp_of_raw(st.size(), -1);
   for (size_t i = 0; i < raw_index.size(); ++i) rbsp_of_raw[raw_index[i]] = (int64_t)i;
   int64_t from = (int64_t)cur.bit + pos;  // bits from the data address
+  if (cur.mode == kJpeg && !keep && pos > cur.limit) from = cur.limit + cur.bit;
   int64_t end_bits = (int64_t)rbsp.size() * 8;
   *found = 0;
   *code = 0;
   *new_pos = (int)(end_bits - cur.bit);
+  set_limit(rbsp.size());
   if (kind == kFindResync) {
     std::vector<uint8_t> b;
     for (uint8_t x : st)
@@ -557,6 +626,7 @@ void tb_search(int pos, int kind, int zeros, int keep, int* found, int* code, in
     *found = 1;
     *code = c;
     *new_pos = (int)((keep ? r * 8 : (r + len) * 8) - cur.bit);
+    set_limit((size_t)(keep ? r : r + len));
     return;
   }
   if (cur.partial_end) end_in_marker_seen++;
@@ -594,8 +664,9 @@ int tb_search_coverage_ok() {
     printf("coverage: no JPEG marker found across a 64-bit beat\n");
     ok = 0;
   }
-  if (!fill_seen || !end_in_marker_seen) {
-    printf("coverage: fill bytes %d, ends inside a marker %d\n", fill_seen, end_in_marker_seen);
+  if (!fill_seen || !end_in_marker_seen || !marker_limit_seen) {
+    printf("coverage: fill bytes %d, ends inside a marker %d, views ended by a marker %d\n",
+           fill_seen, end_in_marker_seen, marker_limit_seen);
     ok = 0;
   }
   return ok;

@@ -19,6 +19,7 @@ module tb_bsf;
   );
   import "DPI-C" function int tb_mem(input longint addr);
   import "DPI-C" function int tb_total_bits();
+  import "DPI-C" function int tb_limit_bits();
   import "DPI-C" function int tb_stop_bit();
   import "DPI-C" function longint tb_exp_window(input int pos);
   import "DPI-C" function int tb_exp_word(input int pos);
@@ -190,6 +191,7 @@ module tb_bsf;
   // window coverage: views at every offset, overruns, word drops
   int offset_seen[64];
   int overrun_views = 0;
+  int marker_overruns = 0;
   int drops = 0;
   int refills = 0;
 
@@ -216,7 +218,7 @@ module tb_bsf;
     if (bsf_vld_view.overrun) overrun_views++;
   endtask
 
-  // view checks against the expected stream
+  // view checks against the expected stream, whose JPEG data ends at the first marker
   task automatic check_view(input int pos, input int total, input int stop, input int bit0);
     longint exp_window;
     int valid;
@@ -224,8 +226,10 @@ module tb_bsf;
     int ue;
     int se;
     int left;
+    int limit;
     logic low_ok;
     checks++;
+    limit = tb_limit_bits();
     check_window(pos);
     exp_window = tb_exp_window(pos);
     // the top 32 bits are known, the rest is a known prefix followed by zeros
@@ -266,7 +270,7 @@ module tb_bsf;
                bsf_vld_view.se_value, valid, len, ue, se);
       errors++;
     end
-    left = total - pos;
+    left = limit - pos;
     if (left < 0) left = 0;
     if (left > 65535) left = 65535;
     if (bsf_vld_view.bits_left_exact ? (int'(bsf_vld_view.bits_left) != left)
@@ -275,14 +279,16 @@ module tb_bsf;
                bsf_vld_view.bits_left, bsf_vld_view.bits_left_exact, left);
       errors++;
     end
-    if (bsf_vld_view.trailing != (stop >= 0 && pos == stop)) begin
+    if (bsf_vld_view.trailing != (stop >= 0 && pos == stop && pos <= limit)) begin
       $display("ERROR %0d: pos %0d trailing %0d stop %0d", cycle, pos, bsf_vld_view.trailing, stop);
       errors++;
     end
-    if (bsf_vld_view.overrun != (pos > total)) begin
-      $display("ERROR %0d: pos %0d overrun %0d total %0d", cycle, pos, bsf_vld_view.overrun, total);
+    if (bsf_vld_view.overrun != (pos > limit)) begin
+      $display("ERROR %0d: pos %0d overrun %0d total %0d limit %0d", cycle, pos,
+               bsf_vld_view.overrun, total, limit);
       errors++;
     end
+    if (pos > limit && limit < total) marker_overruns++;
   endtask
 
   task automatic start_case(input int kind, output int total, output int stop, output int bit0);
@@ -412,7 +418,8 @@ module tb_bsf;
         done++;
         continue;
       end
-      if (tb_rand(100) < 35) begin
+      // a JPEG consumer takes no bits once the view is past a marker, and searches
+      if (tb_rand(100) < 35 || (kind == 8 && bsf_vld_view.overrun)) begin
         int skind;
         int zeros;
         int keep;
@@ -510,8 +517,10 @@ module tb_bsf;
     gap_pct   = 30;
     for (int i = 0; i < 20; i++) run_case(0, 1 << 30);
 
-    // data at addresses 0 and 1, the lead-in before address 0 is taken as non-zero
+    // data at addresses 0 and 1, the lead-in before address 0 is taken as non-zero,
+    // and JPEG data there that starts with a 0x00 byte
     for (int i = 0; i < 40; i++) run_case(10, 1 << 30);
+    for (int i = 0; i < 20; i++) run_case(11, 1 << 30);
 
     // marker search under random latency, back-pressure and restarts
     for (int i = 0; i < 60; i++) run_search_case(6 + tb_rand(3), i % 3);
@@ -545,12 +554,13 @@ module tb_bsf;
         errors++;
       end
     end
-    if (overrun_views == 0 || drops == 0 || refills == 0) begin
-      $display("coverage: %0d overrun views, %0d word drops, %0d refills", overrun_views, drops,
-               refills);
+    if (overrun_views == 0 || marker_overruns == 0 || drops == 0 || refills == 0) begin
+      $display("coverage: %0d overrun views, %0d past a marker, %0d word drops, %0d refills",
+               overrun_views, marker_overruns, drops, refills);
       errors++;
     end
-    $display("%0d word drops, %0d refills, %0d overrun views", drops, refills, overrun_views);
+    $display("%0d word drops, %0d refills, %0d overrun views, %0d past a marker", drops, refills,
+             overrun_views, marker_overruns);
     if (errors == 0 && checks > 1000) begin
       $display("%0d checks", checks);
       $display("PASS");
