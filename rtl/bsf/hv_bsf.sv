@@ -169,7 +169,14 @@ module hv_bsf
   logic win_word_ready;
   logic [31:0] win_word_bytes;
   logic [2:0] win_word_count;
+  logic [3:0] win_word_open;
+  logic win_word_pad;
   logic win_dropped;
+  logic marker_seen;
+  logic signed [LEFT_W-1:0] marker_left;
+  logic launch_jpeg;
+
+  assign launch_jpeg = (start.mode == BSF_MODE_JPEG);
 
   hv_bsf_scan u_scan (
       .clk                  (clk),
@@ -193,8 +200,12 @@ module hv_bsf
       .win_word_ready       (win_word_ready),
       .win_word_bytes       (win_word_bytes),
       .win_word_count       (win_word_count),
+      .win_word_open        (win_word_open),
+      .win_word_pad         (win_word_pad),
       .drop                 (win_dropped),
       .offset               (vld_bsf_offset),
+      .marker_seen          (marker_seen),
+      .marker_left          (marker_left),
       .search_valid         (vld_bsf_search_valid),
       .search               (vld_bsf_search),
       .found_valid          (bsf_vld_found_valid),
@@ -207,19 +218,24 @@ module hv_bsf
       .rst_n            (rst_n),
       .flush            (flush || cmd_eng_clear || win_flush),
       .launch           (win_launch),
+      .launch_jpeg      (launch_jpeg),
       .launch_bit_offset(win_launch_bit_offset),
       .launch_raw_bits  (win_launch_raw_bits),
       .word_valid       (win_word_valid),
       .word_ready       (win_word_ready),
       .word_bytes       (win_word_bytes),
       .word_count       (win_word_count),
+      .word_open        (win_word_open),
+      .word_pad         (win_word_pad),
       .end_known        (end_known),
       .end_dropped_bits (end_dropped_bits),
       .end_has_stop     (end_has_stop),
       .end_tail_bits    (end_tail_bits),
       .drop             (vld_bsf_offset[WIN_OFFSET_W-1]),
       .dropped          (win_dropped),
-      .win              (bsf_vld_win)
+      .win              (bsf_vld_win),
+      .marker_seen      (marker_seen),
+      .marker_left      (marker_left)
   );
 
   assign bsf_cmd_idle = fetch_idle;

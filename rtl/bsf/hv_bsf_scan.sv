@@ -35,9 +35,13 @@ module hv_bsf_scan
     input  logic                     win_word_ready,
     output logic        [WORD_W-1:0] win_word_bytes,
     output logic        [       2:0] win_word_count,
+    output logic        [ LANES-1:0] win_word_open,
+    output logic                     win_word_pad,
 
-    input logic                    drop,
-    input logic [WIN_OFFSET_W-1:0] offset,
+    input logic                           drop,
+    input logic        [WIN_OFFSET_W-1:0] offset,
+    input logic                           marker_seen,
+    input logic signed [      LEFT_W-1:0] marker_left,
 
     input  logic        search_valid,
     input  bsf_search_t search,
@@ -145,8 +149,14 @@ module hv_bsf_scan
     end
   end
 
-  // search start, the rewind goes back to the byte under the consumer's offset
-  assign head_bits = base_bits + BIT_POS_W'(offset);
+  // search start, the rewind goes back to the byte under the consumer's offset.
+  // A search from beyond the window's first marker starts at that marker instead, so the
+  // marker that a failing jpeg MCU has read into is not passed over.
+  logic head_at_marker;
+
+  assign head_at_marker = marker_seen && !search.keep && (marker_left < $signed(LEFT_W'(offset)));
+  assign head_bits = head_at_marker ? base_bits + BIT_POS_W'(marker_left)
+                                    : base_bits + BIT_POS_W'(offset);
 
   logic [REPLAY_W-1:0] head_back;
   logic head_past_end;
@@ -402,5 +412,13 @@ module hv_bsf_scan
   assign win_word_valid = src_valid && (mode == MODE_PASS);
   assign win_word_bytes = src_bytes;
   assign win_word_count = src_count;
+  assign win_word_pad = src_pad;
+
+  // a byte follows its predecessor directly when no byte was removed between them
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      win_word_open[LANES-1-lane] = (lane < 32'(src_count)) && !src_drop[LANES-1-lane] && !src_pad;
+    end
+  end
 
 endmodule

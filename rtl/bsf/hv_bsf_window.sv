@@ -1,15 +1,18 @@
 module hv_bsf_window
   import hv_pkg::*;
 #(
-    localparam int unsigned WORD_W  = 32,
-    localparam int unsigned BYTES_W = 8 * (2 * WORD_W / 8 - 1),
+    localparam int unsigned WORD_W = 32,
+    localparam int unsigned LANES = WORD_W / 8,
+    localparam int unsigned BYTES_W = 2 * WORD_W,
+    localparam int unsigned PACK_BYTES = BYTES_W / 8,
     localparam int unsigned COUNT_W = 32,
-    localparam int unsigned LEFT_W  = COUNT_W + 2
+    localparam int unsigned LEFT_W = COUNT_W + 2
 ) (
     input logic clk,
     input logic rst_n,
     input logic flush,
     input logic launch,
+    input logic launch_jpeg,
     input logic [2:0] launch_bit_offset,
     input logic signed [LEFT_W-1:0] launch_raw_bits,
 
@@ -17,6 +20,8 @@ module hv_bsf_window
     output logic              word_ready,
     input  logic [WORD_W-1:0] word_bytes,
     input  logic [       2:0] word_count,
+    input  logic [ LANES-1:0] word_open,
+    input  logic              word_pad,
 
     input logic               end_known,
     input logic [COUNT_W-1:0] end_dropped_bits,
@@ -25,17 +30,26 @@ module hv_bsf_window
 
     input  logic     drop,
     output logic     dropped,
-    output bsf_win_t win
+    output bsf_win_t win,
+
+    output logic                     marker_seen,
+    output logic signed [LEFT_W-1:0] marker_left
 );
 
   localparam int unsigned LZ_SPAN = 16;
 
   // packer, bytes MSB first until a whole word is there
   logic [BYTES_W-1:0] pack;
-  logic [2:0] pack_count;
+  logic [3:0] pack_count;
+  logic [PACK_BYTES-1:0] pack_open;
+  logic [PACK_BYTES-1:0] pack_pad;
   logic pack_emit;
-  logic [2:0] pack_after_emit;
+  logic [3:0] pack_after_emit;
   logic [BYTES_W-1:0] pack_shifted;
+  logic [PACK_BYTES-1:0] open_shifted;
+  logic [PACK_BYTES-1:0] pad_shifted;
+  logic jpeg;
+  logic hold;
 
   logic [WIN_W-1:0] bits;
   logic [2:0] words;
@@ -46,31 +60,76 @@ module hv_bsf_window
   logic dropping;
   logic take;
 
+  // a jpeg word that ends in 0xff waits for the next byte, which tells whether a marker starts there
+  assign hold = jpeg && (pack_count == 4'd4) && (pack[BYTES_W-1-8*(LANES-1)-:8] == 8'hff);
+
   assign dropping = drop && !restart;
   assign dropped = dropping;
-  assign take = (pack_count >= 3'd4) && (words < 3'(WIN_WORDS));
+  assign take = (pack_count >= 4'd4) && (words < 3'(WIN_WORDS)) && !hold;
   assign pack_emit = take;
-  assign pack_after_emit = pack_emit ? pack_count - 3'd4 : pack_count;
+  assign pack_after_emit = pack_emit ? pack_count - 4'd4 : pack_count;
   assign pack_shifted = pack_emit ? {pack[BYTES_W-WORD_W-1:0], WORD_W'(0)} : pack;
-  assign word_ready = (pack_after_emit < 3'd4);
+  assign open_shifted = pack_emit ? {pack_open[PACK_BYTES-LANES-1:0], LANES'(0)} : pack_open;
+  assign pad_shifted = pack_emit ? {pack_pad[PACK_BYTES-LANES-1:0], LANES'(0)} : pack_pad;
+  assign word_ready = (pack_after_emit < 4'd4) || (hold && (words < 3'(WIN_WORDS)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pack_count <= '0;
+      jpeg <= 1'b0;
     end else if (launch || flush) begin
       pack_count <= '0;
+      if (launch) jpeg <= launch_jpeg;
     end else begin
-      pack_count <= pack_after_emit + ((word_valid && word_ready) ? word_count : 3'd0);
+      pack_count <= pack_after_emit + ((word_valid && word_ready) ? 4'(word_count) : 4'd0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (launch || flush) begin
       pack <= '0;
+      pack_open <= '0;
+      pack_pad <= '0;
     end else if (word_valid && word_ready) begin
       pack <= pack_shifted | ({word_bytes, (BYTES_W - WORD_W)'(0)} >> {pack_after_emit, 3'b000});
+      pack_open <= open_shifted | ({word_open, (PACK_BYTES - LANES)'(0)} >> pack_after_emit);
+      pack_pad <= pad_shifted | ({{LANES{word_pad}}, (PACK_BYTES - LANES)'(0)} >> pack_after_emit);
     end else begin
       pack <= pack_shifted;
+      pack_open <= open_shifted;
+      pack_pad <= pad_shifted;
+    end
+  end
+
+  // first marker of the words taken, a 0xff whose next byte follows it directly
+  logic [LANES-1:0] lane_marker;
+  logic [1:0] marker_lane;
+  logic marker_found;
+  logic end_checked;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_marker[lane] = (pack[BYTES_W-1-8*lane-:8] == 8'hff) && pack_open[PACK_BYTES-2-lane];
+    end
+    marker_lane = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (lane_marker[lane]) marker_lane = 2'(lane);
+    end
+  end
+
+  assign marker_found = jpeg && take && !marker_seen && (lane_marker != '0);
+
+  // once the first padding byte is taken, every byte of the data has been looked at
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_seen <= 1'b0;
+      end_checked <= 1'b0;
+    end else if (launch || flush) begin
+      marker_seen <= 1'b0;
+      end_checked <= 1'b0;
+    end else begin
+      if (marker_found) marker_seen <= 1'b1;
+      if (take && (pack_pad[PACK_BYTES-1-:LANES] != '0)) end_checked <= 1'b1;
     end
   end
 
@@ -142,7 +201,8 @@ module hv_bsf_window
     end
   end
 
-  // bits left from window position 0, the end adjustment applies once
+  // bits left from window position 0, the end adjustment applies once.
+  // In jpeg the first marker ends the data in place of the end address.
   logic signed [LEFT_W-1:0] left;
   logic end_applied;
   logic signed [LEFT_W-1:0] end_adjust;
@@ -150,12 +210,15 @@ module hv_bsf_window
   logic signed [LEFT_W-1:0] left_shifted;
   logic signed [LEFT_W-1:0] left_next;
   logic signed [LEFT_W-1:0] tail_next;
+  logic signed [LEFT_W-1:0] marker_pos;
 
-  assign end_adjust = (end_known && !end_applied) ? LEFT_W'(end_dropped_bits) : '0;
+  assign marker_pos = LEFT_W'({words - 3'(dropping), 5'b00000}) + LEFT_W'({marker_lane, 3'b000});
+  assign end_adjust = (end_known && !end_applied && !marker_seen) ? LEFT_W'(end_dropped_bits) : '0;
   assign left_kept = left - end_adjust;
   assign left_shifted = left - end_adjust - LEFT_W'(WORD_W);
-  assign left_next = dropping ? left_shifted : left_kept;
+  assign left_next = marker_found ? marker_pos : dropping ? left_shifted : left_kept;
   assign tail_next = left_next - LEFT_W'(end_tail_bits);
+  assign marker_left = left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,8 +265,8 @@ module hv_bsf_window
         left_sat <= left_next[WIN_LEFT_W-1:0];
       end
       left_low <= left_next[LEFT_W-1] || (left_next[LEFT_W-2:WIN_OFFSET_W] == '0);
-      tail_near <= end_known && end_has_stop && !tail_next[LEFT_W-1]
-          && (tail_next[LEFT_W-2:WIN_OFFSET_W] == '0);
+      tail_near <= end_known && end_has_stop && !marker_seen && !marker_found
+          && !tail_next[LEFT_W-1] && (tail_next[LEFT_W-2:WIN_OFFSET_W] == '0);
       tail_pos <= tail_next[WIN_OFFSET_W-1:0];
     end
   end
@@ -216,7 +279,7 @@ module hv_bsf_window
     win.restart_offset = restart_offset;
     win.left = left_sat;
     win.left_low = left_low;
-    win.left_exact = end_applied;
+    win.left_exact = jpeg ? marker_seen || (end_applied && end_checked) : end_applied;
     win.past_end = past_end;
     win.tail_near = tail_near;
     win.tail_pos = tail_pos;

@@ -179,8 +179,10 @@ module hv_vld_jpeg
     end
   end
 
-  // the count comes from registers and the symbol store, only its valid waits for the peek
-  assign consume_valid = (state == ST_SYM) && peek_valid && size_ok;
+  // the count comes from registers and the symbol store, only its valid waits for the peek.
+  // Nothing is taken once the view is past the end of the data, so a later marker search can
+  // still start at the marker that ended it.
+  assign consume_valid = (state == ST_SYM) && peek_valid && size_ok && !peek_past_end;
   assign consume_bits  = total_len;
 
   // the next ac code, decoded behind the current symbol for every magnitude size at once
@@ -347,7 +349,11 @@ module hv_vld_jpeg
             end
           end
           ST_SYM: begin
-            if (peek_valid) begin
+            if (peek_valid && peek_past_end) begin
+              state <= ST_WAIT;
+              wr_valid <= 1'b1;
+              wr_last <= 1'b1;
+            end else if (peek_valid) begin
               wr_valid <= 1'b1;
               wr_last <= sym_last;
               wr_code_error <= !size_ok;
