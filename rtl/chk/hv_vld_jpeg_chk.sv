@@ -14,6 +14,7 @@ module hv_vld_jpeg_chk
     input jpeg_blk_cmd_t                 cmd,
     input logic                          peek_valid,
     input logic          [   PEEK_W-1:0] peek_bits,
+    input logic                          peek_past_end,
     input logic                          consume_valid,
     input logic          [CONSUME_W-1:0] consume_bits,
     input logic                          blk_valid,
@@ -52,6 +53,8 @@ module hv_vld_jpeg_chk
   // consume
   a_consume_peek :
   assert property (consume_valid |-> peek_valid);
+  a_consume_in_data :
+  assert property (consume_valid |-> !peek_past_end);
   a_consume_range :
   assert property (consume_valid |-> (consume_bits != '0) &&
                    (consume_bits <= CONSUME_W'(CONSUME_MAX)));
@@ -100,6 +103,7 @@ bind hv_vld_jpeg hv_vld_jpeg_chk u_hv_vld_jpeg_chk (
     .cmd(cmd),
     .peek_valid(peek_valid),
     .peek_bits(peek_bits),
+    .peek_past_end(peek_past_end),
     .consume_valid(consume_valid),
     .consume_bits(consume_bits),
     .blk_valid(blk_valid),
