@@ -399,7 +399,10 @@ hv_vld_bits presents the view of the 64 bits from the offset as
 ``bsf_view_t`` to the decoders, which consume ``n`` bits (1 to 32) with
 a valid view. The view is valid when at least 32 bits from the offset
 are held. Beyond the end, zeros are shifted in and ``overrun`` is set
-once a consumed bit lies past the end, so a consumer never waits.
+once a consumed bit lies past the end, so a consumer never waits. In
+JPEG mode the first marker after the window start (``FF`` followed by a
+byte other than ``00``) ends the data in the same way, and ``left``
+counts the bits up to its ``FF``.
 ``bit_pos`` is the bit position inside the current byte, ``bits_left``
 the RBSP bits left to the end (exact when ``bits_left_exact``), and
 ``trailing`` is high when the rest of the NAL unit is exactly one ``1``
@@ -483,7 +486,9 @@ special handling because the marker is the last ``FF`` of the run.
 
 The search reads no byte at or beyond the end address. A marker cut by
 the end address is not found, and when no marker is found the window
-resumes at the end of the data with ``bits_left`` zero.
+resumes at the end of the data with ``bits_left`` zero. A JPEG search
+without ``keep`` from beyond the marker that ends the view starts at that
+marker.
 
 In JPEG mode the marker test is made on the stored bytes. hv_bsf_unstuff
 flags every kept byte whose stored predecessor was a removed ``00``, and
@@ -3460,12 +3465,13 @@ Flag                Condition
 =================== ============================================================================
 
 A code error consumes nothing of the failing code, and an index error
-consumes the failing symbol with its magnitude bits. A block with any of
-the three flags set is the last one that starts: the next block waits for
-``clear``, so the bit offset stays where the error was found and the
-parse stage searches for the next RSTn marker from there. ``clear`` also
-empties the command queue, the accumulator and the output register, but
-keeps the tables and the DC predictors.
+consumes the failing symbol with its magnitude bits. A symbol cycle with
+``peek_past_end`` high consumes nothing and ends the block. A block with
+any of the three flags set is the last one that starts: the next block
+waits for ``clear``, so the bit offset stays where the error was found
+and the parse stage searches for the next RSTn marker from there.
+``clear`` also empties the command queue, the accumulator and the output
+register, but keeps the tables and the DC predictors.
 
 Verification and results
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3607,7 +3613,7 @@ Error                              Detected as
 ================================== ==================================================================
 invalid Huffman code or category   ``code_error`` of a block
 coefficient index past 63          ``index_error`` of a block
-data past the end address          ``past_end`` of a block
+data past the next marker or end   ``past_end`` of a block
 wrong or missing RSTn              an RSTn other than the one that ends the interval
 EOI before the last MCU            EOI found by a search, or a block past the end
 no marker before the end address   search result without a marker
@@ -3621,7 +3627,8 @@ already queued for that MCU are dropped by the sender, so the MCU is
 recorded as ``MB_CONCEAL`` only. Without restart intervals every MCU from
 the failing one to the end of the picture is concealed. With restart
 intervals the sequencer searches from the bit offset of the error, as at
-the end of an interval.
+the end of an interval, or from the marker that ended the data when the
+MCU read past it.
 
 The search is resolved as follows. Let ``b`` be the number of the
 interval after the one in which the error occurred, or of the next
