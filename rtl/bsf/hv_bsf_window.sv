@@ -209,15 +209,19 @@ module hv_bsf_window
   logic signed [LEFT_W-1:0] left_kept;
   logic signed [LEFT_W-1:0] left_shifted;
   logic signed [LEFT_W-1:0] left_next;
+  logic signed [LEFT_W-1:0] tail_kept;
+  logic signed [LEFT_W-1:0] tail_shifted;
   logic signed [LEFT_W-1:0] tail_next;
   logic signed [LEFT_W-1:0] marker_pos;
 
-  assign marker_pos = LEFT_W'({words - 3'(dropping), 5'b00000}) + LEFT_W'({marker_lane, 3'b000});
+  assign marker_pos = LEFT_W'({words, 5'b00000}) + LEFT_W'({marker_lane, 3'b000});
   assign end_adjust = (end_known && !end_applied && !marker_seen) ? LEFT_W'(end_dropped_bits) : '0;
-  assign left_kept = left - end_adjust;
-  assign left_shifted = left - end_adjust - LEFT_W'(WORD_W);
-  assign left_next = marker_found ? marker_pos : dropping ? left_shifted : left_kept;
-  assign tail_next = left_next - LEFT_W'(end_tail_bits);
+  assign left_kept = marker_found ? marker_pos : left - end_adjust;
+  assign left_shifted = left_kept - LEFT_W'(WORD_W);
+  assign left_next = dropping ? left_shifted : left_kept;
+  assign tail_kept = left_kept - LEFT_W'(end_tail_bits);
+  assign tail_shifted = left_shifted - LEFT_W'(end_tail_bits);
+  assign tail_next = dropping ? tail_shifted : tail_kept;
   assign marker_left = left;
 
   always_ff @(posedge clk or negedge rst_n) begin
