@@ -382,10 +382,12 @@ std::vector<BlockSlot> mcu_blocks(const Picture& picture, int& columns, int& row
 }
 
 // Decoding follows clauses E.2.4 and F.2.2 over the bytes with the 00 after every stored FF
-// removed and the markers left in place, reading zeros past the end. An error stops the
-// interval, and the next RSTn at or after the following byte boundary resumes decoding at the
-// first interval after the current one that follows an interval whose number modulo 8 is n.
-// MCUs up to that interval, or to the end of the picture when no RSTn follows, are concealed.
+// removed. An MCU that needs a bit at or beyond the next marker or its fill bytes fails, because
+// NEXTBYTE (clause F.2.2.5) never returns a marker as coded data. An error stops the interval,
+// and the next RSTn at or after the following byte boundary, or at the marker that stopped the
+// MCU, resumes decoding at the first interval after the current one that follows an interval
+// whose number modulo 8 is n. MCUs up to that interval are concealed, or to the end of the
+// picture when no RSTn follows or the RSTn names an interval after the last.
 ScanResult decode_scan(const Picture& picture, const std::vector<uint8_t>& stored) {
   ScanResult result;
   std::vector<BlockSlot> slots = mcu_blocks(picture, result.columns, result.rows);
@@ -403,6 +405,17 @@ ScanResult decode_scan(const Picture& picture, const std::vector<uint8_t>& store
   }
   kept_before[stored.size()] = kept.size();
   const size_t end_bits = kept.size() * 8;
+
+  // where the data before each marker ends, at the first FF of its fill run
+  std::vector<size_t> stop_kept;
+  std::vector<size_t> stop_stored;
+  for (size_t i = 0; i + 1 < stored.size(); i++) {
+    if (stored[i] != 0xFF || stored[i + 1] == 0x00 || stored[i + 1] == 0xFF) continue;
+    size_t first = i;
+    while (first > 0 && stored[first - 1] == 0xFF) first--;
+    stop_kept.push_back(kept_before[first]);
+    stop_stored.push_back(first);
+  }
 
   int mcu = 0;
   int interval = 0;
@@ -430,11 +443,16 @@ ScanResult decode_scan(const Picture& picture, const std::vector<uint8_t>& store
   while (mcu < total) {
     decoder.reset_predictors();
     bool failed = false;
+    size_t stop = 0;
+    size_t limit_bits = end_bits;
     while (mcu < total && !failed) {
+      stop = size_t(std::lower_bound(stop_kept.begin(), stop_kept.end(), (bit_pos + 7) / 8) -
+                    stop_kept.begin());
+      limit_bits = stop < stop_kept.size() ? std::min(end_bits, 8 * stop_kept[stop]) : end_bits;
       std::vector<Block> blocks;
       for (const BlockSlot& slot : slots) {
         Block block;
-        if (!decoder.decode_block(kept, bit_pos, slot, block) || bit_pos > end_bits) {
+        if (!decoder.decode_block(kept, bit_pos, slot, block) || bit_pos > limit_bits) {
           failed = true;
           break;
         }
@@ -453,6 +471,9 @@ ScanResult decode_scan(const Picture& picture, const std::vector<uint8_t>& store
     // the marker search starts at the byte boundary at or after the bit position
     size_t first_kept = (bit_pos + 7) / 8;
     size_t at = first_kept < kept.size() ? kept_at[first_kept] : stored.size();
+    if (failed && bit_pos > limit_bits) {
+      at = stop < stop_stored.size() ? stop_stored[stop] : stored.size();
+    }
     int base = failed ? interval + 1 : interval;
     bool resumed = false;
     while (!resumed) {

@@ -288,9 +288,9 @@ void Decoder::run(const std::vector<uint8_t>& data) {
   // Resynchronisation after an error found in MCU current. A marker RSTn
   // names the first restart interval after the current one whose leading
   // marker carries n. The search starts at the marker that ends the segment
-  // named by from, and a marker naming an interval beyond the picture and any
-  // marker other than RSTn are passed over. EOI and the end of the data end
-  // the search.
+  // named by from, and any marker other than RSTn is passed over. EOI, the
+  // end of the data and an RSTn naming an interval after the last end the
+  // search and conceal the rest of the picture.
   auto resync = [&](int current, size_t from, int first_concealed) {
     int resume = total;
     size_t s = from;
@@ -301,11 +301,9 @@ void Decoder::run(const std::vector<uint8_t>& data) {
         if (marker == kMarkerEoi || marker == kEndOfData) break;
         if (!is_rst(marker)) continue;
         int n = marker - kMarkerRst0;
-        int k = current_interval + 1 + (((n - current_interval) % 8) + 8) % 8;
-        if (static_cast<int64_t>(k) * interval < total) {
-          resume = k * interval;
-          break;
-        }
+        int64_t k = current_interval + 1 + (((n - current_interval) % 8) + 8) % 8;
+        resume = static_cast<int>(std::min<int64_t>(k * interval, total));
+        break;
       }
     }
     for (int m = first_concealed; m < resume; ++m) store(conceal(m));
@@ -397,6 +395,9 @@ bool split_pictures(const std::vector<uint8_t>& file, std::vector<FilePicture>& 
       error = "picture " + std::to_string(pictures.size()) + ": " + error;
       return false;
     }
+    // The data ends one past EOI, as a driver sets the end address, so a marker
+    // other than EOI inside the scan stays in the data. A picture without EOI
+    // ends where the next one begins.
     size_t at = picture.data;
     picture.end = file.size();
     while (at + 1 < file.size()) {
@@ -405,7 +406,7 @@ bool split_pictures(const std::vector<uint8_t>& file, std::vector<FilePicture>& 
         continue;
       }
       int next = file[at + 1];
-      if (next == 0x00 || next == 0xFF || is_rst(next)) {
+      if (next != kMarkerEoi && next != kMarkerSoi) {
         at += next == 0xFF ? 1 : 2;
         continue;
       }

@@ -533,17 +533,23 @@ takes these readings:
 
 | Point | Reading |
 | --- | --- |
-| Errors | an invalid Huffman code, a coefficient index past 63, an MCU that needs bits beyond the next marker or beyond the end of the data, and at the end of a restart interval data before the marker, another RST number, EOI, another marker or the end of the data |
-| Current MCU | the MCU being decoded, or the last MCU of the interval when the marker that ends it is wrong |
+| Errors | an invalid Huffman code, a coefficient index past 63, an MCU that needs a bit at or beyond the next marker or beyond the end of the data, and at the end of a restart interval data before the marker, another RST number, EOI, another marker or the end of the data |
+| Markers in the data | a marker is FF followed by a byte other than 00 and FF, with any FF fill bytes before it, so RSTn and EOI are markers as well as APPn, DHT, COM or a reserved code. The data before it ends at its first fill byte |
+| Current MCU | the MCU being decoded, which for a marker is the first MCU that needs a bit at or after it, or the last MCU of the interval when the marker that ends it is wrong |
 | Resynchronisation | RSTn names the first restart interval after the current MCU's interval whose leading marker carries n, which is the modular reading of "after the current MCU" |
-| Search start | the marker that ends the data in which the error was found. A wrong RST number at the end of an interval is itself resolved by the resynchronisation rule, as the Microarchitecture document's section "Errors and resync" states for a search after a complete interval |
-| Markers beyond the picture | an RST marker that names an interval beyond the last one is passed over and the search goes on |
+| Search start | the marker that ends the data in which the error was found, which is the marker itself when an MCU reaches it. A wrong RST number at the end of an interval is itself resolved by the resynchronisation rule, as the Microarchitecture document's section "Errors and resync" states for a search after a complete interval |
+| Markers beyond the picture | an RSTn that names an interval after the last ends the search and conceals every MCU to the end of the picture, even when a correct RSTn follows |
 | End of the search | EOI or the end of the data, after which the rest of the picture is concealed. Any other marker is passed over |
 | Concealed MCUs | from the MCU in error (or the one after the current MCU) up to the first MCU of the named interval, each counted once |
 | Concealment | luma by the Intra16x16 DC rule over the MCU's rows of the left neighbour's last column, each chroma component by the chroma DC rule (one value per 4x4 block from its four left samples), 128 at the left edge |
 | Padding | the bits after the last code of an interval are not checked |
 | Records | `qp_y` and the loop filter controls are not compared, and the slot flags mark the first and last MCU of the picture, because one slice entry holds one slot |
 | 4:2:0 chroma rows | ceil(CROP_HEIGHT/2), as for NV12 |
+
+`hv_jpeg_model` and the top-level harness split a file into pictures
+alike. A picture's data runs from the byte after its SOS segment to one
+past its EOI, or to the next SOI when it has none, as a driver sets the
+slice entry, so a marker inside the scan data is handed to the decoder.
 
 `hv_jpeg_model` decodes a .jpg or MJPEG file through descriptors in a
 memory image and compares each picture with ffmpeg's rawvideo output at
