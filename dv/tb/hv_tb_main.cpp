@@ -614,7 +614,8 @@ void Harness::prepare(StreamRun& s, Job& j) {
 
 // The slice entry covers the entropy-coded data from the byte after SOS to
 // one past EOI, which is all the block reads of the picture, so only those
-// bytes are placed.
+// bytes are placed. With --data-at the header bytes below a low data address
+// are placed as well, as they lie in the file.
 void Harness::prepare_jpeg(StreamRun& s, Job& j) {
   hv::jpeg::JpegJob& job = j.jpeg_job;
   const hv::jpeg::FilePicture& where = s.jpeg_pictures[static_cast<size_t>(j.index)];
@@ -639,6 +640,8 @@ void Harness::prepare_jpeg(StreamRun& s, Job& j) {
     base = alloc_.alloc(bytes + 64, 16) + (rng_() % 16);
   }
   memory_.write(base, s.file.data() + where.data, bytes);
+  if (first && !opt_.split_marker && opt_.data_at >= 0)
+    for (uint64_t k = 1; k <= base && k <= where.data; ++k) memory_.write8(base - k, s.file[where.data - k]);
   job.data_addr = base;
   job.end_addr = base + bytes;
   job.bs_addr = base;
