@@ -45,16 +45,129 @@ def picture_layout(data):
     return start, columns * rows, interval, markers
 
 
+def scan_setup(data):
+    # Huffman codes, and per MCU block the DC and AC code of its component
+    pos = 2
+    codes = {}
+    factors = {}
+    blocks = []
+    while True:
+        marker = data[pos + 1]
+        if marker == 0xFF:
+            pos += 1
+            continue
+        length = (data[pos + 2] << 8) | data[pos + 3]
+        body = pos + 4
+        if marker == 0xC4:
+            at = body
+            while at < pos + 2 + length:
+                counts = data[at + 1:at + 17]
+                values = data[at + 17:at + 17 + sum(counts)]
+                table = {}
+                code = index = 0
+                for size in range(1, 17):
+                    for _ in range(counts[size - 1]):
+                        table[(size, code)] = values[index]
+                        code += 1
+                        index += 1
+                    code <<= 1
+                codes[data[at]] = table
+                at += 17 + len(values)
+        elif marker == 0xC0:
+            for c in range(data[body + 5]):
+                hv = data[body + 7 + 3 * c]
+                factors[data[body + 6 + 3 * c]] = (hv >> 4) * (hv & 15)
+        elif marker == 0xDA:
+            count = data[body]
+            for c in range(count):
+                selector = data[body + 2 + 2 * c]
+                dc, ac = codes[selector >> 4], codes[0x10 | (selector & 15)]
+                blocks += [(dc, ac)] * (factors[data[body + 1 + 2 * c]] if count > 1 else 1)
+            return blocks
+        pos += 2 + length
+
+
+def mcu_ends(data, first, last, blocks, count):
+    # bit position after each of the first count MCUs of the data from first to last,
+    # with stuffing removed, and the stored offset of every kept byte
+    kept = []
+    where = []
+    pos = first
+    while pos < last:
+        if data[pos] == 0xFF and data[pos + 1] != 0x00:
+            raise SystemExit("marker FF%02X inside the data of the interval" % data[pos + 1])
+        kept.append(data[pos])
+        where.append(pos)
+        pos += 2 if data[pos] == 0xFF else 1
+    bit = 0
+
+    def read(size):
+        nonlocal bit
+        value = 0
+        for _ in range(size):
+            byte = kept[bit >> 3] if bit >> 3 < len(kept) else 0
+            value = (value << 1) | ((byte >> (7 - (bit & 7))) & 1)
+            bit += 1
+        return value
+
+    def symbol(table):
+        code = 0
+        for size in range(1, 17):
+            code = (code << 1) | read(1)
+            if (size, code) in table:
+                return table[(size, code)]
+        raise SystemExit("invalid Huffman code at bit %d" % bit)
+
+    ends = []
+    for _ in range(count):
+        for dc, ac in blocks:
+            read(symbol(dc))
+            k = 1
+            while k < 64:
+                rs = symbol(ac)
+                if rs == 0:
+                    break
+                k += (rs >> 4) + 1 if rs & 15 else 16
+                read(rs & 15)
+        ends.append(bit)
+    if bit > 8 * len(kept):
+        raise SystemExit("the MCUs run past the data")
+    return ends, where
+
+
+def insert_marker(data, code, start, total, interval, damaged, intervals, first, last, rng):
+    # An FF code pair at a byte boundary inside the data of one interval, never beside a
+    # stuffed FF or a marker. The MCU whose data reaches the boundary fails and, with restart
+    # intervals, the RSTn that ends the interval resumes decoding after it.
+    count = min(interval, total - damaged * interval) if interval else total
+    ends, where = mcu_ends(data, first, last, scan_setup(data), count)
+    while True:
+        kept = rng.randrange(1, len(where) - 1)
+        pos = where[kept]
+        if 0xFF not in data[pos - 2:pos + 1] and 8 * kept < ends[-1]:
+            break
+    failing = next(m for m, end in enumerate(ends) if end > 8 * kept)
+    mcu = damaged * interval + failing
+    last_mcu = total if damaged == intervals - 1 else (damaged + 1) * interval
+    data[pos:pos] = bytes([0xFF, code])
+    expect = ["--status", "concealed", "--concealed", "%d" % (last_mcu - mcu)]
+    if interval:
+        expect += ["--damaged", "%d" % damaged]
+    return expect, "marker FF%02X at byte %d of the scan, kept bit %d, MCU %d fails" % (
+        code, pos - start, 8 * kept, mcu)
+
+
 def main():
     if len(sys.argv) < 5:
-        raise SystemExit("usage: jpeg_corrupt.py IN OUT flip|bad-code|drop-rst|wrong-rst|eoi|truncate INTERVAL [SEED]")
+        raise SystemExit("usage: jpeg_corrupt.py IN OUT flip|bad-code|drop-rst|wrong-rst|late-rst|eoi|truncate|"
+                         "marker-XX INTERVAL [SEED]")
     source, target, operation, damaged = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4])
     rng = random.Random(int(sys.argv[5]) if len(sys.argv) > 5 else 1)
     data = bytearray(open(source, "rb").read())
     start, total, interval, markers = picture_layout(data)
     rst = [pos for pos, marker in markers if 0xD0 <= marker <= 0xD7]
     if interval == 0:
-        if operation != "truncate":
+        if operation != "truncate" and not operation.startswith("marker-"):
             raise SystemExit("%s needs a picture with restart intervals" % operation)
         intervals, first, last = 1, start, markers[-1][0] if markers else len(data)
     else:
@@ -92,6 +205,24 @@ def main():
             n = sum(size(k) for k in range(damaged + 1, damaged + 10) if k != resumed)
             expect = ["--status", "concealed", "--concealed", "%d" % n,
                       "--damaged", "%d:%d" % (damaged + 1, intervals - 1)]
+    elif operation == "late-rst":
+        # RSTn at the end of interval damaged names an interval after the last, which conceals
+        # the rest of the picture although a correct RSTn follows
+        ahead = intervals - 1 - damaged
+        if not 2 <= ahead <= 7:
+            raise SystemExit("late-rst needs two to seven intervals after interval %d" % damaged)
+        pos = rst[damaged]
+        data[pos + 1] = 0xD0 + (damaged + rng.randrange(ahead, 8)) % 8
+        expect = ["--status", "concealed", "--concealed", "%d" % after,
+                  "--damaged", "%d:%d" % (damaged + 1, intervals - 1)]
+    elif operation.startswith("marker-"):
+        code = int(operation[len("marker-"):], 16)
+        if interval == 0 and damaged != 0:
+            raise SystemExit("a picture without restart intervals has interval 0 only")
+        if code in (0x00, 0xD8, 0xD9, 0xFF) or 0xD0 <= code <= 0xD7:
+            raise SystemExit("marker-XX wants a marker other than SOI, EOI and RSTn")
+        expect, note = insert_marker(data, code, start, total, interval, damaged, intervals, first, last, rng)
+        print(note, file=sys.stderr)
     elif operation == "eoi":
         if damaged + 1 >= intervals:
             raise SystemExit("no interval follows interval %d" % damaged)

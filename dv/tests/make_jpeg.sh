@@ -19,7 +19,7 @@ for pass in clean corrupt; do
     set +f
     name=$1
     encoder=$2
-    case "$pass:$encoder" in clean:corrupt | corrupt:ffmpeg | corrupt:cjpeg) continue ;; esac
+    case "$pass:$encoder" in clean:corrupt | corrupt:ffmpeg | corrupt:cjpeg | corrupt:write) continue ;; esac
     if [ "$encoder" = corrupt ]; then
       clean=$3
       if [ "$out/$name.args" -nt "$list" ] && [ "$out/$name.args" -nt "$out/$clean.jpg" ]; then continue; fi
@@ -42,7 +42,7 @@ for pass in clean corrupt; do
     esac
     case "$encoder" in
       ffmpeg) file=$out/$name.mjpg ;;
-      cjpeg) file=$out/$name.jpg ;;
+      cjpeg | write) file=$out/$name.jpg ;;
       *) echo "FAIL make_jpeg: unknown encoder $encoder in $name" >&2; exit 1 ;;
     esac
     if [ "$out/$name.yuv" -nt "$list" ] && [ -s "$out/$name.yuv" ]; then continue; fi
@@ -50,6 +50,10 @@ for pass in clean corrupt; do
       # shellcheck disable=SC2086
       ffmpeg -nostdin -hide_banner -loglevel error -y -f lavfi -i "$lavfi" -frames:v "$pictures" -c:v mjpeg \
         $options -f mjpeg "$file"
+    elif [ "$encoder" = write ]; then
+      # shellcheck disable=SC2086
+      python3 "$here/jpeg_write.py" "$file" "$size" $options
+      djpeg -nosmooth -outfile "$out/$name.pnm" "$file"
     else
       ffmpeg -nostdin -hide_banner -loglevel error -y -f lavfi -i "$lavfi" -frames:v 1 -pix_fmt rgb24 "$out/$name.ppm"
       # shellcheck disable=SC2086
