@@ -11,6 +11,8 @@ HV_AVC_BUILD := $(if $(shell grep -sx -- '-GAVC_BUILD=1' $(HV_ROOT)/rtl/hv_$(HV_
 HV_BUILD_PARAMS_cmd = AVC_BUILD $(HV_AVC_BUILD)
 HV_BUILD_PARAMS_mif = AXI_DW $(if $(filter 1,$(HV_AVC_BUILD)),64,128)
 HV_BUILD_PARAMS_mvp = MPEG2_EN $(if $(filter 1,$(HV_AVC_BUILD)),0,1)
+HV_BUILD_PARAMS_itq = MPEG2_EN $(if $(filter 1,$(HV_AVC_BUILD)),0,1)
+HV_BUILD_PARAMS_ipred = INTER_EN 1 MPEG2_EN $(if $(filter 1,$(HV_AVC_BUILD)),0,1)
 
 ifeq ($(HV_UNIT),top)
 export DESIGN_NAME = hv_top
@@ -27,6 +29,11 @@ endif
 
 # modules whose netlists come from their own runs
 export SYNTH_BLACKBOXES = $(HV_BLACKBOXES)
+
+# a unit netlist gets the parameters it was made with beside it (hv_params.v)
+ifneq ($(HV_UNIT),top)
+export SYNTH_CANONICALIZE_TCL = $(HV_SYN_DIR)/hv_unit_params.tcl
+endif
 
 HV_FILES := $(shell python3 $(HV_SYN_DIR)/hv_flist.py $(HV_ROOT) $(HV_UNIT) $(HV_TOP_BUILD))
 ifeq ($(strip $(HV_FILES)),)
