@@ -4,29 +4,104 @@ foreach file [concat $::env(HV_TOP_NETLIST) $::env(HV_UNIT_NETLISTS)] {
   }
 }
 
+# A black box carries the parameter values of its instance, and a unit run records those it
+# was made with in hv_params.v beside its netlist, in the same form. Every box of every
+# netlist must match the record of the netlist linked for it, so that a netlist made for
+# another build is never timed in its place.
+set box_pattern {(\S+) #\(\n((?:\s+\.\w+\([^()\n]*\),?\n)*)\s*\) (\S+) \(}
+
+proc read_text {file} {
+  set channel [open $file]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+proc black_boxes {text} {
+  set boxes {}
+  foreach {match module body instance} [regexp -all -inline $::box_pattern $text] {
+    set params {}
+    foreach {pair name value} [regexp -all -inline {\.(\w+)\(([^()\n]*)\)} $body] {
+      dict set params $name $value
+    }
+    lappend boxes [list $module [string trimleft $instance \\] $params]
+  }
+  return $boxes
+}
+
+set failures {}
+set made_with {}
+foreach file $::env(HV_UNIT_NETLISTS) {
+  set record [file join [file dirname $file] hv_params.v]
+  if {![file readable $record]} {
+    lappend failures "$file: no parameter record $record"
+    continue
+  }
+  # the record is written before the netlist, so a newer one belongs to a later run
+  if {[file mtime $record] > [file mtime $file]} {
+    lappend failures "$file: parameter record $record is newer than the netlist"
+    continue
+  }
+  set boxes [black_boxes [read_text $record]]
+  if {[llength $boxes] != 1} {
+    lappend failures "$file: cannot read the parameters from $record"
+    continue
+  }
+  lassign [lindex $boxes 0] module instance params
+  if {[dict exists $made_with $module]} {
+    lappend failures "$file: a second netlist of $module, after [lindex [dict get $made_with $module] 0]"
+    continue
+  }
+  dict set made_with $module [list $file $params]
+}
+
+# OpenSTA does not read parameter values, so every netlist is read through a copy without them
+set copies {}
+set index 0
+foreach file [concat $::env(HV_UNIT_NETLISTS) $::env(HV_TOP_NETLIST)] {
+  set text [read_text $file]
+  set copy $::env(HV_REPORTS)/hv_linked_unit$index.v
+  if {$file eq $::env(HV_TOP_NETLIST)} {
+    set copy $::env(HV_REPORTS)/hv_linked_top.v
+  }
+  foreach box [black_boxes $text] {
+    lassign $box module instance params
+    if {![dict exists $made_with $module]} {
+      lappend failures "$file: $instance ($module) has parameters but no linked netlist with a record"
+      continue
+    }
+    lassign [dict get $made_with $module] netlist made
+    set matched 1
+    foreach name [lsort -unique [concat [dict keys $params] [dict keys $made]]] {
+      set wanted [expr {[dict exists $params $name] ? [dict get $params $name] : "absent"}]
+      set got [expr {[dict exists $made $name] ? [dict get $made $name] : "absent"}]
+      if {$wanted ne $got} {
+        lappend failures "$file: $instance ($module) has $name $wanted, but $netlist was made with $got"
+        set matched 0
+      }
+    }
+    if {$matched} {
+      puts "parameters of $instance ($module) match $netlist"
+    }
+  }
+  regsub -all {\s#\(\n(?:\s+\.\w+\([^()\n]*\),?\n)*\s*\)} $text {} text
+  set channel [open $copy w]
+  puts -nonewline $channel $text
+  close $channel
+  lappend copies $copy
+  incr index
+}
+if {$failures ne ""} {
+  error "parameter check of the linked netlists failed:\n[join $failures \n]"
+}
+
 # slow corner only, the linked run times setup
 foreach lib $::env(HV_LIBERTY) {
   read_liberty $lib
 }
-# black boxes inside a netlist carry parameter values, which OpenSTA does not read, so
-# every netlist is read through a copy without them (the split hv_dbf has such boxes too)
-proc read_stripped {file copy} {
-  set netlist [open $file]
-  set text [read $netlist]
-  close $netlist
-  regsub -all {\s#\(\n(?:\s+\.\w+\([^()\n]*\),?\n)*\s*\)} $text {} text
-  set netlist [open $copy w]
-  puts -nonewline $netlist $text
-  close $netlist
+foreach copy $copies {
   read_verilog $copy
 }
-
-set index 0
-foreach file $::env(HV_UNIT_NETLISTS) {
-  read_stripped $file $::env(HV_REPORTS)/hv_linked_unit$index.v
-  incr index
-}
-read_stripped $::env(HV_TOP_NETLIST) $::env(HV_REPORTS)/hv_linked_top.v
 link_design $::env(HV_TOP)
 
 set ::env(DESIGN_NAME) $::env(HV_TOP)
