@@ -17,14 +17,18 @@ proc read_text {file} {
   return $text
 }
 
+proc param_list {body} {
+  set params {}
+  foreach {pair name value} [regexp -all -inline {\.(\w+)\(([^()\n]*)\)} $body] {
+    dict set params $name $value
+  }
+  return $params
+}
+
 proc black_boxes {text} {
   set boxes {}
   foreach {match module body instance} [regexp -all -inline $::box_pattern $text] {
-    set params {}
-    foreach {pair name value} [regexp -all -inline {\.(\w+)\(([^()\n]*)\)} $body] {
-      dict set params $name $value
-    }
-    lappend boxes [list $module [string trimleft $instance \\] $params]
+    lappend boxes [list $module [string trimleft $instance \\] [param_list $body]]
   }
   return $boxes
 }
@@ -42,12 +46,14 @@ foreach file $::env(HV_UNIT_NETLISTS) {
     lappend failures "$file: parameter record $record is newer than the netlist"
     continue
   }
-  set boxes [black_boxes [read_text $record]]
-  if {[llength $boxes] != 1} {
+  # a unit without parameters has a probe instance without a parameter list
+  set probes [regexp -all -inline {\n  (\S+) (?:#\(\n((?:\s+\.\w+\([^()\n]*\),?\n)*)\s*\) )?unit \(} [read_text $record]]
+  if {[llength $probes] != 3} {
     lappend failures "$file: cannot read the parameters from $record"
     continue
   }
-  lassign [lindex $boxes 0] module instance params
+  lassign $probes match module body
+  set params [param_list $body]
   if {[dict exists $made_with $module]} {
     lappend failures "$file: a second netlist of $module, after [lindex [dict get $made_with $module] 0]"
     continue
