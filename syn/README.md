@@ -26,6 +26,7 @@ includes. They are not part of `make ci`. `FLOW_HOME` must point at the
 | `place_unit UNIT=<unit>` | as above, then ORFS floorplan and placement, timed with estimated wires |
 | `syn_summary` | the report check over the unit runs of `syn_units` |
 | `ram_check` | RAM wrappers and `hv_fifo`, with and without macros, against reference models |
+| `syn_param_check` | the parameter check of the linked timing on a hand-made netlist pair |
 | `syn_clean` | removes `build/syn` |
 
 | Variable | Default | Meaning |
@@ -38,11 +39,22 @@ includes. They are not part of `make ci`. `FLOW_HOME` must point at the
 | `SYN_NOABC` | 1 | 0 drops `-noabc` and writes to the `abc` variant folder |
 
 `synth` runs the units of both builds side by side with
-`make -j$(SYN_JOBS)`. The designs of the unit runs are every unit under
-`hv_top` except hv_mvp, hv_cmd and hv_mif, which run once per build
-with the parameters that the build gives them (`hv_mvp_full`,
-`hv_mvp_avc`, `hv_cmd_full`, `hv_cmd_avc`, `hv_mif_full`, `hv_mif_avc`).
-hv_cabac is inside hv_vld (`u_vld.u_cabac.u_cabac`) and is synthesised
+`make -j$(SYN_JOBS)`. A unit whose parameters in `hv_top` depend on
+`AVC_BUILD` runs once per build, with the parameters that the build gives
+it, and every other unit runs once for both builds.
+
+| Unit | Parameters set by `hv_top` | Designs |
+|---|---|---|
+| hv_cmd | `AVC_BUILD` | `hv_cmd_full`, `hv_cmd_avc` |
+| hv_mif | `AXI_DW` (128 or 64) | `hv_mif_full`, `hv_mif_avc` |
+| hv_mvp | `MPEG2_EN` | `hv_mvp_full`, `hv_mvp_avc` |
+| hv_itq | `MPEG2_EN` | `hv_itq_full`, `hv_itq_avc` |
+| hv_ipred | `INTER_EN` (1 in both builds), `MPEG2_EN` | `hv_ipred_full`, `hv_ipred_avc` |
+
+`MPEG2_EN` is 0 in the avc build. hv_bsf, hv_vld, hv_mcf, hv_nbr,
+hv_interp and hv_dbf take no parameters from `hv_top`, and no unit passes
+`AVC_BUILD` further down, so their netlists serve both builds. The whole
+run starts hv_dbf_filt first, because it takes longest. hv_cabac is inside hv_vld (`u_vld.u_cabac.u_cabac`) and is synthesised
 with it. hv_dbf is split
 one level further, because a flat run of it needs about 5 GB: its blocks
 `hv_dbf_filt`, `hv_dbf_wr`, `hv_dbf_nv12` and `hv_dbf_out` run on their
@@ -52,7 +64,10 @@ ports of hv_dbf (`hv_sta_linked.txt` in the reports folder of hv_dbf). Each top 
 (`hv_top_full`, `hv_top_avc`) keeps only `hv_top`'s own cells, the
 reset synchroniser among them. ORFS decides whether a netlist is out of
 date, so a second `synth` repeats only the runs whose sources changed,
-and the unit timing is repeated when the constraints change.
+and the unit timing is repeated when the constraints change. Note that
+ORFS does not see a change of `syn/config.mk` alone, so a unit whose
+parameters change there must be run again by removing its folders under
+`build/syn`.
 
 A unit with its own list (`rtl/<unit>/hv_<unit>.f`) is read from that
 list after `hv_pkg` and the common files. Without one, `syn/hv_flist.py`
@@ -81,7 +96,8 @@ a top run holds `hv_sta_linked.txt`, `hv_sta_linked_paths.txt`,
 | `ADDER_MAP_FILE` | empty | adders keep the Kogge-Stone map of the flow |
 | `SYNTH_MEMORY_MAX_BITS` | 4096 | a larger array that is not a macro stops synthesis |
 | `SYNTH_BLACKBOXES` | every unit, top run only | the units come from their own runs |
-| `VERILOG_TOP_PARAMS` | the `-G` lines of the build's list at the top, `AVC_BUILD` of hv_cmd and `AXI_DW` of hv_mif in their unit runs | a unit run has the parameters that `hv_top` gives the unit |
+| `VERILOG_TOP_PARAMS` | the `-G` lines of the build's list at the top, `HV_BUILD_PARAMS_<unit>` in a per-build unit run | a unit run has the parameters that `hv_top` gives the unit |
+| `SYNTH_CANONICALIZE_TCL` | `syn/hv_unit_params.tcl`, unit runs only | writes the parameter record of the netlist |
 | `CORNER`, `CORNERS` | WC, WC BC | slow corner for mapping and setup, fast corner for hold |
 | `WC_LIB_FILES`, `BC_LIB_FILES` | cell Liberty files and the macro Liberty files | |
 | `ADDITIONAL_LEFS`, `ADDITIONAL_LIBS` | every macro the wrappers can select | |
@@ -154,6 +170,31 @@ timed, because of the reset exception above. A report gives:
   units passed in order), and for every unit port on those paths the
   input or output delay that the path gives.
 
+Before it links anything, `hv_sta_linked.tcl` compares the parameters of
+every black box with those of the netlist linked for it. Yosys writes
+the parameter values of a black box on its instance (`#( .NAME(value) )`),
+defaults and local parameters included. A unit netlist keeps no record
+of its own parameters, so the canonicalize step of every unit run
+elaborates the unit once more as a black box under a probe module and
+writes the probe to `hv_params.v` in the results folder, in the same
+form. The check reads the black boxes of the top netlist and of every
+unit netlist (the blocks inside hv_dbf), and the run stops with a
+message that names the instance, the parameter and both values when:
+
+* a value differs, or a parameter is on only one side;
+* the netlist of a black box with parameters is not linked or has no
+  `hv_params.v`, or the record cannot be read;
+* `hv_params.v` is newer than the netlist, which means it belongs to a
+  later run that did not complete;
+* two linked netlists define the same unit.
+
+A unit netlist made before the record was added has none and must be
+synthesised again. `make syn_param_check` runs the check on a hand-made
+pair, a top whose black box has `MODE` 1 and a leaf netlist with its
+record. The leaf made with `MODE` 0 must stop the linked run with the
+message on `MODE`, and the leaf made with `MODE` 1 must pass and give a
+report. Either outcome otherwise fails the target.
+
 The cross-unit paths are found per unit, as the 20 worst end points of
 the paths through its output pins. The port delays of a port are the
 largest over those paths, and they are the figures that the overrides
@@ -163,9 +204,10 @@ in the constraints take.
 a report or one of its lines is missing, when a line cannot be parsed or
 when any setup slack is negative, cross-unit paths included. For the
 linked design it also needs a slack line and a non-zero cell count for
-every instance in `SYN_TOP_UNITS`. A unit whose netlist is missing is
-linked as an empty black box, so it is printed as `not placed` and fails
-the check with its own message, apart from any timing failure. A build
+every instance in `SYN_TOP_UNITS`. A unit without parameters whose
+netlist is left out of the link is linked as an empty black box, so it
+is printed as `not placed` and fails the check with its own message,
+apart from any timing failure. A build
 that leaves a unit out therefore never passes as complete, and the list
 is not shortened to make it pass.
 
@@ -411,5 +453,8 @@ The worst path of both builds runs from the offset register of hv_vld
 37 levels. The unit slacks inside the full build are hv_cmd +761.0,
 hv_mif +1,203.4, hv_bsf +173.0, hv_vld +232.1, hv_itq +269.6, hv_ipred
 +831.7, hv_dbf +696.7, hv_nbr +551.6, hv_mvp +637.6, hv_mcf +687.5 and
-hv_interp +871.2 ps. The avc build differs in the build parameters of
-hv_top, hv_cmd and hv_mif.
+hv_interp +871.2 ps. The `hv_top_avc` row does not describe the avc
+build. hv_mvp, hv_itq and hv_ipred ran once in that run, with the module
+default `MPEG2_EN` 1, and the linked timing did not compare parameters,
+so the avc top was linked with the full configuration of these three
+units.
