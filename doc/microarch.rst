@@ -734,43 +734,44 @@ In a stream opened with S_CFG.INTERLACED (``interlaced`` in
 entries of the frame macroblock pair that holds its macroblock, the upper
 one first. For macroblock (x, y) these are rows ``2y`` and ``2y + 1`` in a
 field picture and rows ``2(y/2)`` and ``2(y/2) + 1`` (integer division)
-in a frame picture, so a frame picture reads each pair row twice. One
-record per macroblock is built from the two entries by the structure of
-the current picture and byte 136 [1] of the deciding entry. In a field
-picture the deciding entry is the one of the parity that ``col_bottom``
-names (the lower entry when it is set), and in a frame picture it is the
-upper entry:
+in a frame picture, so a frame picture reads each pair row twice. Each
+macroblock then costs 20 beats of co-located reads, and the buffer of
+four entries holds two macroblocks.
+
+One record per macroblock is built from the two entries by the structure
+of the current picture and byte 136 [1] of the deciding entry. In a frame
+picture the deciding entry is the upper one. In a field picture it is the
+entry of the parity of RefPicList1[0], which hv_cmd passes as
+``col_bottom`` from D_COLOC[5], so the lower entry is used when
+``col_bottom`` is set.
 
 =============== ============== =====================================================
 Current picture Deciding entry Record
 =============== ============== =====================================================
 field           field          the deciding entry
-frame           frame          the lower entry for odd y, else the upper
 field           frame          quadrants 0 and 1 of the upper entry and 2 and 3 of
                                the lower entry, byte 136 [1] clear
+frame           frame          the lower entry for odd y, else the upper
 frame           field          quadrants ``2(y mod 2)`` and ``2(y mod 2) + 1`` of the
                                upper entry as quadrants 0 and 1 and those of the
                                lower entry as 2 and 3, byte 136 [1] set
 =============== ============== =====================================================
 
-The deciding entry is always written by the co-located picture. When
-RefPicList1[0] of a field picture is a field decoded as a field picture,
-only the entry of its own parity belongs to it. The other entry belongs
-to the other field of the frame, which may be the field being decoded or
-may never be decoded as a reference, and can still hold an older picture
-of the same DPB buffer or memory that was never written. A field of a
-frame or MBAFF frame has both entries written by that frame, with the
-same structure. RefPicList1[0] of a frame picture is a frame or a
-complementary reference field pair, and both of its entries are written.
+The deciding entry is always one that the co-located picture wrote. A
+field decoded as a field picture writes only the rows of its own parity,
+and the rows of the other parity can hold the other field of the frame,
+an older picture of the same DPB buffer or memory that was never
+written, so nothing from them enters the record. A frame, an MBAFF frame
+and a complementary reference field pair write both entries of every
+pair with the same structure. Over a field pair of an MBAFF frame a
+field picture takes the entry of the parity of RefPicList1[0], where
+clause 8.4.1.2.1 takes the entry of the current parity.
 
 A quadrant moves with its four vectors of each list, its reference bytes
 and its reference indices. A combined record has byte 136 [0] set only
 when both entries are intra and is zero in bytes 137 to 139 and 148 to
 255. An intra entry holds 255 in every reference index, so its quadrants
-count as unused. Each macroblock of an interlaced stream costs 20 beats
-of co-located reads, and the buffer of four entries holds two
-macroblocks. ``col_bottom`` comes from D_COLOC[5], the parity of
-RefPicList1[0] in a field picture.
+count as unused.
 
 hv_nbr takes ``width_mbs``, ``height_mbs``, ``pic_mbs``, ``structure``,
 ``standard``, ``interlaced``, ``is_reference``, ``col_valid``,
