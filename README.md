@@ -315,10 +315,11 @@ the whole design of an earlier RTL meets it by +173.0 ps in both builds
   bytes per output pixel. The target holds for the B pictures of the
   clip together (2.88).
 - hv_nbr reads both entries of the co-located frame macroblock pair for
-  every macroblock of an interlaced stream, 20 beats instead of 10,
-  because the co-located picture's structure is known only from the
-  entries. A field picture over an MBAFF frame with field pairs takes
-  the parity of D_COLOC[5] rather than its own.
+  every macroblock of a frame or field picture of an interlaced stream,
+  20 beats instead of 10, because the co-located picture's structure is
+  known only from its entries. A field picture over an MBAFF frame with
+  field pairs takes the entry of the parity of D_COLOC[5] rather than
+  that of its own parity, and no top-level case has such a picture.
 - A reference-table entry whose DPB index is not below N_DPB is not
   rejected by descriptor validation. hv_mcf then reads gray samples and
   the picture completes with FENCE_ERROR, which no top-level case covers
