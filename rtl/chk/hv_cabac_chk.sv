@@ -34,7 +34,10 @@ module hv_cabac_chk
     input logic                    inter_done,
     input logic                    mbaff,
     input logic                    mb_bottom,
-    input logic                    pair_field
+    input logic                    pair_field,
+    input logic                    pcm_record,
+    input logic      [        5:0] left_cbp,
+    input logic      [       10:0] left_cbf
 );
 
   // producers hold their payload until taken
@@ -106,6 +109,12 @@ module hv_cabac_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cabac_mb_valid && !mbaff |-> !cabac_mb.field);
 
+  // An I_PCM macroblock must leave a left record whose pattern and coded_block_flag bits read as
+  // coded, because the contexts of a left pair merged by rows do not test the kind.
+  a_pcm_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cabac_mb_valid && pcm_record |-> left_cbp == 6'b10_1111 && &left_cbf);
+
 endmodule
 
 bind hv_cabac hv_cabac_chk u_hv_cabac_chk (
@@ -137,6 +146,11 @@ bind hv_cabac hv_cabac_chk u_hv_cabac_chk (
     .inter_done             (u_mb.inter_done),
     .mbaff                  (u_mb.mbaff),
     .mb_bottom              (u_mb.mb_bottom),
-    .pair_field             (u_mb.pair_field)
+    .pair_field             (u_mb.pair_field),
+    .pcm_record             (u_mb.cur.kind == MB_IPCM),
+    .left_cbp               (u_mb.left_next.cbp),
+    .left_cbf               ({u_mb.left_next.luma_dc_cbf, u_mb.left_next.chroma_dc_cbf,
+                              u_mb.left_next.luma_cbf, u_mb.left_next.cb_ac_cbf,
+                              u_mb.left_next.cr_ac_cbf})
 );
 /* verilator lint_on SYNCASYNCNET */
