@@ -862,11 +862,9 @@ int main(int argc, char** argv) {
           bad.entry_error = true;
           break;
       }
-      // a marker that damage puts inside the data is taken by the rule, and where damage
-      // cannot put one the rule must agree with the model
-      jp::ScanResult bad_model = rule_scan(bad.picture, bad.stored);
-      if (trial >= 2 && trial <= 4 && !same_result(bad_model, jp::decode_scan(bad.picture, bad.stored))) {
-        bench.fail(bad.name + ": the rule and the model differ");
+      jp::ScanResult bad_model = jp::decode_scan(bad.picture, bad.stored);
+      if (!bad.entry_error && !same_result(bad_model, rule_scan(bad.picture, bad.stored))) {
+        bench.fail(bad.name + ": the model differs from the rule on the damaged data");
       }
       if (bad.entry_error) {
         bad_model.mcus.assign(size_t(total), jp::McuRecord{true, 0, {}});
@@ -887,10 +885,13 @@ int main(int argc, char** argv) {
     std::vector<McuEnd> ends = mcu_ends(base.picture, model.mcus.size());
     const int restart = base.picture.restart_interval;
     auto marker_run = [&](Case& bad, size_t at, bool eoi_reached, int& failing) {
-      jp::ScanResult want = marker_rule(model, ends, scan_pos(base.stored, at), restart, eoi_reached,
-                                        failing);
+      jp::ScanResult want = jp::decode_scan(bad.picture, bad.stored);
+      if (!same_result(want, marker_rule(model, ends, scan_pos(base.stored, at), restart, eoi_reached,
+                                         failing))) {
+        bench.fail(bad.name + ": the model differs from the rule on the MCU ends of the clean picture");
+      }
       if (!same_result(want, rule_scan(bad.picture, bad.stored))) {
-        bench.fail(bad.name + ": the expected records differ from the rule on the damaged data");
+        bench.fail(bad.name + ": the model differs from the rule on the damaged data");
       }
       int before = bench.stats().failures;
       bench.run(bad, want, kTraffics[size_t(rand_int(0, 3))], data_offset());
