@@ -505,6 +505,9 @@ a 64-bit AXI beat therefore reaches hv_bsf at bytes 7 and 8 of a word.
 ``unit_bsf`` finds JPEG markers at every byte offset of a beat, across
 128-bit beats, 64-bit beats and 32-bit words, behind fill bytes, with every
 code of RST0 to RST7 and EOI, and with the end address inside a marker.
+Its JPEG views end at the first marker after the window start, and
+scan data that starts with a ``00`` byte is placed at addresses 0 and 1,
+where no byte in front of it can make that byte stuffing.
 
 Search pipeline
 ~~~~~~~~~~~~~~~
@@ -3638,9 +3641,10 @@ on that follows an interval whose number is n modulo 8. Every RSTn
 therefore lies after the current
 MCU, and no MCU is decoded twice. The MCUs from the current position to
 the first MCU of that interval are concealed, and decoding resumes after
-the marker with the DC predictors reset. An EOI, or the end of the data
-without a marker, conceals every MCU to the end of the picture. Another
-marker is skipped and the search is repeated. Note that a run of eight
+the marker with the DC predictors reset. An EOI, the end of the data
+without a marker, or an RSTn that names an interval after the last
+conceals every MCU to the end of the picture. Another marker is skipped
+and the search is repeated. Note that a run of eight
 or more lost RSTn markers resumes decoding eight intervals early, because
 the number only identifies the interval modulo 8. Every error sets
 ``parse_error``, a correct RSTn after a complete interval does not, and
@@ -3664,17 +3668,29 @@ cycles, gaps in the read data, and the coefficient and record links ready
 offset (the run fails unless every offset of a beat occurs), once with an engine clear in mid picture followed by the picture
 again, and seven times damaged: bit flips, a run of ``FF`` bytes, a cut
 end address, a changed RSTn number, a removed RSTn, an EOI in place of an
-RSTn (or inserted, without intervals) and an unusable slice entry. Every
-picture must complete within ``5000*M + 100000`` cycles. ``hv_vld_mcu_chk``,
-``hv_vld_jpeg_chk`` and the checkers of hv_vld and hv_bsf are bound.
+RSTn (or inserted, without intervals) and an unusable slice entry. It
+also runs with each of the markers ``FF01``, ``FF02``, ``FF80``, ``FFC4``,
+``FFE0`` and ``FFFE`` inserted at a random byte of the entropy-coded
+data, and with the data in front of an RSTn and in front of EOI cut so
+that an MCU reaches the marker early. The expected records of the
+damaged runs come from ``decode_scan``, except that an unusable slice
+entry conceals every MCU. They must also agree with the bench's own
+derivation of the rule on the damaged bytes, and in the marker runs with
+a third one from the MCU ends of the clean picture. The run fails unless
+each inserted marker makes an MCU fail in pictures with and without
+restart intervals, and unless an MCU reaches an RSTn and EOI early.
+Every picture must complete within ``5000*M + 100000`` cycles.
+``hv_vld_mcu_chk``, ``hv_vld_jpeg_chk`` and the checkers of hv_vld and
+hv_bsf are bound.
 
 =================================================================== ================
 Result of ``make unit_jpeg_mcu``, seed 1                            Value
 =================================================================== ================
 pictures, of which known failures                                   20, 4
-damaged runs, of which with an error                                113, 97
-records compared with the model, of which concealed                 31,815, 4,273
-coefficient blocks (quadrants) compared                             132,784
+damaged runs, of which with an error                                255, 244
+runs with a marker inside the data                                  142
+records compared with the model, of which concealed                 42,703, 8,431
+coefficient blocks (quadrants) compared                             164,405
 cycles per MCU over the pictures without stalls                     50.40
 cycles per 8x8 block over the same pictures                         15.35
 MCUs of the 1920x1080 4:2:2 picture, cycles per MCU                 16,200, 21.76
