@@ -864,7 +864,7 @@ int main(int argc, char** argv) {
       }
       jp::ScanResult bad_model = jp::decode_scan(bad.picture, bad.stored);
       if (!bad.entry_error && !same_result(bad_model, rule_scan(bad.picture, bad.stored))) {
-        bench.fail(bad.name + ": the model differs from the rule on the damaged data");
+        bench.fail_always(bad.name + ": the model differs from the rule on the damaged data");
       }
       if (bad.entry_error) {
         bad_model.mcus.assign(size_t(total), jp::McuRecord{true, 0, {}});
@@ -888,10 +888,11 @@ int main(int argc, char** argv) {
       jp::ScanResult want = jp::decode_scan(bad.picture, bad.stored);
       if (!same_result(want, marker_rule(model, ends, scan_pos(base.stored, at), restart, eoi_reached,
                                          failing))) {
-        bench.fail(bad.name + ": the model differs from the rule on the MCU ends of the clean picture");
+        bench.fail_always(bad.name +
+                          ": the model differs from the rule on the MCU ends of the clean picture");
       }
       if (!same_result(want, rule_scan(bad.picture, bad.stored))) {
-        bench.fail(bad.name + ": the model differs from the rule on the damaged data");
+        bench.fail_always(bad.name + ": the model differs from the rule on the damaged data");
       }
       int before = bench.stats().failures;
       bench.run(bad, want, kTraffics[size_t(rand_int(0, 3))], data_offset());
