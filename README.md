@@ -74,9 +74,10 @@ which the testbench's driver includes.
   hv_vld decodes the MCUs (hv_vld_mcu, hv_vld_jpeg) with the marker
   search of hv_bsf, hv_itq dequantises and transforms them with the
   shared IDCT, and hv_dbf writes them unfiltered in raster form at their
-  own sampling. Damaged data (wrong or lost RST markers, early EOI,
-  truncation, invalid codes, coefficient indices past 63) is concealed
-  from the left neighbour and counted. JPEG and H.264 streams mix on one
+  own sampling. Damaged data (wrong or lost RST markers, an RSTn that
+  names an interval after the last, early EOI, other markers inside the
+  scan data, truncation, invalid codes, coefficient indices past 63) is
+  concealed from the left neighbour and counted. JPEG and H.264 streams mix on one
   engine, with engine reset and close and reopen.
 - Output is bit-exact to the reference model, and to ffmpeg where the
   case names its clip, on every case of the top-level list that is not
@@ -171,7 +172,7 @@ case named.
 | Cycles per MCU, 640x360 4:2:0 JPEG beside the usage clip t720, AXI latency 60 to 300, the whole usage command (`usage_t720_cam`, a `make perf` case run alone with `run_top.sh`) and its first three pictures (`usage_t720_cam_pics3`) | 183.6 over 15 pictures (H.264 stream 160.6 per macroblock), 182.8 (168.4) | |
 | Cycles per MCU, 4096x2304 4:4:4 JPEG (147,456 MCUs), AXI latency 60 to 300 (`jpeg_cj_444_2304`, a `make perf` case run alone with `run_top.sh`) | 63.7 (9.40 million cycles, 22.1 ms at 425 MHz) | |
 | Top-level cases, `test_top` in `make ci` | 299 pass, 58 known failures (56 MPEG-2 cases and two ffmpeg JPEG sampling cases), 3,260 s of simulation CPU time | |
-| JPEG top-level cases in both builds, `run_top.sh` on every `jpeg_*` and `avc_jpeg_*` case, `usage_t720_cam` and `usage_t720_cam_pics3` | 51 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`) | |
+| JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (77 cases) | 75 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 967 s of simulation CPU time | |
 | Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 66 of 66 run killed, 4 proved equivalent, 2 waived (72 rows) | every one killed or proved |
 | `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores, with two synthesis runs (four threads) beside it | 30 min 33 s wall, 183 min of CPU time, 4.7 GB peak resident memory of one process | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
 
@@ -260,13 +261,11 @@ the whole design of an earlier RTL meets it by +173.0 ps in both builds
   before any clock tree or hold repair. hv_dbf_filt and the linked
   hv_dbf were not synthesised with the JPEG pass, and hv_cmd only with
   the full build's parameters (+727.4 ps).
-- Two readings of the JPEG reference model are not covered by any case.
-  An RST marker that names an interval beyond the last one is passed
-  over by the model, while hv_vld_mcu conceals the rest of the picture,
-  and the specification does not state which applies. A marker other
-  than RSTn or EOI inside the scan data is passed over by both, but the
-  harness ends a picture's data at the first such marker, so no
-  top-level case hands one to the block.
+- The JPEG reference model reads a run of `FF` bytes followed by `00`
+  as fill bytes and one stuffed `FF`, while hv_bsf ends the data at the
+  first `FF` of the run, which is the reading of ITU-T T.81 clause
+  F.2.2.5. No JPEG clip and no picture of `unit_jpeg_mcu` at seed 1
+  holds such a run.
 - hv_vld_jpeg decodes 0.867 symbols per cycle over whole pictures: each
   block starts with a cycle that only finds the code length, and a code
   that runs past the 32 bits in view takes a cycle of its own. Its unit
@@ -628,7 +627,16 @@ quantisation tables, 48x48 to 4096x2304), and damaged copies of them
 written by `dv/tests/jpeg_corrupt.py` with a fixed seed (a dropped RST
 marker, a wrong RST number, EOI before the last MCU, truncated data,
 a run of one bits that no Huffman code matches and flipped bits, one of
-which gives a coefficient index past 63). ffmpeg decodes every clean
+which gives a coefficient index past 63). It also inserts a marker
+(`FF01`, `FF02`, `FF80`, `FFC4`, `FFE0` or `FFFE`) at a byte boundary
+inside one interval of gray and 4:2:0 pictures with and without restart
+intervals, away from stuffed bytes and other markers, and renumbers the
+RSTn at the end of one interval so that it names an interval after the
+last. A marker inside the scan data ends the data of the MCU being
+decoded: the first MCU that needs a bit at or beyond it fails, and the
+marker search starts at that marker. `dv/tests/jpeg_write.py` writes a
+gray and a 4:2:0 picture with the default Huffman tables whose scan data
+starts with a `00` byte. ffmpeg decodes every clean
 clip to raw planes at its own sampling, and djpeg decodes the cjpeg
 pictures.
 
@@ -644,7 +652,7 @@ that the model takes are listed in `dv/model/README.md`.
 
 | Model check, `make test_jpeg_model` | Result |
 | --- | --- |
-| Cases | 34 pass, 2 known failures (ffmpeg's 4:2:2 and 4:4:4 sampling factors) |
+| Cases | 51 pass, 2 known failures (ffmpeg's 4:2:2 and 4:4:4 sampling factors) |
 | Lowest plane PSNR against ffmpeg, every picture of the clean clips | 58.56 dB (`cj_444_restart_rows`) |
 | Lowest PSNR against djpeg | 61.41 dB |
 | MCUs of 1920x1080 4:2:2, 600x200 gray and 4096x2304 4:4:4 | 16,200, 1,875 and 147,456 |
@@ -659,7 +667,10 @@ also held to 45 dB against ffmpeg. Each picture prints its cycles per
 MCU. `--split-marker` places the first picture's data so that its first
 marker (an RST marker, or EOI where there is none) starts in the last
 byte of a 16-byte unit, which splits it across an AXI beat in both
-builds. The JPEG cases are named `jpeg_*` and `avc_jpeg_*`, with
+builds. `--data-at 0` and `--data-at 1` place a picture's scan data at
+byte address 0 or 1, with the header bytes below it placed as they lie
+in the file (`jpeg_zero_*_at0`, `jpeg_zero_*_at1` and their `avc_`
+forms). The JPEG cases are named `jpeg_*` and `avc_jpeg_*`, with
 `usage_t720_cam` running the usage command of the requirements with
 `cam.mjpg` (`make perf`) and `usage_t720_cam_pics3` its first three
 pictures of each stream.
