@@ -157,10 +157,21 @@ def insert_marker(data, code, start, total, interval, damaged, intervals, first,
         code, pos - start, 8 * kept, mcu)
 
 
+def insert_tail(data, extra, start, total, interval, damaged, first, last):
+    # Extra bytes between the last MCU of a complete interval and the marker that ends it. The
+    # interval's own MCUs must end before them, so the search after the interval passes over them
+    # to the correct RSTn, and after the last interval they lie beyond the data that is read.
+    count = min(interval, total - damaged * interval)
+    ends, where = mcu_ends(data, first, last, scan_setup(data), count)
+    data[last:last] = extra
+    return "bytes %s at byte %d of the scan, after MCU %d of interval %d, which ends at bit %d of %d" % (
+        bytes(extra).hex(), last - start, damaged * interval + count - 1, damaged, ends[-1], 8 * len(where))
+
+
 def main():
     if len(sys.argv) < 5:
         raise SystemExit("usage: jpeg_corrupt.py IN OUT flip|bad-code|drop-rst|wrong-rst|late-rst|eoi|truncate|"
-                         "marker-XX INTERVAL [SEED]")
+                         "marker-XX|tail-data|tail-marker-XX INTERVAL [SEED]")
     source, target, operation, damaged = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4])
     rng = random.Random(int(sys.argv[5]) if len(sys.argv) > 5 else 1)
     data = bytearray(open(source, "rb").read())
@@ -223,6 +234,18 @@ def main():
             raise SystemExit("marker-XX wants a marker other than SOI, EOI and RSTn")
         expect, note = insert_marker(data, code, start, total, interval, damaged, intervals, first, last, rng)
         print(note, file=sys.stderr)
+    elif operation == "tail-data" or operation.startswith("tail-marker-"):
+        if operation == "tail-data":
+            extra = bytes(rng.randrange(0xFF) for _ in range(rng.randrange(1, 5)))
+        else:
+            code = int(operation[len("tail-marker-"):], 16)
+            if code in (0x00, 0xD8, 0xD9, 0xFF) or 0xD0 <= code <= 0xD7:
+                raise SystemExit("tail-marker-XX wants a marker other than SOI, EOI and RSTn")
+            extra = bytes([0xFF, code])
+        print(insert_tail(data, extra, start, total, interval, damaged, first, last), file=sys.stderr)
+        # no MCU is damaged, and the interval number one past the last compares every MCU with
+        # the clean picture
+        expect = ["--status", "ok", "--concealed", "0", "--damaged", "%d" % intervals]
     elif operation == "eoi":
         if damaged + 1 >= intervals:
             raise SystemExit("no interval follows interval %d" % damaged)
