@@ -318,29 +318,29 @@ void Decoder::run(const std::vector<uint8_t>& data) {
   while (mcu < total) {
     // the marker that ends each restart interval but the last
     if (interval && mcu > 0 && mcu % interval == 0 && !resumed) {
-      const Segment& current = segments_[segment];
-      size_t used = (bit_pos + 7) / 8;
+      // The search after a complete interval passes over data and markers other than RSTn, as
+      // the one after an error does, so only the marker it stops at can be wrong.
+      size_t found = segment;
+      while (!is_rst(segments_[found].marker) && segments_[found].marker != kMarkerEoi &&
+             segments_[found].marker != kEndOfData)
+        ++found;
+      const int marker = segments_[found].marker;
       int expected = kMarkerRst0 + (mcu / interval - 1) % 8;
-      if (used < current.bytes.size()) {
-        fail(mcu - 1, "data continues where the RST marker that ends the interval belongs");
-        resync(mcu - 1, segment, mcu);
-        continue;
-      }
-      if (current.marker != expected) {
+      if (marker != expected) {
         char buf[96];
-        if (is_rst(current.marker))
-          snprintf(buf, sizeof buf, "RST%d where RST%d ends the interval", current.marker - kMarkerRst0,
+        if (is_rst(marker))
+          snprintf(buf, sizeof buf, "RST%d where RST%d ends the interval", marker - kMarkerRst0,
                    expected - kMarkerRst0);
-        else if (current.marker == kEndOfData)
+        else if (marker == kEndOfData)
           snprintf(buf, sizeof buf, "data ends where RST%d belongs", expected - kMarkerRst0);
         else
-          snprintf(buf, sizeof buf, "marker FF%02X where RST%d belongs", current.marker, expected - kMarkerRst0);
+          snprintf(buf, sizeof buf, "EOI where RST%d belongs", expected - kMarkerRst0);
         fail(mcu - 1, buf);
         // a wrong RST number names the interval to resume at by the same rule as after an error
-        resync(mcu - 1, segment, mcu);
+        resync(mcu - 1, found, mcu);
         continue;
       }
-      ++segment;
+      segment = found + 1;
       bit_pos = 0;
       entropy.reset_predictors();
     }
