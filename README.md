@@ -172,7 +172,7 @@ case named.
 | Cycles per MCU, 640x360 4:2:0 JPEG beside the usage clip t720, AXI latency 60 to 300, the whole usage command (`usage_t720_cam`, a `make perf` case run alone with `run_top.sh`) and its first three pictures (`usage_t720_cam_pics3`) | 183.6 over 15 pictures (H.264 stream 160.6 per macroblock), 182.8 (168.4) | |
 | Cycles per MCU, 4096x2304 4:4:4 JPEG (147,456 MCUs), AXI latency 60 to 300 (`jpeg_cj_444_2304`, a `make perf` case run alone with `run_top.sh`) | 63.7 (9.40 million cycles, 22.1 ms at 425 MHz) | |
 | Top-level cases, `test_top` in `make ci` | 299 pass, 58 known failures (56 MPEG-2 cases and two ffmpeg JPEG sampling cases), 3,260 s of simulation CPU time | |
-| JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (77 cases) | 75 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 967 s of simulation CPU time | |
+| JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (77 cases), and on the seven `jpeg_bad_tail_*` cases added after that run | 75 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 967 s of simulation CPU time, and 7 pass | |
 | Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 66 of 66 run killed, 4 proved equivalent, 2 waived (72 rows) | every one killed or proved |
 | `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores, with two synthesis runs (four threads) beside it | 30 min 33 s wall, 183 min of CPU time, 4.7 GB peak resident memory of one process | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
 
@@ -632,7 +632,9 @@ which gives a coefficient index past 63). It also inserts a marker
 inside one interval of gray and 4:2:0 pictures with and without restart
 intervals, away from stuffed bytes and other markers, and renumbers the
 RSTn at the end of one interval so that it names an interval after the
-last. A marker inside the scan data ends the data of the MCU being
+last. Bytes or a marker inserted between the last MCU of a complete
+interval and the RSTn or EOI after it are no error, and such pictures
+complete OK with every MCU intact. A marker inside the scan data ends the data of the MCU being
 decoded: the first MCU that needs a bit at or beyond it fails, and the
 marker search starts at that marker. `dv/tests/jpeg_write.py` writes a
 gray and a 4:2:0 picture with the default Huffman tables whose scan data
@@ -652,7 +654,7 @@ that the model takes are listed in `dv/model/README.md`.
 
 | Model check, `make test_jpeg_model` | Result |
 | --- | --- |
-| Cases | 51 pass, 2 known failures (ffmpeg's 4:2:2 and 4:4:4 sampling factors) |
+| Cases | 57 pass, 2 known failures (ffmpeg's 4:2:2 and 4:4:4 sampling factors) |
 | Lowest plane PSNR against ffmpeg, every picture of the clean clips | 58.56 dB (`cj_444_restart_rows`) |
 | Lowest PSNR against djpeg | 61.41 dB |
 | MCUs of 1920x1080 4:2:2, 600x200 gray and 4096x2304 4:4:4 | 16,200, 1,875 and 147,456 |
