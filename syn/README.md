@@ -214,247 +214,156 @@ is not shortened to make it pass.
 ## Results
 
 Slack is in ps at a 2353 ps period with the 200 ps uncertainty, and area
-is in µm² of standard cells and macros together. The figures move with
-the RTL. They were measured on the RTL of commit `df2ea21` with this flow,
-except where a paragraph names a later unit run.
+is in µm² of standard cells and macros together. Every figure below was
+measured by `make synth SYN_JOBS=4 SYN_CORES=1` on the merged RTL of
+this run, starting from an empty `build/syn`, and the report check
+passes on its reports. The figures move with the RTL.
 
 ### Run time and memory
 
-The first `make -j6 synth` on this RTL did not complete within the
-time it was given. The machine was shared with other synthesis runs
-and simulator builds (a load of 20 to 45 on 8 cores and
-at times less than 1 GB of free memory), and the kernel stopped two flat
-runs of hv_dbf for want of memory at about 4.7 GB each, which led to the
-split of hv_dbf described above. Most unit runs took 5 to 25 times their
-CPU time in wall time, and the liberty mapping by ABC took most of the
-CPU time of every unit. The peak resident memory of all the runs of the
-flow together, sampled every 20 s, was 10.4 GB with the flat hv_dbf run
-and 8.5 GB after the split, when hv_dbf_filt alone held 3.1 GB before
-its mapping. The table gives the CPU time of the ORFS
-synthesis steps of each unit run that completed, which is what sets the
-run time on a machine of its own.
+The run took 1 h 24 min 20 s wall from the first unit run to the report
+check. The machine was shared with other work, at a load average of 2.6
+to 15.2 (9.0 on average, sampled every 30 s), and the memory in use on
+the whole machine peaked at 14.4 GB. hv_dbf_filt sets the run time,
+because hv_dbf, the linked timing of hv_dbf and both linked runs of the
+top wait for it. The linked timing of the two builds then ran side by
+side in 6 min 3 s and 6 min 6 s wall, 6.7 GB each. The synthesis steps
+of all designs together took 210 min of CPU time.
 
-| Design | CPU time, min | Peak memory, GB |
-|---|---|---|
-| hv_bsf | 2.2 | 0.4 |
-| hv_vld | 31.5 | 1.2 |
-| hv_itq | 5.9 | 0.5 |
-| hv_ipred | 5.1 | 0.5 |
-| hv_mvp | 7.3 | 0.7 |
-| hv_cmd_full | 8.0 | 0.7 |
-| hv_cmd_avc | 8.2 | 0.7 |
-| hv_mif_full | 1.5 | 0.4 |
-| hv_mif_avc | 1.6 | 0.4 |
-| hv_dbf_nv12 | 0.9 | 0.3 |
-| hv_dbf_out | 1.1 | 0.4 |
+| Design | Wall, min | CPU, min | Peak memory, GB |
+|---|---|---|---|
+| hv_dbf_filt | 74.0 | 59.3 | 4.71 |
+| hv_mcf | 49.9 | 35.8 | 0.81 |
+| hv_vld | 45.6 | 32.8 | 1.45 |
+| hv_interp | 17.6 | 9.6 | 0.75 |
+| hv_nbr | 14.0 | 9.3 | 1.07 |
+| hv_itq_full | 11.7 | 10.3 | 0.74 |
+| hv_itq_avc | 10.1 | 10.3 | 0.74 |
+| hv_mvp_full | 7.5 | 7.7 | 0.79 |
+| hv_mvp_avc | 7.9 | 6.6 | 0.76 |
+| hv_cmd_full | 6.6 | 5.8 | 0.66 |
+| hv_cmd_avc | 6.7 | 5.4 | 0.65 |
+| hv_ipred_full | 4.8 | 4.1 | 0.55 |
+| hv_ipred_avc | 4.4 | 4.4 | 0.56 |
+| hv_dbf_wr | 2.3 | 2.3 | 0.52 |
+| hv_bsf | 1.9 | 1.9 | 0.36 |
+| hv_mif_full | 1.2 | 1.1 | 0.36 |
+| hv_mif_avc | 1.2 | 1.2 | 0.36 |
+| hv_dbf_out | 0.9 | 0.9 | 0.37 |
+| hv_dbf_nv12 | 0.8 | 0.8 | 0.34 |
+| hv_dbf, hv_top_full, hv_top_avc | 0.1 each | 0.1 each | 0.17 |
 
-hv_mcf, hv_nbr and hv_interp were still in the liberty mapping, and
-hv_dbf_filt before it, when this was written, after CPU times of about
-23, 9, 9 and 16 min, so neither the sum of the
-CPU times nor the wall time of a whole `make synth` is known yet.
+The figures are the sums of the ORFS synthesis logs of each design
+(canonicalize, Yosys and the conversion to `1_synth.odb`), with the
+largest peak of the three. The unit timing runs are not included,
+because their logs give no time.
 
 ### Units
 
-Measured with `make syn_units`, which runs the same unit runs as
-`synth`. The internal column covers register and macro to register and
-macro paths, and the worst path is the worst one over all classes. Port
-paths carry the 30 % budgets at both ends, because every unit was timed
-before the port delay overrides were added.
+The internal column covers register and macro to register and macro
+paths, and the worst path is the worst one over all classes. Port paths
+carry the 30 % budgets at both ends, apart from the window and offset
+ports of hv_bsf and hv_vld, which take the overrides in
+`hv_port_delays.sdc`. Hold is the worst hold slack at the fast corner.
 
-| Unit | Standard cells | Macros | Area | Worst slack | Internal | in2reg | reg2out | in2out | Failing endpoints | Worst path |
+| Design | Standard cells | Macros | Area | Worst slack | Internal | in2reg | reg2out | in2out | Hold | Worst path |
 |---|---|---|---|---|---|---|---|---|---|---|
-| hv_bsf | 21,382 | 2 | 2,999 | 274.0 | 465.6 | 274.0 | 357.6 | none | 0 | `vld_bsf_consume_bits[0]` to `u_window.bits_left[33]$_DFF_PN0_/D` (26 levels) |
-| hv_vld | 250,031 | 28 | 36,060 | -606.7 | 395.1 | -208.0 | -33.7 | -606.7 | 2376 | `bsf_vld_view[316]` to `vld_bsf_consume_bits[0]` (28 levels) |
-| hv_itq | 72,223 | 12 | 10,518 | 501.4 | 501.4 | 957.7 | 966.0 | none | 0 | `u_deq.level_s3[3][8]$_DFFE_PP_/Q` to `u_deq.product_s4[0][119]$_DFFE_PP_/D` (35 levels) |
-| hv_ipred | 79,100 | 3 | 10,947 | 403.5 | 1055.1 | 1028.7 | 712.5 | 403.5 | 0 | `nbr_ipred_unf_up_valid` to `ipred_nbr_unf_up_ready` (7 levels) |
-| hv_mvp | 108,961 | 5 | 16,377 | 371.4 | 688.6 | 933.9 | 973.7 | 371.4 | 0 | `vld_mvp_mb[1251]` to `mvp_vld_mb_ready` (10 levels) |
-| hv_cmd_full | 105,181 | 5 | 16,052 | 815.3 | 815.3 | 827.5 | 1170.4 | none | 0 | `u_fetch.fetch_pic_next[482]$_DFFE_PN0P_/QN` to `u_ctx.ctx_seq[127]$_DFFE_PN0P_/D` (21 levels) |
-| hv_cmd_avc | 104,844 | 5 | 16,019 | 615.6 | 615.6 | 846.3 | 1171.0 | none | 0 | `u_fetch.fetch_pic_next[482]$_DFFE_PN0P_/QN` to `u_ctx.ctx_seq[287]$_DFFE_PN0P_/D` (25 levels) |
-| hv_mif_full | 16,250 | 0 | 2,218 | 452.5 | 1327.7 | 695.8 | 817.4 | 452.5 | 0 | `cmd_mif_drain` to `mif_cli_rd_req_ready[3]` (7 levels) |
-| hv_mif_avc | 17,162 | 0 | 2,378 | 407.9 | 1318.8 | 659.6 | 926.8 | 407.9 | 0 | `cmd_mif_drain` to `mif_cli_rd_req_ready[3]` (8 levels) |
-| hv_dbf_nv12 | 12,311 | 4 | 2,690 | 806.1 | 1358.5 | 806.1 | 891.4 | none | 0 | `pic_cfg[0]` to `chroma_bottom[11]$_DFFE_PP_/D` (14 levels) |
-| hv_dbf_out | 24,011 | 0 | 3,270 | 452.0 | 1519.9 | 959.6 | 929.0 | 452.0 | 0 | `tile_valid` to `tile_ready` (7 levels) |
+| hv_bsf | 20,138 | 2 | 3,035 | +209.3 | +537.3 | +242.2 | +209.3 | none | +7.2 | `u_window.marker_seen` to `bsf_vld_win[8]` (2 levels) |
+| hv_vld | 296,404 | 34 | 43,116 | +91.9 | +181.5 | +91.9 | +239.1 | +269.9 | -2.3 | `bsf_vld_win[285]` to `u_mb.u_inter.syn[449]` (39 levels) |
+| hv_mcf | 165,744 | 16 | 24,722 | +443.1 | +687.5 | +443.1 | +484.1 | +613.6 | +19.3 | `cmd_fence_cfg[565]` to `u_setup.s2_plane_base[39]` (22 levels) |
+| hv_nbr | 237,491 | 6 | 34,153 | +206.8 | +604.8 | +429.1 | +206.8 | none | -1.9 | `u_syn.b_done[2]` to `nbr_vld_syn_wr_ready` (25 levels) |
+| hv_interp | 152,909 | 0 | 20,401 | +914.7 | +914.7 | +1,031.3 | +1,088.8 | none | +48.1 | `u_vfilt.mid_half_s3[192]` to `u_vfilt.half_j_s4[272]` (25 levels) |
+| hv_mvp_full | 147,146 | 5 | 21,474 | +169.1 | +620.6 | +169.1 | +901.7 | +390.2 | -1.5 | `cmd_mvp_poc[4]` to `cfg_field_poc[62]` (29 levels) |
+| hv_mvp_avc | 138,474 | 5 | 20,401 | +209.1 | +698.6 | +209.1 | +937.8 | +447.0 | -1.4 | `cmd_pic_cfg[216]` to `cfg_field_poc[59]` (26 levels) |
+| hv_itq_full | 149,520 | 12 | 20,614 | +248.5 | +248.5 | +951.4 | +966.0 | none | +13.4 | `u_jpeg.u_idct.u_tp.col_data[95]` to `u_jpeg.u_idct.u_col.odd_s1[126]` (39 levels) |
+| hv_itq_avc | 149,282 | 12 | 20,591 | +231.2 | +231.2 | +951.4 | +966.0 | none | +13.4 | `u_jpeg.u_idct.u_tp.col_data[126]` to `u_jpeg.u_idct.u_col.odd_s1[29]` (38 levels) |
+| hv_ipred_full | 78,770 | 8 | 11,029 | +476.5 | +988.8 | +996.4 | +692.5 | +476.5 | +13.4 | `nbr_ipred_unf_up_valid` to `ipred_nbr_unf_up_ready` (6 levels) |
+| hv_ipred_avc | 79,345 | 8 | 11,127 | +433.9 | +1,135.5 | +996.4 | +659.7 | +433.9 | +13.4 | `nbr_ipred_unf_up_valid` to `ipred_nbr_unf_up_ready` (7 levels) |
+| hv_cmd_full | 98,963 | 9 | 16,218 | +499.2 | +499.2 | +840.9 | +1,171.0 | none | +10.4 | `u_fetch.fetch_pic_next[594]` to `u_ctx.ctx_seq[191]` (28 levels) |
+| hv_cmd_avc | 98,755 | 9 | 16,205 | +555.9 | +555.9 | +848.5 | +1,171.0 | none | +11.2 | `u_fetch.fetch_pic_next[594]` to `u_ctx.ctx_seq[287]` (24 levels) |
+| hv_mif_full | 16,250 | 0 | 2,218 | +452.5 | +1,327.7 | +695.8 | +817.4 | +452.5 | +36.4 | `cmd_mif_drain` to `mif_cli_rd_req_ready[3]` (7 levels) |
+| hv_mif_avc | 17,162 | 0 | 2,378 | +407.9 | +1,318.8 | +659.6 | +926.8 | +407.9 | +34.5 | `cmd_mif_drain` to `mif_cli_rd_req_ready[3]` (8 levels) |
+| hv_dbf_filt | 287,576 | 2 | 33,975 | +71.0 | +800.0 | +217.5 | +307.0 | +71.0 | +7.2 | `pic_cfg[486]` to `patch_valid` (14 levels) |
+| hv_dbf_wr | 56,090 | 0 | 7,492 | +564.2 | +1,315.2 | +807.7 | +564.2 | +644.7 | +38.4 | `part[0]` to `tile_data[37]` (17 levels) |
+| hv_dbf_nv12 | 13,062 | 4 | 2,772 | +797.4 | +1,295.1 | +797.4 | +827.4 | none | +7.5 | `pic_cfg[139]` to `chroma_row_base[18]` (14 levels) |
+| hv_dbf_out | 24,011 | 0 | 3,270 | +452.0 | +1,519.9 | +959.6 | +929.0 | +452.0 | +44.1 | `tile_valid` to `tile_ready` (7 levels) |
+| hv_dbf, its four blocks linked | 380,749 | 6 | 47,478 | +204.0 | +728.8 | +204.0 | +543.8 | +236.4 | | `cmd_pic_cfg[485]` to `u_filt/u_bs.pair_s1[38]` (25 levels) |
 
-hv_cmd and hv_mif have one row per build. Of the unit runs that
-completed only hv_vld fails. Its worst path is the bitstream window loop
-from `bsf_vld_view` to `vld_bsf_consume_bits` under both budgets, and
-its in2reg (-208.0 ps) and reg2out (-33.7 ps) classes fail as well. The
-worst paths of hv_ipred, hv_mif and
-hv_dbf_out are valid-to-ready port paths that carry both budgets.
+Every design meets 425 MHz with no failing endpoint. The in2out path of
+hv_dbf_filt starts at `pic_cfg`, which hv_dbf registers, so it carries no
+port budget once the blocks are linked. The blocks inside hv_dbf have
++204.0 (u_filt), +416.7 (u_wr), +797.4 (u_nv12) and +1,018.6 ps (u_out)
+there.
 
-The two hv_vld rows above and below were measured before the bitstream
-window was rebuilt. With hv_bsf holding a registered window of four
-32-bit words and hv_vld keeping the bit offset into it,
-`make synth_unit UNIT=vld` gives 256,761 cells, 28 macros and
--306.1 ps under the 30 % port budgets (internal +201.9, in2reg -306.1,
-reg2out +295.7, in2out -184.8), and `make synth_unit UNIT=bsf` gives
-+252.7 ps. The loop from the offset register back to itself has
-+268.2 ps inside hv_vld. With the window's measured input delay of
-260.5 ps the worst path of hv_vld is -224.5 ps, from `cmd_pic_cfg[360]`
-to the entry store of `u_out`, off the loop. The port delays of the loop
-in `hv_port_delays.sdc` come from these two runs.
+The sub-blocks with the smallest margins inside their units are u_mb
+(+91.9), u_res (+116.9), u_mcu (+145.4), u_coef (+175.8) and u_cabac
+(+208.3 ps) in hv_vld, and u_jpeg in hv_itq (+248.5 in the full build,
++231.2 in the avc build), whose worst path is in the column stage of the
+IDCT. The hv_mvp_m2 instance of `hv_mvp_full` (`g_mpeg2`) has +655.0 ps.
 
-The entry store of `u_out` was then rebuilt as four groups of seven
-macros, each with its own registered copies of the enables and
-addresses, so every enable and address net of a macro reaches seven
-macro pins and `push_valid` ends in flops. `make synth_unit
-UNIT=vld_out` gives 2,737 cells, 28 macros and +410.7 ps (in2out,
-`itq_vld_coef_ready` to `bank_release[0]`), with +1,221.2 ps on the
-paths into the macro groups. The neighbour tests of `u_slice` are
-registered, which removes the address arithmetic from the paths into
-`u_ctx`. hv_vld as a whole has not been synthesised with both changes.
+`hv_itq_avc` and `hv_ipred_avc` were made with `MPEG2_EN` 0, as their
+`hv_params.v` records, and their netlists lack the picture setting flops
+that the full designs hold (`cfg_mpeg2`, `cfg_q_scale_type` and
+`cfg_dc_precision` in hv_itq, `cfg_mpeg2` in hv_ipred). `hv_ipred_avc`
+nevertheless has 575 more cells than `hv_ipred_full`. The cause has not
+been looked into.
 
 ### Whole design
 
-The linked timing of `hv_top_full` and `hv_top_avc` needs the netlists
-of hv_mcf, hv_nbr, hv_interp and hv_dbf_filt, whose runs had not
-completed, so there is no whole-design figure yet. Once hv_vld had
-completed, `hv_sta_linked.tcl` linked the netlists of hv_bsf and hv_vld
-under the top netlist of the full build, with the other units as empty
-black boxes, which times every path that runs through these two units
-and the top alone. The report check fails on that report, as it must,
-with nine unlinked units named.
+The parameter check passed in both builds, and the avc build linked
+`hv_cmd_avc`, `hv_mif_avc`, `hv_mvp_avc`, `hv_itq_avc` and
+`hv_ipred_avc`. When `hv_sta_linked.tcl` is run by hand on the avc top
+netlist of this run with the full-build netlists of hv_itq and hv_ipred
+in place of the avc ones, it stops with a message on `MPEG2_EN` for both
+instances.
 
-| Item | Figure |
-|---|---|
-| cells, macros | 271,434 and 30 (u_bsf 21,384, u_vld 250,059) |
-| worst setup slack | -491.8 ps, 53 levels, 36 failing end points, total -8,703.3 ps |
-| worst path | `u_bsf/u_window.window[95]` to `u_bsf/u_scan.head_bits[32]`, through u_vld |
-
-The worst paths are all on the bitstream window loop, from the window
-registers of hv_bsf through the decoders of hv_vld to
-`vld_bsf_consume_bits` and back into hv_bsf, with no register between.
-
-| Start point | End point | Slack |
+| Item | hv_top_full | hv_top_avc |
 |---|---|---|
-| `u_bsf/u_window.window[95]` | `u_bsf/u_scan.head_bits[32]` | -491.8 |
-| `u_bsf/u_window.window[95]` | `u_bsf/u_window.bits_left[33]` | -490.9 |
-| `u_bsf/u_window.window[95]` | `u_bsf/u_scan.head_bits[33]` | -463.1 |
-| `u_bsf/u_window.window[95]` | `u_bsf/u_window.overrun` | -445.0 |
-| `u_bsf/u_window.window[95]` | `u_bsf/u_window.bits_left[32]` | -444.8 |
+| Standard cells | 1,744,104 | 1,736,473 |
+| Macros | 98 | 98 |
+| Area | 243,188 | 242,335 |
+| Worst setup slack | +19.6 | +19.6 |
+| Total negative slack | 0.0 | 0.0 |
+| Failing endpoints | 0 | 0 |
+| Internal, in2reg, reg2out, in2out | +19.6, +1,203.4, +1,152.3, none | +19.6, +1,233.3, +1,104.3, none |
+| Worst path | `u_vld/u_bits.offset[2]` to `u_bsf/u_scan.live_pos[30]` (40 levels) | the same |
+| Linked timing | 6 min 3 s wall, 6.7 GB | 6 min 6 s wall, 6.7 GB |
 
-The loop gave port delays on the old window ports for the unit runs of
-hv_bsf and hv_vld. The window was then rebuilt as four registered words
-with the bit offset kept in hv_vld, and `syn/hv_port_delays.sdc` now
-holds the delays of the new ports (`bsf_vld_win`, `vld_bsf_offset`)
-measured on the unit netlists of that RTL. The unit reports in the tables
-above were timed before any override was added.
+The worst slack of the paths that end in each unit:
 
-On the RTL of `df2ea21` the loop therefore failed 425 MHz by 491.8 ps
-with the real logic on both sides. On the rebuilt window the loop closes
-inside hv_vld (+268.2 ps from the offset register back to itself), but
-no linked run has timed it yet.
+| Unit | hv_top_full | hv_top_avc |
+|---|---|---|
+| u_cmd | +466.8 | +555.9 |
+| u_mif | +1,203.4 | +1,246.5 |
+| u_bsf | +19.6 | +19.6 |
+| u_vld | +181.5 | +181.5 |
+| u_itq | +248.5 | +231.2 |
+| u_ipred | +886.6 | +886.5 |
+| u_dbf | +728.8 | +728.8 |
+| u_nbr | +537.0 | +537.0 |
+| u_mvp | +620.6 | +558.0 |
+| u_mcf | +687.5 | +687.5 |
+| u_interp | +914.7 | +914.7 |
 
-The last `make synth` that completed for the whole design was a flat
-run on the RTL before the inter units were wired into `hv_top` (570,735
-cells, 154.8 ps in the full build), so it does not describe the current
-design.
+The 40 worst paths that leave a unit are the same four groups in both
+builds:
 
-### Unit runs on the changed RTL
-
-These units changed after `df2ea21` and were measured with
-`make synth_unit UNIT=<unit>` on the RTL of their change, before the
-changes were merged, under the 30 % port budgets.
-
-| Unit | Change | Worst slack, ps | Cells |
+| Start points | End points | Slack | Paths |
 |---|---|---|---|
-| hv_bsf | word window | +252.7 | 19,490 |
-| hv_vld | word window and consumer offset | -306.1 | 256,761 |
-| hv_vld_out | grouped entry store | +410.7 | 2,737 |
-| hv_cabac | MBAFF skip and refIdxZeroFlagN rules | +236.0 | 76,878 |
-| hv_mcf | invalidate strobe, unassigned buffers | +396.3 | 165,554 |
-| hv_nbr | pair records in the row scratch | +389.3 | 223,722 |
-| hv_cmd | MBAFF descriptors, 832 W row scratch | +651.2 | |
-| hv_mvp | MBAFF and mixed P/B co-located records | +336.0 | 138,747 |
-| hv_mvp | whole DPB index in the loop filter record | +146.8 | 138,196 |
-| hv_interp | MPEG half-sample paths | +871.2 | 152,427 |
-| hv_itq_idct | new | +257.4 | 34,722 |
-| hv_itq_mq | new | +642.1 | 36,082 |
-| hv_vld_jpeg | new | +35.3 | 57,068 |
-| hv_interp | row fields of `pred_cmd_t`, not read | +962.6 | 153,539 |
-| hv_mvp_m2 | new, not yet instantiated by hv_mvp | +519.4 | 9,296 |
-| hv_itq | MPEG-2 blocks in the 8x8 path | +248.5 | 149,520 |
-| hv_ipred | MPEG-2 reconstruction, two residual memories | +476.5 | 78,770 |
-| hv_vld_m2 | new | +62.9 | 25,004 |
-| hv_interp | field rows of MPEG-2 frame pictures placed | +914.7 | 152,909 |
-| hv_mvp_full | hv_mvp_m2 inside, per-build runs of hv_mvp | +296.8 | 147,946 |
-| hv_mvp_avc | without hv_mvp_m2 (`MPEG2_EN` 0) | +322.5 | 138,696 |
-| hv_cmd | JPEG descriptors and tables, MCU grid | +727.4 | 98,855 |
-| hv_nbr | JPEG pictures answer every upper-row request unavailable | +221.5 | 238,277 |
-| hv_mvp | no concealment copy in JPEG pictures | +294.7 | 138,591 |
-| hv_dbf_nv12 | JPEG chroma rows of every sampling | +797.4 | 13,062 |
-| hv_dbf_wr | JPEG raster output at its own sampling | +564.2 | 56,090 |
-| hv_vld | picture size and controls sampled at `cmd_pic_start` | +77.5 | 297,840 |
+| `u_vld/u_bits.offset` | `u_bsf/u_scan.live_pos` | +19.6 to +282.7 | 9 |
+| `u_vld/u_bits.offset` | `u_bsf/u_unstuff.beat_addr` | +49.4 to +288.8 | 9 |
+| `u_nbr/u_syn.b_done` | `u_vld/u_slice.concealed` | +248.1 to +298.2 (avc +247.7 to +297.9) | 2 |
+| `u_bsf/u_window.win` | `u_vld/u_mb.u_inter.syn` | +257.7 to +257.9 | 20 |
 
-The worst path of the last two hv_mvp runs is `cmd_mvp_poc` to
-`cfg_field_poc`, which the changes between the hv_mvp runs did not
-touch. hv_mvp now runs once per build, because `MPEG2_EN` follows the
-build, and the hv_mvp_m2 instance (`g_mpeg2`) has +724.9 ps in the
-`hv_mvp_full` run. The `hv_mvp_avc` design of `make syn_units`, run on
-its own, leaves the instance out and gives +322.5 ps (138,696 cells) on
-the same path.
-
-### Bottom-up run of the whole design
-
-`make synth SYN_JOBS=4` ran on the RTL of commit 5680d68 (JPEG parse and
-residual paths merged, before the JPEG descriptors, writer and MPEG-2
-units) on a machine shared with other builds, simulations and synthesis runs,
-at a load average of 15 to 25 for most of the run. It took 3 h 20 min
-45 s wall, and its largest process (hv_dbf_filt, whose liberty mapping
-by ABC alone ran for more than an hour) peaked at 4.7 GB. The memory in
-use on the whole machine, the other runs included, peaked at 19.2 GB. The
-90-minute goal is therefore not shown. The unit figures of that run, at
-the slow corner with the 30 % port budgets:
-
-| Design | Worst slack, ps | Internal | In to reg | Reg to out | In to out | Hold, ps |
-|---|---|---|---|---|---|---|
-| hv_bsf | +112.1 | +604.4 | +191.2 | +112.1 | | +7.2 |
-| hv_vld | -223.1 | +232.1 | -2.9 | +201.0 | -223.1 | -2.3 |
-| hv_mcf | +443.1 | +687.5 | +443.1 | +484.1 | +613.6 | +19.3 |
-| hv_nbr | +273.9 | +641.2 | +316.7 | +273.9 | | -2.0 |
-| hv_interp | +871.2 | +871.2 | +1,070.0 | +1,112.6 | | +48.1 |
-| hv_mvp | +249.4 | +722.6 | +249.4 | +887.3 | +407.1 | -1.9 |
-| hv_ipred | +373.5 | +1,030.4 | +998.5 | +616.2 | +373.5 | +4.7 |
-| hv_itq | +269.6 | +269.6 | +978.8 | +966.0 | | +13.4 |
-| hv_cmd_full / hv_cmd_avc | +761.0 / +726.8 | | | | | +10.6 / +11.3 |
-| hv_mif_full / hv_mif_avc | +452.5 / +407.9 | | | | | +36.4 / +34.5 |
-| hv_dbf_filt | -170.5 | +782.3 | +184.1 | +290.2 | -170.5 | +7.2 |
-| hv_dbf_wr | -23.2 | +1,320.0 | +686.7 | +593.6 | -23.2 | +42.9 |
-| hv_dbf_nv12 | +793.6 | +1,354.9 | +793.6 | +936.0 | | +7.5 |
-| hv_dbf_out | +452.0 | +1,519.9 | +959.6 | +929.0 | +452.0 | +44.1 |
-| hv_dbf, its four blocks linked | +161.6, no failing endpoint | | | | | |
-
-The two in-to-out paths of the hv_dbf blocks start at `pic_cfg`, which
-hv_dbf registers, so they carry no port budget once the blocks are
-linked, and hv_dbf as a whole meets 425 MHz (`hv_sta_linked.txt` of
-hv_dbf). The negative hold figures are paths from a flop straight into a
-macro input before any clock tree or hold repair. Both failing paths of
-hv_vld started at `cmd_pic_cfg` (to `vld_cmd_slot_free_valid` and into
-`u_mb`). The picture size and controls are now sampled into flops at
-`cmd_pic_start`, and `make synth_unit UNIT=vld` on the current RTL gives
-+77.5 ps with no failing endpoint (in to reg +77.5, internal +163.4, reg
-to out +366.5, in to out +462.0, hold -2.3), 297,840 cells, in 49 min
-wall with three threads.
-
-The linked timing of `hv_top` stopped at once in that run, because
-OpenSTA could not read the parameter values on the black boxes of the
-hv_dbf netlist. `hv_sta_linked.tcl` now strips them from every netlist it
-reads, as it did for the top netlist. A second `make synth SYN_JOBS=2`
-on the same netlists then ran the linked timing of both builds side by
-side in 13 min 44 s wall, 6.7 GB each, and its report check passed:
-
-| Design | Cells | Worst slack, ps | Failing endpoints |
-|---|---|---|---|
-| hv_top_full | 1,728,066 | +173.0 | 0 |
-| hv_top_avc | 1,728,927 | +173.0 | 0 |
-
-The worst path of both builds runs from the offset register of hv_vld
-(`u_bits.offset`) into the marker search of hv_bsf (`u_scan.live_pos`),
-37 levels. The unit slacks inside the full build are hv_cmd +761.0,
-hv_mif +1,203.4, hv_bsf +173.0, hv_vld +232.1, hv_itq +269.6, hv_ipred
-+831.7, hv_dbf +696.7, hv_nbr +551.6, hv_mvp +637.6, hv_mcf +687.5 and
-hv_interp +871.2 ps. The `hv_top_avc` row does not describe the avc
-build. hv_mvp, hv_itq and hv_ipred ran once in that run, with the module
-default `MPEG2_EN` 1, and the linked timing did not compare parameters,
-so the avc top was linked with the full configuration of these three
-units.
+The worst path is the bitstream loop. It leaves hv_vld on
+`vld_bsf_search_valid`, which is driven 948.9 ps after the clock and
+needs another 1,184.5 ps inside hv_bsf. `hv_port_delays.sdc` has no
+override for that port, so both unit runs time it with the 706 ps
+budget, and the unit figure of hv_bsf (+209.3 ps) is above the +19.6 ps
+that the linked design gives the same logic. The window overrides no
+longer match the linked design either, which measures 104.2 ps at the
+input `bsf_vld_win` of hv_vld (override 260.5) and 1,791.1 ps beyond the
+output `bsf_vld_win` of hv_bsf (override 1,753). The path from hv_nbr
+reaches `nbr_vld_syn_wr_ready` of hv_vld 1,238.5 ps after the clock,
+against the 706 ps budget of the hv_vld run. The linked figures time
+these paths whole and are the ones that count.
