@@ -174,6 +174,7 @@ case named.
 | Top-level cases, `test_top` in `make ci` | 299 pass, 58 known failures (56 MPEG-2 cases and two ffmpeg JPEG sampling cases), 3,260 s of simulation CPU time | |
 | JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (77 cases), and on the seven `jpeg_bad_tail_*` cases added after that run | 75 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 967 s of simulation CPU time, and 7 pass | |
 | Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 66 of 66 run killed, 4 proved equivalent, 2 waived (72 rows) | every one killed or proved |
+| `make synth SYN_JOBS=4 SYN_CORES=1` from an empty `build/syn`, on a machine shared with simulations (load 2.6 to 15.2) | 1 h 24 min 20 s wall, 210 min of synthesis CPU time, 4.71 GB in the largest synthesis process (hv_dbf_filt), 6.7 GB in each linked run | |
 | `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores, with two synthesis runs (four threads) beside it | 30 min 33 s wall, 183 min of CPU time, 4.7 GB peak resident memory of one process | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
 
 `make perf` was not run on the current RTL. Its three H.264 figures
@@ -183,12 +184,15 @@ controls of hv_vld. The JPEG perf cases (`usage_t720_cam`,
 `jpeg_cj_444_2304`) were run alone on the current JPEG RTL.
 
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
-setup uncertainty, is in `syn/README.md` with its make targets. Every
-unit meets it at unit level, hv_vld by +77.5 ps (`synth_unit UNIT=vld`)
-and hv_dbf with its four blocks linked by +161.6 ps (`make synth`), and
-the whole design of an earlier RTL meets it by +173.0 ps in both builds
-(`make synth`), but some runs predate the last changes of their unit
-(see the known issues).
+setup uncertainty, is in `syn/README.md` with its make targets. The
+whole design meets it by +19.6 ps in both builds with no failing
+endpoint (`make synth`). Every unit run meets it, the closest being
+hv_dbf_filt by +71.0 ps and hv_vld by +91.9 ps, and hv_dbf with its four
+blocks linked meets it by +204.0 ps (`make synth`). The avc build links
+its own netlists of hv_cmd, hv_mif, hv_mvp, hv_itq and hv_ipred, the last
+three made with `MPEG2_EN` 0, and the linked timing stops when a black
+box's parameters differ from those of its netlist (`make
+syn_param_check`).
 
 ## Known issues
 
@@ -254,13 +258,10 @@ the whole design of an earlier RTL meets it by +173.0 ps in both builds
   JPEG cases of both builds and 48 H.264 cases (the first ten of the
   list, the other `quick` cases and eight further `avc_*` cases) were
   run and pass.
-- The unit runs of hv_nbr and hv_mvp with their JPEG changes
-  (`synth_unit UNIT=nbr`, `synth_unit UNIT=mvp`) meet 425 MHz by
-  +221.5 ps (down from +389.3 ps) and +294.7 ps, but have hold slacks of
-  -1.9 ps and -1.4 ps, each from a flop straight into a macro input,
-  before any clock tree or hold repair. hv_dbf_filt and the linked
-  hv_dbf were not synthesised with the JPEG pass, and hv_cmd only with
-  the full build's parameters (+727.4 ps).
+- The unit runs of hv_vld, hv_nbr and hv_mvp have hold slacks of
+  -2.3, -1.9 and -1.5 ps (-1.4 ps in `hv_mvp_avc`), each from a flop
+  straight into a macro input, before any clock tree or hold repair
+  (`make synth`).
 - The JPEG reference model reads a run of `FF` bytes followed by `00`
   as fill bytes and one stuffed `FF`, while hv_bsf ends the data at the
   first `FF` of the run, which is the reading of ITU-T T.81 clause
@@ -270,33 +271,28 @@ the whole design of an earlier RTL meets it by +173.0 ps in both builds
   block starts with a cycle that only finds the code length, and a code
   that runs past the 32 bits in view takes a cycle of its own. Its unit
   run meets 425 MHz by only 35.3 ps (`synth_unit UNIT=vld_jpeg`).
+  Inside hv_vld, the paths that end in `u_mcu`, which holds it, have
+  +145.4 ps (`make synth`).
 - Concealment inside an MBAFF frame steps per macroblock, not per pair.
   An error in a bottom macroblock leaves its top macroblock decoded.
-- The whole design meets 425 MHz before placement on the RTL of commit
-  5680d68 (`make synth`: +173.0 ps in both builds, no failing endpoint,
-  1.73 million cells, the worst path the bitstream loop from the offset
-  register of hv_vld into the marker search of hv_bsf), but not yet on
-  the current RTL, whose JPEG writer, hv_vld picture controls and MPEG-2
-  units came after it. The run took 3 h 20 min wall on a machine shared
-  with other builds and simulations, far above the 90 minutes it aims at, with
-  4.7 GB in its largest synthesis process (hv_dbf_filt, more than an
-  hour in ABC alone). Its linked timing first failed to read the hv_dbf
-  netlist, whose black boxes carry parameter values; `hv_sta_linked.tcl`
-  now strips them, and the linked timing of both builds then took
-  13 min 44 s wall with 6.7 GB each. hv_vld failed in that run's unit
-  report by 223.1 ps on two paths from `cmd_pic_cfg` under the port
-  budgets, which the registered picture controls now remove (+77.5 ps,
-  `synth_unit UNIT=vld`). The unit runs of hv_itq, hv_ipred, hv_interp,
-  hv_mvp, hv_nbr, hv_cmd and the hv_dbf blocks after their JPEG and
-  MPEG-2 changes were made one by one (`syn/README.md`), hv_dbf_filt and
-  the linked hv_dbf not since the JPEG pass.
-- hv_mvp's slack fell from +336.0 ps to +146.8 ps between two unit runs
-  of nearly the same RTL (`synth_unit UNIT=mvp`), on a path from
-  `cmd_mvp_poc` that the change between them did not touch. The cause is
-  not known. With hv_mvp_m2 inside, the same path has +296.8 ps
-  (`synth_unit UNIT=mvp`, now the full-build design `hv_mvp_full`) and
-  +322.5 ps in the avc design `hv_mvp_avc` (`make syn_units`, that
-  design alone).
+- The whole design meets 425 MHz before placement by only +19.6 ps in
+  both builds (`make synth`). The worst path is the bitstream loop from
+  the offset register of hv_vld (`u_bits.offset`) through
+  `vld_bsf_search_valid` into the marker search of hv_bsf
+  (`u_scan.live_pos`), 40 levels. The port delays of the constraints
+  have no override for `vld_bsf_search_valid`, so the unit runs of
+  hv_bsf (+209.3 ps) and hv_vld (+91.9 ps) time that path with the 30 %
+  budgets, and the window overrides no longer match the linked design
+  (104.2 ps against 260.5 ps at the window input of hv_vld, 1,791.1 ps
+  against 1,753 ps beyond the window output of hv_bsf). The path from
+  hv_nbr to `nbr_vld_syn_wr_ready` arrives at 1,238.5 ps against the
+  706 ps budget of both unit runs. Only the linked figure covers these
+  paths whole.
+- hv_mvp's worst path, from `cmd_mvp_poc` and `cmd_pic_cfg` into
+  `cfg_field_poc`, has +169.1 ps in `hv_mvp_full` and +209.1 ps in
+  `hv_mvp_avc` (`make synth`). Unit runs of nearly the same RTL gave
+  +146.8 to +336.0 ps on that path (`synth_unit UNIT=mvp`), and the
+  cause of the spread is not known.
 - hv_vld takes up to 377 cycles for a B_8x8 macroblock of bi-predicted
   4x4 blocks with every block coded, above the stage budget of 300, and
   up to 304 for an intra 4x4 macroblock with every block coded
