@@ -613,6 +613,20 @@ pictures of mixed P and B slices with temporal direct, and a field
 stream with 17 DPB buffers whose pictures refer to buffers 0 and 16 have
 cases of their own.
 
+`hv_fieldgen --cabac-mbaff` writes CABAC MBAFF frames of its own, with a
+given layout of frame and field pairs, I_PCM, Intra16x16 and coded
+macroblocks, chosen mb_qp_delta values, P frames, and a frame picture or
+another stream's picture before the MBAFF frame (the
+`cabac_mbaff_gen_*` cases, listed in
+`dv/tests/cases/cabac_mbaff_gen_streams.txt`). They cover the
+mb_qp_delta context after a nonzero delta in either macroblock of a pair
+and after a picture that ends on one, and an I_PCM macroblock of a frame
+pair beside a field pair, upper or lower, in coded_block_pattern and
+coded_block_flag. The `field_b_over_i_*` cases decode a B field picture
+with temporal direct over an I field of the same frame decoded before it,
+bottom field first and top field first, in a DPB buffer that holds an
+older P frame or was never written.
+
 ### JPEG tests
 
 `make clips` also makes the JPEG clips of `dv/tests/cases/jpeg_clips.txt`
