@@ -171,11 +171,11 @@ case named.
 | Cycles per MCU, 1920x1080 4:2:2 JPEG, AXI latency 60 to 300 (`jpeg_cj_422_1080`, `avc_jpeg_cj_422_1080`, `run_top.sh`) | 124.6 full, 127.8 avc | |
 | Cycles per MCU, 640x360 4:2:0 JPEG beside the usage clip t720, AXI latency 60 to 300, the whole usage command (`usage_t720_cam`, a `make perf` case run alone with `run_top.sh`) and its first three pictures (`usage_t720_cam_pics3`) | 183.6 over 15 pictures (H.264 stream 160.6 per macroblock), 182.8 (168.4) | |
 | Cycles per MCU, 4096x2304 4:4:4 JPEG (147,456 MCUs), AXI latency 60 to 300 (`jpeg_cj_444_2304`, a `make perf` case run alone with `run_top.sh`) | 63.7 (9.40 million cycles, 22.1 ms at 425 MHz) | |
-| Top-level cases, `test_top` in `make ci` | 299 pass, 58 known failures (56 MPEG-2 cases and two ffmpeg JPEG sampling cases), 3,260 s of simulation CPU time | |
+| Top-level cases, `test_top` in `make ci` | 359 pass, 58 known failures (56 MPEG-2 cases and two ffmpeg JPEG sampling cases), 3,014 s of simulation CPU time | |
 | JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (77 cases), and on the seven `jpeg_bad_tail_*` cases added after that run | 75 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 967 s of simulation CPU time, and 7 pass | |
-| Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 66 of 66 run killed, 4 proved equivalent, 2 waived (72 rows) | every one killed or proved |
+| Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 67 of 67 run killed, 4 proved equivalent, 1 waived (72 rows) | every one killed or proved |
 | `make synth SYN_JOBS=4 SYN_CORES=1` from an empty `build/syn`, on a machine shared with simulations (load 2.6 to 15.2) | 1 h 24 min 20 s wall, 210 min of synthesis CPU time, 4.71 GB in the largest synthesis process (hv_dbf_filt), 6.7 GB in each linked run | |
-| `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores, with two synthesis runs (four threads) beside it | 30 min 33 s wall, 183 min of CPU time, 4.7 GB peak resident memory of one process | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
+| `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores | 21 min 15 s wall, 154 min of CPU time | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
 
 `make perf` was not run on the current RTL. Its three H.264 figures
 above come from an earlier RTL whose H.264 path differs from the
@@ -254,10 +254,6 @@ syn_param_check`).
   outstanding, because the raster writer sends bursts of about 64 bytes
   (4 to 7 per MCU with chroma, one for gray). This was worked out and not
   traced, and no JPEG rate target is set.
-- The whole `test_top` list has not been run on the current RTL. The
-  JPEG cases of both builds and 48 H.264 cases (the first ten of the
-  list, the other `quick` cases and eight further `avc_*` cases) were
-  run and pass.
 - The unit runs of hv_vld, hv_nbr and hv_mvp have hold slacks of
   -2.3, -1.9 and -1.5 ps (-1.4 ps in `hv_mvp_avc`), each from a flop
   straight into a macro input, before any clock tree or hold repair
@@ -338,15 +334,9 @@ syn_param_check`).
   off at slice edges (see `dv/model/README.md`).
 - The units `hv_itq_idct`, `hv_itq_mq` and `hv_vld_jpeg` have no mutant
   rows.
-- `make ci` misses its time aims. Through `.ci/run` on a clean clone it
-  took 30 min 33 s on 8 cores (183 min of CPU time), with two synthesis
-  runs using four threads beside it, against the 20 minutes it aims at.
-  From the CPU time of its steps, measured one by one,
-  `scripts/ci_estimate.py` gives 19.4 minutes on 8 cores and 72 minutes
-  on 2 cores for a machine that runs nothing else, but that estimate
-  predates the MPEG-2 benches, streams and top-level cases merged since,
-  and no run with the simulations limited to two cores was made. This is
-  the second attempt at the time. A mutant's rebuild gains little from
+- `make ci` misses its time aim on 8 cores. Through `.ci/run` on a clean
+  clone it took 21 min 15 s on 8 cores (154 min of CPU time), against the
+  20 minutes it aims at. This is the second attempt at the time. A mutant's rebuild gains little from
   the object cache: in m02 nearly every generated file of `tb_vld`
   compiled again, so only the Verilator runtime and the model were
   taken from the cache. Unit benches that go on after a failing case,
@@ -536,9 +526,8 @@ The 51 JPEG cases of `test_top` were known failures when these CPU
 times were taken and ended within seconds, so the time they take now
 that JPEG pictures decode at the top is not in these figures.
 
-These are estimates. The one timed run of `make ci` since these changes,
-through `.ci/run` on a clean clone with two synthesis runs beside it,
-took 30 min 33 s on 8 cores and 183 min of CPU time.
+These are estimates. The last timed run of `make ci`, through `.ci/run`
+on a clean clone, took 21 min 15 s on 8 cores and 154 min of CPU time.
 
 ### Top-level tests
 
