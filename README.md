@@ -77,8 +77,8 @@ which the testbench's driver includes.
   own sampling. Damaged data (wrong or lost RST markers, an RSTn that
   names an interval after the last, early EOI, other markers inside the
   scan data, truncation, invalid codes, coefficient indices past 63) is
-  concealed from the left neighbour and counted. JPEG and H.264 streams mix on one
-  engine, with engine reset and close and reopen.
+  concealed from the left neighbour and counted. JPEG and H.264 streams
+  mix on one engine, with engine reset and close and reopen.
 - Output is bit-exact to the reference model, and to ffmpeg where the
   case names its clip, on every case of the top-level list that is not
   a known failure (see the known issues),
@@ -336,10 +336,10 @@ syn_param_check`).
   rows.
 - `make ci` misses its time aim on 8 cores. Through `.ci/run` on a clean
   clone it took 21 min 15 s on 8 cores (154 min of CPU time), against the
-  20 minutes it aims at. This is the second attempt at the time. A mutant's rebuild gains little from
-  the object cache: in m02 nearly every generated file of `tb_vld`
-  compiled again, so only the Verilator runtime and the model were
-  taken from the cache. Unit benches that go on after a failing case,
+  20 minutes it aims at. This is the second attempt at the time. A
+  mutant's rebuild gains little from the object cache: in m02 nearly
+  every generated file of `tb_vld` compiled again, so only the Verilator
+  runtime and the model were taken from the cache. Unit benches that go on after a failing case,
   such as `tb_dbf`, make a fault that passes its quick target expensive.
 - `test_top` runs each case under a wall-clock time-out of 15 minutes
   (60 for cases tagged `long`), so a busy machine can fail it.
@@ -626,20 +626,21 @@ quantisation tables, 48x48 to 4096x2304), and damaged copies of them
 written by `dv/tests/jpeg_corrupt.py` with a fixed seed (a dropped RST
 marker, a wrong RST number, EOI before the last MCU, truncated data,
 a run of one bits that no Huffman code matches and flipped bits, one of
-which gives a coefficient index past 63). It also inserts a marker
-(`FF01`, `FF02`, `FF80`, `FFC4`, `FFE0` or `FFFE`) at a byte boundary
-inside one interval of gray and 4:2:0 pictures with and without restart
-intervals, away from stuffed bytes and other markers, and renumbers the
-RSTn at the end of one interval so that it names an interval after the
-last. Bytes or a marker inserted between the last MCU of a complete
-interval and the RSTn or EOI after it are no error, and such pictures
-complete OK with every MCU intact. A marker inside the scan data ends the data of the MCU being
-decoded: the first MCU that needs a bit at or beyond it fails, and the
-marker search starts at that marker. `dv/tests/jpeg_write.py` writes a
-gray and a 4:2:0 picture with the default Huffman tables whose scan data
-starts with a `00` byte. ffmpeg decodes every clean
-clip to raw planes at its own sampling, and djpeg decodes the cjpeg
-pictures.
+which gives a coefficient index past 63). The same script inserts a
+marker (`FF01`, `FF02`, `FF80`, `FFC4`, `FFE0` or `FFFE`) at a byte
+boundary inside one interval of gray and 4:2:0 pictures with and
+without restart intervals, away from stuffed bytes and other markers,
+renumbers the RSTn at the end of one interval so that it names an
+interval after the last, and inserts bytes or a marker between the last
+MCU of a complete interval and the RSTn or EOI after it. A marker inside
+the scan data ends the data of the MCU being decoded, so the first MCU
+that needs a bit at or beyond it fails and the marker search starts at
+that marker. Bytes or a marker after a complete interval are no error,
+and those pictures complete OK with every MCU intact.
+`dv/tests/jpeg_write.py` writes a gray and a 4:2:0 picture with the
+default Huffman tables whose scan data starts with a `00` byte. ffmpeg
+decodes every clean clip to raw planes at its own sampling, and djpeg
+decodes the cjpeg pictures.
 
 `make test_jpeg_model`, part of `make test`, runs `hv_jpeg_model` on each
 clip. It decodes the picture through its descriptor as the block does
