@@ -21,7 +21,7 @@ run_clip() {
   # arguments that start with an option are the stream writer's
   case "$args" in
     --*) encode="\"$out/hv_mpeg2_gen\" --out \"$f.m2v\" $args" ;;
-    *) encode="ffmpeg -nostdin -hide_banner -loglevel error -y $args -c:v mpeg2video -f mpeg2video \"$f.m2v\"" ;;
+    *) encode="ffmpeg -nostdin -hide_banner -loglevel error -y $args -c:v mpeg2video -threads 9 -f mpeg2video \"$f.m2v\"" ;;
   esac
   if ! eval "$encode"; then
     echo "FAIL $name (encode)" >"$f.result"

@@ -42,7 +42,7 @@ for pass in clean edit; do
           *,*) lavfi="${source%%,*}=s=$size:rate=25,${source#*,}" ;;
           *) lavfi="$source=s=$size:rate=25" ;;
         esac
-        ffmpeg -nostdin -hide_banner -loglevel error -y -f lavfi -i "$lavfi" -frames:v "$frames" -c:v mpeg2video "$@" \
+        ffmpeg -nostdin -hide_banner -loglevel error -y -f lavfi -i "$lavfi" -frames:v "$frames" -c:v mpeg2video -threads 9 "$@" \
           -f mpeg2video "$file" ;;
       gen) "$gen" --out "$file" "$@" >/dev/null ;;
       *) echo "FAIL make_mpeg2: unknown maker $maker in $name" >&2; exit 1 ;;

@@ -31,7 +31,7 @@ encode() {
   args=${rest#* }
   case "$args" in
     --*) eval "\"$model/hv_mpeg2_gen\" --out \"$dest/$clip.m2v\" $args" ;;
-    *) eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args -c:v mpeg2video -f mpeg2video \"$dest/$clip.m2v\"" ;;
+    *) eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args -c:v mpeg2video -threads 9 -f mpeg2video \"$dest/$clip.m2v\"" ;;
   esac
 }
 

@@ -37,7 +37,7 @@ encode() {
   args=${args#* }
   case "$args" in
     --*) eval "\"$gen\" --out \"$f.tmp\" $args" ;;
-    *) eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args -c:v mpeg2video -f mpeg2video \"$f.tmp\"" ;;
+    *) eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args -c:v mpeg2video -threads 9 -f mpeg2video \"$f.tmp\"" ;;
   esac || { rm -f "$f.tmp"; echo "make_streams.sh: $clip failed to encode"; return 1; }
   mv "$f.tmp" "$f"
 }

@@ -11,6 +11,6 @@ grep -v '^#' "$list" | grep -v '^ *$' | while IFS= read -r line; do
   out=$dir/$name.m2v
   case "$args" in
     --*) eval "\"$gen\" --out \"$out\" $args" ;;
-    *) eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args -c:v mpeg2video -f mpeg2video \"$out\"" ;;
+    *) eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args -c:v mpeg2video -threads 9 -f mpeg2video \"$out\"" ;;
   esac
 done

@@ -538,6 +538,13 @@ takes about two minutes of CPU time. A case that fails for a reason
 already known is listed with that reason in
 `dv/tests/known_failures.txt` and does not fail the run.
 
+libx264 and ffmpeg's mpeg2video encoder divide their work by thread
+count, and by default take it from the number of cores, so the same
+clip line would give another stream on another machine. Every libx264
+line of the clip lists therefore sets `-threads 12` (unless it sets its
+own), and the MPEG-2 scripts set `-threads 9`, the counts both encoders
+choose on 8 cores, where the figures of this README were measured.
+
 Each picture the block writes is compared with the reference model,
 which decodes CAVLC and CABAC I, P and B frame, field and MBAFF
 pictures, and output frames are also compared with ffmpeg where the case
