@@ -541,9 +541,11 @@ already known is listed with that reason in
 libx264 and ffmpeg's mpeg2video encoder divide their work by thread
 count, and by default take it from the number of cores, so the same
 clip line would give another stream on another machine. Every libx264
-line of the clip lists therefore sets `-threads 12` (unless it sets its
-own), and the MPEG-2 scripts set `-threads 9`, the counts both encoders
-choose on 8 cores, where the figures of this README were measured.
+line of the clip lists therefore sets `-threads` (unless it sets its own
+for sliced threads), and the MPEG-2 scripts set `-threads 9`. The counts
+are those the encoders choose on 8 cores, where the figures of this
+README were measured: 12 for libx264, but at most one thread per two
+macroblock rows of the encoded picture, and 9 for mpeg2video.
 
 Each picture the block writes is compared with the reference model,
 which decodes CAVLC and CABAC I, P and B frame, field and MBAFF
