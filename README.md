@@ -545,7 +545,10 @@ line of the clip lists therefore sets `-threads` (unless it sets its own
 for sliced threads), and the MPEG-2 scripts set `-threads 9`. The counts
 are those the encoders choose on 8 cores, where the figures of this
 README were measured: 12 for libx264, but at most one thread per two
-macroblock rows of the encoded picture, and 9 for mpeg2video.
+macroblock rows of the encoded picture, and 9 for mpeg2video. The
+noise pictures drawn with the `random` function of the geq filter
+depend on its slice count in the same way, so those lines run geq as an
+output filter with `-filter_threads 9`.
 
 Each picture the block writes is compared with the reference model,
 which decodes CAVLC and CABAC I, P and B frame, field and MBAFF
