@@ -233,6 +233,8 @@ struct Job {
   hv::mpeg2::Job mpeg2_job;
   int display = -1;
   std::unique_ptr<hv::mpeg2::Model> mpeg2_snapshot;
+  // bytes of ffmpeg frames before this one whose pictures a --max-pics run does not decode
+  size_t skip_bytes = 0;
   std::vector<hv::mpeg2::MbInfo> mpeg2_info;
 };
 
@@ -256,6 +258,7 @@ struct StreamRun {
   std::map<uint32_t, Job*> ring_job;
   std::map<int, Job*> dpb_job;
   std::deque<Job*> outputs;
+  std::deque<size_t> output_skip;
   FILE* yuv = nullptr;
   int frames_out = 0;
   int width_mbs = 0, height_mbs = 0, n_dpb = 0;
@@ -446,6 +449,7 @@ bool Harness::load_stream(StreamRun& s) {
     std::deque<hv::DriverEvent> kept;
     int seen = 0;
     std::map<int, int> live;
+    size_t skip = 0;
     for (auto& ev : s.events) {
       if (ev.kind == hv::DriverEvent::DECODE) {
         if (seen++ >= opt_.max_pics) continue;
@@ -454,6 +458,11 @@ bool Harness::load_stream(StreamRun& s) {
       } else if (live[ev.out.dpb] > 0) {
         live[ev.out.dpb]--;
         kept.push_back(ev);
+        s.output_skip.push_back(skip);
+        skip = 0;
+      } else {
+        size_t w = ev.out.crop_width, h = ev.out.crop_height;
+        skip += w * h + 2 * ((w + 1) / 2) * ((h + 1) / 2);
       }
     }
     s.events = kept;
@@ -1225,6 +1234,10 @@ bool Harness::advance(StreamRun& s) {
         fail("stream " + std::to_string(s.sid) + ": output of a DPB buffer that was never decoded");
       } else {
         s.outputs.push_back(it->second);
+        if (!s.output_skip.empty()) {
+          it->second->skip_bytes = s.output_skip.front();
+          s.output_skip.pop_front();
+        }
       }
       s.events.pop_front();
       progress = true;
@@ -1312,7 +1325,8 @@ bool Harness::compare_output(StreamRun& s, Job& j) {
   int ccw = (cw + 1) / 2, cch = (ch + 1) / 2;
   size_t fy = static_cast<size_t>(cw) * ch, fc = static_cast<size_t>(ccw) * cch;
   std::vector<uint8_t> ref(fy + 2 * fc);
-  if (fread(ref.data(), 1, ref.size(), s.yuv) != ref.size()) {
+  if ((j.skip_bytes && fseek(s.yuv, static_cast<long>(j.skip_bytes), SEEK_CUR) != 0) ||
+      fread(ref.data(), 1, ref.size(), s.yuv) != ref.size()) {
     fail("stream " + std::to_string(s.sid) + ": reference yuv ends before output frame " + std::to_string(frame));
     return false;
   }

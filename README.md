@@ -553,7 +553,10 @@ output filter with `-filter_threads 9`.
 Each picture the block writes is compared with the reference model,
 which decodes CAVLC and CABAC I, P and B frame, field and MBAFF
 pictures, and output frames are also compared with ffmpeg where the case
-names its clip with `@`. In streams with P or B pictures the motion store
+names its clip with `@`. With `--max-pics` only the frames of the
+decoded pictures are output, and each is compared with the ffmpeg frame
+at its own place in the display order of the whole stream
+(`inter_b176_bf3_pyramid_pics3`). In streams with P or B pictures the motion store
 of each reference picture is compared with the model too, because direct
 prediction reads it back. In interlaced streams the tiled buffers are
 compared in their field-separated layout, each field on the rows of its
