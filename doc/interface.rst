@@ -405,9 +405,10 @@ blocks in luma4x4BlkIdx order (bytes 0 to 63, horizontal then vertical
 as 16-bit values), the list 1 vectors (64 to 127), the list 0 and list 1
 reference of each 8x8 block (bytes 128 to 131 and 132 to 135, each [4:0]
 DPB index, [5] bottom field, [6] long-term, [7] valid), at byte 136 [0]
-intra and [1] field macroblock, and the list 0 and list 1 reference
-indices of each 8x8 block (bytes 140 to 143 and 144 to 147, 255 where the
-list is unused), which spatial direct needs for colZeroFlag. An intra or
+intra, [1] field macroblock and [2] macroblock of a field picture, and
+the list 0 and list 1 reference indices of each 8x8 block (bytes 140 to
+143 and 144 to 147, 255 where the list is unused), which spatial direct
+needs for colZeroFlag. An intra or
 concealed macroblock has byte 136 [0] set, bit 7 clear in its reference
 bytes and 255 in its reference indices. Its vectors are not specified.
 Only H.264 reference pictures write the motion store.

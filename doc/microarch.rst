@@ -752,23 +752,26 @@ macroblock then costs 20 beats of co-located reads, and the buffer of
 four entries holds two macroblocks.
 
 One record per macroblock is built from the two entries by the structure
-of the current picture and byte 136 [1] of the deciding entry. In a frame
-picture the deciding entry is the upper one. In a field picture it is the
-entry of the parity of RefPicList1[0], which hv_cmd passes as
+of the current picture and byte 136 [1] and [2] of the deciding entry. In
+a frame picture the deciding entry is the upper one. In a field picture
+it is the entry of the parity of RefPicList1[0], which hv_cmd passes as
 ``col_bottom`` from D_COLOC[5], so the lower entry is used when
 ``col_bottom`` is set.
 
-=============== ============== =====================================================
-Current picture Deciding entry Record
-=============== ============== =====================================================
-field           field          the deciding entry
-field           frame          quadrants 0 and 1 of the upper entry and 2 and 3 of
-                               the lower entry, byte 136 [1] clear
-frame           frame          the lower entry for odd y, else the upper
-frame           field          quadrants ``2(y mod 2)`` and ``2(y mod 2) + 1`` of the
-                               upper entry as quadrants 0 and 1 and those of the
-                               lower entry as 2 and 3, byte 136 [1] set
-=============== ============== =====================================================
+=============== =================== ================================================
+Current picture Deciding entry      Record
+=============== =================== ================================================
+field           of a field picture  the deciding entry
+field           field macroblock of the entry of the current parity (clause
+                a frame             8.4.1.2.1), the lower one for a bottom field
+field           frame macroblock    quadrants 0 and 1 of the upper entry and 2 and 3
+                                    of the lower entry, byte 136 [1] clear
+frame           frame macroblock    the lower entry for odd y, else the upper
+frame           field macroblock    quadrants ``2(y mod 2)`` and ``2(y mod 2) + 1``
+                                    of the upper entry as quadrants 0 and 1 and
+                                    those of the lower entry as 2 and 3, byte 136
+                                    [1] set
+=============== =================== ================================================
 
 The deciding entry is always one that the co-located picture wrote. A
 field decoded as a field picture writes only the rows of its own parity,
@@ -776,14 +779,13 @@ and the rows of the other parity can hold the other field of the frame,
 an older picture of the same DPB buffer or memory that was never
 written, so nothing from them enters the record. A frame, an MBAFF frame
 and a complementary reference field pair write both entries of every
-pair with the same structure. Over a field pair of an MBAFF frame a
-field picture takes the entry of the parity of RefPicList1[0], where
-clause 8.4.1.2.1 takes the entry of the current parity.
+pair, so a field picture over a field pair of an MBAFF frame can take
+the entry of its own parity.
 
 A quadrant moves with its four vectors of each list, its reference bytes
 and its reference indices. A combined record has byte 136 [0] set only
-when both entries are intra and is zero in bytes 137 to 139 and 148 to
-255. An intra entry holds 255 in every reference index, so its quadrants
+when both entries are intra and [2] clear, and is zero in bytes 137 to
+139 and 148 to 255. An intra entry holds 255 in every reference index, so its quadrants
 count as unused.
 
 hv_nbr takes ``width_mbs``, ``height_mbs``, ``pic_mbs``, ``structure``,
@@ -1276,7 +1278,7 @@ eighths of a chroma sample), as clause 8.4.1.4 specifies. The moved
 vector gives both the chroma phase of the prediction command and the
 chroma rectangle of the fetch.
 
-The motion store record of a field picture has byte 136 [1] set, and its
+The motion store record of a field picture has byte 136 [1] and [2] set, and its
 reference bytes carry the bottom bit of each field. hv_dbf compares
 references by ``ref_pic`` of ``mb_motion_t`` alone, which in a field
 picture must name a field. ``ref_pic`` (``ref_pic_t``) holds the whole
@@ -1381,7 +1383,7 @@ concerned, which follow from the POC word and bytes 1 to 3 of the table
 entry, and for the current picture from ``cmd_mvp_poc`` and
 ``field_poc_delta``. Frame macroblocks behave as in frame pictures. The
 motion records of field macroblocks name fields as in field pictures, and
-their motion store records have byte 136 [1] set, reference bytes with
+their motion store records have byte 136 [1] set and [2] clear, reference bytes with
 the bottom bit of each field and reference indices and vertical vectors in
 field units. A copy-concealed macroblock is copied as a frame macroblock.
 
