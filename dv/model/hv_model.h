@@ -121,6 +121,7 @@ struct MbMotion {
   uint8_t ref[2][4] = {};  // [4:0] DPB index, [5] bottom field, [6] long-term, [7] valid
   bool intra = true;
   bool field = false;
+  bool field_pic = false;
   int8_t ref_idx[2][4] = {{-1, -1, -1, -1}, {-1, -1, -1, -1}};
 };
 

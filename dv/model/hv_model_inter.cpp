@@ -955,6 +955,7 @@ void H264Model::store_motion() {
     MbMotion& m = store[row * W_ + mb.mb_x];
     m = MbMotion();
     m.field = mb.field || job.field();
+    m.field_pic = job.field();
     m.intra = mb.intra();
     if (m.intra) continue;
     const JobSlice* s = nullptr;
@@ -992,7 +993,7 @@ void motion_store_bytes(const MbMotion& m, uint8_t* out) {
       out[140 + 4 * l + q] = m.ref_idx[l][q] < 0 ? 255 : (uint8_t)m.ref_idx[l][q];
     }
   }
-  out[136] = (uint8_t)((m.intra ? 1 : 0) | (m.field ? 2 : 0));
+  out[136] = (uint8_t)((m.intra ? 1 : 0) | (m.field ? 2 : 0) | (m.field_pic ? 4 : 0));
 }
 
 std::string format_motion(const MbRecord& m) {

@@ -219,6 +219,18 @@ int main(int argc, char** argv) {
   }
   check(layout, "motion store", 0, "bytes of one macroblock");
 
+  // byte 136 of a field picture's entry, inter and intra, and of an MBAFF field macroblock
+  m.field = m.field_pic = true;
+  motion_store_bytes(m, bytes);
+  bool flags = bytes[136] == 6;
+  m.intra = true;
+  motion_store_bytes(m, bytes);
+  flags = flags && bytes[136] == 7;
+  m.field_pic = false;
+  motion_store_bytes(m, bytes);
+  flags = flags && bytes[136] == 3;
+  check(flags, "motion store", 0, "byte 136 flags");
+
   fprintf(stderr, "slices starting after zero bytes: %d, pictures with DESC_ERROR: %d\n", zeros_cases, desc_errors);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

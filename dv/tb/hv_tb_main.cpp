@@ -1448,7 +1448,7 @@ void Harness::check_motion_store(StreamRun& s, Job& j) {
           for (int k = 0; k < 4; ++k) bytes.push_back(64 * l + 4 * b + k);
       }
     for (int b : bytes) {
-      uint8_t mask = b == 136 ? 0x03 : (b >= 128 && b < 136 && want[b] == 0) ? 0x80 : 0xFF;
+      uint8_t mask = b >= 128 && b < 136 && want[b] == 0 ? 0x80 : 0xFF;
       if ((seen[b] & mask) == (want[b] & mask)) continue;
       char buf[260];
       snprintf(buf, sizeof buf,
