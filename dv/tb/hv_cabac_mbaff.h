@@ -25,6 +25,10 @@ struct CabacMbaffOptions {
   int skip_pct = 20;
   int intra_pct = 10;
   int mvd_max = 12;
+  bool b_fields = false;
+  bool bottom_first = false;
+  bool reorder = false;
+  std::string direct = "random";
 };
 
 // planned and coded state of one macroblock, as its neighbours read it
@@ -42,11 +46,17 @@ struct CabacMbaffMb {
   bool flag_chroma_dc[2] = {};
   bool flag_chroma[2][4] = {};
   bool skip = false;
+  bool direct16 = false;
+  // prediction of a B macroblock, 0 direct, then bit 0 list 0 and bit 1 list 1 of a 16x16 partition
+  int b_pred = 0;
+  int b_ref[2] = {};
+  int b_mvd[2][2] = {};
   int ref_idx[4] = {};
   int mvd[16][2] = {};
 };
 
-// CABAC I and P pictures, MBAFF frames with an optional plain frame picture ahead
+// CABAC I and P pictures, MBAFF frames with an optional plain frame picture
+// ahead, or with B field pairs between the P frames
 class CabacMbaffWriter {
  public:
   explicit CabacMbaffWriter(const CabacMbaffOptions& o)
@@ -62,6 +72,9 @@ class CabacMbaffWriter {
   std::vector<uint8_t> pps(int id);
   bool plan(bool plain_lead);
   std::vector<uint8_t> picture(int pps_id, bool idr, int idr_id, int frame_num, int poc);
+  std::vector<uint8_t> b_field(int parity, int frame_num, int poc, int num_ref0, int num_ref1);
+  void write_b_mb(int cur, int& qp);
+  std::vector<uint8_t> run_b_fields();
   void write_field_flag(int top, bool field);
   bool inferred_field(int top) const;
   void write_mb(int cur, int& qp);
@@ -85,7 +98,9 @@ class CabacMbaffWriter {
   int width_mbs_, height_mbs_;
   bool mbaff_ = true;
   bool p_slice_ = false;
+  bool b_slice_ = false;
   int num_ref_ = 0;
+  int num_ref_b_[2] = {};
   int pic_init_qp_ = 26;
   std::vector<CabacMbaffMb> mbs_;
   hv::CabacEncoder enc_;
@@ -157,7 +172,7 @@ std::vector<uint8_t> CabacMbaffWriter::pps(int id) {
 // n (I_NxN), d (Intra16x16 without AC), a (Intra16x16 with AC), p (I_PCM)
 // or r (random).
 bool CabacMbaffWriter::plan(bool plain_lead) {
-  int count = width_mbs_ * height_mbs_;
+  int count = width_mbs_ * height_mbs_ / (b_slice_ ? 2 : 1);
   mbs_.assign(count, CabacMbaffMb());
   std::vector<std::string> tokens;
   if (!plain_lead) {
@@ -188,7 +203,16 @@ bool CabacMbaffWriter::plan(bool plain_lead) {
     } else if (cur % 2 == 0) {
       mb.field = chance(opt_.field_pct);
     }
-    if (cur % 2) mb.field = mbs_[cur - 1].field;
+    if (b_slice_) {
+      mb.field = false;
+      mb.skip = chance(opt_.skip_pct);
+      if (mb.skip || !chance(opt_.intra_pct)) {
+        mb.kind = K_INTER;
+        continue;
+      }
+    } else if (cur % 2) {
+      mb.field = mbs_[cur - 1].field;
+    }
     if (kind == 'r' && p_slice_) {
       if (chance(opt_.skip_pct)) mb.skip = true;
       if (mb.skip || !chance(opt_.intra_pct)) {
@@ -264,7 +288,7 @@ void CabacMbaffWriter::write_residual(int cur, int cat, int comp, int blk, int m
   for (int v : levels) coded |= v != 0;
   int inc = block_cond(cur, cat, comp, blk, 0) + 2 * block_cond(cur, cat, comp, blk, 1);
   enc_.decision(ctx_[CTX_CODED_BLOCK + kCodedBlockCatOffset[cat] + inc], coded);
-  if (coded) cabac_level_bins(enc_, ctx_, cat, mb.field && mbaff_, levels, max_coeff);
+  if (coded) cabac_level_bins(enc_, ctx_, cat, (mb.field && mbaff_) || b_slice_, levels, max_coeff);
   if (cat == CAT_LUMA_DC)
     mb.flag_luma_dc = coded;
   else if (cat == CAT_CHROMA_DC)
@@ -309,6 +333,13 @@ void CabacMbaffWriter::write_mb(int cur, int& qp) {
   if (p_slice_) {
     enc_.decision(ctx_[CTX_MB_TYPE_P], 1);
     cabac_intra_suffix_bins(enc_, ctx_, CTX_MB_TYPE_P_INTRA, type);
+  } else if (b_slice_) {
+    static const int kPrefix[6] = {1, 1, 1, 1, 0, 1};
+    int inc = 0;
+    for (int n : {a, b})
+      if (n >= 0 && !mbs_[n].skip && !mbs_[n].direct16) ++inc;
+    for (int k = 0; k < 6; ++k) enc_.decision(ctx_[CTX_MB_TYPE_B + (k == 0 ? inc : k < 3 ? k + 2 : 5)], kPrefix[k]);
+    cabac_intra_suffix_bins(enc_, ctx_, CTX_MB_TYPE_B_INTRA, type);
   } else {
     int inc = (a >= 0 && mbs_[a].kind != K_I4X4) + (b >= 0 && mbs_[b].kind != K_I4X4);
     cabac_intra_mb_type_bins(enc_, ctx_, inc, type);
@@ -529,7 +560,7 @@ std::vector<uint8_t> CabacMbaffWriter::picture(int pps_id, bool idr, int idr_id,
   bw.u(1, 0);  // field_pic_flag
   if (idr) bw.ue(static_cast<uint32_t>(idr_id));
   bw.u(8, static_cast<uint32_t>(poc & 255));
-  bw.se(1);  // delta_pic_order_cnt_bottom
+  bw.se(opt_.bottom_first ? -1 : 1);  // delta_pic_order_cnt_bottom
   if (p_slice_) {
     bw.u(1, 1);
     bw.ue(static_cast<uint32_t>(num_ref_ - 1));
@@ -595,10 +626,164 @@ std::vector<uint8_t> CabacMbaffWriter::picture(int pps_id, bool idr, int idr_id,
   return rbsp;
 }
 
+// B_Direct_16x16, B_8x8 with four direct blocks or a 16x16 partition of
+// list 0, list 1 or both. Direct and skipped neighbours count as having no
+// reference index above 0 and no vector difference.
+void CabacMbaffWriter::write_b_mb(int cur, int& qp) {
+  CabacMbaffMb& mb = mbs_[cur];
+  int left = neighbour(cur, -1, 0), above = neighbour(cur, 0, -1);
+  int inc = 0;
+  for (int n : {left, above})
+    if (n >= 0 && !mbs_[n].skip && !mbs_[n].direct16) ++inc;
+  int draw = rnd(0, 3);
+  mb.direct16 = draw == 0;
+  mb.b_pred = draw < 2 ? 0 : rnd(1, 3);
+  enc_.decision(ctx_[CTX_MB_TYPE_B + inc], !mb.direct16);
+  if (draw == 1) {
+    enc_.decision(ctx_[CTX_MB_TYPE_B + 3], 1);
+    enc_.decision(ctx_[CTX_MB_TYPE_B + 4], 1);
+    for (int k = 0; k < 3; ++k) enc_.decision(ctx_[CTX_MB_TYPE_B + 5], 1);
+    for (int k = 0; k < 4; ++k) enc_.decision(ctx_[CTX_SUB_TYPE_B], 0);
+  } else if (mb.b_pred == 3) {
+    enc_.decision(ctx_[CTX_MB_TYPE_B + 3], 1);
+    enc_.decision(ctx_[CTX_MB_TYPE_B + 4], 0);
+    for (int k = 0; k < 3; ++k) enc_.decision(ctx_[CTX_MB_TYPE_B + 5], 0);
+  } else if (mb.b_pred) {
+    enc_.decision(ctx_[CTX_MB_TYPE_B + 3], 0);
+    enc_.decision(ctx_[CTX_MB_TYPE_B + 5], mb.b_pred == 2);
+  }
+
+  auto coded_neighbour = [&](int n, int list) {
+    return n >= 0 && mbs_[n].kind == K_INTER && !mbs_[n].skip && ((mbs_[n].b_pred >> list) & 1);
+  };
+  for (int list = 0; list < 2; ++list) {
+    mb.b_ref[list] = 0;
+    if (!((mb.b_pred >> list) & 1) || num_ref_b_[list] < 2) continue;
+    mb.b_ref[list] = rnd(0, num_ref_b_[list] - 1);
+    int ref_inc = (coded_neighbour(left, list) && mbs_[left].b_ref[list] > 0) +
+                  2 * (coded_neighbour(above, list) && mbs_[above].b_ref[list] > 0);
+    cabac_ref_idx_bins(enc_, ctx_, ref_inc, mb.b_ref[list]);
+  }
+  for (int list = 0; list < 2; ++list) {
+    if (!((mb.b_pred >> list) & 1)) continue;
+    for (int c = 0; c < 2; ++c) {
+      int sum = 0;
+      for (int n : {left, above})
+        if (coded_neighbour(n, list)) sum += std::abs(mbs_[n].b_mvd[list][c]);
+      mb.b_mvd[list][c] = chance(5) ? rnd(-64, 64) : rnd(-opt_.mvd_max, opt_.mvd_max);
+      cabac_mvd_bins(enc_, ctx_, c ? CTX_MVD_Y : CTX_MVD_X, sum, mb.b_mvd[list][c]);
+    }
+  }
+  write_coded_part(cur, qp, opt_.coded_pct > 0 ? rnd(0, 2) : 0);
+}
+
+// parity 1 for a top and 2 for a bottom field; list 1 starts with the
+// other-parity field of the frame before when --reorder is given
+std::vector<uint8_t> CabacMbaffWriter::b_field(int parity, int frame_num, int poc, int num_ref0, int num_ref1) {
+  BitWriter bw;
+  int qp = rnd(opt_.qp_min, opt_.qp_max);
+  bw.ue(0);
+  bw.ue(6);
+  bw.ue(0);
+  bw.u(4, static_cast<uint32_t>(frame_num & 15));
+  bw.u(1, 1);  // field_pic_flag
+  bw.u(1, parity == 2);
+  bw.u(8, static_cast<uint32_t>(poc & 255));
+  bw.u(1, opt_.direct == "spatial" || (opt_.direct == "random" && chance(50)));
+  bw.u(1, 1);
+  bw.ue(static_cast<uint32_t>(num_ref0 - 1));
+  bw.ue(static_cast<uint32_t>(num_ref1 - 1));
+  bw.u(1, 0);
+  bw.u(1, opt_.reorder);
+  if (opt_.reorder) {
+    bw.ue(0);
+    bw.ue(2);
+    bw.ue(3);
+  }
+  bw.u(1, 0);  // adaptive_ref_pic_marking_mode_flag
+  int cabac_init_idc = rnd(0, 2);
+  bw.ue(static_cast<uint32_t>(cabac_init_idc));
+  bw.se(qp - pic_init_qp_);
+  int idc = rnd(0, 2);
+  bw.ue(static_cast<uint32_t>(idc));
+  if (idc != 1) {
+    bw.se(rnd(-3, 3));
+    bw.se(rnd(-3, 3));
+  }
+  while (!bw.aligned()) bw.bit(1);
+
+  num_ref_b_[0] = num_ref0;
+  num_ref_b_[1] = num_ref1;
+  hv::cabac_init_contexts(ctx_, hv::SLICE_B, cabac_init_idc, qp);
+  enc_ = hv::CabacEncoder();
+  enc_.start();
+  int count = static_cast<int>(mbs_.size());
+  for (int cur = 0; cur < count; ++cur) {
+    CabacMbaffMb& mb = mbs_[cur];
+    int inc = 0;
+    for (int n : {neighbour(cur, -1, 0), neighbour(cur, 0, -1)}) inc += n >= 0 && !mbs_[n].skip;
+    enc_.decision(ctx_[CTX_SKIP_B + inc], mb.skip);
+    if (!mb.skip) {
+      if (mb.kind == K_INTER)
+        write_b_mb(cur, qp);
+      else
+        write_mb(cur, qp);
+    }
+    enc_.terminate(cur == count - 1);
+  }
+  enc_.finish();
+  std::vector<uint8_t> rbsp = bw.bytes();
+  rbsp.insert(rbsp.end(), enc_.bytes().begin(), enc_.bytes().end());
+  return rbsp;
+}
+
+// An MBAFF I frame, then P frames as MBAFF frames and B frames as field
+// pairs in the order I0 P2 B1 P4 B3, every picture a reference. List 0 of a
+// B field holds every reference field, so temporal direct finds each field
+// that the co-located frame refers to.
+std::vector<uint8_t> CabacMbaffWriter::run_b_fields() {
+  std::vector<uint8_t> out;
+  pic_init_qp_ = rnd(opt_.qp_min, opt_.qp_max);
+  put_nal(out, 0x67, sps(0, true));
+  put_nal(out, 0x68, pps(0));
+  int bottom_poc = opt_.bottom_first ? -1 : 1;
+  for (int k = 0; k < opt_.frames; ++k) {
+    int display = k == 0 ? 0 : k % 2 ? k + 1 : k - 1;
+    int top_poc = 4 * display + (opt_.bottom_first ? 1 : 0);
+    if (k == 0 || k % 2) {
+      mbaff_ = true;
+      b_slice_ = false;
+      p_slice_ = k > 0;
+      if (p_slice_) num_ref_ = rnd(1, std::min(k, opt_.refs));
+      if (!plan(false)) return {};
+      std::vector<uint8_t> rbsp = picture(0, k == 0, 0, k, top_poc);
+      if (!error.empty()) return {};
+      put_nal(out, k == 0 ? 0x65 : 0x61, rbsp);
+      continue;
+    }
+    for (int f = 0; f < 2; ++f) {
+      int bottom = opt_.bottom_first ? 1 - f : f;
+      int frames_before = f == 0 ? std::min(k, opt_.refs) : (k >= opt_.refs ? opt_.refs - 1 : k);
+      int fields = 2 * frames_before + f;
+      mbaff_ = false;
+      p_slice_ = false;
+      b_slice_ = true;
+      if (!plan(false)) return {};
+      std::vector<uint8_t> rbsp = b_field(bottom + 1, k, bottom ? top_poc + bottom_poc : top_poc,
+                                          std::min(fields, 8), rnd(1, std::min(fields, 4)));
+      if (!error.empty()) return {};
+      put_nal(out, 0x61, rbsp);
+    }
+  }
+  b_slice_ = false;
+  return out;
+}
+
 // SPS and PPS 0 are MBAFF, 1 plain frames. Every picture is a reference
 // frame, and the first MBAFF frame after a plain one is an IDR picture so
 // that it can activate its own SPS.
 std::vector<uint8_t> CabacMbaffWriter::run() {
+  if (opt_.b_fields) return run_b_fields();
   std::vector<uint8_t> out;
   pic_init_qp_ = rnd(opt_.qp_min, opt_.qp_max);
   put_nal(out, 0x67, sps(0, true));

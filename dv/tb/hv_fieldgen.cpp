@@ -30,6 +30,10 @@ struct FieldOptions {
   bool all_kinds = false;
   bool b_second_field = false;
   bool older_frame = false;
+  bool b_fields_over_frames = false;
+  int field_pct = 50;
+  int intra_pair_pct = 0;
+  int direct_pct = 0;
   std::string add_weights;
 };
 
@@ -41,6 +45,7 @@ struct FieldOptions {
           "                   [--bottom-first] [--skip-pct P] [--intra-pct P] [--far-pct P] [--mvd-max N]\n"
           "                   [--deblock 0|1|2] [--reorder] [--frame-pct P] [--frames-only] [--mbaff] [--cabac]\n"
           "                   [--all-kinds] [--b-second-field [--older-frame]]\n"
+          "                   [--b-fields-over-frames] [--field-pct P] [--intra-pair-pct P] [--direct-pct P]\n"
           "       hv_fieldgen --out FILE --add-weights IN [--seed N]\n",
           why);
   exit(2);
@@ -95,6 +100,7 @@ class FieldWriter {
   bool mbaff_pic_ = false;
   int pic_init_qp_ = 28;
   int chroma_qp_offset_ = 0;
+  bool force_intra_ = false;
 };
 
 // start code, NAL header byte and the RBSP with emulation prevention
@@ -288,8 +294,11 @@ void FieldWriter::write_mbaff_data(BitWriter& bw, int type, int& qp) {
   int run = 0;
   for (int top = 0; top < static_cast<int>(mbs_.size()); top += 2) {
     bool skip[2] = {type != PIC_I && chance(opt_.skip_pct), type != PIC_I && chance(opt_.skip_pct)};
-    bool field = skip[0] && skip[1] ? inferred_field(top) : chance(50);
+    bool intra_pair = type != PIC_I && opt_.intra_pair_pct && chance(opt_.intra_pair_pct);
+    if (intra_pair) skip[0] = skip[1] = false;
+    bool field = skip[0] && skip[1] ? inferred_field(top) : chance(opt_.field_pct);
     mbs_[top].field = mbs_[top + 1].field = field;
+    force_intra_ = intra_pair;
     for (int k = 0; k < 2; ++k) {
       int cur = top + k;
       if (skip[k]) {
@@ -309,6 +318,7 @@ void FieldWriter::write_mbaff_data(BitWriter& bw, int type, int& qp) {
       num_ref_[1] = saved[1];
     }
   }
+  force_intra_ = false;
   if (run) bw.ue(static_cast<uint32_t>(run));
 }
 
@@ -468,7 +478,7 @@ void FieldWriter::write_mb(BitWriter& bw, int cur, int type, int& qp) {
   bool b = type == PIC_B;
 
   // Intra16x16 DC prediction with a luma DC block only, valid beside any neighbour
-  if (type == PIC_I || chance(opt_.intra_pct)) {
+  if (type == PIC_I || force_intra_ || chance(opt_.intra_pct)) {
     int offset = type == PIC_I ? 0 : b ? 23 : 5;
     bw.ue(static_cast<uint32_t>(offset + 3));
     bw.ue(0);
@@ -480,12 +490,14 @@ void FieldWriter::write_mb(BitWriter& bw, int cur, int type, int& qp) {
     return;
   }
 
-  int mb_type = b ? rnd(0, 22) : rnd(0, num_ref_[0] > 1 ? 4 : 3);
+  // B_Direct_16x16, or B_8x8 with half its blocks direct on average
+  bool direct = b && opt_.direct_pct && chance(opt_.direct_pct);
+  int mb_type = direct ? (chance(50) ? 0 : 22) : b ? rnd(0, 22) : rnd(0, num_ref_[0] > 1 ? 4 : 3);
   bw.ue(static_cast<uint32_t>(mb_type));
   if ((!b && mb_type >= 3) || (b && mb_type == 22)) {
     int sub[4];
     for (int i = 0; i < 4; ++i) {
-      sub[i] = b ? rnd(0, 12) : rnd(0, 3);
+      sub[i] = direct ? (chance(50) ? 0 : rnd(1, 12)) : b ? rnd(0, 12) : rnd(0, 3);
       bw.ue(static_cast<uint32_t>(sub[i]));
     }
     for (int l = 0; l < 2; ++l)
@@ -592,7 +604,9 @@ std::vector<uint8_t> FieldWriter::picture(int type, bool idr, int frame_num, int
 // Frames are coded in the order I0 P2 B1 P4 B3 and so on, every picture a
 // reference, each as two field pictures in the order of the field parity
 // option or as one frame picture. The second field of the first frame is a
-// P field that refers to the first.
+// P field that refers to the first. With --b-fields-over-frames every P
+// frame is a frame picture and every B frame a field pair, so each B field
+// takes its co-located motion from a frame.
 std::vector<uint8_t> FieldWriter::run() {
   std::vector<uint8_t> out;
   pic_init_qp_ = rnd(22, 30);
@@ -608,7 +622,8 @@ std::vector<uint8_t> FieldWriter::run() {
     int type = k == 0 ? PIC_I : k % 2 ? PIC_P : PIC_B;
 
     // a frame picture of the same stream, whose bottom field follows the top one by 2 in order count
-    if (opt_.frames_only || (k > 0 && chance(opt_.frame_pct))) {
+    bool frame = opt_.b_fields_over_frames ? type == PIC_P : opt_.frames_only || (k > 0 && chance(opt_.frame_pct));
+    if (frame) {
       int frames_before = std::min(k, opt_.refs);
       num_ref_[0] = type == PIC_I ? 0 : rnd(1, std::min(frames_before, 8));
       num_ref_[1] = type == PIC_B ? rnd(1, std::min(frames_before, 8)) : 0;
@@ -626,6 +641,9 @@ std::vector<uint8_t> FieldWriter::run() {
       for (int l = 0; l < 2; ++l) num_ref_[l] = 0;
       if (field_type != PIC_I) num_ref_[0] = rnd(1, std::min(fields, 8));
       if (field_type == PIC_B) num_ref_[1] = rnd(1, std::min(fields, 8));
+
+      // Temporal direct finds every field that the co-located frame refers to in list 0.
+      if (field_type == PIC_B && opt_.b_fields_over_frames) num_ref_[0] = std::min(fields, 8);
 
       std::vector<uint8_t> rbsp = picture(field_type, idr, k, bottom + 1, 4 * display + 2 * f);
       nal(out, 1, idr ? 5 : 1, rbsp);
@@ -910,10 +928,13 @@ int main(int argc, char** argv) {
     else if (a == "--all-kinds") o.all_kinds = true;
     else if (a == "--b-second-field") o.b_second_field = true;
     else if (a == "--older-frame") o.older_frame = true;
+    else if (a == "--b-fields-over-frames") o.b_fields_over_frames = true;
+    else if (a == "--intra-pair-pct") o.intra_pair_pct = atoi(value().c_str());
+    else if (a == "--direct-pct") o.direct_pct = atoi(value().c_str());
     else if (a == "--add-weights") o.add_weights = value();
     else if (a == "--cabac-mbaff") cabac_mbaff = true;
     else if (a == "--layout") mo.layout = value();
-    else if (a == "--field-pct") mo.field_pct = atoi(value().c_str());
+    else if (a == "--field-pct") o.field_pct = mo.field_pct = atoi(value().c_str());
     else if (a == "--pcm-pct") mo.pcm_pct = atoi(value().c_str());
     else if (a == "--i16-pct") mo.i16_pct = atoi(value().c_str());
     else if (a == "--coded-pct") mo.coded_pct = atoi(value().c_str());
@@ -973,6 +994,8 @@ int main(int argc, char** argv) {
   if (cabac_mbaff) {
     if (mo.qp_min < 0 || mo.qp_max > 51 || mo.qp_min > mo.qp_max) field_usage("--qp wants 0 <= MIN <= MAX <= 51");
     if (mo.pcm_pct + mo.i16_pct > 100) field_usage("--pcm-pct and --i16-pct add up to more than 100");
+    if (o.b_fields_over_frames && (!mo.p_frames || mo.lead_plain))
+      field_usage("--cabac-mbaff --b-fields-over-frames wants --p-frames and no --lead-plain");
     mo.seed = o.seed;
     mo.width = o.width;
     mo.height = o.height;
@@ -981,6 +1004,10 @@ int main(int argc, char** argv) {
     mo.skip_pct = o.skip_pct;
     mo.intra_pct = o.intra_pct;
     mo.mvd_max = o.mvd_max;
+    mo.b_fields = o.b_fields_over_frames;
+    mo.bottom_first = o.bottom_first;
+    mo.reorder = o.reorder;
+    mo.direct = o.direct;
     CabacMbaffWriter g(mo);
     bytes = g.run();
     if (!g.error.empty()) {

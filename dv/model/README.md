@@ -104,7 +104,8 @@ The motion store of a reference picture is kept per DPB buffer as
 in memory", indexed by macroblock position in the frame. Vectors are stored per luma4x4BlkIdx, and a concealed
 macroblock is stored as intra. `motion_store_bytes` writes the 148 defined
 bytes of a macroblock, including the reference indices of each 8x8 block
-that the colZeroFlag of spatial direct needs.
+that the colZeroFlag of spatial direct needs. `field_pic` gives byte 136 [2],
+which is set for every macroblock of a field picture.
 
 ## Interlaced pictures
 
@@ -429,6 +430,9 @@ bits and ffmpeg wraps where the model saturates.
 | `--skip-pct P`, `--intra-pct P`, `--far-pct P` | shares of skipped, intra and far vector differences |
 | `--mvd-max N` | bound of the other vector differences (12 by default), 0 to repeat the predicted vectors |
 | `--deblock 0\|1\|2` | disable_deblocking_filter_idc of every slice (random by default) |
+| `--b-fields-over-frames` | every P frame after the first is one frame picture (an MBAFF frame with `--mbaff`) and every B frame a field pair whose list 0 holds every reference field, so each B field takes its co-located motion from a frame |
+| `--field-pct P`, `--intra-pair-pct P` | shares of field pairs (50) and of pairs of two intra macroblocks (0) in MBAFF frames |
+| `--direct-pct P` | share of coded B macroblocks that are B_Direct_16x16 or B_8x8 with direct blocks (half of them on average), instead of a uniform draw over every mb_type |
 | `--cabac` | instead, CABAC field pictures of P and B slices from the generator of `hv_streamgen` with `--inter --field --cabac`, which its own command line does not allow (POC type 2, so both fields of a frame share an order count), taking only the options above `--bottom-first` and `--skip-pct` |
 | `--all-kinds` | instead, P and B field pictures of the same generator, CAVLC unless `--cabac` is given, with transform_size_8x8_flag allowed, so every partition shape, every intra macroblock kind and prediction mode (I8x8 in CABAC only) and I_PCM occur in field pictures |
 | `--add-weights IN` | instead of writing field pictures, copies stream IN with weighted_pred_flag 1, weighted_bipred_idc 1 and a random pred_weight_table in every P and B slice, the slice data unchanged (realigned after the header in CABAC slices) |
@@ -439,6 +443,7 @@ bits and ffmpeg wraps where the model saturates.
 | `--qp MIN:MAX` | range of SliceQPY and of QPY under random mb_qp_delta (20:36) |
 | `--qp-deltas A:D,...` | mb_qp_delta D on macroblock address A (`last` for the last one) and 0 on every other, `none` for 0 everywhere, instead of random values |
 | `--p-frames` | frames after the first are P frames of one slice, with `--refs`, `--skip-pct`, `--intra-pct` and `--mvd-max` as above and every P mb_type and sub_mb_type where the layout names a random kind |
+| `--b-fields-over-frames` | with `--p-frames`, the frames are coded in the order I0 P2 B1 P4 B3 as MBAFF I and P frames and CABAC B field pairs, with `--bottom-first`, `--reorder` and `--direct` as above. A B field holds B_Skip, B_Direct_16x16, B_8x8 with four direct blocks, 16x16 partitions of either list or both and intra macroblocks |
 | `--lead-plain D` | a CABAC frame picture that is not MBAFF (SPS 1, mb_adaptive_frame_field_flag 0) ahead of the MBAFF frames, Intra16x16 with mb_qp_delta 0 except D on its last macroblock. The first MBAFF frame is then an IDR picture as well, and `--frames 0` writes this picture alone |
 
 The CABAC MBAFF frames take every ctxIdxInc of clause 9.3.3.1.1 from the
@@ -641,7 +646,13 @@ constrained_intra_pred_flag and both field orders. So does every stream of
 `field_clips.txt`, which covers CAVLC and CABAC P and B fields, both field
 orders, explicit and implicit weights, both direct modes with co-located
 fields of either parity, and frame and MBAFF frame pictures among field
-pictures with co-located pictures of the other structure. No stream has a
+pictures with co-located pictures of the other structure. The
+`field_b_over_mbaff_*` streams and their CABAC forms place B fields over
+MBAFF frames with field pairs, frame pairs and intra pairs, with
+RefPicList1[0] of the current field's parity or of the other one. With
+the other parity the entry of RefPicList1[0]'s parity gives output that
+differs from ffmpeg's in every one of them, so the streams check the rule
+of clause 8.4.1.2.1 that takes the current field's own parity. No stream has a
 frame macroblock whose co-located field pair is equally far from it in
 order count, so the tie rule of that choice is not checked. Concealed
 macroblocks of MBAFF frames are placed as frame macroblocks.
