@@ -629,7 +629,14 @@ pair beside a field pair, upper or lower, in coded_block_pattern and
 coded_block_flag. The `field_b_over_i_*` cases decode a B field picture
 with temporal direct over an I field of the same frame decoded before it,
 bottom field first and top field first, in a DPB buffer that holds an
-older P frame or was never written.
+older P frame or was never written. The `field_b_over_mbaff_*` cases decode B field
+pairs between MBAFF P frames of field, frame and intra pairs, in both
+field orders and with temporal and spatial direct (B_Skip, B_Direct_16x16
+and direct 8x8 blocks), with RefPicList1[0] of the other parity
+(`opposite`, set by ref_pic_list_modification) or of the current field's
+parity, and `cabac_field_b_over_mbaff_*` are their CABAC forms.
+`field_b_over_frame_opposite_temporal` places such B fields over frame
+pictures that are not MBAFF frames.
 
 ### JPEG tests
 
