@@ -27,10 +27,11 @@ module hv_nbr_col_chk
     input logic       [  OUT_W-1:0] stale,
     input logic                     cfg_pair,
     input logic                     cfg_field,
+    input logic                     cfg_bottom,
     input logic                     cfg_col_bottom,
     input logic                     col_load,
-    input logic                     upper_field,
-    input logic                     lower_field
+    input logic       [        7:0] upper_flags,
+    input logic       [        7:0] lower_flags
 );
 
   // handshakes hold until taken, a clear drops them
@@ -60,11 +61,29 @@ module hv_nbr_col_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_rsp_valid |-> (beats_out != '0) || (stale != '0));
 
-  // a field picture takes the structure of the entry of the co-located parity
+  // Byte 136 of a field picture's record: the flags of a field picture's entry or, over a
+  // field pair of a frame, those of the entry of the current parity. A record combined from
+  // a frame pair is intra only when both entries are.
+  logic [7:0] named_flags;
+  logic [7:0] own_flags;
+  logic [7:0] field_pic_flags;
+
+  assign named_flags = cfg_col_bottom ? lower_flags : upper_flags;
+  assign own_flags = cfg_bottom ? lower_flags : upper_flags;
+  assign field_pic_flags = named_flags[2] ? named_flags :
+      named_flags[1] ? own_flags : {7'd0, upper_flags[0] && lower_flags[0]};
+
   a_col_structure :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      col_load && cfg_pair && cfg_field |=> col.flags[1] == $past(
-      cfg_col_bottom ? lower_field : upper_field
+      col_load && cfg_pair && cfg_field |=> col.flags == $past(
+      field_pic_flags
+  ));
+
+  // a frame picture over a field pair gets a combined record, which names no field picture
+  a_col_combined :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      col_load && cfg_pair && !cfg_field && upper_flags[1] |=> col.flags == $past(
+      {6'd0, 1'b1, upper_flags[0] && lower_flags[0]}
   ));
 
   // bursts stay inside one 4 KB page
@@ -99,9 +118,10 @@ bind hv_nbr_col hv_nbr_col_chk #(
     .stale         (stale),
     .cfg_pair      (cfg_pair),
     .cfg_field     (cfg_field),
+    .cfg_bottom    (cfg_bottom),
     .cfg_col_bottom(cfg_col_bottom),
     .col_load      (col_load),
-    .upper_field   (upper_rec.flags[1]),
-    .lower_field   (lower_rec.flags[1])
+    .upper_flags   (upper_rec.flags),
+    .lower_flags   (lower_rec.flags)
 );
 /* verilator lint_on SYNCASYNCNET */

@@ -595,6 +595,7 @@ module hv_nbr
       .cfg_mbaff     (cfg_mbaff),
       .cfg_pair      (cfg_col_pair),
       .cfg_field     (cfg_field),
+      .cfg_bottom    (cfg_bottom),
       .cfg_col_bottom(cfg_col_bottom),
       .cfg_mbs       (cfg_mbs),
       .col_valid     (nbr_mvp_col_valid),

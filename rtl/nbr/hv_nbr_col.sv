@@ -13,6 +13,7 @@ module hv_nbr_col
     input  logic                       cfg_mbaff,
     input  logic                       cfg_pair,
     input  logic                       cfg_field,
+    input  logic                       cfg_bottom,
     input  logic                       cfg_col_bottom,
     input  logic       [MB_ADDR_W-1:0] cfg_mbs,
     // co-located records to hv_mvp
@@ -275,13 +276,14 @@ module hv_nbr_col
     end
   end
 
-  // The pair's entry of the record's own structure is passed on whole. Where a field picture
-  // meets a frame pair, the top half comes from the upper and the bottom half from the lower
-  // entry. Where a frame picture meets a field pair, half (y mod 2) of the upper entry becomes
-  // the top half and that of the lower entry the bottom half, and hv_mvp picks the parity.
-  // A field picture takes the structure from the entry of the parity that D_COLOC names,
-  // because the other entry may hold the field being decoded, an older picture of the buffer
-  // or memory that was never written.
+  // A field picture decides by the entry of the parity that D_COLOC names, because the other
+  // entry may hold the field being decoded, an older picture of the buffer or memory that was
+  // never written. An entry of a field picture is passed on whole. A field pair of a frame
+  // wrote both entries, so the entry of the current parity is taken, as clause 8.4.1.2.1
+  // gives. Over a frame pair the top half comes from the upper and the bottom half from the
+  // lower entry. A frame picture takes the entry of its own row over a frame pair. Over a
+  // field pair half (y mod 2) of the upper entry becomes the top half and that of the lower
+  // entry the bottom half, and hv_mvp picks the parity.
   function automatic mot_store_t pair_record(input mot_store_t upper, input mot_store_t lower,
                                              input logic row_odd);
     mot_store_t out;
@@ -290,8 +292,11 @@ module hv_nbr_col
 
     named = (cfg_field && cfg_col_bottom) ? lower : upper;
     col_field = named.flags[1];
-    if (cfg_field && col_field) begin
+    if (cfg_field && named.flags[2]) begin
       return named;
+    end
+    if (cfg_field && col_field) begin
+      return cfg_bottom ? lower : upper;
     end
     if (!cfg_field && !col_field) begin
       return row_odd ? lower : upper;

@@ -37,8 +37,13 @@ struct Picture {
   int field = 0;
   bool interlaced = false;
   bool col_bottom = false;
+  int col_fill = 0;  // ColFill, what the co-located store holds
   const ModelPic* model = nullptr;  // syntax and unfiltered records from a reference model decode
 };
+
+// co-located store ahead of a picture: memory as found, a random structure per frame
+// macroblock pair, field pairs of MBAFF frames only, or field pictures only
+enum ColFill { kColAsFound = 0, kColMixed, kColFieldPairs, kColFieldPictures };
 
 uint64_t get_field(const Record& r, int lsb, int width) {
   uint64_t v = 0;
@@ -168,6 +173,37 @@ int store_index(int k, int width, bool mbaff, int field = 0) {
 
 constexpr int kStoreBytes = 256;
 constexpr int kColBytes = 160;
+
+// Both entries of every frame macroblock pair that the picture reads, as a frame, an MBAFF
+// frame or a field picture would have written them. A field picture writes the entry of its
+// own parity only, which is taken to be the D_COLOC one, and the other entry is stale: an
+// older frame, an older field pair of an MBAFF frame or the other field. The directed fill
+// of field pictures makes every stale entry look like an MBAFF field macroblock.
+void fill_colocated(hvu::Memory& mem, uint64_t base, const Picture& p) {
+  if (p.col_fill == kColAsFound) return;
+  enum { kFramePair, kFieldPair, kFieldPictures };
+  const uint8_t structure[3] = {0, 2, 6};  // byte 136 [2:1] of each kind
+  int pair_rows = p.field ? p.height : (p.height + 1) / 2;
+  for (int row = 0; row < pair_rows; row++) {
+    for (int x = 0; x < p.width; x++) {
+      int kind = p.col_fill == kColMixed ? rnd(3) : p.col_fill == kColFieldPairs ? kFieldPair : kFieldPictures;
+      Record entry[2];
+      for (int half = 0; half < 2; half++) {
+        entry[half].resize(kColBytes);
+        for (auto& b : entry[half]) b = static_cast<uint8_t>(rng());
+        entry[half][136] = static_cast<uint8_t>(structure[kind] | pct(25));
+      }
+      if (kind == kFieldPictures) {
+        uint8_t stale = p.col_fill == kColFieldPictures ? structure[kFieldPair] : structure[rnd(3)];
+        entry[p.col_bottom ? 0 : 1][136] = static_cast<uint8_t>(stale | pct(25));
+      }
+      for (int half = 0; half < 2; half++) {
+        uint64_t at = base + kStoreBytes * static_cast<uint64_t>((2 * row + half) * p.width + x);
+        for (int i = 0; i < kColBytes; i++) mem.write(at + i, entry[half][i]);
+      }
+    }
+  }
+}
 
 // a bundle whose records are all written is due within the per-macroblock
 // budget of the cycle bound
@@ -401,6 +437,8 @@ struct MotionAgent {
     };
     col_case.assign(static_cast<size_t>(mbs), -1);
     col_mixed.assign(static_cast<size_t>(mbs), false);
+    col_stale.assign(static_cast<size_t>(mbs), false);
+    col_parity.assign(static_cast<size_t>(mbs), 0);
     for (int k = 0; k < mbs; k++) {
       Record& out = col_expect[static_cast<size_t>(k)];
       int& pair_case = col_case[static_cast<size_t>(k)];
@@ -412,14 +450,22 @@ struct MotionAgent {
       int x = k % width, y = k / width;
       int pair_row = field ? y : y / 2;
       Record upper = entry_bytes(2 * pair_row * width + x), lower = entry_bytes((2 * pair_row + 1) * width + x);
-      // A field picture decides by the entry of the co-located parity, because
-      // the other one can be stale. The entries are random, so they often differ.
+      // A field picture decides by the entry of the co-located parity, because the other one can
+      // be stale. A field picture's entry is kept, and over a field pair of a frame the entry of
+      // the current parity is taken. The entries are random, so they often differ.
       const Record& named = field && p.col_bottom ? lower : upper;
+      const Record& own = field == 2 ? lower : upper;
       bool col_field = named[136] & 2;
+      bool col_field_pic = named[136] & 4;
       col_mixed[static_cast<size_t>(k)] = field && p.col_bottom && ((upper[136] ^ lower[136]) & 2);
-      if (field && col_field) {
+      if (field && col_field_pic) {
         out = named;
         pair_case = 0;
+        col_stale[static_cast<size_t>(k)] = &own != &named && (own[136] & 6) == 2;
+      } else if (field && col_field) {
+        out = own;
+        pair_case = 4;
+        col_parity[static_cast<size_t>(k)] = (&own == &named ? 1 : 2) * (upper != lower);
       } else if (!field && !col_field) {
         out = (y & 1) ? lower : upper;
         pair_case = 1;
@@ -439,11 +485,16 @@ struct MotionAgent {
       }
     }
   }
-  // co-located pairs checked: field over field, frame over frame, field over frame, frame over field
+  // co-located pairs checked: field over a field picture, frame over frame, field over frame,
+  // frame over field, field over a field pair of a frame
   std::vector<int> col_case;
   std::vector<bool> col_mixed;
-  uint64_t pair_cases[4] = {0, 0, 0, 0};
+  std::vector<bool> col_stale;
+  std::vector<int> col_parity;  // field pair of a frame: 1 D_COLOC names the current parity, 2 the other
+  uint64_t pair_cases[5] = {0, 0, 0, 0, 0};
   uint64_t mixed_pairs = 0;  // bottom co-located field under an upper entry of the other structure
+  uint64_t stale_pairs = 0;  // field picture's entry beside a stale one of the current parity
+  uint64_t same_parity = 0, other_parity = 0;  // field pairs of a frame with entries that differ
 
   bool done() const { return stored == mbs && (!colocated || col_taken == mbs); }
 
@@ -471,6 +522,9 @@ struct MotionAgent {
     int pair_case = col_case[static_cast<size_t>(col_taken)];
     if (pair_case >= 0) pair_cases[pair_case]++;
     if (col_mixed[static_cast<size_t>(col_taken)]) mixed_pairs++;
+    if (col_stale[static_cast<size_t>(col_taken)]) stale_pairs++;
+    same_parity += col_parity[static_cast<size_t>(col_taken)] == 1;
+    other_parity += col_parity[static_cast<size_t>(col_taken)] == 2;
     col_taken++;
     cols++;
   }
@@ -539,6 +593,19 @@ int main(int argc, char** argv) {
       {4, 6, false, 1, false, true, true, 0, true, false},
       {7, 2, false, 2, false, true, true, 2, true, false},
       {256, 1, false, 0, false, true, true, 1, true, true},
+      // field pictures over field pairs of MBAFF frames, D_COLOC naming the current parity and
+      // the other one, and over field pictures beside stale entries of the current parity
+      {6, 2, false, 1, false, true, true, 1, true, false, kColFieldPairs},
+      {6, 2, false, 0, false, true, true, 1, true, true, kColFieldPairs},
+      {5, 3, false, 2, false, true, true, 2, true, true, kColFieldPairs},
+      {5, 3, false, 1, false, true, true, 2, true, false, kColFieldPairs},
+      {4, 2, false, 0, false, true, true, 1, true, true, kColFieldPictures},
+      {4, 2, false, 1, false, true, true, 2, true, false, kColFieldPictures},
+      // the same structures mixed at random, with a random parity and D_COLOC
+      {7, 3, false, 1, false, true, true, 1 + rnd(2), true, pct(50), kColMixed},
+      {9, 2, false, 0, false, true, true, 1 + rnd(2), true, pct(50), kColMixed},
+      {3, 4, false, 2, false, true, true, 1 + rnd(2), true, pct(50), kColMixed},
+      {6, 4, false, 1, false, true, true, 0, true, false, kColMixed},
   };
   // an engine reset cuts one picture short, a reset another, and one picture
   // starts while the previous one still has writes unanswered
@@ -800,6 +867,7 @@ int main(int argc, char** argv) {
     top->col_dpb = col_dpb;
     top->col_dpb_base = col_dpb_base;
     for (auto& a : agents) a.start(p);
+    fill_colocated(slave->mem, col_motion, p);
     motion.start(p, store_motion, col_motion, slave->mem);
 
     top->pic_start = 1;
@@ -1046,10 +1114,14 @@ int main(int argc, char** argv) {
   HVU_CHECK(cuts == 1, "the engine reset case did not run");
   HVU_CHECK(resets == 1, "the reset case did not run");
   HVU_CHECK(col_errors > 0, "no error on a co-located read");
-  for (int c = 0; c < 4; c++) HVU_CHECK(motion.pair_cases[c] > 0, "co-located pair case %d never checked", c);
+  for (int c = 0; c < 5; c++) HVU_CHECK(motion.pair_cases[c] > 0, "co-located pair case %d never checked", c);
   HVU_CHECK(motion.mixed_pairs > 0, "no bottom co-located field under an upper entry of the other structure");
+  HVU_CHECK(motion.same_parity > 0 && motion.other_parity > 0,
+            "no field pair of a frame under a field picture with D_COLOC of its own parity or of the other");
+  HVU_CHECK(motion.stale_pairs > 0, "no field picture's entry beside a stale entry of the current parity");
   std::printf("hv_nbr AXI_DW=%d seed=%llu: %llu cycles, %llu/%llu/%llu/%llu bundles, %llu stores, %llu co-located, "
-              "%llu co-located errors, %llu early starts, %llu AR, %llu AW, pairs %llu/%llu/%llu/%llu, %llu mixed\n",
+              "%llu co-located errors, %llu early starts, %llu AR, %llu AW, pairs %llu/%llu/%llu/%llu/%llu, %llu mixed, "
+              "field pairs of a frame %llu of the current and %llu of the other D_COLOC parity, %llu stale\n",
               bus_bytes * 8, (unsigned long long)seed, (unsigned long long)hvu::g_cycle,
               (unsigned long long)agents[0].bundles, (unsigned long long)agents[1].bundles,
               (unsigned long long)agents[2].bundles, (unsigned long long)agents[3].bundles,
@@ -1057,7 +1129,9 @@ int main(int argc, char** argv) {
               (unsigned long long)early_starts, (unsigned long long)slave->rd_bursts,
               (unsigned long long)slave->wr_bursts, (unsigned long long)motion.pair_cases[0],
               (unsigned long long)motion.pair_cases[1], (unsigned long long)motion.pair_cases[2],
-              (unsigned long long)motion.pair_cases[3], (unsigned long long)motion.mixed_pairs);
+              (unsigned long long)motion.pair_cases[3], (unsigned long long)motion.pair_cases[4],
+              (unsigned long long)motion.mixed_pairs, (unsigned long long)motion.same_parity,
+              (unsigned long long)motion.other_parity, (unsigned long long)motion.stale_pairs);
   if (hvu::g_failed) {
     std::printf("FAIL\n");
     return 1;
