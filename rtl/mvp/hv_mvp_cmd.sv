@@ -523,7 +523,7 @@ module hv_mvp_cmd
       mb <= der;
       motion <= '0;
       store <= '0;
-      store.flags <= {6'd0, der.field || cfg_field_pic, !der.inter};
+      store.flags <= {5'd0, cfg_field_pic, der.field || cfg_field_pic, !der.inter};
       for (int list = 0; list < 2; list++) begin
         for (int quad = 0; quad < 4; quad++) begin
           store.ref_idx[list][quad] <= (der.inter && der.used[list][quad]) ? 8'(der.ref_idx[list][quad]) :

@@ -202,13 +202,13 @@ void put_mot(Bits& b, const MbRecord* m, bool field_pic = false, bool mbaff = fa
 }
 
 // motion store entry of the layout, with the reference indices at bytes 140 to 147
-Bits pack_store(const MbMotion& m) {
+Bits pack_store(const MbMotion& m, bool field_pic = false) {
   Bits b;
   b.put(0, 2048 - 148 * 8, "reserved");
   for (int l = 1; l >= 0; --l)
     for (int q = 3; q >= 0; --q) b.put(m.intra || m.ref_idx[l][q] < 0 ? 0xff : m.ref_idx[l][q], 8, "ref_idx");
   b.put(0, 24, "spare");
-  b.put((m.intra ? 1 : 0) | (m.field ? 2 : 0), 8, "flags");
+  b.put((m.intra ? 1 : 0) | (m.field ? 2 : 0) | (field_pic ? 4 : 0), 8, "flags");
   for (int l = 1; l >= 0; --l)
     for (int q = 3; q >= 0; --q) b.put(m.ref[l][q], 8, "ref_pic");
   for (int l = 1; l >= 0; --l)
@@ -509,10 +509,13 @@ void expect_copy(const PictureJob& job, const MbRecord& m, MbCase& c) {
 
 // The record that hv_nbr_col hands over for macroblock (x, y). Progressive streams read the
 // macroblock's own entry. Interlaced streams read both entries of the frame macroblock pair
-// and keep one, or combine them where frame and field pictures meet: a field picture over a
-// frame pair takes the top half of the pair's upper entry and the bottom half of its lower
-// entry, and a frame picture over a field pair takes the half (y mod 2) of each entry, the
-// upper entry's as the top half.
+// and keep one, or combine them where frame and field pictures meet. A field picture decides
+// by the entry of the parity of RefPicList1[0]. It keeps that entry when field pictures wrote
+// the store (field_pics) and takes the entry of its own parity over a field pair of an MBAFF
+// frame. Over a frame pair it takes the top half of the pair's upper entry and the bottom
+// half of its lower entry. A frame picture over a field pair takes the half (y mod 2) of each
+// entry, the upper entry's as the top half. kept_field_pic tells whether the record is an
+// entry of a field picture, whose byte 136 [2] hv_nbr passes on.
 MbMotion motion_half(const MbMotion& m) {
   if (!m.intra) return m;
   MbMotion blank;
@@ -520,15 +523,23 @@ MbMotion motion_half(const MbMotion& m) {
   return blank;
 }
 
-MbMotion colocated_record(const PictureJob& job, const std::vector<MbMotion>& store, int x, int y, bool col_bottom) {
+MbMotion colocated_record(const PictureJob& job, const std::vector<MbMotion>& store, int x, int y, bool col_bottom,
+                          bool field_pics, bool& kept_field_pic) {
   const int W = job.width_mbs;
+  kept_field_pic = false;
   if (!job.interlaced) return store[y * W + x];
   const int pair_row = job.field() ? y : y / 2;
   const MbMotion& upper = store[2 * pair_row * W + x];
   const MbMotion& lower = store[(2 * pair_row + 1) * W + x];
-  if (job.field() && upper.field) {
+  const MbMotion& named = job.field() && col_bottom ? lower : upper;
+  if (job.field() && named.field && field_pics) {
     coverage.hit("col_field_field");
-    return col_bottom ? lower : upper;
+    kept_field_pic = true;
+    return named;
+  }
+  if (job.field() && named.field) {
+    coverage.hit(col_bottom == job.bottom() ? "col_field_pair_same" : "col_field_pair_other");
+    return job.bottom() ? lower : upper;
   }
   if (!job.field() && !upper.field) {
     if (job.interlaced) coverage.hit("col_frame_frame");
@@ -559,6 +570,8 @@ struct Stream {
   std::vector<Step> steps;
   std::vector<MbCase> mbs;
   int pictures = 0, mbaff_pictures = 0;
+  // DPB buffers whose motion store the last reference picture wrote as a field picture
+  bool field_motion[17] = {};
 };
 
 void add_picture(Stream& st, const PictureJob& job, const std::vector<MbRecord>& recs, H264Model& model) {
@@ -663,27 +676,30 @@ void add_picture(Stream& st, const PictureJob& job, const std::vector<MbRecord>&
     c.need_col = col_ref != nullptr;
     if (c.need_col) {
       MbMotion colm;
+      bool col_field_pic = false;
       const std::vector<MbMotion>& store = model.motion(col_ref->dpb);
       if (col_ref->valid && store.size() == (size_t)W * job.height_mbs) {
         // hv_nbr hands an MBAFF frame the entry at each macroblock's own position
         if (mbaff) {
           colm = store[m.mb_y * W + m.mb_x];
+          col_field_pic = st.field_motion[col_ref->dpb];
           const MbMotion& upper = store[(m.mb_y & ~1) * W + m.mb_x];
           if (cur && cur->slice_type == SLICE_B && is_inter(m.kind))
             coverage.hit(upper.field == m.field ? "mbaff_col_same" : m.field ? "mbaff_col_field_over_frame"
                                                                            : "mbaff_col_frame_over_field");
         } else {
-          colm = colocated_record(job, store, m.mb_x, m.mb_y, col_ref->parity == 2);
+          colm = colocated_record(job, store, m.mb_x, m.mb_y, col_ref->parity == 2, st.field_motion[col_ref->dpb],
+                                  col_field_pic);
         }
         coverage.hit(colm.intra ? "col_intra" : "col_inter");
       } else {
         coverage.hit("col_absent");
       }
       if (cur && cur->slice_type != SLICE_B) coverage.hit("col_dropped");
-      c.col = pack_store(colm);
+      c.col = pack_store(colm, col_field_pic);
     }
     put_mot(c.mot_wr, &m, field_pic, mbaff);
-    c.store = pack_store(store_of(m, cur, field_pic, mbaff));
+    c.store = pack_store(store_of(m, cur, field_pic, mbaff), field_pic);
     c.motion = pack_motion(m, field_pic, mbaff);
     if (is_inter(m.kind) && cur) {
       expect_commands(job, *cur, m, c);
@@ -793,6 +809,7 @@ bool load_stream(const char* path, Stream& st) {
       model.decode_picture(ev.job, mem);
       add_picture(st, ev.job, model.records(), model);
       add_mixed_picture(st, ev.job, model, last_p);
+      if (ev.job.reference) st.field_motion[ev.job.target_dpb] = ev.job.field();
     }
   };
   for (const NalUnit& n : nals) {
@@ -1125,7 +1142,7 @@ Stream directed_stream(int structure) {
     c.up.put(0, 3, "avail");
     for (int k = 0; k < 6; ++k) put_mot(c.up, nullptr);
     put_mot(c.mot_wr, &m, field_pic);
-    c.store = pack_store(store_of(m, &s, field_pic));
+    c.store = pack_store(store_of(m, &s, field_pic), field_pic);
     c.motion = pack_motion(m, field_pic);
     if (m.kind == MB_P)
       expect_commands(job, s, m, c);
