@@ -308,9 +308,7 @@ syn_param_check`).
 - hv_nbr reads both entries of the co-located frame macroblock pair for
   every macroblock of a frame or field picture of an interlaced stream,
   20 beats instead of 10, because the co-located picture's structure is
-  known only from its entries. A field picture over an MBAFF frame with
-  field pairs takes the entry of the parity of D_COLOC[5] rather than
-  that of its own parity, and no top-level case has such a picture.
+  known only from its entries.
 - A reference-table entry whose DPB index is not below N_DPB is not
   rejected by descriptor validation. hv_mcf then reads gray samples and
   the picture completes with FENCE_ERROR, which no top-level case covers
