@@ -1610,8 +1610,7 @@ macroblocks in pair order, the top macroblock and then the bottom one,
 pair by pair. ``first_mb`` of a slice is the macroblock address, twice
 first_mb_in_slice. The record's ``mb_y`` is twice the pair row plus the
 ``bottom`` bit, and its ``field`` bit is the pair's
-mb_field_decoding_flag. hv_cmd does not take MBAFF frames yet, so
-the parse stage is run on them by its unit testbenches only.
+mb_field_decoding_flag.
 
 mb_field_decoding_flag is read by the top macroblock of a pair, and by
 the bottom one when the top one was skipped. A pair whose two macroblocks
