@@ -308,6 +308,28 @@ that the full designs hold (`cfg_mpeg2`, `cfg_q_scale_type` and
 nevertheless has 575 more cells than `hv_ipred_full`. The cause has not
 been looked into.
 
+### Blocks inside units
+
+Some blocks are also synthesised on their own with `make synth_unit
+UNIT=<block>`, with the 30 % port budgets at their own ports. These runs
+were made on the RTL of the unit figures above, one at a time with
+`SYN_CORES=2`, and say more about a block than the unit run does, because
+the budgets sit at the block's ports.
+
+| Design | Standard cells | Macros | Area | Worst slack | Internal | in2reg | reg2out | in2out | Hold | Worst path |
+|---|---|---|---|---|---|---|---|---|---|---|
+| hv_vld_jpeg | 57,568 | 0 | 7,984 | +59.8 | +640.7 | +59.8 | +492.0 | +593.3 | +36.2 | `peek_bits[18]` to `u_tbl.u_ac_sym.rd_data[30]` (30 levels) |
+| hv_vld_mcu | 67,296 | 6 | 9,904 | +29.3 | +624.2 | +29.3 | +366.7 | +457.5 | +23.7 | `view[303]` to `u_jpeg.u_tbl.u_ac_sym.rd_data[29]` (31 levels) |
+| hv_vld_m2 | 25,004 | 6 | 4,184 | +62.9 | +640.0 | +62.9 | +624.7 | +74.1 | +32.0 | `view_valid` to `slice_num[12]` (28 levels) |
+| hv_mvp_m2 | 9,407 | 0 | 1,197 | +489.1 | +1,040.8 | +960.6 | +489.1 | +663.4 | +42.1 | `cmd_index` to `fetch[8]` (19 levels) |
+| hv_itq_idct | 34,722 | 0 | 4,545 | +257.4 | +257.4 | +1,120.2 | +1,019.7 | +582.5 | +48.3 | `u_tp.col_data[19]` to `u_col.odd_s1[126]` (38 levels) |
+| hv_itq_mq | 36,082 | 0 | 4,716 | +642.1 | +958.1 | +981.9 | +1,020.2 | +642.1 | +49.3 | `clear` to `in_ready` (2 levels) |
+
+The worst paths of hv_vld_jpeg, hv_vld_mcu and hv_vld_m2 start at the
+bitstream view and carry its 706 ps input budget. Inside hv_vld the view
+is a register of `u_bits`, and the paths that end in `u_mcu` have
++145.4 ps in the unit run above.
+
 ### Whole design
 
 The parameter check passed in both builds, and the avc build linked
