@@ -217,7 +217,8 @@ Slack is in ps at a 2353 ps period with the 200 ps uncertainty, and area
 is in µm² of standard cells and macros together. Every figure below was
 measured by `make synth SYN_JOBS=4 SYN_CORES=1` on the merged RTL of
 this run, starting from an empty `build/syn`, and the report check
-passes on its reports. The figures move with the RTL.
+passes on its reports. The rows of hv_nbr and hv_mvp in the unit table
+are later runs, described below the table. The figures move with the RTL.
 
 ### Run time and memory
 
@@ -271,10 +272,10 @@ ports of hv_bsf and hv_vld, which take the overrides in
 | hv_bsf | 20,138 | 2 | 3,035 | +209.3 | +537.3 | +242.2 | +209.3 | none | +7.2 | `u_window.marker_seen` to `bsf_vld_win[8]` (2 levels) |
 | hv_vld | 296,404 | 34 | 43,116 | +91.9 | +181.5 | +91.9 | +239.1 | +269.9 | -2.3 | `bsf_vld_win[285]` to `u_mb.u_inter.syn[449]` (39 levels) |
 | hv_mcf | 165,744 | 16 | 24,722 | +443.1 | +687.5 | +443.1 | +484.1 | +613.6 | +19.3 | `cmd_fence_cfg[565]` to `u_setup.s2_plane_base[39]` (22 levels) |
-| hv_nbr | 237,491 | 6 | 34,153 | +206.8 | +604.8 | +429.1 | +206.8 | none | -1.9 | `u_syn.b_done[2]` to `nbr_vld_syn_wr_ready` (25 levels) |
+| hv_nbr | 234,575 | 6 | 33,918 | +229.4 | +654.1 | +450.3 | +229.4 | none | -1.9 | `u_unf.b_done[1]` to `nbr_ipred_unf_wr_ready` (27 levels) |
 | hv_interp | 152,909 | 0 | 20,401 | +914.7 | +914.7 | +1,031.3 | +1,088.8 | none | +48.1 | `u_vfilt.mid_half_s3[192]` to `u_vfilt.half_j_s4[272]` (25 levels) |
-| hv_mvp_full | 147,146 | 5 | 21,474 | +169.1 | +620.6 | +169.1 | +901.7 | +390.2 | -1.5 | `cmd_mvp_poc[4]` to `cfg_field_poc[62]` (29 levels) |
-| hv_mvp_avc | 138,474 | 5 | 20,401 | +209.1 | +698.6 | +209.1 | +937.8 | +447.0 | -1.4 | `cmd_pic_cfg[216]` to `cfg_field_poc[59]` (26 levels) |
+| hv_mvp_full | 148,408 | 5 | 21,626 | +320.6 | +761.8 | +327.0 | +800.5 | +320.6 | -0.6 | `vld_mvp_mb_valid` to `mvp_nbr_mot_up_ready` (8 levels) |
+| hv_mvp_avc | 138,386 | 5 | 20,392 | +255.3 | +693.7 | +255.3 | +921.6 | +421.8 | -1.9 | `cmd_pic_cfg[216]` to `cfg_field_poc[62]` (26 levels) |
 | hv_itq_full | 149,520 | 12 | 20,614 | +248.5 | +248.5 | +951.4 | +966.0 | none | +13.4 | `u_jpeg.u_idct.u_tp.col_data[95]` to `u_jpeg.u_idct.u_col.odd_s1[126]` (39 levels) |
 | hv_itq_avc | 149,282 | 12 | 20,591 | +231.2 | +231.2 | +951.4 | +966.0 | none | +13.4 | `u_jpeg.u_idct.u_tp.col_data[126]` to `u_jpeg.u_idct.u_col.odd_s1[29]` (38 levels) |
 | hv_ipred_full | 78,770 | 8 | 11,029 | +476.5 | +988.8 | +996.4 | +692.5 | +476.5 | +13.4 | `nbr_ipred_unf_up_valid` to `ipred_nbr_unf_up_ready` (6 levels) |
@@ -295,11 +296,28 @@ port budget once the blocks are linked. The blocks inside hv_dbf have
 +204.0 (u_filt), +416.7 (u_wr), +797.4 (u_nv12) and +1,018.6 ps (u_out)
 there.
 
+The rows of hv_nbr, `hv_mvp_full` and `hv_mvp_avc` were measured on the
+RTL in which byte 136 [2] of the motion store marks the entries of field
+pictures and a field picture over a field pair of an MBAFF frame takes
+the entry of its own parity. They come from `make synth_unit UNIT=nbr`
+and `make synth_unit UNIT=mvp` with `SYN_CORES=2`, and `hv_mvp_avc` from
+its report target (`build/syn/reports/asap7/hv_mvp_avc/base/hv_sta_synth.txt`)
+with the same settings. The same runs on the RTL before that change give
+exactly the figures of the whole run, +206.8 ps for hv_nbr (worst path
+`u_syn.b_done[2]` to `nbr_vld_syn_wr_ready`) and +169.1 ps for
+`hv_mvp_full` (`cmd_mvp_poc[4]` to `cfg_field_poc[62]`), and the whole
+run gave +209.1 ps for `hv_mvp_avc`. No worst path of the later runs
+passes through the changed logic, so the differences come from the
+netlists that Yosys makes of the changed RTL. The u_col block of hv_nbr,
+which holds the changed rule, has +620.9 ps. The run times above and the
+whole-design figures below are those of the whole run, which has not
+been repeated.
+
 The sub-blocks with the smallest margins inside their units are u_mb
 (+91.9), u_res (+116.9), u_mcu (+145.4), u_coef (+175.8) and u_cabac
 (+208.3 ps) in hv_vld, and u_jpeg in hv_itq (+248.5 in the full build,
 +231.2 in the avc build), whose worst path is in the column stage of the
-IDCT. The hv_mvp_m2 instance of `hv_mvp_full` (`g_mpeg2`) has +655.0 ps.
+IDCT. The hv_mvp_m2 instance of `hv_mvp_full` (`g_mpeg2`) has +819.6 ps.
 
 `hv_itq_avc` and `hv_ipred_avc` were made with `MPEG2_EN` 0, as their
 `hv_params.v` records, and their netlists lack the picture setting flops
