@@ -555,8 +555,12 @@ In a JPEG picture an invalid Huffman code, a coefficient index past 63,
 an MCU that needs data beyond the next marker or the end address, an
 RST marker other than the one that ends the current restart interval,
 and EOI before the last MCU are errors, and so is an MCU that takes more
-than 4096 cycles. Without restart intervals every MCU from the failing
-one to the end of the picture is concealed. With them the data is
+than 4096 cycles. A marker begins at the first of any fill bytes
+(``FF``) in front of it, and two or more ``FF`` bytes followed by ``00``
+end the data at their first byte as a marker does. Fill bytes in front
+of the RSTn that ends a complete interval are not an error. Without
+restart intervals every MCU from the failing one to the end of the
+picture is concealed. With them the data is
 discarded up to an RST marker that lies after the current MCU. With
 ``b`` the number of the restart interval after the current one, RSTn
 starts interval ``b + ((n + 1 - b) mod 8)``, so a run of eight or more

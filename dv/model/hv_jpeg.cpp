@@ -136,7 +136,7 @@ bool parse(const std::vector<uint8_t>& file, Picture& picture, std::string& erro
           scan.ac_table = file[body + 2 + 2 * c] & 15;
           picture.scan.push_back(scan);
         }
-        // entropy-coded data up to the next marker other than RSTn, stuffing removed
+        // entropy-coded data up to the next marker other than RSTn, stuffing and fill bytes removed
         pos = end;
         picture.scan_offset = end;
         picture.segments.emplace_back();
@@ -145,18 +145,20 @@ bool parse(const std::vector<uint8_t>& file, Picture& picture, std::string& erro
             picture.segments.back().push_back(file[pos++]);
             continue;
           }
-          if (pos + 1 >= file.size()) break;
-          int next = file[pos + 1];
-          if (next == 0x00) {
+          size_t last = pos;
+          while (last + 1 < file.size() && file[last + 1] == 0xFF) last++;
+          if (last + 1 >= file.size()) break;
+          int next = file[last + 1];
+          if (next == 0x00 && last == pos) {
             picture.segments.back().push_back(0xFF);
             pos += 2;
           } else if (next >= 0xD0 && next <= 0xD7) {
             picture.rst_markers++;
             picture.segments.emplace_back();
-            pos += 2;
-          } else if (next == 0xFF) {
-            pos++;
+            pos = last + 2;
           } else {
+            // another marker, or FF FF 00, which clause F.2.2.5 reads as a marker
+            pos = last;
             break;
           }
         }
@@ -382,12 +384,13 @@ std::vector<BlockSlot> mcu_blocks(const Picture& picture, int& columns, int& row
 }
 
 // Decoding follows clauses E.2.4 and F.2.2 over the bytes with the 00 after every stored FF
-// removed. An MCU that needs a bit at or beyond the next marker or its fill bytes fails, because
-// NEXTBYTE (clause F.2.2.5) never returns a marker as coded data. An error stops the interval,
-// and the next RSTn at or after the following byte boundary, or at the marker that stopped the
-// MCU, resumes decoding at the first interval after the current one that follows an interval
-// whose number modulo 8 is n. MCUs up to that interval are concealed, or to the end of the
-// picture when no RSTn follows or the RSTn names an interval after the last.
+// removed. NEXTBYTE (clause F.2.2.5) takes an FF followed by anything but 00 as a marker, so the
+// data ends at the first FF of every run that is not a stuffed FF, which is the first fill byte
+// of a marker or the first FF of a malformed FF FF 00, and an MCU that needs a bit there fails.
+// An error stops the interval, and the next RSTn at or after the following byte boundary, or at
+// the run that stopped the MCU, resumes decoding at the first interval after the current one that
+// follows an interval whose number modulo 8 is n. MCUs up to that interval are concealed, or to
+// the end of the picture when no RSTn follows or the RSTn names an interval after the last.
 ScanResult decode_scan(const Picture& picture, const std::vector<uint8_t>& stored) {
   ScanResult result;
   std::vector<BlockSlot> slots = mcu_blocks(picture, result.columns, result.rows);
@@ -406,15 +409,13 @@ ScanResult decode_scan(const Picture& picture, const std::vector<uint8_t>& store
   kept_before[stored.size()] = kept.size();
   const size_t end_bits = kept.size() * 8;
 
-  // where the data before each marker ends, at the first FF of its fill run
+  // where the data ends, at the first FF of each run
   std::vector<size_t> stop_kept;
   std::vector<size_t> stop_stored;
   for (size_t i = 0; i + 1 < stored.size(); i++) {
-    if (stored[i] != 0xFF || stored[i + 1] == 0x00 || stored[i + 1] == 0xFF) continue;
-    size_t first = i;
-    while (first > 0 && stored[first - 1] == 0xFF) first--;
-    stop_kept.push_back(kept_before[first]);
-    stop_stored.push_back(first);
+    if (stored[i] != 0xFF || stored[i + 1] == 0x00 || (i > 0 && stored[i - 1] == 0xFF)) continue;
+    stop_kept.push_back(kept_before[i]);
+    stop_stored.push_back(i);
   }
 
   int mcu = 0;

@@ -17,6 +17,7 @@ constexpr int kMarkerDqt = 0xDB;
 constexpr int kMarkerRst0 = 0xD0;
 constexpr int kMarkerRst7 = 0xD7;
 constexpr int kEndOfData = -1;
+constexpr int kFfRun = 0x100;  // two or more FF bytes before 00, which end the data as a marker does
 constexpr int kSliceTypeI = 2;
 
 bool is_rst(int marker) { return marker >= kMarkerRst0 && marker <= kMarkerRst7; }
@@ -37,8 +38,12 @@ struct Segment {
   int marker = kEndOfData;
 };
 
-// A marker is FF followed by a byte other than 00 and FF. A final FF cut by
-// the end of the data is dropped, because no marker can follow it.
+// A marker is FF followed by a byte other than 00 and FF, with any FF fill
+// bytes before it. Every run of FF bytes other than a stuffed FF ends the
+// data at its first FF, so two or more FF bytes before 00 end it as well and
+// the search passes over them as over a marker other than RSTn and EOI. A
+// final run cut by the end of the data is dropped, because no marker can
+// follow it.
 std::vector<Segment> split_segments(const std::vector<uint8_t>& data) {
   std::vector<Segment> segments(1);
   size_t pos = 0;
@@ -49,18 +54,17 @@ std::vector<Segment> split_segments(const std::vector<uint8_t>& data) {
       ++pos;
       continue;
     }
-    if (pos + 1 >= data.size()) break;
-    uint8_t next = data[pos + 1];
-    if (next == 0x00) {
+    size_t last = pos;
+    while (last + 1 < data.size() && data[last + 1] == 0xFF) ++last;
+    if (last + 1 >= data.size()) break;
+    uint8_t next = data[last + 1];
+    if (next == 0x00 && last == pos) {
       segments.back().bytes.push_back(0xFF);
-      pos += 2;
-    } else if (next == 0xFF) {
-      ++pos;
     } else {
-      segments.back().marker = next;
+      segments.back().marker = next == 0x00 ? kFfRun : next;
       segments.emplace_back();
-      pos += 2;
     }
+    pos = last + 2;
   }
   return segments;
 }
@@ -355,6 +359,7 @@ void Decoder::run(const std::vector<uint8_t>& data) {
         why = marker == kEndOfData   ? "data ends inside the MCU"
               : marker == kMarkerEoi ? "EOI before the last MCU"
               : is_rst(marker)       ? "RST marker inside the MCU"
+              : marker == kFfRun     ? "FF FF 00 inside the MCU"
                                      : "marker inside the MCU";
       }
       fail(mcu, why);

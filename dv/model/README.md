@@ -555,7 +555,7 @@ takes these readings:
 | --- | --- |
 | Errors | an invalid Huffman code, a coefficient index past 63, an MCU that needs a bit at or beyond the next marker or beyond the end of the data, and at the end of a restart interval another RST number, EOI or the end of the data |
 | End of an interval | the search for the marker that ends a complete interval passes over data and markers other than RSTn and EOI, as the search after an error does, so bytes or a marker such as `FFE0` in front of the correct RSTn are not an error |
-| Markers in the data | a marker is FF followed by a byte other than 00 and FF, with any FF fill bytes before it, so RSTn and EOI are markers as well as APPn, DHT, COM or a reserved code. The data before it ends at its first fill byte |
+| Markers in the data | a marker is FF followed by a byte other than 00 and FF, with any FF fill bytes before it, so RSTn and EOI are markers as well as APPn, DHT, COM or a reserved code. The data before it ends at its first fill byte. Two or more FF bytes before 00 are no marker but end the data at their first FF in the same way, which is how NEXTBYTE (ITU-T T.81 clause F.2.2.5) reads them, and the searches pass over them |
 | Current MCU | the MCU being decoded, which for a marker is the first MCU that needs a bit at or after it, or the last MCU of the interval when the marker that ends it is wrong |
 | Resynchronisation | RSTn names the first restart interval after the current MCU's interval whose leading marker carries n, which is the modular reading of "after the current MCU" |
 | Search start | the marker that ends the data in which the error was found, which is the marker itself when an MCU reaches it. A wrong RST number at the end of an interval is itself resolved by the resynchronisation rule, as the Microarchitecture document's section "Errors and resync" states for a search after a complete interval |
