@@ -366,7 +366,8 @@ class Harness {
   int aborts_allowed_ = 0;
   bool keep_snapshots_ = false;
   bool data_at_read_ = false;
-  // the first marker of the first JPEG picture with --split-marker, its FF the last byte of a 16-byte unit
+  // the first marker of the first JPEG picture with --split-marker, its first FF (a fill byte where it has
+  // any) the last byte of a 16-byte unit
   uint64_t split_addr_ = 0;
   bool split_read_ = false;
   bool eng_reset_done_ = false, hw_reset_done_ = false, close_done_ = false;
@@ -632,17 +633,18 @@ void Harness::prepare_jpeg(StreamRun& s, Job& j) {
   bool first = s.sid == opt_.streams.front().first && j.index == 0;
   uint64_t base = 0;
   if (first && opt_.split_marker) {
+    // fill bytes belong to the marker, so a run of them is split after its first FF
     uint64_t offset = 0;
-    while (offset + 1 < bytes) {
-      uint8_t next = s.file[where.data + offset + 1];
-      if (s.file[where.data + offset] == 0xFF && next != 0x00 && next != 0xFF) break;
+    while (offset + 1 < bytes && !(s.file[where.data + offset] == 0xFF && s.file[where.data + offset + 1] != 0x00))
       ++offset;
-    }
-    if (offset + 1 >= bytes) fail("stream " + std::to_string(s.sid) + " picture 0: --split-marker finds no marker");
+    uint64_t code = offset + 1;
+    while (code < bytes && s.file[where.data + code] == 0xFF) ++code;
+    if (code >= bytes) fail("stream " + std::to_string(s.sid) + " picture 0: --split-marker finds no marker");
     base = 2048 + (15 - offset % 16);
     split_addr_ = base + offset;
-    printf("stream %d picture 0: marker FF%02X of the entropy-coded data at 0x%" PRIx64 ", the last byte of a beat\n",
-           s.sid, s.file[where.data + offset + 1], split_addr_);
+    printf("stream %d picture 0: marker FF%02X of the entropy-coded data at 0x%" PRIx64 " with %" PRIu64
+           " fill bytes, its first FF the last byte of a beat\n",
+           s.sid, s.file[where.data + code], split_addr_, code - offset - 1);
   } else if (first && opt_.data_at >= 0) {
     base = static_cast<uint64_t>(opt_.data_at);
   } else {

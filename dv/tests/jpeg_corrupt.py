@@ -135,10 +135,11 @@ def mcu_ends(data, first, last, blocks, count):
     return ends, where
 
 
-def insert_marker(data, code, start, total, interval, damaged, intervals, first, last, rng):
-    # An FF code pair at a byte boundary inside the data of one interval, never beside a
-    # stuffed FF or a marker. The MCU whose data reaches the boundary fails and, with restart
-    # intervals, the RSTn that ends the interval resumes decoding after it.
+def insert_marker(data, extra, start, total, interval, damaged, intervals, first, last, rng):
+    # A marker, or a run of FF bytes before 00, at a byte boundary inside the data of one
+    # interval, never beside a stuffed FF or a marker. The data ends at its first FF, so the MCU
+    # whose data reaches the boundary fails and, with restart intervals, the RSTn that ends the
+    # interval resumes decoding after it.
     count = min(interval, total - damaged * interval) if interval else total
     ends, where = mcu_ends(data, first, last, scan_setup(data), count)
     while True:
@@ -149,12 +150,25 @@ def insert_marker(data, code, start, total, interval, damaged, intervals, first,
     failing = next(m for m, end in enumerate(ends) if end > 8 * kept)
     mcu = damaged * interval + failing
     last_mcu = total if damaged == intervals - 1 else (damaged + 1) * interval
-    data[pos:pos] = bytes([0xFF, code])
+    data[pos:pos] = extra
     expect = ["--status", "concealed", "--concealed", "%d" % (last_mcu - mcu)]
     if interval:
         expect += ["--damaged", "%d" % damaged]
-    return expect, "marker FF%02X at byte %d of the scan, kept bit %d, MCU %d fails" % (
-        code, pos - start, 8 * kept, mcu)
+    return expect, "bytes %s at byte %d of the scan, kept bit %d, MCU %d fails" % (
+        bytes(extra).hex(), pos - start, 8 * kept, mcu)
+
+
+def insert_fill(data, markers, most, rng):
+    # one to most fill bytes in front of every RSTn and of EOI, the last marker first so that
+    # the positions before it stay valid
+    counts = []
+    for pos, code in reversed(markers):
+        if not (0xD0 <= code <= 0xD7 or code == 0xD9):
+            raise SystemExit("marker FF%02X inside the scan" % code)
+        count = rng.randint(1, most)
+        data[pos:pos] = b"\xff" * count
+        counts.append("%d before FF%02X" % (count, code))
+    return "fill bytes " + ", ".join(reversed(counts))
 
 
 def insert_tail(data, extra, start, total, interval, damaged, first, last):
@@ -171,14 +185,14 @@ def insert_tail(data, extra, start, total, interval, damaged, first, last):
 def main():
     if len(sys.argv) < 5:
         raise SystemExit("usage: jpeg_corrupt.py IN OUT flip|bad-code|drop-rst|wrong-rst|late-rst|eoi|truncate|"
-                         "marker-XX|tail-data|tail-marker-XX INTERVAL [SEED]")
+                         "marker-XX|ffrun-N|fill-N|tail-data|tail-marker-XX INTERVAL [SEED]")
     source, target, operation, damaged = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4])
     rng = random.Random(int(sys.argv[5]) if len(sys.argv) > 5 else 1)
     data = bytearray(open(source, "rb").read())
     start, total, interval, markers = picture_layout(data)
     rst = [pos for pos, marker in markers if 0xD0 <= marker <= 0xD7]
     if interval == 0:
-        if operation != "truncate" and not operation.startswith("marker-"):
+        if operation != "truncate" and not operation.startswith(("marker-", "ffrun-", "fill-")):
             raise SystemExit("%s needs a picture with restart intervals" % operation)
         intervals, first, last = 1, start, markers[-1][0] if markers else len(data)
     else:
@@ -232,8 +246,25 @@ def main():
             raise SystemExit("a picture without restart intervals has interval 0 only")
         if code in (0x00, 0xD8, 0xD9, 0xFF) or 0xD0 <= code <= 0xD7:
             raise SystemExit("marker-XX wants a marker other than SOI, EOI and RSTn")
-        expect, note = insert_marker(data, code, start, total, interval, damaged, intervals, first, last, rng)
+        expect, note = insert_marker(data, bytes([0xFF, code]), start, total, interval, damaged, intervals,
+                                     first, last, rng)
         print(note, file=sys.stderr)
+    elif operation.startswith("ffrun-"):
+        # two or more FF bytes before 00, which clause F.2.2.5 reads as a marker
+        run = int(operation[len("ffrun-"):])
+        if run < 2:
+            raise SystemExit("ffrun-N wants two or more FF bytes")
+        if interval == 0 and damaged != 0:
+            raise SystemExit("a picture without restart intervals has interval 0 only")
+        expect, note = insert_marker(data, bytes([0xFF] * run + [0x00]), start, total, interval, damaged,
+                                     intervals, first, last, rng)
+        print(note, file=sys.stderr)
+    elif operation.startswith("fill-"):
+        if damaged != 0:
+            raise SystemExit("fill-N takes interval 0")
+        print(insert_fill(data, markers, int(operation[len("fill-"):]), rng), file=sys.stderr)
+        # legal fill bytes damage nothing, so every MCU is compared with the clean picture
+        expect = ["--status", "ok", "--concealed", "0", "--damaged", "%d" % intervals]
     elif operation == "tail-data" or operation.startswith("tail-marker-"):
         if operation == "tail-data":
             extra = bytes(rng.randrange(0xFF) for _ in range(rng.randrange(1, 5)))

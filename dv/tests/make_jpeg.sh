@@ -24,6 +24,16 @@ for pass in clean corrupt; do
       clean=$3
       if [ "$out/$name.args" -nt "$list" ] && [ "$out/$name.args" -nt "$out/$clean.jpg" ]; then continue; fi
       python3 "$here/jpeg_corrupt.py" "$out/$clean.jpg" "$out/$name.jpg" "$4" "$5" "$6" >"$out/$name.args"
+      case "$4" in
+        fill-*)
+          # fill bytes change no sample, so ffmpeg must decode the picture exactly as the clean one
+          ffmpeg -nostdin -hide_banner -loglevel error -y -i "$out/$name.jpg" -f rawvideo "$out/$name.yuv"
+          cmp -s "$out/$name.yuv" "$out/$clean.yuv" || {
+            echo "FAIL make_jpeg: ffmpeg decodes $name otherwise than $clean" >&2
+            exit 1
+          }
+          ;;
+      esac
       echo "jpeg $name"
       continue
     fi

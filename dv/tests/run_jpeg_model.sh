@@ -15,11 +15,12 @@ fail=0
 known_fail=0
 while IFS= read -r line; do
   case "$line" in '' | '#'*) continue ;; esac
-  read -r name encoder _ <<<"$line"
+  read -r name encoder _ damage _ <<<"$line"
   case "$encoder" in
     corrupt)
       file=$clips/$name.jpg
-      args=$(cat "$clips/$name.args" 2>/dev/null) || args="--missing-expectation" ;;
+      args=$(cat "$clips/$name.args" 2>/dev/null) || args="--missing-expectation"
+      case "$damage" in fill-*) args="$args --yuv $clips/$name.yuv" ;; esac ;;
     ffmpeg)
       file=$clips/$name.mjpg
       args="--yuv $clips/$name.yuv --status ok --concealed 0" ;;
