@@ -3691,14 +3691,19 @@ end address, a changed RSTn number, a removed RSTn, an EOI in place of an
 RSTn (or inserted, without intervals) and an unusable slice entry. It
 also runs with each of the markers ``FF01``, ``FF02``, ``FF80``, ``FFC4``,
 ``FFE0`` and ``FFFE`` inserted at a random byte of the entropy-coded
-data, and with the data in front of an RSTn and in front of EOI cut so
-that an MCU reaches the marker early. The expected records of the
+data, with ``FF FF 00`` and ``FF FF FF 00`` inserted in the same way, and
+with the data in front of an RSTn and in front of EOI cut so that an MCU
+reaches the marker early, once with one to four fill bytes in front of
+the marker. One more run places one to four fill bytes in front of every
+RSTn and of EOI, and its records must equal those of the clean picture.
+The expected records of the
 damaged runs come from ``decode_scan``, except that an unusable slice
 entry conceals every MCU. They must also agree with the bench's own
 derivation of the rule on the damaged bytes, and in the marker runs with
 a third one from the MCU ends of the clean picture. The run fails unless
-each inserted marker makes an MCU fail in pictures with and without
-restart intervals, and unless an MCU reaches an RSTn and EOI early.
+each inserted marker and each ``FF`` run makes an MCU fail in pictures
+with and without restart intervals, and unless an MCU reaches an RSTn
+and EOI early, also behind fill bytes.
 Every picture must complete within ``5000*M + 100000`` cycles.
 ``hv_vld_mcu_chk``, ``hv_vld_jpeg_chk`` and the checkers of hv_vld and
 hv_bsf are bound.
@@ -3707,10 +3712,12 @@ hv_bsf are bound.
 Result of ``make unit_jpeg_mcu``, seed 1                            Value
 =================================================================== ================
 pictures, of which known failures                                   20, 4
-damaged runs, of which with an error                                255, 244
-runs with a marker inside the data                                  142
-records compared with the model, of which concealed                 42,703, 8,431
-coefficient blocks (quadrants) compared                             164,405
+damaged runs, of which with an error                                321, 311
+runs with a marker inside the data                                  170
+runs with ``FF FF 00`` or ``FF FF FF 00`` inside the data           38
+runs with fill bytes in front of every marker                       19
+records compared with the model, of which concealed                 48,742, 9,829
+coefficient blocks (quadrants) compared                             186,040
 cycles per MCU over the pictures without stalls                     50.40
 cycles per 8x8 block over the same pictures                         15.35
 MCUs of the 1920x1080 4:2:2 picture, cycles per MCU                 16,200, 21.76

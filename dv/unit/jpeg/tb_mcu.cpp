@@ -735,6 +735,12 @@ int main(int argc, char** argv) {
   int marker_runs = 0;
   int marker_runs_failed = 0;
   int early_seen[2][2] = {};
+  int ff_run_seen[2][2] = {};
+  int ff_runs = 0;
+  int ff_runs_failed = 0;
+  int fill_runs = 0;
+  int fill_runs_failed = 0;
+  int early_fill_seen[2] = {};
 
   for (const std::string& name : names) {
     std::vector<uint8_t> file;
@@ -896,9 +902,8 @@ int main(int argc, char** argv) {
       }
       int before = bench.stats().failures;
       bench.run(bad, want, kTraffics[size_t(rand_int(0, 3))], data_offset());
-      marker_runs++;
-      if (bench.stats().failures != before) marker_runs_failed++;
       damaged++;
+      return bench.stats().failures != before;
     };
 
     std::vector<size_t> inside;
@@ -916,15 +921,52 @@ int main(int argc, char** argv) {
       bad.name = name + " marker " + code + " at byte " + std::to_string(at);
       bad.stored.insert(bad.stored.begin() + long(at), {uint8_t(0xFF), kCodes[kind]});
       int failing = -1;
-      marker_run(bad, at, false, failing);
+      marker_runs++;
+      if (marker_run(bad, at, false, failing)) marker_runs_failed++;
       if (failing >= 0) inserted_seen[kind][restart ? 1 : 0]++;
     }
 
-    // the segment ends: every RSTn, then EOI
+    // FF FF 00 and FF FF FF 00, which end the data at their first FF as a marker does
+    for (int run = 2; run <= 3 && !inside.empty(); run++) {
+      size_t at = inside[size_t(rand_int(0, int(inside.size()) - 1))];
+      Case bad = base;
+      bad.name = name + " " + std::to_string(run) + " FF bytes and 00 at byte " + std::to_string(at);
+      bad.stored.insert(bad.stored.begin() + long(at), size_t(run), uint8_t(0xFF));
+      bad.stored.insert(bad.stored.begin() + long(at) + run, uint8_t(0x00));
+      int failing = -1;
+      ff_runs++;
+      if (marker_run(bad, at, false, failing)) ff_runs_failed++;
+      if (failing >= 0) ff_run_seen[run - 2][restart ? 1 : 0]++;
+    }
+
+    // one to four fill bytes in front of every RSTn and of EOI, which change no record
+    {
+      Case fill = base;
+      fill.name = name + " fill bytes before every marker";
+      std::vector<size_t> at = rst;
+      if (eoi < base.stored.size()) at.push_back(eoi);
+      for (size_t k = at.size(); k-- > 0;) {
+        fill.stored.insert(fill.stored.begin() + long(at[k]), size_t(rand_int(1, 4)), uint8_t(0xFF));
+      }
+      jp::ScanResult want = jp::decode_scan(fill.picture, fill.stored);
+      if (!same_result(want, model)) {
+        bench.fail_always(fill.name + ": the model differs from the clean picture");
+      }
+      if (!same_result(want, rule_scan(fill.picture, fill.stored))) {
+        bench.fail_always(fill.name + ": the model differs from the rule on the data");
+      }
+      int before = bench.stats().failures;
+      bench.run(fill, want, kTraffics[size_t(rand_int(0, 3))], data_offset());
+      fill_runs++;
+      if (bench.stats().failures != before) fill_runs_failed++;
+    }
+
+    // the segment ends: every RSTn, then EOI, the second time behind fill bytes
     std::vector<size_t> segment_end = rst;
     segment_end.push_back(eoi);
-    for (int trial = 0; trial < 2; trial++) {
-      bool eoi_reached = trial == 1;
+    for (int trial = 0; trial < 4; trial++) {
+      bool eoi_reached = trial % 2 == 1;
+      int fill = trial < 2 ? 0 : rand_int(1, 4);
       if (!eoi_reached && rst.empty()) continue;
       size_t segment = eoi_reached ? rst.size() : size_t(rand_int(0, int(rst.size()) - 1));
       size_t end = segment_end[segment];
@@ -943,9 +985,15 @@ int main(int argc, char** argv) {
       Case bad = base;
       bad.name = name + (eoi_reached ? " EOI" : " RST") + " early, cut at byte " + std::to_string(at);
       bad.stored.erase(bad.stored.begin() + long(at), bad.stored.begin() + long(end));
+      if (fill) {
+        bad.name += " with " + std::to_string(fill) + " fill bytes";
+        bad.stored.insert(bad.stored.begin() + long(at), size_t(fill), uint8_t(0xFF));
+      }
       int failing = -1;
-      marker_run(bad, at, eoi_reached, failing);
-      if (failing >= 0) early_seen[eoi_reached ? 1 : 0][restart ? 1 : 0]++;
+      marker_runs++;
+      if (marker_run(bad, at, eoi_reached, failing)) marker_runs_failed++;
+      if (failing >= 0 && !fill) early_seen[eoi_reached ? 1 : 0][restart ? 1 : 0]++;
+      if (failing >= 0 && fill && (eoi_reached || restart)) early_fill_seen[eoi_reached ? 1 : 0]++;
     }
 
     if (known) {
@@ -965,6 +1013,10 @@ int main(int argc, char** argv) {
   std::printf("known failures %d\n", known_failures);
   std::printf("runs with a marker in the data %d, %d of them failing\n", marker_runs,
               marker_runs_failed);
+  std::printf("runs with FF FF 00 or FF FF FF 00 in the data %d, %d of them failing\n", ff_runs,
+              ff_runs_failed);
+  std::printf("runs with fill bytes before every marker %d, %d of them failing\n", fill_runs,
+              fill_runs_failed);
   if (rate_mcus) {
     std::printf("cycles per MCU %.2f, cycles per 8x8 block %.2f (traffic 0, %llu MCUs)\n",
                 double(rate_cycles) / double(rate_mcus), double(rate_cycles) / double(rate_blocks),
@@ -984,6 +1036,15 @@ int main(int argc, char** argv) {
       bench.fail(std::string("no MCU reaching RSTn or EOI") +
                  (with_restart ? " with" : " without") + " restart intervals");
     }
+    for (int run = 0; run < 2; run++) {
+      if (ff_run_seen[run][with_restart] == 0) {
+        bench.fail("no failing MCU at " + std::to_string(run + 2) + " FF bytes and 00" +
+                   (with_restart ? " with" : " without") + " restart intervals");
+      }
+    }
+  }
+  if (early_fill_seen[0] == 0 || early_fill_seen[1] == 0) {
+    bench.fail("no MCU reaching the fill bytes of an RSTn and of EOI");
   }
   for (size_t offset = 0; offset < offsets_seen.size(); offset++) {
     if (offsets_seen[offset] == 0) {
