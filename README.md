@@ -172,7 +172,7 @@ case named.
 | Cycles per MCU, 640x360 4:2:0 JPEG beside the usage clip t720, AXI latency 60 to 300, the whole usage command (`usage_t720_cam`, a `make perf` case run alone with `run_top.sh`) and its first three pictures (`usage_t720_cam_pics3`) | 183.6 over 15 pictures (H.264 stream 160.6 per macroblock), 182.8 (168.4) | |
 | Cycles per MCU, 4096x2304 4:4:4 JPEG (147,456 MCUs), AXI latency 60 to 300 (`jpeg_cj_444_2304`, a `make perf` case run alone with `run_top.sh`) | 63.7 (9.40 million cycles, 22.1 ms at 425 MHz) | |
 | Top-level cases, `test_top` in `make ci` | 359 pass, 58 known failures (56 MPEG-2 cases and two ffmpeg JPEG sampling cases), 3,014 s of simulation CPU time | |
-| JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (77 cases), and on the seven `jpeg_bad_tail_*` cases added after that run | 75 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 967 s of simulation CPU time, and 7 pass | |
+| JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (107 cases, the `make perf` case `jpeg_cj_444_2304` run alone) | 105 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 472 s of simulation CPU time, of which 288 s in `jpeg_cj_444_2304` | |
 | Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 67 of 67 run killed, 4 proved equivalent, 1 waived (72 rows) | every one killed or proved |
 | `make synth SYN_JOBS=4 SYN_CORES=1` from an empty `build/syn`, on a machine shared with simulations (load 2.6 to 15.2) | 1 h 24 min 20 s wall, 210 min of synthesis CPU time, 4.71 GB in the largest synthesis process (hv_dbf_filt), 6.7 GB in each linked run | |
 | `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores | 21 min 15 s wall, 154 min of CPU time | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
@@ -258,11 +258,6 @@ syn_param_check`).
   -2.3, -1.9 and -1.5 ps (-1.4 ps in `hv_mvp_avc`), each from a flop
   straight into a macro input, before any clock tree or hold repair
   (`make synth`).
-- The JPEG reference model reads a run of `FF` bytes followed by `00`
-  as fill bytes and one stuffed `FF`, while hv_bsf ends the data at the
-  first `FF` of the run, which is the reading of ITU-T T.81 clause
-  F.2.2.5. No JPEG clip and no picture of `unit_jpeg_mcu` at seed 1
-  holds such a run.
 - hv_vld_jpeg decodes 0.867 symbols per cycle over whole pictures: each
   block starts with a cycle that only finds the code length, and a code
   that runs past the 32 bits in view takes a cycle of its own. Its unit
@@ -652,6 +647,13 @@ the scan data ends the data of the MCU being decoded, so the first MCU
 that needs a bit at or beyond it fails and the marker search starts at
 that marker. Bytes or a marker after a complete interval are no error,
 and those pictures complete OK with every MCU intact.
+The 12 gray and 4:2:0 pictures `fill_*` and `bad_ffrun_*`, with and
+without restart intervals, carry one to six fill bytes (`FF`) in front
+of every RSTn and of EOI, which must leave every MCU and ffmpeg's output
+as in the clean picture, or `FF FF 00` or `FF FF FF 00` inserted as the
+markers are, which end the data at their first `FF`, and their 12 model
+cases and 23 top-level cases (`jpeg_fill_*`, `jpeg_bad_ffrun_*` and their
+`avc_` forms) pass.
 `dv/tests/jpeg_write.py` writes a gray and a 4:2:0 picture with the
 default Huffman tables whose scan data starts with a `00` byte. ffmpeg
 decodes every clean clip to raw planes at its own sampling, and djpeg
@@ -669,7 +671,7 @@ that the model takes are listed in `dv/model/README.md`.
 
 | Model check, `make test_jpeg_model` | Result |
 | --- | --- |
-| Cases | 57 pass, 2 known failures (ffmpeg's 4:2:2 and 4:4:4 sampling factors) |
+| Cases | 69 pass, 2 known failures (ffmpeg's 4:2:2 and 4:4:4 sampling factors) |
 | Lowest plane PSNR against ffmpeg, every picture of the clean clips | 58.56 dB (`cj_444_restart_rows`) |
 | Lowest PSNR against djpeg | 61.41 dB |
 | MCUs of 1920x1080 4:2:2, 600x200 gray and 4096x2304 4:4:4 | 16,200, 1,875 and 147,456 |
@@ -684,13 +686,15 @@ also held to 45 dB against ffmpeg. Each picture prints its cycles per
 MCU. `--split-marker` places the first picture's data so that its first
 marker (an RST marker, or EOI where there is none) starts in the last
 byte of a 16-byte unit, which splits it across an AXI beat in both
-builds. `--data-at 0` and `--data-at 1` place a picture's scan data at
-byte address 0 or 1, with the header bytes below it placed as they lie
-in the file (`jpeg_zero_*_at0`, `jpeg_zero_*_at1` and their `avc_`
-forms). The JPEG cases are named `jpeg_*` and `avc_jpeg_*`, with
-`usage_t720_cam` running the usage command of the requirements with
-`cam.mjpg` (`make perf`) and `usage_t720_cam_pics3` its first three
-pictures of each stream.
+builds. A marker behind fill bytes starts at the first of them, so in
+`jpeg_fill_split_rst`, `jpeg_fill_split_eoi` and their `avc_` forms the
+beat boundary falls inside the fill run. `--data-at 0` and `--data-at 1`
+place a picture's scan data at byte address 0 or 1, with the header
+bytes below it placed as they lie in the file (`jpeg_zero_*_at0`,
+`jpeg_zero_*_at1` and their `avc_` forms). The JPEG cases are named
+`jpeg_*` and `avc_jpeg_*`, with `usage_t720_cam` running the usage
+command of the requirements with `cam.mjpg` (`make perf`) and
+`usage_t720_cam_pics3` its first three pictures of each stream.
 
 ### MPEG-2 tests
 
