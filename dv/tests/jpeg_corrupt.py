@@ -182,17 +182,42 @@ def insert_tail(data, extra, start, total, interval, damaged, first, last):
         bytes(extra).hex(), last - start, damaged * interval + count - 1, damaged, ends[-1], 8 * len(where))
 
 
+def shorten(data, start, total, interval, damaged, intervals, first, last, rng, anywhere):
+    # The end of one interval's data is removed and the marker after it kept, so the first MCU
+    # whose data reaches the cut fails at that marker, and an RSTn there resumes decoding in the
+    # next interval. The cut lies in front of a data byte, never between FF and its stuffed 00,
+    # and falls in the data of the interval's last three MCUs unless anywhere is set.
+    count = min(interval, total - damaged * interval) if interval else total
+    ends, where = mcu_ends(data, first, last, scan_setup(data), count)
+    lowest = max(1, ends[-4] // 8) if count > 3 and not anywhere else 1
+    cuts = [kept for kept in range(lowest, len(where)) if 8 * kept < ends[-1]]
+    if not cuts:
+        raise SystemExit("no byte of interval %d can be cut" % damaged)
+    kept = rng.choice(cuts)
+    pos = where[kept]
+    failing = next(m for m, end in enumerate(ends) if end > 8 * kept)
+    mcu = damaged * interval + failing
+    last_mcu = total if damaged == intervals - 1 else (damaged + 1) * interval
+    del data[pos:last]
+    expect = ["--status", "concealed", "--concealed", "%d" % (last_mcu - mcu)]
+    if interval:
+        expect += ["--damaged", "%d" % damaged]
+    return expect, "bytes %d to %d of the scan removed, %d bits of the interval kept, MCU %d fails" % (
+        pos - start, last - start - 1, 8 * kept, mcu)
+
+
 def main():
     if len(sys.argv) < 5:
         raise SystemExit("usage: jpeg_corrupt.py IN OUT flip|bad-code|drop-rst|wrong-rst|late-rst|eoi|truncate|"
-                         "marker-XX|ffrun-N|fill-N|tail-data|tail-marker-XX INTERVAL [SEED]")
+                         "marker-XX|ffrun-N|fill-N|tail-data|tail-marker-XX|short|cut-eoi INTERVAL [SEED]")
     source, target, operation, damaged = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4])
     rng = random.Random(int(sys.argv[5]) if len(sys.argv) > 5 else 1)
     data = bytearray(open(source, "rb").read())
     start, total, interval, markers = picture_layout(data)
     rst = [pos for pos, marker in markers if 0xD0 <= marker <= 0xD7]
     if interval == 0:
-        if operation != "truncate" and not operation.startswith(("marker-", "ffrun-", "fill-")):
+        if operation not in ("truncate", "short", "cut-eoi") and \
+                not operation.startswith(("marker-", "ffrun-", "fill-")):
             raise SystemExit("%s needs a picture with restart intervals" % operation)
         intervals, first, last = 1, start, markers[-1][0] if markers else len(data)
     else:
@@ -285,6 +310,21 @@ def main():
         data += b"\xff\xd9"
         expect = ["--status", "concealed", "--concealed", "%d" % after,
                   "--damaged", "%d:%d" % (damaged + 1, intervals - 1)]
+    elif operation == "short":
+        # the last MCUs of the interval reach the RSTn or EOI after it early
+        if interval == 0 and damaged != 0:
+            raise SystemExit("a picture without restart intervals has interval 0 only")
+        expect, note = shorten(data, start, total, interval, damaged, intervals, first, last, rng, False)
+        print(note, file=sys.stderr)
+    elif operation == "cut-eoi":
+        # the data is cut anywhere in the picture and EOI follows the cut
+        if interval:
+            raise SystemExit("cut-eoi wants a picture without restart intervals")
+        if not markers or markers[-1][1] != 0xD9:
+            raise SystemExit("cut-eoi wants a picture that ends with EOI")
+        del data[last + 2:]
+        expect, note = shorten(data, start, total, interval, damaged, intervals, first, last, rng, True)
+        print(note, file=sys.stderr)
     elif operation == "truncate":
         # never right after an FF, which would leave half a marker
         while True:

@@ -172,7 +172,7 @@ case named.
 | Cycles per MCU, 640x360 4:2:0 JPEG beside the usage clip t720, AXI latency 60 to 300, the whole usage command (`usage_t720_cam`, a `make perf` case run alone with `run_top.sh`) and its first three pictures (`usage_t720_cam_pics3`) | 183.6 over 15 pictures (H.264 stream 160.6 per macroblock), 182.8 (168.4) | |
 | Cycles per MCU, 4096x2304 4:4:4 JPEG (147,456 MCUs), AXI latency 60 to 300 (`jpeg_cj_444_2304`, a `make perf` case run alone with `run_top.sh`) | 63.7 (9.40 million cycles, 22.1 ms at 425 MHz) | |
 | Top-level cases, `test_top` in `make ci` | 359 pass, 58 known failures (56 MPEG-2 cases and two ffmpeg JPEG sampling cases), 3,014 s of simulation CPU time | |
-| JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (107 cases, the `make perf` case `jpeg_cj_444_2304` run alone) | 105 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 472 s of simulation CPU time, of which 288 s in `jpeg_cj_444_2304` | |
+| JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (131 cases, the `make perf` case `jpeg_cj_444_2304` run alone) | 129 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 505 s of simulation CPU time, of which 320 s in `jpeg_cj_444_2304` | |
 | Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 67 of 67 run killed, 4 proved equivalent, 1 waived (72 rows) | every one killed or proved |
 | `make synth SYN_JOBS=4 SYN_CORES=1` from an empty `build/syn`, on a machine shared with simulations (load 2.6 to 15.2) | 1 h 24 min 20 s wall, 210 min of synthesis CPU time, 4.71 GB in the largest synthesis process (hv_dbf_filt), 6.7 GB in each linked run | |
 | `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores | 21 min 15 s wall, 154 min of CPU time | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
@@ -654,6 +654,12 @@ as in the clean picture, or `FF FF 00` or `FF FF FF 00` inserted as the
 markers are, which end the data at their first `FF`, and their 12 model
 cases and 23 top-level cases (`jpeg_fill_*`, `jpeg_bad_ffrun_*` and their
 `avc_` forms) pass.
+The 12 pictures `bad_short_*` (gray, 4:2:0 and 4:2:2 with restart
+intervals in MCUs and in rows, and without restart intervals) lose one or
+more bytes at the end of one interval in front of its RSTn or EOI, or are
+cut inside the picture and closed with EOI, so that an MCU reaches the
+marker early, and their 12 model cases and 24 top-level cases
+(`jpeg_bad_short_*` and their `avc_` forms) pass.
 `dv/tests/jpeg_write.py` writes a gray and a 4:2:0 picture with the
 default Huffman tables whose scan data starts with a `00` byte. ffmpeg
 decodes every clean clip to raw planes at its own sampling, and djpeg
@@ -671,7 +677,7 @@ that the model takes are listed in `dv/model/README.md`.
 
 | Model check, `make test_jpeg_model` | Result |
 | --- | --- |
-| Cases | 69 pass, 2 known failures (ffmpeg's 4:2:2 and 4:4:4 sampling factors) |
+| Cases | 82 pass, 2 known failures (ffmpeg's 4:2:2 and 4:4:4 sampling factors) |
 | Lowest plane PSNR against ffmpeg, every picture of the clean clips | 58.56 dB (`cj_444_restart_rows`) |
 | Lowest PSNR against djpeg | 61.41 dB |
 | MCUs of 1920x1080 4:2:2, 600x200 gray and 4096x2304 4:4:4 | 16,200, 1,875 and 147,456 |
