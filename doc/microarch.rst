@@ -102,14 +102,6 @@ R is 0 for gray, CROP_HEIGHT/2 rounded up for 4:2:0 and CROP_HEIGHT for
 ``first_mb`` 0 and its other fields as read, so it never loads a
 reference table.
 
-With the JPEG descriptors ``make synth_unit UNIT=cmd`` (hv_cmd with the
-parameters of the full build) gives 98,855 cells and 16,211.0 µm² with
-nine fakeregfile_128x64 macros, and a worst setup slack of +727.4 ps
-with no failing endpoint at the 2,353 ps period, 200 ps uncertainty and
-the 30 % port budgets, from ``u_fetch.fetch_pic_next`` to
-``u_ctx.ctx_seq`` (23 levels). The worst hold slack is +11.2 ps. hv_cmd
-of the avc build was not synthesised on this RTL.
-
 Slices and slots
 ----------------
 
@@ -583,15 +575,6 @@ flags low and its records zero, and every write is taken in the cycle it
 is offered and dropped. The motion store and the co-located reads stay
 idle, whatever ``is_reference`` and ``col_valid`` hold.
 
-With the JPEG answers ``make synth_unit UNIT=nbr`` gives 238,277 cells
-and 34,220.3 µm² with six fakeregfile_64x64 macros, and a worst setup
-slack of +221.5 ps with no failing endpoint at the 2,353 ps period,
-200 ps uncertainty and the 30 % port budgets, on the output path from
-``u_mot.b_done`` to ``nbr_mvp_mot_wr_ready`` (26 levels). Paths inside
-the unit have +716.6 ps. The worst hold slack is -1.9 ps, from the flop
-``u_flt.ser_data`` straight into a macro of ``u_flt.u_wb_ram``, before
-any clock tree or hold repair.
-
 A record holds the bottom of a macroblock (or, in MBAFF frames, of a
 macroblock pair) as the consumer needs it:
 
@@ -784,9 +767,9 @@ the entry of its own parity.
 
 A quadrant moves with its four vectors of each list, its reference bytes
 and its reference indices. A combined record has byte 136 [0] set only
-when both entries are intra and [2] clear, and is zero in bytes 137 to
-139 and 148 to 255. An intra entry holds 255 in every reference index, so its quadrants
-count as unused.
+when both entries are intra, has byte 136 [2] clear, and is zero in
+bytes 137 to 139 and 148 to 255. An intra entry holds 255 in every
+reference index, so its quadrants count as unused.
 
 hv_nbr takes ``width_mbs``, ``height_mbs``, ``pic_mbs``, ``structure``,
 ``standard``, ``interlaced``, ``is_reference``, ``col_valid``,
@@ -1057,12 +1040,6 @@ unless both parities with one list, two lists and dual prime, every luma
 and chroma phase, the bottom-first order and a monochrome picture have
 occurred.
 
-With the MPEG modes and the field rows, ``make synth_unit UNIT=interp``
-gives 152,909 cells and 20,400.8 µm², and a worst setup slack of
-+914.7 ps with no failing endpoint. The worst path is the H.264 vertical
-filter (``u_vfilt.mid_half_s3`` to ``u_vfilt.half_j_s4``, 25 logic
-levels), and the sequencer that places the field rows has +1,031.3 ps.
-
 Inter syntax in the parse stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1244,14 +1221,6 @@ macroblocks give no command, and so does every concealed MCU of a JPEG
 picture, whatever ``conceal_ref_valid`` holds. All of them give a motion
 record with no valid block, a motion store record marked intra, and an
 upper-row record with no used block.
-
-With this rule ``make synth_unit UNIT=mvp`` gives 138,591 cells and
-20,432.5 µm² with five fakeregfile_128x64 macros, and a worst setup
-slack of +294.7 ps with no failing endpoint at the 2,353 ps period,
-200 ps uncertainty and the 30 % port budgets, from ``cmd_pic_cfg`` to
-``cfg_field_poc`` (25 levels). The worst hold slack is -1.4 ps, from the
-flop ``u_derive.mb`` straight into a macro of ``u_tbl.u_ent_direct``,
-before any clock tree or hold repair.
 
 Vectors are kept as 16-bit values and wrap like the standard's
 arithmetic. ``mb_motion_t`` holds 14 bits per component, so a macroblock
@@ -1539,11 +1508,6 @@ hv_mvp_m2 keeps ``mvp_cmd_idle`` low. The parameter ``MPEG2_EN`` of
 hv_mvp, which hv_top clears in the avc build, removes the instance, and
 every picture is then handled as H.264.
 
-With the instance, ``make synth_unit UNIT=mvp`` (the full-build design)
-gives 147,946 cells and a worst setup slack of +296.8 ps with no failing
-endpoint, on the H.264 path from ``cmd_mvp_poc`` to ``cfg_field_poc``.
-The paths inside hv_mvp_m2 have +724.9 ps.
-
 ``make unit_mvp`` includes ``unit_mvp_mpeg2``, which runs the C++ bench
 of ``unit_mvp_m2`` (its streams, seeds, stall rates, engine clears,
 coverage bins and timing cases) around the whole hv_mvp instead of
@@ -1573,10 +1537,6 @@ dual prime in a frame              15 cycles          12 cycles
 skipped P                          8 cycles           5 cycles
 intra                              5 cycles           3 cycles
 ================================== ================== ==================
-
-``make synth_unit UNIT=mvp_m2`` gives 9,296 cells and 1,180.0 µm², and a
-worst setup slack of +519.4 ps with no failing endpoint, on the path
-from the command index to the fetch command (19 logic levels).
 
 Field pictures in the parse stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2024,12 +1984,6 @@ interval per block without backpressure (388 blocks)             8.04 cycles
 row 0 taken to column 0 taken                                    15 cycles
 ================================================================ ===============
 
-``make synth_unit UNIT=itq_idct`` gives 34,722 cells and 4,545.2 µm² with
-no macro, and a worst setup slack of +257.4 ps with no failing endpoint
-at the 2,353 ps period and 200 ps uncertainty. The worst path is column
-pass stage 1 (``u_tp.col_data`` to ``u_col.odd_s1``, 38 logic levels),
-and the row pass has +323.5 ps.
-
 MPEG and JPEG inverse quantisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2236,13 +2190,6 @@ of them, even only after saturation                              1,693
 interval per block without backpressure (674 blocks)             8.01 cycles
 ================================================================ ===============
 
-``make synth_unit UNIT=itq_mq`` gives 36,082 cells and 4,715.9 µm² with
-no macro, and a worst setup slack of +642.1 ps with no failing endpoint
-at the 2,353 ps period and 200 ps uncertainty. That path runs from
-``clear`` to ``in_ready`` through the ports. The worst path inside the
-unit is the multiply of stage ``s3`` (``scale_s2`` to ``prod2_s3``) with
-+958.1 ps, and the worst hold slack is +49.3 ps.
-
 JPEG blocks
 ~~~~~~~~~~~
 
@@ -2315,14 +2262,6 @@ interval per 4:2:2 MCU (4 blocks)                               64.0
 interval per 4:4:4 MCU (3 blocks)                               56.0
 interval per gray MCU (1 block)                                 40.0
 =============================================================== ==========
-
-``make synth_unit UNIT=itq``, with the MPEG-2 blocks described below,
-gives 149,520 cells and 20,614.1 µm² with 12 fakeregfile_32x46 macros,
-and a worst setup slack of +248.5 ps with no failing endpoint at the
-2,353 ps period and 200 ps uncertainty. The worst path is column pass
-stage 1 of the IDCT in the 8x8 path (``u_jpeg.u_idct``, ``u_tp.col_data``
-to ``u_col.odd_s1``, 39 logic levels), the H.264 datapath has +419.1 ps
-(``u_deq``), and the worst hold slack is +13.4 ps.
 
 MPEG-2 blocks
 ~~~~~~~~~~~~~
@@ -2511,14 +2450,6 @@ bi-predicted 16x16 with all 24 blocks coded                        31
 worst macroblock of the intra MBAFF pictures of the model clips    91
 worst macroblock of the MPEG-2 streams without concealment         31
 ================================================================== ======
-
-``make synth_unit UNIT=ipred``, with the MPEG-2 rules and the two
-residual memories, gives 78,770 cells and 11,029.2 µm² with 8
-fakeregfile_32x46 macros, and a worst setup slack of +476.5 ps with no
-failing endpoint. That path runs from ``nbr_ipred_unf_up_valid`` to
-``ipred_nbr_unf_up_ready`` through the ports (6 logic levels), the worst
-path inside the unit has +988.8 ps (``u_pred``), and the worst hold slack
-is +13.4 ps.
 
 ``make unit_ipred`` also runs JPEG pictures of every sampling, in which
 about a third of the MCUs are concealed, and MPEG-2 pictures of
@@ -2799,16 +2730,6 @@ Over all JPEG pictures of the run, 89,166 of the 96,004 bursts are 64
 bytes or more (65.1 bytes on average), 5,473 are shorter at the end of a
 row, 1,365 are parts of a burst split at a 4 KB boundary, and none is
 shorter elsewhere.
-
-With the JPEG paths, ``make synth_unit UNIT=dbf_nv12`` gives 13,062
-cells and 2,772.0 µm² with four fakeregfile_128x64 macros and a worst
-setup slack of +797.4 ps (``pic_cfg`` to ``chroma_row_base``, 14
-levels), and ``make synth_unit UNIT=dbf_wr`` gives 56,090 cells and
-7,492.1 µm² with +564.2 ps (``part[0]`` to the output ``tile_data``, 17
-levels), both at the 2,353 ps period with 200 ps uncertainty and the
-30 % port budgets, with no failing endpoint. The worst hold slacks are
-+7.5 ps and +38.4 ps. hv_dbf_filt and the linked hv_dbf were not
-synthesised with the JPEG pass.
 
 Output writer
 -------------
@@ -3536,14 +3457,6 @@ pictures is lower because every block has its length cycle and one cycle
 between blocks, and a chained code that does not lie within the peek
 costs a further length cycle.
 
-``make synth_unit UNIT=vld_jpeg`` gives 57,068 cells and 7,891.1 µm² with
-no macro, and a worst setup slack of +35.3 ps with no failing endpoint at
-the 2,353 ps period and 200 ps uncertainty. The worst path runs from
-``peek_bits`` through the chained code decode to the read register of the
-AC symbol store (30 logic levels) and carries the 706 ps input budget of
-a unit run. Internal paths have +598.3 ps, paths to the outputs +480.2 ps
-and the path from ``peek_valid`` to ``consume_valid`` +559.2 ps.
-
 JPEG MCU sequencing
 -------------------
 
@@ -3732,17 +3645,6 @@ chroma factors 1x2. Their MCUs of eight and six blocks fit neither
 ``D_STD0`` nor the record layout of JPEG MCUs, so they are listed in
 ``dv/unit/jpeg/known_failures.txt`` and decoded as the descriptor's
 sampling, which the model does not match.
-
-``make synth_unit UNIT=vld_mcu`` (the sequencer with hv_vld_jpeg and
-hv_vld_mcu_out) gives 67,941 cells and 9,969.0 µm² with six
-fakeregfile_32x46 macros (612.9 µm²), and a worst setup slack of
-+38.2 ps with no failing endpoint at the 2,353 ps period and 200 ps
-uncertainty. The worst path is the one of hv_vld_jpeg, from the peek bits
-of the view through the chained code decode to the read register of the
-AC symbol store (29 levels), with the 706 ps input budget of a unit run.
-Paths inside the unit have +624.3 ps, hv_vld_mcu_out +950.4 ps, the
-outputs +431.0 ps (the consume count) and the path from ``view_valid``
-to the consume +555.6 ps. The worst hold slack is +23.6 ps.
 
 At the top level the JPEG cases of ``dv/tests/top_tests.txt`` decode
 every picture bit-exact to the reference model in both builds (``bash
@@ -4017,19 +3919,9 @@ one cycle per coefficient, so a macroblock of more than about 270
 coefficients needs more than the stage budget of 300 cycles. Only the intra pictures of the
 stream at q 1 with noise reach that.
 
-``make synth_unit UNIT=vld_m2`` (hv_vld_m2 with its table, block and
-output modules) gives 25,004 cells and 3,571.2 µm² of standard cells
-with six fakeregfile_32x46 macros (612.9 µm², the quadrant queue), and a
-worst setup slack of +62.9 ps with no failing endpoint at the 2,353 ps
-period and 200 ps uncertainty. The worst path runs from ``view_valid``
-through the decisions of the current state and the increment of the
-slice number into that register (28 levels). The path from the view through the code
-tables to ``m2_consume_bits``, which carries the 706 ps input and output
-budgets of a unit run on both ends, has +74.1 ps. Paths inside the unit
-have +640.0 ps, hv_vld_m2_blk +193.0 ps, hv_vld_m2_out +944.7 ps and
-registers to outputs +624.7 ps. The worst hold slack is +32.0 ps. The
-code tables are written as parallel cases, because with priority cases
-the consume path failed by 32.6 to 77.0 ps in earlier runs.
+The code tables of hv_vld_m2 are written as parallel cases, because with
+priority cases the path from the view to ``m2_consume_bits`` missed
+425 MHz in a unit run.
 
 Wiring into hv_vld
 ~~~~~~~~~~~~~~~~~~
