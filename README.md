@@ -177,18 +177,21 @@ case named.
 | `make synth SYN_JOBS=4 SYN_CORES=1` from an empty `build/syn`, on a machine shared with simulations (load 2.6 to 15.2) | 1 h 24 min 20 s wall, 210 min of synthesis CPU time, 4.71 GB in the largest synthesis process (hv_dbf_filt), 6.7 GB in each linked run | |
 | `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores | 21 min 15 s wall, 154 min of CPU time | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
 
-`make perf` was not run on the current RTL. Its three H.264 figures
-above come from an earlier RTL whose H.264 path differs from the
-current one in the loop-filter record and the registered picture
-controls of hv_vld. The JPEG perf cases (`usage_t720_cam`,
-`jpeg_cj_444_2304`) were run alone on the current JPEG RTL.
+`make perf` (`HV_TEST_JOBS=3`, 10 min 28 s on 8 cores) passed its five
+H.264 and JPEG cases and gave the `make perf` figures above. It ran on
+the RTL before the co-located rule of field pictures over MBAFF field
+pairs was changed, which its frame clips do not reach. Its two MPEG-2
+cases are known failures.
 
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
 setup uncertainty, is in `syn/README.md` with its make targets. The
 whole design meets it by +19.6 ps in both builds with no failing
-endpoint (`make synth`). Every unit run meets it, the closest being
-hv_dbf_filt by +71.0 ps and hv_vld by +91.9 ps, and hv_dbf with its four
-blocks linked meets it by +204.0 ps (`make synth`). The avc build links
+endpoint (`make synth`). Every unit run of `make synth` meets it, the
+closest being hv_dbf_filt by +71.0 ps and hv_vld by +91.9 ps, and hv_dbf
+with its four blocks linked meets it by +204.0 ps. hv_nbr and hv_mvp
+were synthesised again after the co-located change of field pictures
+(`synth_unit`, +229.4 ps and +320.6 ps, +255.3 ps in the avc build), and
+the whole design was not linked again on that RTL. The avc build links
 its own netlists of hv_cmd, hv_mif, hv_mvp, hv_itq and hv_ipred, the last
 three made with `MPEG2_EN` 0, and the linked timing stops when a black
 box's parameters differ from those of its netlist (`make
@@ -261,7 +264,9 @@ syn_param_check`).
 - hv_vld_jpeg decodes 0.867 symbols per cycle over whole pictures: each
   block starts with a cycle that only finds the code length, and a code
   that runs past the 32 bits in view takes a cycle of its own. Its unit
-  run meets 425 MHz by only 35.3 ps (`synth_unit UNIT=vld_jpeg`).
+  run meets 425 MHz by only 59.8 ps (`synth_unit UNIT=vld_jpeg`), and
+  hv_vld_mcu, which holds it, by 29.3 ps (`synth_unit UNIT=vld_mcu`),
+  both on the path from the bitstream view with its 706 ps budget.
   Inside hv_vld, the paths that end in `u_mcu`, which holds it, have
   +145.4 ps (`make synth`).
 - Concealment inside an MBAFF frame steps per macroblock, not per pair.
