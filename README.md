@@ -258,9 +258,9 @@ syn_param_check`).
   (4 to 7 per MCU with chroma, one for gray). This was worked out and not
   traced, and no JPEG rate target is set.
 - The unit runs of hv_vld, hv_nbr and hv_mvp have hold slacks of
-  -2.3, -1.9 and -1.5 ps (-1.4 ps in `hv_mvp_avc`), each from a flop
-  straight into a macro input, before any clock tree or hold repair
-  (`make synth`).
+  -2.3 ps (`make synth`), -1.9 and -0.6 ps (-1.9 ps in `hv_mvp_avc`,
+  `synth_unit`), each from a flop straight into a macro input, before
+  any clock tree or hold repair.
 - hv_vld_jpeg decodes 0.867 symbols per cycle over whole pictures: each
   block starts with a cycle that only finds the code length, and a code
   that runs past the 32 bits in view takes a cycle of its own. Its unit
