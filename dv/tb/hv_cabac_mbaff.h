@@ -10,6 +10,10 @@ struct CabacMbaffOptions {
   int height = 64;
   int frames = 1;
   std::string layout;
+  bool p_layout_given = false;
+  std::string p_layout;
+  std::vector<int> slice_starts;
+  int slice_pct = 0;
   int field_pct = 50;
   int pcm_pct = 15;
   int i16_pct = 40;
@@ -33,6 +37,7 @@ struct CabacMbaffOptions {
 
 // planned and coded state of one macroblock, as its neighbours read it
 struct CabacMbaffMb {
+  int slice = 0;
   bool field = false;
   Kind kind = K_I4X4;
   bool luma_ac = false;
@@ -71,12 +76,14 @@ class CabacMbaffWriter {
   std::vector<uint8_t> sps(int id, bool mbaff);
   std::vector<uint8_t> pps(int id);
   bool plan(bool plain_lead);
-  std::vector<uint8_t> picture(int pps_id, bool idr, int idr_id, int frame_num, int poc);
+  bool plan_slices();
+  void picture(std::vector<uint8_t>& out, int nal_header, int pps_id, bool idr, int idr_id, int frame_num, int poc);
   std::vector<uint8_t> b_field(int parity, int frame_num, int poc, int num_ref0, int num_ref1);
   void write_b_mb(int cur, int& qp);
   std::vector<uint8_t> run_b_fields();
   void write_field_flag(int top, bool field);
   bool inferred_field(int top) const;
+  bool same_slice(int addr, int cur) const { return mbs_[addr].slice == mbs_[cur].slice; }
   void write_mb(int cur, int& qp);
   void write_inter_mb(int cur, int& qp);
   void write_coded_part(int cur, int& qp, int cbp_chroma);
@@ -109,19 +116,23 @@ class CabacMbaffWriter {
 
 const int kCtxFieldFlag = 70;
 
-// clause 6.4.12.2 in MBAFF frames, clause 6.4.12.1 otherwise; one slice per
-// picture, so every macroblock that exists before the current one is available
+// clause 6.4.12.2 in MBAFF frames, clause 6.4.12.1 otherwise, and a
+// macroblock of another slice is not available
 int CabacMbaffWriter::locate(int cur, int xN, int yN, int max_w, int max_h, int& xW, int& yW) const {
-  if (mbaff_)
-    return mbaff_neighbour(width_mbs_, cur, xN, yN, max_w, max_h, xW, yW,
-                           [this](int addr) { return mbs_[addr].field; });
-  int x = cur % width_mbs_, y = cur / width_mbs_;
-  if (yN >= max_h || (xN >= max_w && yN >= 0)) return -1;
-  int dx = xN < 0 ? -1 : xN >= max_w ? 1 : 0, dy = yN < 0 ? -1 : 0;
-  xW = xN - dx * max_w;
-  yW = yN - dy * max_h;
-  if (x + dx < 0 || x + dx >= width_mbs_ || y + dy < 0) return -1;
-  return cur + dy * width_mbs_ + dx;
+  int addr = -1;
+  if (mbaff_) {
+    addr = mbaff_neighbour(width_mbs_, cur, xN, yN, max_w, max_h, xW, yW,
+                           [this](int m) { return mbs_[m].field; });
+  } else {
+    int x = cur % width_mbs_, y = cur / width_mbs_;
+    if (yN >= max_h || (xN >= max_w && yN >= 0)) return -1;
+    int dx = xN < 0 ? -1 : xN >= max_w ? 1 : 0, dy = yN < 0 ? -1 : 0;
+    xW = xN - dx * max_w;
+    yW = yN - dy * max_h;
+    if (x + dx < 0 || x + dx >= width_mbs_ || y + dy < 0) return -1;
+    addr = cur + dy * width_mbs_ + dx;
+  }
+  return addr >= 0 && same_slice(addr, cur) ? addr : -1;
 }
 
 std::vector<uint8_t> CabacMbaffWriter::sps(int id, bool mbaff) {
@@ -169,24 +180,26 @@ std::vector<uint8_t> CabacMbaffWriter::pps(int id) {
 
 // Layout tokens name one pair each, cycled over the picture: F (frame), f
 // (field) or r (random), then the kinds of the top and bottom macroblock,
-// n (I_NxN), d (Intra16x16 without AC), a (Intra16x16 with AC), p (I_PCM)
-// or r (random).
+// n (I_NxN), d (Intra16x16 without AC), a (Intra16x16 with AC), p (I_PCM),
+// r (random) and in P frames m (P macroblock) or s (P_Skip).
 bool CabacMbaffWriter::plan(bool plain_lead) {
   int count = width_mbs_ * height_mbs_ / (b_slice_ ? 2 : 1);
   mbs_.assign(count, CabacMbaffMb());
+  const std::string& layout = p_slice_ && opt_.p_layout_given ? opt_.p_layout : opt_.layout;
   std::vector<std::string> tokens;
   if (!plain_lead) {
     size_t start = 0;
-    while (start <= opt_.layout.size() && !opt_.layout.empty()) {
-      size_t end = opt_.layout.find(',', start);
-      if (end == std::string::npos) end = opt_.layout.size();
-      tokens.push_back(opt_.layout.substr(start, end - start));
+    while (start <= layout.size() && !layout.empty()) {
+      size_t end = layout.find(',', start);
+      if (end == std::string::npos) end = layout.size();
+      tokens.push_back(layout.substr(start, end - start));
       start = end + 1;
     }
   }
+  const char* kinds = p_slice_ ? "ndaprms" : "ndapr";
   for (const std::string& t : tokens)
-    if (t.size() != 3 || !strchr("Ffr", t[0]) || !strchr("ndapr", t[1]) || !strchr("ndapr", t[2])) {
-      error = "bad layout token '" + t + "'";
+    if (t.size() != 3 || !strchr("Ffr", t[0]) || !strchr(kinds, t[1]) || !strchr(kinds, t[2])) {
+      error = "bad layout token '" + t + "'" + (p_slice_ ? "" : " for an I frame");
       return false;
     }
 
@@ -213,6 +226,11 @@ bool CabacMbaffWriter::plan(bool plain_lead) {
     } else if (cur % 2) {
       mb.field = mbs_[cur - 1].field;
     }
+    if (kind == 'm' || kind == 's') {
+      mb.skip = kind == 's';
+      mb.kind = K_INTER;
+      continue;
+    }
     if (kind == 'r' && p_slice_) {
       if (chance(opt_.skip_pct)) mb.skip = true;
       if (mb.skip || !chance(opt_.intra_pct)) {
@@ -238,6 +256,29 @@ bool CabacMbaffWriter::plan(bool plain_lead) {
       return false;
     }
     mbs_[at].planned_delta = delta;
+  }
+  return !mbaff_ || b_slice_ || plan_slices();
+}
+
+// slice numbers of the macroblocks, a new slice at each named pair and at
+// random pairs under --slice-pct
+bool CabacMbaffWriter::plan_slices() {
+  int pairs = static_cast<int>(mbs_.size()) / 2;
+  std::vector<bool> starts(pairs, false);
+  for (int pair : opt_.slice_starts) {
+    if (pair < 1 || pair >= pairs) {
+      error = "--slice-starts names pair " + std::to_string(pair) + ", which is not 1 to " + std::to_string(pairs - 1);
+      return false;
+    }
+    starts[pair] = true;
+  }
+  if (opt_.slice_pct)
+    for (int pair = 1; pair < pairs; ++pair)
+      if (chance(opt_.slice_pct)) starts[pair] = true;
+  int slice = 0;
+  for (int cur = 0; cur < 2 * pairs; ++cur) {
+    if (cur % 2 == 0 && starts[cur / 2]) ++slice;
+    mbs_[cur].slice = slice;
   }
   return true;
 }
@@ -425,7 +466,7 @@ void CabacMbaffWriter::write_coded_part(int cur, int& qp, int cbp_chroma) {
     mb.cbp = (mb.luma_ac ? 15 : 0) | (cbp_chroma << 4);
   }
 
-  // mb_qp_delta, whose previous macroblock in decoding order is cur - 1
+  // mb_qp_delta, whose previous macroblock in decoding order is cur - 1 of the same slice
   if (mb.kind == K_I16X16 || mb.cbp) {
     int delta = mb.planned_delta;
     if (mbaff_ && !opt_.deltas_given) {
@@ -433,7 +474,7 @@ void CabacMbaffWriter::write_coded_part(int cur, int& qp, int cbp_chroma) {
       if (qp + delta < opt_.qp_min || qp + delta > opt_.qp_max) delta = 0;
     }
     if (qp + delta < 0 || qp + delta > 51) error = "mb_qp_delta leaves QP 0 to 51 at macroblock " + std::to_string(cur);
-    int delta_inc = cur > 0 && mbs_[cur - 1].qp_delta != 0;
+    int delta_inc = cur > 0 && same_slice(cur - 1, cur) && mbs_[cur - 1].qp_delta != 0;
     cabac_qp_delta_bins(enc_, ctx_, delta_inc, delta);
     mb.qp_delta = delta;
     qp += delta;
@@ -457,19 +498,21 @@ void CabacMbaffWriter::write_coded_part(int cur, int& qp, int cbp_chroma) {
       for (int blk = 0; blk < 4; ++blk) write_residual(cur, CAT_CHROMA_AC, comp, blk, 15);
 }
 
-// mb_field_decoding_flag, from the left and upper pairs
+// mb_field_decoding_flag, from the left and upper pairs of the slice
 void CabacMbaffWriter::write_field_flag(int top, bool field) {
   int pair = top / 2, inc = 0;
-  if (pair % width_mbs_ > 0) inc += mbs_[top - 2].field;
-  if (pair / width_mbs_ > 0) inc += mbs_[top - 2 * width_mbs_].field;
+  int left = top - 2, above = top - 2 * width_mbs_;
+  if (pair % width_mbs_ > 0 && same_slice(left, top)) inc += mbs_[left].field;
+  if (pair / width_mbs_ > 0 && same_slice(above, top)) inc += mbs_[above].field;
   enc_.decision(ctx_[kCtxFieldFlag + inc], field);
 }
 
 // the flag of a pair that has not coded its own yet, clause 7.4.4
 bool CabacMbaffWriter::inferred_field(int top) const {
   int pair = top / 2;
-  if (pair % width_mbs_ > 0) return mbs_[top - 2].field;
-  if (pair / width_mbs_ > 0) return mbs_[top - 2 * width_mbs_].field;
+  int left = top - 2, above = top - 2 * width_mbs_;
+  if (pair % width_mbs_ > 0 && same_slice(left, top)) return mbs_[left].field;
+  if (pair / width_mbs_ > 0 && same_slice(above, top)) return mbs_[above].field;
   return false;
 }
 
@@ -550,80 +593,89 @@ void CabacMbaffWriter::write_inter_mb(int cur, int& qp) {
   write_coded_part(cur, qp, opt_.coded_pct > 0 ? rnd(0, 2) : 0);
 }
 
-std::vector<uint8_t> CabacMbaffWriter::picture(int pps_id, bool idr, int idr_id, int frame_num, int poc) {
-  BitWriter bw;
-  int qp = rnd(opt_.qp_min, opt_.qp_max);
-  bw.ue(0);
-  bw.ue(p_slice_ ? 5 : 7);  // one type for every slice of the picture
-  bw.ue(static_cast<uint32_t>(pps_id));
-  bw.u(4, static_cast<uint32_t>(frame_num & 15));
-  bw.u(1, 0);  // field_pic_flag
-  if (idr) bw.ue(static_cast<uint32_t>(idr_id));
-  bw.u(8, static_cast<uint32_t>(poc & 255));
-  bw.se(opt_.bottom_first ? -1 : 1);  // delta_pic_order_cnt_bottom
-  if (p_slice_) {
-    bw.u(1, 1);
-    bw.ue(static_cast<uint32_t>(num_ref_ - 1));
-    bw.u(1, 0);
-  }
-  if (idr) {
-    bw.u(1, 0);
-    bw.u(1, 0);
-  } else {
-    bw.u(1, 0);
-  }
-  int cabac_init_idc = p_slice_ ? rnd(0, 2) : 0;
-  if (p_slice_) bw.ue(static_cast<uint32_t>(cabac_init_idc));
-  bw.se(qp - pic_init_qp_);
-  int idc = rnd(0, 2);
-  bw.ue(static_cast<uint32_t>(idc));
-  if (idc != 1) {
-    bw.se(rnd(-3, 3));
-    bw.se(rnd(-3, 3));
-  }
-  while (!bw.aligned()) bw.bit(1);
-
-  hv::cabac_init_contexts(ctx_, p_slice_ ? hv::SLICE_P : hv::SLICE_I, cabac_init_idc, qp);
-  enc_ = hv::CabacEncoder();
-  enc_.start();
+// one NAL unit per slice, each with its own SliceQPY, cabac_init_idc and
+// filter controls
+void CabacMbaffWriter::picture(std::vector<uint8_t>& out, int nal_header, int pps_id, bool idr, int idr_id,
+                               int frame_num, int poc) {
   int count = static_cast<int>(mbs_.size());
-  if (!p_slice_) {
-    for (int cur = 0; cur < count; ++cur) {
-      if (mbaff_ && cur % 2 == 0) write_field_flag(cur, mbs_[cur].field);
-      write_mb(cur, qp);
-      if (!mbaff_ || cur % 2) enc_.terminate(cur == count - 1);
-    }
-  }
+  for (int first = 0, last = 0; first < count; first = last) {
+    while (last < count && mbs_[last].slice == mbs_[first].slice) ++last;
 
-  // The skip flags of a pair see the inferred field flag until the pair
-  // codes its own, which a skipped top macroblock then takes as well.
-  for (int top = 0; p_slice_ && top < count; top += 2) {
-    bool inferred = inferred_field(top);
-    bool field = mbs_[top].skip && mbs_[top + 1].skip ? inferred : mbs_[top].field;
-    mbs_[top].field = mbs_[top + 1].field = inferred;
-    for (int cur = top; cur < top + 2; ++cur) {
-      CabacMbaffMb& mb = mbs_[cur];
-      int inc = 0;
-      for (int n : {neighbour(cur, -1, 0), neighbour(cur, 0, -1)}) inc += n >= 0 && !mbs_[n].skip;
-      enc_.decision(ctx_[CTX_SKIP_P + inc], mb.skip);
-      if (!mb.skip) {
-        if (cur == top || mbs_[top].skip) {
-          write_field_flag(top, field);
-          mbs_[top].field = mbs_[top + 1].field = field;
-        }
-        if (mb.kind == K_INTER)
-          write_inter_mb(cur, qp);
-        else
-          write_mb(cur, qp);
+    // slice header
+    BitWriter bw;
+    int qp = rnd(opt_.qp_min, opt_.qp_max);
+    bw.ue(static_cast<uint32_t>(mbaff_ ? first / 2 : first));
+    bw.ue(p_slice_ ? 5 : 7);  // one type for every slice of the picture
+    bw.ue(static_cast<uint32_t>(pps_id));
+    bw.u(4, static_cast<uint32_t>(frame_num & 15));
+    bw.u(1, 0);  // field_pic_flag
+    if (idr) bw.ue(static_cast<uint32_t>(idr_id));
+    bw.u(8, static_cast<uint32_t>(poc & 255));
+    bw.se(opt_.bottom_first ? -1 : 1);  // delta_pic_order_cnt_bottom
+    if (p_slice_) {
+      bw.u(1, 1);
+      bw.ue(static_cast<uint32_t>(num_ref_ - 1));
+      bw.u(1, 0);
+    }
+    if (idr) {
+      bw.u(1, 0);
+      bw.u(1, 0);
+    } else {
+      bw.u(1, 0);
+    }
+    int cabac_init_idc = p_slice_ ? rnd(0, 2) : 0;
+    if (p_slice_) bw.ue(static_cast<uint32_t>(cabac_init_idc));
+    bw.se(qp - pic_init_qp_);
+    int idc = rnd(0, 2);
+    bw.ue(static_cast<uint32_t>(idc));
+    if (idc != 1) {
+      bw.se(rnd(-3, 3));
+      bw.se(rnd(-3, 3));
+    }
+    while (!bw.aligned()) bw.bit(1);
+
+    // slice data
+    hv::cabac_init_contexts(ctx_, p_slice_ ? hv::SLICE_P : hv::SLICE_I, cabac_init_idc, qp);
+    enc_ = hv::CabacEncoder();
+    enc_.start();
+    if (!p_slice_) {
+      for (int cur = first; cur < last; ++cur) {
+        if (mbaff_ && cur % 2 == 0) write_field_flag(cur, mbs_[cur].field);
+        write_mb(cur, qp);
+        if (!mbaff_ || cur % 2) enc_.terminate(cur == last - 1);
       }
     }
-    mbs_[top].field = mbs_[top + 1].field = field;
-    enc_.terminate(top + 2 == count);
+
+    // The skip flags of a pair see the inferred field flag until the pair
+    // codes its own, which a skipped top macroblock then takes as well.
+    for (int top = first; p_slice_ && top < last; top += 2) {
+      bool inferred = inferred_field(top);
+      bool field = mbs_[top].skip && mbs_[top + 1].skip ? inferred : mbs_[top].field;
+      mbs_[top].field = mbs_[top + 1].field = inferred;
+      for (int cur = top; cur < top + 2; ++cur) {
+        CabacMbaffMb& mb = mbs_[cur];
+        int inc = 0;
+        for (int n : {neighbour(cur, -1, 0), neighbour(cur, 0, -1)}) inc += n >= 0 && !mbs_[n].skip;
+        enc_.decision(ctx_[CTX_SKIP_P + inc], mb.skip);
+        if (!mb.skip) {
+          if (cur == top || mbs_[top].skip) {
+            write_field_flag(top, field);
+            mbs_[top].field = mbs_[top + 1].field = field;
+          }
+          if (mb.kind == K_INTER)
+            write_inter_mb(cur, qp);
+          else
+            write_mb(cur, qp);
+        }
+      }
+      mbs_[top].field = mbs_[top + 1].field = field;
+      enc_.terminate(top + 2 == last);
+    }
+    enc_.finish();
+    std::vector<uint8_t> rbsp = bw.bytes();
+    rbsp.insert(rbsp.end(), enc_.bytes().begin(), enc_.bytes().end());
+    put_nal(out, nal_header, rbsp);
   }
-  enc_.finish();
-  std::vector<uint8_t> rbsp = bw.bytes();
-  rbsp.insert(rbsp.end(), enc_.bytes().begin(), enc_.bytes().end());
-  return rbsp;
 }
 
 // B_Direct_16x16, B_8x8 with four direct blocks or a 16x16 partition of
@@ -756,9 +808,8 @@ std::vector<uint8_t> CabacMbaffWriter::run_b_fields() {
       p_slice_ = k > 0;
       if (p_slice_) num_ref_ = rnd(1, std::min(k, opt_.refs));
       if (!plan(false)) return {};
-      std::vector<uint8_t> rbsp = picture(0, k == 0, 0, k, top_poc);
+      picture(out, k == 0 ? 0x65 : 0x61, 0, k == 0, 0, k, top_poc);
       if (!error.empty()) return {};
-      put_nal(out, k == 0 ? 0x65 : 0x61, rbsp);
       continue;
     }
     for (int f = 0; f < 2; ++f) {
@@ -795,9 +846,8 @@ std::vector<uint8_t> CabacMbaffWriter::run() {
   if (opt_.lead_plain) {
     mbaff_ = false;
     if (!plan(true)) return {};
-    std::vector<uint8_t> rbsp = picture(1, true, idr_id++, 0, 0);
+    picture(out, 0x65, 1, true, idr_id++, 0, 0);
     if (!error.empty()) return {};
-    put_nal(out, 0x65, rbsp);
   }
   mbaff_ = true;
   for (int k = 0; k < opt_.frames; ++k) {
@@ -806,9 +856,8 @@ std::vector<uint8_t> CabacMbaffWriter::run() {
     p_slice_ = opt_.p_frames && k > 0;
     if (p_slice_) num_ref_ = rnd(1, std::min(k, opt_.refs));
     if (!plan(false)) return {};
-    std::vector<uint8_t> rbsp = picture(0, idr, idr_id++, frame_num, 4 * k);
+    picture(out, idr ? 0x65 : 0x61, 0, idr, idr_id++, frame_num, 4 * k);
     if (!error.empty()) return {};
-    put_nal(out, idr ? 0x65 : 0x61, rbsp);
   }
   return out;
 }

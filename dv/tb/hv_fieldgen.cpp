@@ -934,6 +934,18 @@ int main(int argc, char** argv) {
     else if (a == "--add-weights") o.add_weights = value();
     else if (a == "--cabac-mbaff") cabac_mbaff = true;
     else if (a == "--layout") mo.layout = value();
+    else if (a == "--p-layout") {
+      mo.p_layout = value();
+      mo.p_layout_given = true;
+    } else if (a == "--slice-starts") {
+      std::string v = value();
+      for (size_t start = 0; start < v.size();) {
+        size_t end = v.find(',', start);
+        if (end == std::string::npos) end = v.size();
+        mo.slice_starts.push_back(atoi(v.substr(start, end - start).c_str()));
+        start = end + 1;
+      }
+    } else if (a == "--slice-pct") mo.slice_pct = atoi(value().c_str());
     else if (a == "--field-pct") o.field_pct = mo.field_pct = atoi(value().c_str());
     else if (a == "--pcm-pct") mo.pcm_pct = atoi(value().c_str());
     else if (a == "--i16-pct") mo.i16_pct = atoi(value().c_str());
@@ -996,6 +1008,10 @@ int main(int argc, char** argv) {
     if (mo.pcm_pct + mo.i16_pct > 100) field_usage("--pcm-pct and --i16-pct add up to more than 100");
     if (o.b_fields_over_frames && (!mo.p_frames || mo.lead_plain))
       field_usage("--cabac-mbaff --b-fields-over-frames wants --p-frames and no --lead-plain");
+    if (o.b_fields_over_frames && (!mo.slice_starts.empty() || mo.slice_pct))
+      field_usage("--slice-starts and --slice-pct take no --b-fields-over-frames");
+    if (mo.slice_pct < 0 || mo.slice_pct > 100) field_usage("--slice-pct must be 0 to 100");
+    if (mo.p_layout_given && !mo.p_frames) field_usage("--p-layout wants --p-frames");
     mo.seed = o.seed;
     mo.width = o.width;
     mo.height = o.height;

@@ -50,8 +50,9 @@ expand() {
 run_case() {
   local name=$1 tags=$2
   shift 2
-  local sim=$root/obj_full/hv_sim
-  case ",$tags," in *,avc,*) sim=$root/obj_avc/hv_sim ;; esac
+  # HV_OBJ_FULL and HV_OBJ_AVC name the simulator folders, as in make
+  local sim=${HV_OBJ_FULL:-$root/obj_full}/hv_sim
+  case ",$tags," in *,avc,*) sim=${HV_OBJ_AVC:-$root/obj_avc}/hv_sim ;; esac
   local args=()
   mapfile -t args < <(expand "$@")
   local start=$SECONDS limit=900

@@ -624,7 +624,12 @@ another stream's picture before the MBAFF frame (the
 mb_qp_delta context after a nonzero delta in either macroblock of a pair
 and after a picture that ends on one, and an I_PCM macroblock of a frame
 pair beside a field pair, upper or lower, in coded_block_pattern and
-coded_block_flag. The `field_b_over_i_*` cases decode a B field picture
+coded_block_flag. The `cabac_mbaff_gen_qp_slice_*` and
+`cabac_mbaff_gen_slices_*` cases split each MBAFF frame into slices at
+chosen or random pairs, where a nonzero mb_qp_delta on the last coded
+macroblock before a slice start must not count for the first macroblock
+of the next slice, in I and P frames of frame and field pairs. The
+`field_b_over_i_*` cases decode a B field picture
 with temporal direct over an I field of the same frame decoded before it,
 bottom field first and top field first, in a DPB buffer that holds an
 older P frame or was never written. The `field_b_over_mbaff_*` cases decode B field

@@ -436,22 +436,27 @@ bits and ffmpeg wraps where the model saturates.
 | `--cabac` | instead, CABAC field pictures of P and B slices from the generator of `hv_streamgen` with `--inter --field --cabac`, which its own command line does not allow (POC type 2, so both fields of a frame share an order count), taking only the options above `--bottom-first` and `--skip-pct` |
 | `--all-kinds` | instead, P and B field pictures of the same generator, CAVLC unless `--cabac` is given, with transform_size_8x8_flag allowed, so every partition shape, every intra macroblock kind and prediction mode (I8x8 in CABAC only) and I_PCM occur in field pictures |
 | `--add-weights IN` | instead of writing field pictures, copies stream IN with weighted_pred_flag 1, weighted_bipred_idc 1 and a random pred_weight_table in every P and B slice, the slice data unchanged (realigned after the header in CABAC slices) |
-| `--cabac-mbaff` | instead, CABAC MBAFF I frames (`dv/tb/hv_cabac_mbaff.h`), one slice each, the first an IDR picture, with `--size`, `--frames` and `--seed` and the options below |
-| `--layout T,T,...` | one token per pair in raster order, repeated over the picture: `F` frame, `f` field or `r` random pair, then the top and bottom macroblock as `n` I_NxN, `d` Intra16x16 without AC blocks, `a` Intra16x16 with AC blocks, `p` I_PCM or `r` random (random pairs and kinds without it) |
+| `--cabac-mbaff` | instead, CABAC MBAFF I frames (`dv/tb/hv_cabac_mbaff.h`), one slice each unless `--slice-starts` or `--slice-pct` is given, the first an IDR picture, with `--size`, `--frames` and `--seed` and the options below |
+| `--layout T,T,...` | one token per pair in raster order, repeated over the picture: `F` frame, `f` field or `r` random pair, then the top and bottom macroblock as `n` I_NxN, `d` Intra16x16 without AC blocks, `a` Intra16x16 with AC blocks, `p` I_PCM or `r` random, and in P frames `m` a P macroblock or `s` P_Skip (random pairs and kinds without it) |
+| `--p-layout T,T,...` | with `--p-frames`, the layout of the P frames, while `--layout` then applies to the I frame alone |
+| `--slice-starts P,...` | a new slice at each named pair address (1 or more) of every MBAFF frame, first_mb_in_slice being the pair address |
+| `--slice-pct P` | share of pairs after the first at which a new slice starts |
 | `--field-pct P`, `--pcm-pct P`, `--i16-pct P` | shares of field pairs (50), I_PCM (15) and Intra16x16 (40) among random pairs and kinds |
 | `--coded-pct P` | share of coded 8x8 blocks in coded_block_pattern and of residual blocks with levels (50), 0 for no coefficients and cbp chroma 0 |
 | `--qp MIN:MAX` | range of SliceQPY and of QPY under random mb_qp_delta (20:36) |
 | `--qp-deltas A:D,...` | mb_qp_delta D on macroblock address A (`last` for the last one) and 0 on every other, `none` for 0 everywhere, instead of random values |
-| `--p-frames` | frames after the first are P frames of one slice, with `--refs`, `--skip-pct`, `--intra-pct` and `--mvd-max` as above and every P mb_type and sub_mb_type where the layout names a random kind |
+| `--p-frames` | frames after the first are P frames, with `--refs`, `--skip-pct`, `--intra-pct` and `--mvd-max` as above and every P mb_type and sub_mb_type where the layout names a random kind |
 | `--b-fields-over-frames` | with `--p-frames`, the frames are coded in the order I0 P2 B1 P4 B3 as MBAFF I and P frames and CABAC B field pairs, with `--bottom-first`, `--reorder` and `--direct` as above. A B field holds B_Skip, B_Direct_16x16, B_8x8 with four direct blocks, 16x16 partitions of either list or both and intra macroblocks |
 | `--lead-plain D` | a CABAC frame picture that is not MBAFF (SPS 1, mb_adaptive_frame_field_flag 0) ahead of the MBAFF frames, Intra16x16 with mb_qp_delta 0 except D on its last macroblock. The first MBAFF frame is then an IDR picture as well, and `--frames 0` writes this picture alone |
 
 The CABAC MBAFF frames take every ctxIdxInc of clause 9.3.3.1.1 from the
-neighbours of clause 6.4.12.2. mb_qp_delta reads the macroblock before it
-in decoding order, which is the top macroblock of the same pair before a
-bottom macroblock and the bottom macroblock of the previous pair before a
-top one. In P frames the skip flags of a pair take the field flag inferred
-from the neighbouring pairs until the pair codes its own, and a pair of two
+neighbours of clause 6.4.12.2, and a macroblock of another slice is not
+available. mb_qp_delta reads the macroblock before it in decoding order,
+which is the top macroblock of the same pair before a bottom macroblock and
+the bottom macroblock of the previous pair before a top one, and nothing
+before the first macroblock of a slice. Every slice has its own SliceQPY,
+cabac_init_idc and filter controls. In P frames the skip flags of a pair
+take the field flag inferred from the neighbouring pairs until the pair codes its own, and a pair of two
 skipped macroblocks keeps the inferred flag. Intra 4x4, Intra16x16 and
 chroma modes other than DC are chosen only where the samples they read are
 available, and a residual block holds at most four levels of magnitude 3 or
