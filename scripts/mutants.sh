@@ -147,7 +147,16 @@ compile_cached() {
   cp "$out" "$cache/$key.o.$$" && mv -f "$cache/$key.o.$$" "$cache/$key.o"
 }
 
+# a mutant's copy is removed once its result is written, and only its logs stay,
+# so the disk holds at most MUTANT_JOBS copies at once
 run_one() {
+  local dir=$work/$1 status=0
+  run_copy "$1" || status=$?
+  [[ -d $dir ]] && find "$dir" -mindepth 1 -maxdepth 1 ! -name '*.log' ! -name result -exec rm -rf {} +
+  return $status
+}
+
+run_copy() {
   local fields unit class file line old new test
   # empty fields are kept, since a fault may delete its old text
   mapfile -t fields < <(awk -F'\t' -v id="$1" '$1 == id { for (i = 1; i <= 8; i++) print $i }' "$table")
