@@ -45,7 +45,7 @@ for name in "$@"; do
     status=1
     continue
   fi
-  ffmpeg -nostdin -hide_banner -loglevel error -y -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv" || status=1
+  ffmpeg -nostdin -hide_banner -loglevel error -y -threads 1 -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv" || status=1
   "$out/hv_model" --hw-view --mb-data "$f.mbdata.tmp" "$f.264" "$f.yuv" >"$f.log" 2>&1
 
   # the data is kept only when the model decodes the clip exactly as ffmpeg does

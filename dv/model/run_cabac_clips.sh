@@ -98,7 +98,7 @@ run_list() {
     errors=$3
     case $check in
       pixels | inter)
-        ffmpeg -nostdin -hide_banner -loglevel error -y -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv" 2>"$f.ref.log"
+        ffmpeg -nostdin -hide_banner -loglevel error -y -threads 1 -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv" 2>"$f.ref.log"
         types=""
         if [ $check = inter ]; then
           ffmpeg -nostdin -hide_banner -threads 1 -debug mb_type -i "$f.264" -f null - 2>"$f.types.log"

@@ -77,7 +77,7 @@ while IFS= read -r line; do
   fi
 
   # ffmpeg must decode the stream without a complaint
-  ffmpeg -nostdin -hide_banner -loglevel warning -y -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv" 2>"$f.ffmpeg.log"
+  ffmpeg -nostdin -hide_banner -loglevel warning -y -threads 1 -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv" 2>"$f.ffmpeg.log"
   "$out/hv_model" -v --hw-view "$f.264" "$f.yuv" >"$f.log" 2>&1
   size=$(wc -c <"$f.264")
   errors=$(sed -n 's/.* \([0-9]*\) pictures with errors/\1/p' "$f.log")

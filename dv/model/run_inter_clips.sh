@@ -76,7 +76,7 @@ while IFS= read -r line; do
   fi
 
   # decode and compare
-  ffmpeg -nostdin -hide_banner -loglevel error -y -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv"
+  ffmpeg -nostdin -hide_banner -loglevel error -y -threads 1 -i "$f.264" -f rawvideo -pix_fmt yuv420p "$f.ref.yuv"
   "$out/hv_model" -j "$f.264" "$f.yuv" 2>"$f.log"
   size=$(wc -c <"$f.264")
   same=0

@@ -27,7 +27,7 @@ run_clip() {
     echo "FAIL $name (encode)" >"$f.result"
     return
   fi
-  if ! ffmpeg -nostdin -hide_banner -loglevel error -y -i "$f.m2v" -f rawvideo -pix_fmt yuv420p -fps_mode passthrough \
+  if ! ffmpeg -nostdin -hide_banner -loglevel error -y -threads 1 -i "$f.m2v" -f rawvideo -pix_fmt yuv420p -fps_mode passthrough \
     "$f.ref.yuv"; then
     echo "FAIL $name (ffmpeg decode)" >"$f.result"
     return

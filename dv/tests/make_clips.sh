@@ -16,6 +16,6 @@ while IFS= read -r line; do
   if [ "$out/$name.yuv" -nt "$list" ] && [ -s "$out/$name.yuv" ]; then continue; fi
   # shellcheck disable=SC2086
   eval ffmpeg -nostdin -hide_banner -loglevel error -y $args "$out/$name.264"
-  ffmpeg -nostdin -hide_banner -loglevel error -y -i "$out/$name.264" -f rawvideo -pix_fmt yuv420p "$out/$name.yuv"
+  ffmpeg -nostdin -hide_banner -loglevel error -y -threads 1 -i "$out/$name.264" -f rawvideo -pix_fmt yuv420p "$out/$name.yuv"
   echo "clip $name"
 done <"$list"

@@ -24,6 +24,6 @@ while IFS= read -r line; do
     --*) eval "\"$writer\" --out \"$out/$name.264\" $args" ;;
     *) eval "ffmpeg -nostdin -hide_banner -loglevel error -y $args \"$out/$name.264\"" ;;
   esac
-  ffmpeg -nostdin -hide_banner -loglevel error -y -i "$out/$name.264" -f rawvideo -pix_fmt yuv420p "$out/$name.yuv"
+  ffmpeg -nostdin -hide_banner -loglevel error -y -threads 1 -i "$out/$name.264" -f rawvideo -pix_fmt yuv420p "$out/$name.yuv"
   echo "stream $name"
 done <"$list"

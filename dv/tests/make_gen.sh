@@ -12,6 +12,6 @@ while IFS= read -r line; do
   # shellcheck disable=SC2086
   "$writer" --out "$out/$name.264" $args
   # damaged streams decode with errors, their yuv is not used
-  ffmpeg -nostdin -hide_banner -loglevel fatal -y -i "$out/$name.264" -f rawvideo -pix_fmt yuv420p "$out/$name.yuv" || true
+  ffmpeg -nostdin -hide_banner -loglevel fatal -y -threads 1 -i "$out/$name.264" -f rawvideo -pix_fmt yuv420p "$out/$name.yuv" || true
   echo "stream $name"
 done <"$list"

@@ -27,7 +27,7 @@ for pass in clean corrupt; do
       case "$4" in
         fill-*)
           # fill bytes change no sample, so ffmpeg must decode the picture exactly as the clean one
-          ffmpeg -nostdin -hide_banner -loglevel error -y -i "$out/$name.jpg" -f rawvideo "$out/$name.yuv"
+          ffmpeg -nostdin -hide_banner -loglevel error -y -threads 1 -i "$out/$name.jpg" -f rawvideo "$out/$name.yuv"
           cmp -s "$out/$name.yuv" "$out/$clean.yuv" || {
             echo "FAIL make_jpeg: ffmpeg decodes $name otherwise than $clean" >&2
             exit 1
@@ -72,7 +72,7 @@ for pass in clean corrupt; do
       djpeg -nosmooth -outfile "$out/$name.pnm" "$file"
     fi
     # decoded at the picture's own sampling, which is the decoder's pixel format
-    ffmpeg -nostdin -hide_banner -loglevel error -y -i "$file" -f rawvideo "$out/$name.yuv"
+    ffmpeg -nostdin -hide_banner -loglevel error -y -threads 1 -i "$file" -f rawvideo "$out/$name.yuv"
     echo "jpeg $name"
   done <"$list"
 done

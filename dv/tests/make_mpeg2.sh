@@ -51,7 +51,7 @@ for pass in clean edit; do
     # 4096-wide clip ffmpeg reports a picture size of 0x48 from the sequence
     # header, whose width field wraps, and then decodes it with the size of
     # the sequence extension.
-    ffmpeg -nostdin -hide_banner -loglevel error -y -i "$file" -f rawvideo -pix_fmt yuv420p -fps_mode passthrough \
+    ffmpeg -nostdin -hide_banner -loglevel error -y -threads 1 -i "$file" -f rawvideo -pix_fmt yuv420p -fps_mode passthrough \
       "$out/$name.yuv"
     echo "mpeg2 $name"
   done <"$list"
