@@ -56,7 +56,7 @@ $(addprefix elab_,$(BUILDS)): elab_%:
 	$(YOSYS) -q -l $(BUILD)/elab_$*.log -s syn/elab_$*.ys
 
 # tests
-unit: $(addprefix unit_,$(UNITS)) unit_jpeg_mcu unit_vld_mbaff unit_cabac_mbaff unit_mvp_mbaff
+unit: $(addprefix unit_,$(UNITS)) unit_vld_m2_stage unit_jpeg_mcu unit_vld_mbaff unit_cabac_mbaff unit_mvp_mbaff
 
 test: unit test_top model_mpeg2
 

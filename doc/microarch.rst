@@ -3465,7 +3465,7 @@ JPEG picture the MCU sequencer ``hv_vld_mcu`` drives the parse stage in
 place of the H.264 slice sequencer, which does not see the start of such a
 picture, so the CAVLC and CABAC layers stay idle. The stage outputs to
 hv_cmd, hv_bsf and hv_itq are selected by the standard, and the consumes of
-the three decoders are merged by an OR as in H.264. A JPEG picture writes
+the decoders are merged by an OR as in H.264. A JPEG picture writes
 no upper-row record, and every upper-row bundle offered during it is
 taken and ignored.
 
@@ -3687,9 +3687,9 @@ MPEG-2 parse path
 -----------------
 
 The MPEG-2 slice and macroblock layers are parsed by ``hv_vld_m2``,
-which is built to sit beside the H.264 layers and the JPEG MCU sequencer
-behind the mode mux of hv_vld. It is built and tested at unit level and
-is not yet instantiated in hv_vld. Four modules make up the path:
+which sits in hv_vld beside the H.264 layers and the JPEG MCU sequencer
+behind the mode mux described under "Wiring into hv_vld". Four modules
+make up the path:
 
 =================== ================================================================
 Module              Function
@@ -3926,23 +3926,70 @@ priority cases the path from the view to ``m2_consume_bits`` missed
 Wiring into hv_vld
 ~~~~~~~~~~~~~~~~~~
 
-hv_vld needs an instance of hv_vld_m2 beside ``u_mcu`` with the same
-connections (``cmd_pic_start``, ``cmd_pic_cfg``, ``cmd_eng_clear``, the
-slice command, ``bsf_vld_start_ready``, ``bsf_vld_view_valid``,
-``bsf_vld_view`` and the ready signals of hv_itq), a register
-``mpeg2_pic`` set from ``cmd_pic_cfg.standard == STD_MPEG2`` at
-``cmd_pic_start`` beside ``jpeg_pic``, and the H.264 slice sequencer
-must not see an MPEG-2 picture start either. The mode mux then selects
-``m2_slice_ready``, ``m2_result``, ``m2_start``, ``m2_itq_coef*`` and
-``m2_itq_mb*`` in MPEG-2 pictures, ORs ``m2_result_valid`` and
-``m2_start_valid`` into the stage outputs, ANDs ``m2_idle`` into
-``vld_cmd_idle``, ORs ``m2_consume_valid`` and ``m2_consume_bits`` into
-the merged consume, keeps ``vld_nbr_syn_wr_valid`` low and takes every
-upper-row bundle in MPEG-2 pictures. The path needs no search port and
-no table writes. The file list of the full build must add the five
-files (package first) and ``rtl/hv_chk.f`` the checker, and hv_cmd must
-fill ``mpeg2`` of ``pic_cfg_t``. The avc build must leave the instance
-out through a parameter of hv_vld.
+hv_vld holds hv_vld_m2 as ``g_mpeg2.u_m2`` beside ``u_mcu``. It takes the
+picture start and configuration, the engine clear, the slice command,
+``bsf_vld_start_ready``, the view of ``u_bits`` and the ready signals of
+hv_itq, and uses neither the marker search nor the table writes. Three
+one-hot registers, ``h264_pic``, ``jpeg_pic`` and ``mpeg2_pic``, are
+loaded from ``cmd_pic_cfg.standard`` at ``cmd_pic_start`` and select the
+decoder that drives the stage. ``h264_pic`` is set after reset. The H.264
+slice sequencer receives no picture start in a JPEG or MPEG-2 picture, so
+the CAVLC and CABAC layers stay idle, and hv_vld_mcu and hv_vld_m2 each
+start only on a picture of their own standard.
+
+======================================== ===================================================
+Output of hv_vld                         Source
+======================================== ===================================================
+``vld_cmd_slice_ready``                  decoder of the picture's standard
+``vld_cmd_result``                       decoder of the picture's standard
+``vld_bsf_start``                        decoder of the picture's standard
+``vld_itq_coef_valid``, ``vld_itq_coef`` decoder of the picture's standard
+``vld_itq_mb_valid``, ``vld_itq_mb``     decoder of the picture's standard
+``vld_cmd_result_valid``                 OR of the three decoders
+``vld_bsf_start_valid``                  OR of the three decoders
+``vld_cmd_idle``                         AND of the three decoders
+``vld_nbr_syn_wr_valid``                 H.264 slice sequencer, only in H.264 pictures
+``vld_nbr_syn_up_ready``                 H.264 layers, held high in JPEG and MPEG-2 pictures
+``vld_cmd_slot_free_valid``              H.264 slice sequencer
+``vld_bsf_search_valid``                 hv_vld_mcu
+======================================== ===================================================
+
+A selected output is one and-or level behind its decoder, because the
+selects are registers. The consumes of the four decoders (CAVLC, CABAC,
+JPEG and MPEG-2) are merged by an OR in front of the offset register of
+``u_bits``. A decoder that is not running consumes nothing and drives
+zero bits, so the merge needs no select and adds one input to the OR of
+the bitstream loop. No output of the stage gains a register or a cycle.
+In an MPEG-2 picture no upper-row record is written, and every
+bundle that hv_nbr offers is taken and ignored, as in a JPEG picture.
+hv_vld_m2 frees no slot itself, because its records carry the slot of
+the picture's single slice entry and the last one is marked
+``last_in_slice``.
+
+The parameter ``MPEG2_EN`` (1 by default) leaves the instance out when it
+is 0. hv_top passes ``!AVC_BUILD``, so the avc build has no MPEG-2 parse
+path. ``mpeg2_pic`` then stays 0 and a picture start of any standard other
+than JPEG goes to the H.264 slice sequencer, as before the path was
+added, so that build relies on hv_cmd not to start an MPEG-2 picture.
+Both file lists name the package and the four modules of the path, as
+they name ``hv_mvp_m2``, and ``rtl/hv_chk.f`` binds ``hv_vld_m2_chk``,
+which is then active in the full build. ``hv_vld_chk`` exempts MPEG-2
+records from the H.264 record rules that they break by design (syntax in
+the inter fields of intra records with concealment vectors, partition 3
+in skipped records) and requires the field bit of an MPEG-2 record to be
+clear. It also asserts that the MPEG-2 path consumes only in MPEG-2
+pictures and is then the only decoder that consumes.
+
+``make unit_vld_m2_stage`` runs the bench of ``unit_vld_m2`` through
+hv_vld (``tb_m2_top`` with ``STAGE`` 1), connected as hv_top connects
+it, with the reference and table writes idle, ``cfg_vld_inter_enable``
+high and every checker of hv_vld bound. hv_nbr is modelled by an
+upper-row bundle offered in every cycle from the first picture start.
+Besides every comparison of ``unit_vld_m2``, the bench asserts that each
+bundle is taken and that no upper-row record, slot release or marker
+search leaves hv_vld. With seed 1 it compares the same 26,729 records
+and 122,713 quadrants as ``unit_vld_m2`` and gives the same cycle
+counts, because the mode mux adds no cycle.
 
 Errors in the pipeline
 ----------------------

@@ -21,3 +21,4 @@ chk/hv_vld_chk.sv
 chk/hv_vld_bits_chk.sv
 chk/hv_vld_jpeg_chk.sv
 chk/hv_vld_mcu_chk.sv
+chk/hv_vld_m2_chk.sv

@@ -6,6 +6,7 @@ itq/hv_itq_pkg.sv
 itq/hv_itq_mq_pkg.sv
 vld/hv_vld_pkg.sv
 vld/hv_vld_jpeg_pkg.sv
+vld/hv_vld_m2_pkg.sv
 bsf/hv_bsf_pkg.sv
 cabac/hv_cabac_tbl_pkg.sv
 cabac/hv_cabac_pkg.sv
@@ -41,6 +42,10 @@ vld/hv_vld_jpeg_tbl.sv
 vld/hv_vld_jpeg.sv
 vld/hv_vld_mcu_out.sv
 vld/hv_vld_mcu.sv
+vld/hv_vld_m2_tab.sv
+vld/hv_vld_m2_blk.sv
+vld/hv_vld_m2_out.sv
+vld/hv_vld_m2.sv
 cabac/hv_cabac_bits.sv
 cabac/hv_cabac_ctx.sv
 cabac/hv_cabac_engine.sv

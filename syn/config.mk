@@ -10,6 +10,7 @@ export PLATFORM = asap7
 HV_AVC_BUILD := $(if $(shell grep -sx -- '-GAVC_BUILD=1' $(HV_ROOT)/rtl/hv_$(HV_TOP_BUILD).f),1,0)
 HV_BUILD_PARAMS_cmd = AVC_BUILD $(HV_AVC_BUILD)
 HV_BUILD_PARAMS_mif = AXI_DW $(if $(filter 1,$(HV_AVC_BUILD)),64,128)
+HV_BUILD_PARAMS_vld = MPEG2_EN $(if $(filter 1,$(HV_AVC_BUILD)),0,1)
 HV_BUILD_PARAMS_mvp = MPEG2_EN $(if $(filter 1,$(HV_AVC_BUILD)),0,1)
 HV_BUILD_PARAMS_itq = MPEG2_EN $(if $(filter 1,$(HV_AVC_BUILD)),0,1)
 HV_BUILD_PARAMS_ipred = INTER_EN 1 MPEG2_EN $(if $(filter 1,$(HV_AVC_BUILD)),0,1)

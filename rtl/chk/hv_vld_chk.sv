@@ -45,11 +45,14 @@ module hv_vld_chk
     input logic                                inter_slice,
     input logic                                cavlc_consume_valid,
     input logic                                cabac_consume_valid,
+    input logic                                mcu_consume_valid,
+    input logic                                m2_consume_valid,
     input logic                                cabac_blk_valid,
     input logic [BLK_IDX_W-1:0]                cabac_blk_idx,
     input logic                                bank_free,
     input logic                                field_pic,
     input logic                                mbaff_pic,
+    input logic                                mpeg2_pic,
     input logic                                out_push,
     input logic [          2:0]                out_count,
     input logic [          2:0]                out_written,
@@ -96,10 +99,11 @@ module hv_vld_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       vld_itq_mb_valid |-> vld_itq_mb.info.qp_y < QP_W'(52));
 
-  // the field bit follows the picture structure outside MBAFF frames
+  // the field bit follows the picture structure outside MBAFF frames, and MPEG-2 records leave
+  // it clear
   a_field_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vld_itq_mb_valid && !mbaff_pic |-> vld_itq_mb.info.field == field_pic);
+      vld_itq_mb_valid && !mbaff_pic |-> vld_itq_mb.info.field == (field_pic && !mpeg2_pic));
   a_field_upper_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       vld_nbr_syn_wr_valid && !mbaff_pic |-> vld_nbr_syn_wr.field == field_pic);
@@ -123,7 +127,9 @@ module hv_vld_chk
       vld_itq_mb_valid && mbaff_pic && vld_itq_mb.info.bottom && vld_itq_mb.info.kind != MB_CONCEAL
       |-> vld_itq_mb.info.field == pair_top_field);
 
-  // inter syntax only in P and B records, skipped macroblocks carry no residual
+  // inter syntax only in P and B records, skipped macroblocks carry no residual. MPEG-2 intra
+  // records carry concealment vectors and its skipped ones a motion type, which hv_vld_m2_chk
+  // covers.
   logic record_inter;
   logic record_skip;
   assign record_inter = vld_itq_mb.info.kind inside {MB_P, MB_B, MB_P_SKIP, MB_B_SKIP};
@@ -131,11 +137,11 @@ module hv_vld_chk
 
   a_inter_syntax_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vld_itq_mb_valid && !record_inter |-> vld_itq_mb.inter == '0);
+      vld_itq_mb_valid && !record_inter && !mpeg2_pic |-> vld_itq_mb.inter == '0);
   a_skip_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       vld_itq_mb_valid && record_skip |-> vld_itq_mb.coef_sent == '0 && vld_itq_mb.info.cbp == '0
-          && vld_itq_mb.inter.partition == 2'd3);
+          && (mpeg2_pic || vld_itq_mb.inter.partition == 2'd3));
   a_skip_run_inter :
   assert property (@(posedge clk) disable iff (!rst_n) skip_pending |-> inter_slice);
 
@@ -154,6 +160,13 @@ module hv_vld_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cabac_blk_valid |-> bank_free && cabac_blk_idx < BLK_IDX_W'(NUM_COEF_BLKS)
           && coef_write_pending == '0 && !coef_write_start);
+
+  // the MPEG-2 path reads the view alone and only in MPEG-2 pictures
+  a_mpeg2_consumer :
+  assert property (@(posedge clk) disable iff (!rst_n) m2_consume_valid |-> mpeg2_pic);
+  a_mpeg2_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mpeg2_pic |-> !cavlc_consume_valid && !cabac_consume_valid && !mcu_consume_valid);
 
   // a record can leave before its last block reaches the ram, so that write must finish in its
   // first cycle, must survive an abort of the next macroblock and must precede every read
@@ -255,10 +268,13 @@ bind hv_vld hv_vld_chk u_hv_vld_chk (
     .inter_slice(u_mb.inter_slice),
     .cavlc_consume_valid(cavlc_consume_valid),
     .cabac_consume_valid(cabac_consume_valid),
+    .mcu_consume_valid(mcu_consume_valid),
+    .m2_consume_valid(m2_consume_valid),
     .cabac_blk_valid(cabac_blk_valid),
     .cabac_blk_idx(cabac_blk.blk),
     .bank_free(bank_free),
     .field_pic(field_pic),
+    .mpeg2_pic(mpeg2_pic),
     .mbaff_pic(mbaff_pic),
     .out_push(u_out.push),
     .out_count(u_out.count),

@@ -370,7 +370,9 @@ module hv_top
       .mif_bsf_rd_rsp(mif_cli_rd_rsp[RD_BSF])
   );
 
-  hv_vld u_vld (
+  hv_vld #(
+      .MPEG2_EN(!AVC_BUILD)
+  ) u_vld (
       .clk(clk),
       .rst_n(rst_sync_n),
       .cmd_pic_start(cmd_pic_start),

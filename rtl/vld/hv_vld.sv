@@ -2,7 +2,10 @@ module hv_vld
   import hv_pkg::*;
   import hv_vld_pkg::*;
   import hv_bsf_pkg::*;
-(
+#(
+    // with MPEG2_EN low the MPEG-2 parse path is left out
+    parameter bit MPEG2_EN = 1'b1
+) (
     input  logic     clk,
     input  logic     rst_n,
     input  logic     cmd_pic_start,
@@ -58,13 +61,25 @@ module hv_vld
   logic mbaff_pic;
   logic constrained_pic;
 
+  // one-hot standard of the picture, which selects the stage outputs
+  logic h264_pic;
   logic jpeg_pic;
+  logic mpeg2_pic;
+  logic jpeg_start;
+  logic mpeg2_start;
+
+  assign jpeg_start  = cmd_pic_start && (cmd_pic_cfg.standard == STD_JPEG);
+  assign mpeg2_start = cmd_pic_start && MPEG2_EN && (cmd_pic_cfg.standard == STD_MPEG2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      jpeg_pic <= 1'b0;
+      h264_pic  <= 1'b1;
+      jpeg_pic  <= 1'b0;
+      mpeg2_pic <= 1'b0;
     end else if (cmd_pic_start) begin
-      jpeg_pic <= (cmd_pic_cfg.standard == STD_JPEG);
+      h264_pic  <= !jpeg_start && !mpeg2_start;
+      jpeg_pic  <= jpeg_start;
+      mpeg2_pic <= mpeg2_start;
     end
   end
 
@@ -295,7 +310,6 @@ module hv_vld
   );
 
   // slices, concealment and the picture position
-  logic jpeg_start;
   logic h264_slice_ready;
   logic h264_result_valid;
   parse_result_t h264_result;
@@ -339,7 +353,7 @@ module hv_vld
   hv_vld_slice u_slice (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .cmd_pic_start          (cmd_pic_start && !jpeg_start),
+      .cmd_pic_start          (cmd_pic_start && !jpeg_start && !mpeg2_start),
       .cmd_pic_cfg            (cmd_pic_cfg),
       .cmd_eng_clear          (cmd_eng_clear),
       .cmd_vld_slice_valid    (cmd_vld_slice_valid),
@@ -564,7 +578,7 @@ module hv_vld
       .inter_syn              (cabac_inter_syn)
   );
 
-  // JPEG MCUs, the H.264 layers stay idle in JPEG pictures
+  // JPEG MCUs, the H.264 layers stay idle in JPEG and MPEG-2 pictures
   logic mcu_idle;
   logic mcu_slice_ready;
   logic mcu_result_valid;
@@ -577,8 +591,6 @@ module hv_vld
   coef_blk_t mcu_coef;
   logic mcu_mb_valid;
   mb_syn_t mcu_mb;
-
-  assign jpeg_start = cmd_pic_start && (cmd_pic_cfg.standard == STD_JPEG);
 
   hv_vld_mcu u_mcu (
       .clk                (clk),
@@ -613,23 +625,89 @@ module hv_vld
       .mcu_itq_mb         (mcu_mb)
   );
 
+  // MPEG-2 slices and macroblocks
+  logic m2_idle;
+  logic m2_slice_ready;
+  logic m2_result_valid;
+  parse_result_t m2_result;
+  logic m2_start_valid;
+  bsf_start_t m2_start;
+  logic m2_consume_valid;
+  logic [5:0] m2_consume_bits;
+  logic m2_coef_valid;
+  coef_blk_t m2_coef;
+  logic m2_mb_valid;
+  mb_syn_t m2_mb;
+
+  if (MPEG2_EN) begin : g_mpeg2
+    hv_vld_m2 u_m2 (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .cmd_pic_start      (cmd_pic_start),
+        .cmd_pic_cfg        (cmd_pic_cfg),
+        .cmd_eng_clear      (cmd_eng_clear),
+        .m2_idle            (m2_idle),
+        .cmd_vld_slice_valid(cmd_vld_slice_valid),
+        .m2_slice_ready     (m2_slice_ready),
+        .cmd_vld_slice      (cmd_vld_slice),
+        .m2_result_valid    (m2_result_valid),
+        .m2_result          (m2_result),
+        .m2_start_valid     (m2_start_valid),
+        .bsf_vld_start_ready(bsf_vld_start_ready),
+        .m2_start           (m2_start),
+        .view_valid         (bsf_vld_view_valid),
+        .view               (bsf_vld_view),
+        .m2_consume_valid   (m2_consume_valid),
+        .m2_consume_bits    (m2_consume_bits),
+        .m2_itq_coef_valid  (m2_coef_valid),
+        .itq_vld_coef_ready (itq_vld_coef_ready),
+        .m2_itq_coef        (m2_coef),
+        .m2_itq_mb_valid    (m2_mb_valid),
+        .itq_vld_mb_ready   (itq_vld_mb_ready),
+        .m2_itq_mb          (m2_mb)
+    );
+  end else begin : g_no_mpeg2
+    assign m2_idle = 1'b1;
+    assign m2_slice_ready = 1'b0;
+    assign m2_result_valid = 1'b0;
+    assign m2_result = '0;
+    assign m2_start_valid = 1'b0;
+    assign m2_start = '0;
+    assign m2_consume_valid = 1'b0;
+    assign m2_consume_bits = '0;
+    assign m2_coef_valid = 1'b0;
+    assign m2_coef = '0;
+    assign m2_mb_valid = 1'b0;
+    assign m2_mb = '0;
+  end
+
   // mode mux of the stage outputs
-  assign vld_cmd_idle = h264_idle && mcu_idle;
-  assign vld_cmd_slice_ready = jpeg_pic ? mcu_slice_ready : h264_slice_ready;
-  assign vld_cmd_result_valid = h264_result_valid || mcu_result_valid;
-  assign vld_cmd_result = jpeg_pic ? mcu_result : h264_result;
-  assign vld_bsf_start = jpeg_pic ? mcu_start : h264_start;
-  assign vld_itq_coef_valid = jpeg_pic ? mcu_coef_valid : h264_coef_valid;
-  assign vld_itq_coef = jpeg_pic ? mcu_coef : h264_coef;
-  assign vld_itq_mb_valid = jpeg_pic ? mcu_mb_valid : h264_mb_valid;
-  assign vld_itq_mb = jpeg_pic ? mcu_mb : h264_mb;
-  assign vld_nbr_syn_wr_valid = h264_nbr_wr_valid && !jpeg_pic;
+  // The selects are one-hot registers, so each output is a single and-or level. Results and
+  // starts come only from the decoder of the current picture and are merged without a select.
+  assign vld_cmd_idle = h264_idle && mcu_idle && m2_idle;
+  assign vld_cmd_slice_ready = (h264_pic && h264_slice_ready) || (jpeg_pic && mcu_slice_ready)
+      || (mpeg2_pic && m2_slice_ready);
+  assign vld_cmd_result_valid = h264_result_valid || mcu_result_valid || m2_result_valid;
+  assign vld_cmd_result = ({$bits(parse_result_t){h264_pic}} & h264_result)
+      | ({$bits(parse_result_t){jpeg_pic}} & mcu_result) | ({$bits(parse_result_t){mpeg2_pic}} & m2_result);
+  assign vld_bsf_start = ({$bits(bsf_start_t){h264_pic}} & h264_start)
+      | ({$bits(bsf_start_t){jpeg_pic}} & mcu_start) | ({$bits(bsf_start_t){mpeg2_pic}} & m2_start);
+  assign vld_itq_coef_valid = (h264_pic && h264_coef_valid) || (jpeg_pic && mcu_coef_valid)
+      || (mpeg2_pic && m2_coef_valid);
+  assign vld_itq_coef = ({$bits(coef_blk_t){h264_pic}} & h264_coef)
+      | ({$bits(coef_blk_t){jpeg_pic}} & mcu_coef) | ({$bits(coef_blk_t){mpeg2_pic}} & m2_coef);
+  assign vld_itq_mb_valid = (h264_pic && h264_mb_valid) || (jpeg_pic && mcu_mb_valid)
+      || (mpeg2_pic && m2_mb_valid);
+  assign vld_itq_mb = ({$bits(mb_syn_t){h264_pic}} & h264_mb)
+      | ({$bits(mb_syn_t){jpeg_pic}} & mcu_mb) | ({$bits(mb_syn_t){mpeg2_pic}} & m2_mb);
+  assign vld_nbr_syn_wr_valid = h264_nbr_wr_valid && h264_pic;
 
   // idle decoders consume nothing, so the consumes are merged without a select to keep the CAVLC
   // offset loop short
-  assign vld_bsf_consume_valid = cavlc_consume_valid || cabac_consume_valid || mcu_consume_valid;
-  assign vld_bsf_consume_bits = cavlc_consume_bits | cabac_consume_bits | mcu_consume_bits;
-  assign vld_bsf_start_valid = (slice_start_valid && start_ok) || mcu_start_valid;
+  assign vld_bsf_consume_valid = cavlc_consume_valid || cabac_consume_valid || mcu_consume_valid
+      || m2_consume_valid;
+  assign vld_bsf_consume_bits = cavlc_consume_bits | cabac_consume_bits | mcu_consume_bits | m2_consume_bits;
+  assign vld_bsf_start_valid = (slice_start_valid && start_ok) || mcu_start_valid || m2_start_valid;
 
   // one of the two macroblock layers drives the stage
   mb_kind_e kind;
@@ -660,7 +738,7 @@ module hv_vld
   assign ctx_mode_rem = cabac_pic ? cabac_mode_rem : mode_rem;
 
   // upper-row bundles are taken by a macroblock start or by concealment
-  assign vld_nbr_syn_up_ready = mb_up_ready || cabac_up_ready || conceal_up_ready || jpeg_pic;
+  assign vld_nbr_syn_up_ready = mb_up_ready || cabac_up_ready || conceal_up_ready || !h264_pic;
   assign ctx_mb_begin = mb_begin || conceal_begin;
   assign ctx_mb_finish = finish_done;
   assign ctx_mb_kind = concealing ? MB_CONCEAL : kind;

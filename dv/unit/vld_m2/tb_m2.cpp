@@ -459,17 +459,18 @@ std::string damage(int how, std::vector<uint8_t>& bytes, m2::Job& job, bool& ent
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
-  std::string list, dir;
+  std::string list, dir, test = "unit_vld_m2";
   for (int i = 1; i < argc; i++) {
     std::string a = argv[i];
     if (a.rfind("+seed=", 0) == 0) seed = std::strtoull(a.c_str() + 6, nullptr, 0);
     if (a.rfind("+list=", 0) == 0) list = a.substr(6);
     if (a.rfind("+dir=", 0) == 0) dir = a.substr(5);
+    if (a.rfind("+test=", 0) == 0) test = a.substr(6);
   }
   rng.seed(seed);
   std::ifstream in(list);
   if (!in || dir.empty()) {
-    std::printf("FAIL usage: tb_m2 +list=FILE +dir=DIR [+seed=N]\n");
+    std::printf("FAIL usage: tb_m2 +list=FILE +dir=DIR [+seed=N] [+test=NAME]\n");
     return 1;
   }
 
@@ -558,9 +559,9 @@ int main(int argc, char** argv) {
                 double(s.timed_cycles) / double(s.timed_mbs), s.worst_picture, (unsigned long long)s.worst_gap);
   if (streams == 0) bench.fail("no stream was run");
   if (s.failures) {
-    std::printf("FAIL unit_vld_m2: %d failures\n", s.failures);
+    std::printf("FAIL %s: %d failures\n", test.c_str(), s.failures);
     return 1;
   }
-  std::printf("PASS unit_vld_m2\n");
+  std::printf("PASS %s\n", test.c_str());
   return 0;
 }

@@ -1,7 +1,10 @@
 module tb_m2_top
   import hv_pkg::*;
   import hv_bsf_pkg::*;
-(
+#(
+    // STAGE 1 runs the streams through hv_vld, connected as hv_top connects it
+    parameter bit STAGE = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic pic_start,
@@ -59,7 +62,6 @@ module tb_m2_top
     output logic [17:0] result_mbs,
     output logic [17:0] result_concealed,
     output logic        result_error,
-    output logic        consume_valid,
     output logic        vld_idle,
     output logic        bsf_idle
 );
@@ -118,8 +120,8 @@ module tb_m2_top
       .vld_bsf_start       (start),
       .bsf_vld_win         (win),
       .vld_bsf_offset      (offset),
-      .vld_bsf_search_valid(1'b0),
-      .vld_bsf_search      ('0),
+      .vld_bsf_search_valid(search_valid),
+      .vld_bsf_search      (search),
       .bsf_vld_found_valid (found_valid),
       .bsf_vld_found       (found),
       .bsf_mif_rd_req_valid(rd_req_valid),
@@ -129,51 +131,136 @@ module tb_m2_top
       .mif_bsf_rd_rsp      (rd_rsp)
   );
 
-  logic view_valid;
-  bsf_view_t view;
-  logic [5:0] consume_bits;
-
-  hv_vld_bits u_bits (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .win          (win),
-      .offset       (offset),
-      .view_valid   (view_valid),
-      .view         (view),
-      .consume_valid(consume_valid),
-      .consume_bits (consume_bits)
-  );
-
   coef_blk_t coef;
   mb_syn_t mb;
   parse_result_t result;
+  logic search_valid;
+  bsf_search_t search;
 
-  hv_vld_m2 u_m2 (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cmd_pic_start      (pic_start),
-      .cmd_pic_cfg        (cfg),
-      .cmd_eng_clear      (eng_clear),
-      .m2_idle            (vld_idle),
-      .cmd_vld_slice_valid(slice_valid),
-      .m2_slice_ready     (slice_ready),
-      .cmd_vld_slice      (slice),
-      .m2_result_valid    (result_valid),
-      .m2_result          (result),
-      .m2_start_valid     (start_valid),
-      .bsf_vld_start_ready(start_ready),
-      .m2_start           (start),
-      .view_valid         (view_valid),
-      .view               (view),
-      .m2_consume_valid   (consume_valid),
-      .m2_consume_bits    (consume_bits),
-      .m2_itq_coef_valid  (coef_valid),
-      .itq_vld_coef_ready (coef_ready),
-      .m2_itq_coef        (coef),
-      .m2_itq_mb_valid    (mb_valid),
-      .itq_vld_mb_ready   (mb_ready),
-      .m2_itq_mb          (mb)
-  );
+  if (STAGE) begin : g_stage
+    logic slot_free_valid;
+    logic [SLOT_W-1:0] slot_free;
+    logic nbr_wr_valid;
+    nbr_syn_t nbr_wr;
+    logic nbr_up_ready;
+    logic started;
+
+    hv_vld u_vld (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .cmd_pic_start          (pic_start),
+        .cmd_pic_cfg            (cfg),
+        .cmd_eng_clear          (eng_clear),
+        .vld_cmd_idle           (vld_idle),
+        .cmd_vld_slice_valid    (slice_valid),
+        .vld_cmd_slice_ready    (slice_ready),
+        .cmd_vld_slice          (slice),
+        .cfg_vld_inter_enable   (1'b1),
+        .cmd_vld_ref_wr_valid   (1'b0),
+        .cmd_vld_ref_wr         ('0),
+        .cmd_tbl_wr_valid       (1'b0),
+        .cmd_tbl_wr             ('0),
+        .vld_cmd_slot_free_valid(slot_free_valid),
+        .vld_cmd_slot_free      (slot_free),
+        .vld_cmd_result_valid   (result_valid),
+        .vld_cmd_result         (result),
+        .vld_bsf_start_valid    (start_valid),
+        .bsf_vld_start_ready    (start_ready),
+        .vld_bsf_start          (start),
+        .bsf_vld_win            (win),
+        .vld_bsf_offset         (offset),
+        .vld_bsf_search_valid   (search_valid),
+        .vld_bsf_search         (search),
+        .bsf_vld_found_valid    (found_valid),
+        .bsf_vld_found          (found),
+        .vld_itq_coef_valid     (coef_valid),
+        .itq_vld_coef_ready     (coef_ready),
+        .vld_itq_coef           (coef),
+        .vld_itq_mb_valid       (mb_valid),
+        .itq_vld_mb_ready       (mb_ready),
+        .vld_itq_mb             (mb),
+        .vld_nbr_syn_wr_valid   (nbr_wr_valid),
+        .nbr_vld_syn_wr_ready   (1'b1),
+        .vld_nbr_syn_wr         (nbr_wr),
+        .nbr_vld_syn_up_valid   (started),
+        .vld_nbr_syn_up_ready   (nbr_up_ready),
+        .nbr_vld_syn_up         ('0)
+    );
+
+    // hv_nbr offers a bundle in every cycle of an MPEG-2 picture here, and each must be taken
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        started <= 1'b0;
+      end else if (pic_start) begin
+        started <= 1'b1;
+      end
+    end
+
+    a_no_upper_row :
+    assert property (@(posedge clk) disable iff (!rst_n) !nbr_wr_valid);
+    a_bundle_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) started |-> nbr_up_ready);
+    a_no_slot_free :
+    assert property (@(posedge clk) disable iff (!rst_n) !slot_free_valid);
+    a_no_search :
+    assert property (@(posedge clk) disable iff (!rst_n) !search_valid);
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_stage;
+    assign unused_stage = ^{slot_free, nbr_wr};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_unit
+    logic view_valid;
+    bsf_view_t view;
+    logic consume_valid;
+    logic [5:0] consume_bits;
+
+    hv_vld_bits u_bits (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .win          (win),
+        .offset       (offset),
+        .view_valid   (view_valid),
+        .view         (view),
+        .consume_valid(consume_valid),
+        .consume_bits (consume_bits)
+    );
+
+    hv_vld_m2 u_m2 (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .cmd_pic_start      (pic_start),
+        .cmd_pic_cfg        (cfg),
+        .cmd_eng_clear      (eng_clear),
+        .m2_idle            (vld_idle),
+        .cmd_vld_slice_valid(slice_valid),
+        .m2_slice_ready     (slice_ready),
+        .cmd_vld_slice      (slice),
+        .m2_result_valid    (result_valid),
+        .m2_result          (result),
+        .m2_start_valid     (start_valid),
+        .bsf_vld_start_ready(start_ready),
+        .m2_start           (start),
+        .view_valid         (view_valid),
+        .view               (view),
+        .m2_consume_valid   (consume_valid),
+        .m2_consume_bits    (consume_bits),
+        .m2_itq_coef_valid  (coef_valid),
+        .itq_vld_coef_ready (coef_ready),
+        .m2_itq_coef        (coef),
+        .m2_itq_mb_valid    (mb_valid),
+        .itq_vld_mb_ready   (mb_ready),
+        .m2_itq_mb          (mb)
+    );
+
+    assign search_valid = 1'b0;
+    assign search = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_found;
+    assign unused_found = ^{found_valid, found};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // every field the MPEG-2 records do not name must be zero
   mb_syn_t rest;
@@ -225,10 +312,5 @@ module tb_m2_top
   assign result_mbs = result.mbs;
   assign result_concealed = result.concealed;
   assign result_error = result.parse_error;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_top;
-  assign unused_top = ^{found_valid, found};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -113,8 +113,9 @@ which the testbench's driver includes.
   resets and range wrap, frame, field, 16x8 and dual-prime prediction,
   skipped and concealed macroblocks and the second-field reads from the
   target buffer), and the MPEG-2 slice and macroblock parse path
-  (`hv_vld_m2`, with its own slice start-code search, skipped and
-  concealed records and both coefficient tables and scans).
+  (`hv_vld_m2`, inside hv_vld in the full build, with its own slice
+  start-code search, skipped and concealed records and both coefficient
+  tables and scans).
 - MPEG-2 macroblock records at unit level: hv_itq takes them through its
   8x8 path with the MPEG-2 quantiser, both matrices and the mismatch
   control of every coded block, and hv_ipred adds the inter prediction,
@@ -202,16 +203,16 @@ syn_param_check`).
 
 - Not built at the top level: MPEG-2, MPEG-4, TRANSFORM_BYPASS and
   H.264 4:2:2 or 4:4:4. Their descriptors complete with UNSUPPORTED.
-  hv_itq and hv_ipred handle MPEG-2 records at unit level, and hv_mvp
-  passes them to `hv_mvp_m2`, but nothing connects the parts to hv_vld.
+  hv_itq and hv_ipred handle MPEG-2 records at unit level, hv_mvp
+  passes them to `hv_mvp_m2` and hv_vld holds the MPEG-2 parse path, but
+  hv_cmd starts no MPEG-2 picture.
   No MPEG-4 AC/DC prediction is built, an `MB_INTRA_DCT` record of an
   MPEG-4 picture takes the JPEG quantiser in hv_itq, and the MPEG-4
   data-partitioning cursors of hv_bsf are not built.
-- The MPEG-2 parse path `hv_vld_m2` is not yet instantiated in hv_vld,
-  so MPEG-2 pictures still complete with UNSUPPORTED. What hv_vld needs
-  (instance, mode mux, file lists) is described in the
-  microarchitecture document under "Wiring into hv_vld". hv_cmd still
-  fills `mpeg2` of `pic_cfg_t` with zeros.
+- The MPEG-2 parse path `hv_vld_m2` is instantiated in hv_vld in the
+  full build and runs there in `unit_vld_m2_stage`, but MPEG-2 pictures
+  still complete with UNSUPPORTED, and hv_cmd still fills `mpeg2` of
+  `pic_cfg_t` with zeros.
 - hv_vld_m2 decodes one symbol per cycle, so a macroblock of more than
   about 270 coefficients exceeds the stage budget of 300 cycles. The
   intra pictures of the 176x144 stream at q 1 with noise take 340.1
@@ -220,11 +221,9 @@ syn_param_check`).
   the path from the view to `m2_consume_bits`. That margin is small:
   runs on earlier forms of the same logic, with priority cases in the
   code tables, ranged from +28.1 to -77.0 ps on that path.
-- hv_vld_m2 has no mutant rows, and its checker `hv_vld_m2_chk` is
-  bound only in `unit_vld_m2`, not in `rtl/hv_chk.f`. `unit_vld_m2`
-  does not reach the parse cycle limit, does not start a picture at a
-  bit offset other than 0, and alters pictures only in the eight ways
-  listed in the microarchitecture document. No stream of the list has
+- `unit_vld_m2` does not reach the parse cycle limit, does not start a
+  picture at a bit offset other than 0, and alters pictures only in the
+  eight ways listed in the microarchitecture document. No stream of the list has
   macroblock_stuffing of its own.
 - No unit sends MPEG-2 records to hv_mvp yet, so its MPEG-2 path is
   tested only by `unit_mvp` (`unit_mvp_mpeg2`). In MPEG-2 pictures

@@ -36,6 +36,14 @@ from the same operator list.
 Rows m69 to m75 were placed by hand in the same way on the JPEG lines of
 hv_dbf_filt, hv_dbf_wr and hv_dbf_nv12 (the unfiltered pass, the column
 and chroma entries of the writer and the chroma beats of each sampling).
+Rows m76 to m79 were placed by hand on lines of `hv_vld_m2.sv` when the
+MPEG-2 parse path was instantiated in hv_vld: two in control logic (the
+check of skipped macroblocks in I and B pictures and the step of the
+slice number) and two in the datapath (whether dct_type is coded and the
+magnitude of a motion vector difference), each with the first operator
+of the draw's list that its line holds. Their unit column is vld, the
+unit that holds the path, and they name `unit_vld_m2`, whose quick target
+runs the whole stream list because that takes only seconds.
 
 `scripts/mutants.sh run` applies each row of the units listed in
 `enabled_units.txt` to a copy of the repository under `build/mutants/`,
