@@ -43,8 +43,8 @@ module hv_cmd_chk
     input logic        [ MB_DIM_W-1:0] pic_height_mbs,
     input logic        [MB_ADDR_W-1:0] pic_mbs,
 
-    // jpeg pictures and the table words before the start
-    // only the standard, the fields that jpeg clears and the table word addresses are checked
+    // jpeg and mpeg-2 pictures and the table words before the start
+    // only the standard, the fields that jpeg and mpeg-2 clear and the table word addresses are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input pic_cfg_t   cmd_pic_cfg,
     input fence_cfg_t cmd_fence_cfg,
@@ -164,6 +164,29 @@ module hv_cmd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_pic_start && cmd_pic_cfg.standard == STD_JPEG |-> cmd_fence_cfg.dpb_valid == '0 &&
         !jpeg_h264_fields);
+
+  // mpeg-2 pictures are 4:2:0 frames or fields without the h.264 coding fields, and only they
+  // carry mpeg2
+  logic mpeg2_pic;
+  logic mpeg2_h264_fields;
+
+  assign mpeg2_pic = cmd_pic_cfg.standard == STD_MPEG2;
+  assign mpeg2_h264_fields = cmd_pic_cfg.cabac || cmd_pic_cfg.transform_8x8_mode ||
+      cmd_pic_cfg.constrained_intra_pred || cmd_pic_cfg.weighted_pred ||
+      (cmd_pic_cfg.weighted_bipred_idc != '0) || cmd_pic_cfg.direct_8x8_inference ||
+      (cmd_pic_cfg.cb_qp_offset != '0) || (cmd_pic_cfg.cr_qp_offset != '0) ||
+      cmd_pic_cfg.col_valid || (cmd_pic_cfg.field_poc_delta != '0);
+
+  a_mpeg2_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_pic_start && mpeg2_pic |-> cmd_pic_cfg.structure != PIC_MBAFF &&
+        cmd_pic_cfg.chroma == CHROMA_420 && !mpeg2_h264_fields);
+  a_mpeg2_cfg_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_pic_start && !mpeg2_pic |-> cmd_pic_cfg.mpeg2 == '0);
+  a_mpeg2_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_tbl_wr_valid && mpeg2_pic |-> cmd_tbl_wr.addr < 10'd32);
 
   // table words in ascending order, the huffman words after the quantisation words
   logic          tbl_prev_valid;

@@ -250,7 +250,9 @@ module hv_cmd
       .sched_ctx_busy(sched_ctx_busy)
   );
 
-  hv_cmd_fetch u_fetch (
+  hv_cmd_fetch #(
+      .MPEG2_EN(!AVC_BUILD)
+  ) u_fetch (
       .clk(clk),
       .rst_n(rst_n),
       .sched_fetch_pick_valid(sched_fetch_pick_valid),
@@ -363,7 +365,7 @@ module hv_cmd
       .pic_slice_bs_addr(pic_slice_bs_addr),
       .pic_slice_bs_end(pic_slice_bs_end),
       .pic_slice_last_num(pic_slice_last_num),
-      .pic_slice_jpeg(cmd_pic_cfg.standard == STD_JPEG),
+      .pic_slice_whole(cmd_pic_cfg.standard == STD_JPEG || cmd_pic_cfg.standard == STD_MPEG2),
       .slice_pic_axi_error(slice_pic_axi_error),
       .fetch_pic_slice_valid(fetch_pic_slice_valid),
       .fetch_pic_slice(fetch_pic_slice),

@@ -1,7 +1,9 @@
 module hv_cmd_desc
   import hv_pkg::*;
   import hv_cmd_pkg::*;
-(
+#(
+    parameter bit MPEG2_EN = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -40,6 +42,7 @@ module hv_cmd_desc
   localparam int unsigned W_STD0 = 24;
   localparam int unsigned W_STD1 = 25;
   localparam int unsigned W_STD2 = 26;
+  localparam int unsigned W_REFS = 27;
   localparam int unsigned W_COLOC = 28;
   localparam int unsigned W_FIELD_POC = 29;
 
@@ -50,6 +53,10 @@ module hv_cmd_desc
   localparam int unsigned MCU_SHIFT_LARGE = 4;
   localparam logic [1:0] JPEG_ONE_COMPONENT = 2'd0;
   localparam logic [1:0] JPEG_THREE_COMPONENTS = 2'd2;
+  localparam logic [1:0] M2_CODED_I = 2'd0;
+  localparam logic [1:0] M2_CODED_P = 2'd1;
+  localparam logic [1:0] M2_CODED_B = 2'd2;
+  localparam logic [1:0] M2_CODED_D = 2'd3;
 
   // reserved bits of d_ctrl are not checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -89,6 +96,11 @@ module hv_cmd_desc
   logic [MB_DIM_W-1:0] count_rows;
   logic jpeg_error;
 
+  // mpeg-2 picture coding extension and references
+  logic mpeg2;
+  logic [1:0] m2_coded;
+  mpeg2_cfg_t d_mpeg2;
+
   // stage 1
   logic valid_s1;
   logic axi_error_s1;
@@ -96,6 +108,7 @@ module hv_cmd_desc
   logic unsupported_s1;
   logic raster_out_s1;
   logic jpeg_s1;
+  logic mpeg2_s1;
   logic [PROD_W-1:0] mbs_s1;
   logic [PIX_DIM_W:0] x_end_s1;
   logic [PIX_DIM_W:0] y_end_s1;
@@ -160,6 +173,29 @@ module hv_cmd_desc
         ((sampling == CHROMA_MONO) ? JPEG_ONE_COMPONENT : JPEG_THREE_COMPONENTS));
   end
 
+  // d_std0 holds picture_coding_type minus 1
+  always_comb begin
+    mpeg2 = d_std == STD_MPEG2;
+    m2_coded = fetch_desc_words[W_STD0][1:0];
+    unique case (m2_coded)
+      M2_CODED_I: d_mpeg2.coding_type = SLICE_I;
+      M2_CODED_P: d_mpeg2.coding_type = SLICE_P;
+      M2_CODED_B: d_mpeg2.coding_type = SLICE_B;
+      default:    d_mpeg2.coding_type = SLICE_I;
+    endcase
+    d_mpeg2.intra_dc_precision = fetch_desc_words[W_STD0][3:2];
+    d_mpeg2.q_scale_type = fetch_desc_words[W_STD0][4];
+    d_mpeg2.alternate_scan = fetch_desc_words[W_STD0][5];
+    d_mpeg2.intra_vlc_format = fetch_desc_words[W_STD0][6];
+    d_mpeg2.frame_pred_frame_dct = fetch_desc_words[W_STD0][7];
+    d_mpeg2.concealment_motion_vectors = fetch_desc_words[W_STD0][8];
+    d_mpeg2.top_field_first = fetch_desc_words[W_STD0][9];
+    d_mpeg2.second_field = fetch_desc_words[W_STD0][10];
+    d_mpeg2.f_code = fetch_desc_words[W_STD0][31:16];
+    d_mpeg2.forward_dpb = fetch_desc_words[W_REFS][4:0];
+    d_mpeg2.backward_dpb = fetch_desc_words[W_REFS][12:8];
+  end
+
   // checks that need no product
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,6 +205,7 @@ module hv_cmd_desc
       unsupported_s1 <= 1'b0;
       raster_out_s1 <= 1'b0;
       jpeg_s1 <= 1'b0;
+      mpeg2_s1 <= 1'b0;
       mbs_s1 <= '0;
       x_end_s1 <= '0;
       y_end_s1 <= '0;
@@ -187,15 +224,16 @@ module hv_cmd_desc
             (d_ctrl[14] && N_DPB_W'(d_ctrl[25:21]) >= fetch_desc_stream_sw.n_dpb) ||
             (d_coloc[7] && N_DPB_W'(d_coloc[4:0]) >= fetch_desc_stream_sw.n_dpb) ||
             (d_structure != PIC_FRAME && !fetch_desc_stream_sw.interlaced) ||
-            (paired_rows && d_height[0]) ||
+            (paired_rows && d_height[0]) || (mpeg2 && d_structure == PIC_MBAFF) ||
             d_crop_x[0] || d_crop_y[0] || (d_crop_w == '0) || (d_crop_h == '0) ||
             (raster_out && (d_out_luma[3:0] != '0 || d_out_chroma[3:0] != '0 ||
                             d_pitch[3:0] != '0)) ||
             jpeg_error;
-        unsupported_s1 <= (d_std == STD_MPEG2) || (d_std == STD_MPEG4) ||
+        unsupported_s1 <= (mpeg2 && (!MPEG2_EN || m2_coded == M2_CODED_D)) || (d_std == STD_MPEG4) ||
             (d_std == STD_H264 && (d_ctrl[26] || (d_chroma != CHROMA_MONO && d_chroma != CHROMA_420)));
         raster_out_s1 <= raster_out;
         jpeg_s1 <= jpeg;
+        mpeg2_s1 <= mpeg2;
         mbs_s1 <= count_cols * count_rows;
         x_end_s1 <= {1'b0, d_crop_x} + {1'b0, d_crop_w};
         y_end_s1 <= {1'b0, d_crop_y} + {1'b0, d_crop_h};
@@ -246,7 +284,8 @@ module hv_cmd_desc
             scaling: {fetch_desc_words[W_SCALING+1][7:0], fetch_desc_words[W_SCALING]},
             quant: d_quant,
             huff: d_huff,
-            jpeg: '0
+            jpeg: '0,
+            mpeg2: '0
         };
 
         // jpeg pictures carry the mcu grid and the scan, and none of the h.264 fields
@@ -277,6 +316,26 @@ module hv_cmd_desc
           pic_s1.scaling <= '0;
           pic_s1.jpeg <= d_jpeg;
         end
+
+        // mpeg-2 pictures are 4:2:0 and carry none of the h.264 coding fields
+        if (mpeg2) begin
+          pic_s1.chroma <= CHROMA_420;
+          pic_s1.cabac <= 1'b0;
+          pic_s1.transform_8x8_mode <= 1'b0;
+          pic_s1.constrained_intra_pred <= 1'b0;
+          pic_s1.weighted_pred <= 1'b0;
+          pic_s1.weighted_bipred_idc <= '0;
+          pic_s1.direct_8x8_inference <= 1'b0;
+          pic_s1.cb_qp_offset <= '0;
+          pic_s1.cr_qp_offset <= '0;
+          pic_s1.col_valid <= 1'b0;
+          pic_s1.col_dpb <= '0;
+          pic_s1.col_bottom <= 1'b0;
+          pic_s1.poc <= '0;
+          pic_s1.field_poc_delta <= '0;
+          pic_s1.scaling <= '0;
+          pic_s1.mpeg2 <= MPEG2_EN ? d_mpeg2 : '0;
+        end
       end
     end
   end
@@ -284,6 +343,7 @@ module hv_cmd_desc
   // checks against the macroblock count
   always_comb begin
     len_limit = jpeg_s1 ? (LIMIT_W'(mbs_s1) << $clog2(JPEG_MAX_BYTES_PER_MB)) :
+        mpeg2_s1 ? (LIMIT_W'(mbs_s1) << $clog2(MPEG_MAX_BYTES_PER_MB)) :
         (LIMIT_W'(mbs_s1) << $clog2(H264_MAX_BYTES_PER_MB));
     len_limit = len_limit + LIMIT_W'(MAX_BYTES_SLACK);
     slice_error = (pic_s1.slice_count == '0) || (PROD_W'(pic_s1.slice_count) > mbs_s1) ||
@@ -302,6 +362,8 @@ module hv_cmd_desc
       if (valid_s1) begin
         desc_fetch_pic <= pic_s1;
         desc_fetch_pic.pic_mbs <= mbs_s1[MB_ADDR_W-1:0];
+        // an mpeg-2 picture is parsed from the first entry of its list alone
+        if (mpeg2_s1) desc_fetch_pic.slice_count <= SLICE_NUM_W'(1);
         if (axi_error_s1) begin
           desc_fetch_pic.status <= STATUS_AXI_ERROR;
         end else if (early_error_s1 || slice_error || len_error || crop_error || pitch_error) begin

@@ -1,7 +1,9 @@
 module hv_cmd_fetch
   import hv_pkg::*;
   import hv_cmd_pkg::*;
-(
+#(
+    parameter bit MPEG2_EN = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -93,7 +95,7 @@ module hv_cmd_fetch
   logic desc_done;
   next_pic_t desc_pic;
 
-  // scaling table, or the quantisation table followed by the huffman tables
+  // scaling table, the mpeg-2 matrices, or the quantisation table followed by the huffman tables
   logic [ADDR_W-1:0] tbl_addr_q;
   logic [TBL_PTR_W-1:0] tbl_rem_q;
   logic [TBL_PTR_W-1:0] tbl_wr_beat_q;
@@ -103,6 +105,7 @@ module hv_cmd_fetch
   logic huff_pend_q;
   logic [ADDR_W-1:0] huff_addr_q;
   logic tbl_jpeg;
+  logic tbl_mpeg2;
 
   // slice banks
   logic [NUM_BANKS-1:0][ADDR_W-1:0] list_addr_q;
@@ -243,7 +246,9 @@ module hv_cmd_fetch
     end
   end
 
-  hv_cmd_desc u_desc (
+  hv_cmd_desc #(
+      .MPEG2_EN(MPEG2_EN)
+  ) u_desc (
       .clk(clk),
       .rst_n(rst_n),
       .fetch_desc_start(pf_state == PF_DESC && desc_last_q),
@@ -386,6 +391,7 @@ module hv_cmd_fetch
 
   // table sources and beats
   assign tbl_jpeg = desc_pic.standard == STD_JPEG;
+  assign tbl_mpeg2 = desc_pic.standard == STD_MPEG2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,6 +417,11 @@ module hv_cmd_fetch
           tbl_addr_q <= {desc_pic.quant[ADDR_W-1:4], 4'h0};
           tbl_rem_q <= TBL_PTR_W'(QUANT_BEATS);
           tbl_last_beat_q <= TBL_PTR_W'(TBL_BUF_BEATS - 1);
+          tbl_expect_q <= 1'b1;
+        end else if (tbl_mpeg2) begin
+          tbl_addr_q <= {desc_pic.quant[ADDR_W-1:4], 4'h0};
+          tbl_rem_q <= TBL_PTR_W'(M2_QUANT_BEATS);
+          tbl_last_beat_q <= TBL_PTR_W'(M2_QUANT_BEATS - 1);
           tbl_expect_q <= 1'b1;
         end else begin
           tbl_addr_q <= {desc_pic.scaling[ADDR_W-1:4], 4'h0};

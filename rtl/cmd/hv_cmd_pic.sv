@@ -122,6 +122,7 @@ module hv_cmd_pic
   logic [TBL_CNT_W-1:0] tbl_words;
   logic [TBL_CNT_W-1:0] tbl_cnt_done;
   logic cur_jpeg;
+  logic cur_mpeg2;
   logic [DPB_CNT_W-1:0] dpb_rd_idx_q;
   logic dpb_cap_valid_q;
   logic [DPB_IDX_W-1:0] dpb_cap_idx_q;
@@ -149,6 +150,7 @@ module hv_cmd_pic
   /* verilator lint_on UNUSEDSIGNAL */
   logic axi_err_q;
   logic fence_err_q;
+  logic next_ref_fence;
   logic vector_err_q;
   logic all_idle_q;
   logic [STEP_W-1:0] drain_cnt_q;
@@ -167,7 +169,9 @@ module hv_cmd_pic
   assign abort_done = (state == ENG_CLEAR) && active_q;
 
   assign cur_jpeg = cur_q.standard == STD_JPEG;
-  assign tbl_words = cur_jpeg ? TBL_CNT_W'(JPEG_TBL_WORDS) : TBL_CNT_W'(TBL_WORDS);
+  assign cur_mpeg2 = cur_q.standard == STD_MPEG2;
+  assign tbl_words = cur_jpeg ? TBL_CNT_W'(JPEG_TBL_WORDS) :
+      cur_mpeg2 ? TBL_CNT_W'(M2_QUANT_WORDS) : TBL_CNT_W'(TBL_WORDS);
   assign tbl_cnt_done = tbl_words + 1'b1;
   assign tbl_word = tbl_cnt_q - 1'b1;
   assign dpb_done = (dpb_rd_idx_q == DPB_CNT_W'(NUM_DPB)) && !dpb_cap_valid_q;
@@ -278,6 +282,14 @@ module hv_cmd_pic
     end
   end
 
+  // an mpeg-2 p or b picture whose reference index is not below n_dpb completes with FENCE_ERROR,
+  // also when no macroblock reads that reference
+  assign next_ref_fence = (fetch_pic_next.standard == STD_MPEG2) &&
+      ((fetch_pic_next.mpeg2.coding_type != SLICE_I &&
+        N_DPB_W'(fetch_pic_next.mpeg2.forward_dpb) >= fetch_pic_next.n_dpb) ||
+       (fetch_pic_next.mpeg2.coding_type == SLICE_B &&
+        N_DPB_W'(fetch_pic_next.mpeg2.backward_dpb) >= fetch_pic_next.n_dpb));
+
   // results gathered while the picture is in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,7 +309,7 @@ module hv_cmd_pic
         result_seen_q <= 1'b0;
         result_q <= '0;
         axi_err_q <= 1'b0;
-        fence_err_q <= 1'b0;
+        fence_err_q <= next_ref_fence;
         vector_err_q <= 1'b0;
       end else if (active_q) begin
         if (dbf_cmd_pic_done) done_seen_q <= 1'b1;
@@ -431,7 +443,7 @@ module hv_cmd_pic
             crop_width: fetch_pic_next.crop_width,
             crop_height: fetch_pic_next.crop_height,
             jpeg: fetch_pic_next.jpeg,
-            mpeg2: '0
+            mpeg2: fetch_pic_next.mpeg2
         };
         fence_q.out_valid <= fetch_pic_next.out_fmt == OUT_NV12;
         // jpeg pictures write their output buffer only
@@ -490,7 +502,7 @@ module hv_cmd_pic
           cmd_tbl_wr.table_id <= TBL_SCALING;
           cmd_tbl_wr.addr <= 10'(tbl_word);
           cmd_tbl_wr.data <= fetch_pic_tbl_rd_data[32*tbl_word[1:0]+:32];
-          if (cur_jpeg) begin
+          if (cur_jpeg || cur_mpeg2) begin
             cmd_tbl_wr.table_id <= TBL_QUANT;
             if (tbl_word >= TBL_CNT_W'(QUANT_WORDS)) begin
               cmd_tbl_wr.table_id <= TBL_HUFF;

@@ -21,6 +21,8 @@ package hv_cmd_pkg;
   localparam int unsigned HUFF_WORDS = 512;
   localparam int unsigned JPEG_TBL_WORDS = QUANT_WORDS + HUFF_WORDS;
   localparam int unsigned QUANT_BEATS = QUANT_WORDS / 4;
+  localparam int unsigned M2_QUANT_WORDS = 32;
+  localparam int unsigned M2_QUANT_BEATS = M2_QUANT_WORDS / 4;
   localparam int unsigned HUFF_BEATS = HUFF_WORDS / 4;
   localparam int unsigned TBL_BUF_BEATS = JPEG_TBL_WORDS / 4;
   localparam int unsigned TBL_PTR_W = $clog2(TBL_BUF_BEATS + 2);
@@ -141,6 +143,7 @@ package hv_cmd_pkg;
     logic [ADDR_W-1:0]      quant;
     logic [ADDR_W-1:0]      huff;
     jpeg_cfg_t              jpeg;
+    mpeg2_cfg_t             mpeg2;
   } next_pic_t;
 
 endpackage

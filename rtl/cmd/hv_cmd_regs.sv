@@ -284,7 +284,9 @@ module hv_cmd_regs
       unique case (addr_q[7:0])
         OFS_ID: global_rd_q <= ID_VALUE;
         OFS_BUILD:
-        global_rd_q <= {8'h0, 8'(AVC_BUILD ? 8 : 16), 8'(NUM_STREAMS), 3'b000, 4'b1001, AVC_BUILD};
+        global_rd_q <= {
+          8'h0, 8'(AVC_BUILD ? 8 : 16), 8'(NUM_STREAMS), 3'b000, 2'b10, !AVC_BUILD, 1'b1, AVC_BUILD
+        };
         OFS_CTRL: global_rd_q <= {31'h0, pic_regs_eng_busy};
         OFS_STATUS: begin
           global_rd_q <= {

@@ -12,7 +12,7 @@ module hv_cmd_slice
     input  logic [     ADDR_W-1:0] pic_slice_bs_addr,
     input  logic [     ADDR_W-1:0] pic_slice_bs_end,
     input  logic [SLICE_NUM_W-1:0] pic_slice_last_num,
-    input  logic                   pic_slice_jpeg,
+    input  logic                   pic_slice_whole,
     output logic                   slice_pic_axi_error,
 
     // entries of the picture in flight
@@ -67,11 +67,11 @@ module hv_cmd_slice
   logic slot_found;
   logic [SLOT_W-1:0] slot_sel;
 
-  // entry checks, the one entry of a jpeg picture is an i slice from macroblock 0
+  // entry checks, the one entry of a jpeg or mpeg-2 picture is an i slice from macroblock 0
   always_comb begin
     entry = fetch_pic_slice;
     slice_word = entry.slice_word;
-    if (pic_slice_jpeg) begin
+    if (pic_slice_whole) begin
       slice_word[1:0] = SLICE_I;
       entry.first_mb  = '0;
     end

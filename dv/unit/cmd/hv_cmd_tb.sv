@@ -1,7 +1,9 @@
 // flat ports and internal events of hv_cmd for the c++ testbench
 module hv_cmd_tb
   import hv_pkg::*;
-(
+#(
+    parameter bit AVC_BUILD = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -63,6 +65,11 @@ module hv_cmd_tb
     output logic        cfg_col_valid,
     output logic [ 4:0] cfg_col_dpb,
     output logic [29:0] cfg_jpeg,
+    output logic [ 1:0] cfg_m2_coding_type,
+    output logic [ 8:0] cfg_m2_flags,
+    output logic [15:0] cfg_m2_f_code,
+    output logic [ 4:0] cfg_m2_forward_dpb,
+    output logic [ 4:0] cfg_m2_backward_dpb,
 
     // write fence, one dpb base selected at a time
     input  logic [ 4:0] fence_sel,
@@ -140,7 +147,7 @@ module hv_cmd_tb
   assign result = '{mbs: result_mbs, concealed: result_concealed, parse_error: result_parse_error};
 
   hv_cmd #(
-      .AVC_BUILD(1'b0)
+      .AVC_BUILD(AVC_BUILD)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -245,6 +252,20 @@ module hv_cmd_tb
   assign cfg_col_valid = pic_cfg.col_valid;
   assign cfg_col_dpb = pic_cfg.col_dpb;
   assign cfg_jpeg = pic_cfg.jpeg;
+  assign cfg_m2_coding_type = pic_cfg.mpeg2.coding_type;
+  assign cfg_m2_flags = {
+    pic_cfg.mpeg2.intra_dc_precision,
+    pic_cfg.mpeg2.q_scale_type,
+    pic_cfg.mpeg2.alternate_scan,
+    pic_cfg.mpeg2.intra_vlc_format,
+    pic_cfg.mpeg2.frame_pred_frame_dct,
+    pic_cfg.mpeg2.concealment_motion_vectors,
+    pic_cfg.mpeg2.top_field_first,
+    pic_cfg.mpeg2.second_field
+  };
+  assign cfg_m2_f_code = pic_cfg.mpeg2.f_code;
+  assign cfg_m2_forward_dpb = pic_cfg.mpeg2.forward_dpb;
+  assign cfg_m2_backward_dpb = pic_cfg.mpeg2.backward_dpb;
 
   assign fence_dpb_valid = fence_cfg.dpb_valid;
   assign fence_dpb_base = (fence_sel < 5'd17) ? fence_cfg.dpb_base[fence_sel] : '0;

@@ -27,6 +27,34 @@ constexpr uint32_t TBL_ID_HUFF = 2;
 
 bool is_jpeg(const std::array<uint32_t, 64>& d) { return (d[HV_D_CTRL] & 3) == HV_STD_JPEG; }
 
+bool is_mpeg2(const std::array<uint32_t, 64>& d) { return (d[HV_D_CTRL] & 3) == HV_STD_MPEG2; }
+
+// a jpeg or mpeg-2 picture takes one entry of its list, an i slice from macroblock 0
+bool whole_picture_entry(const std::array<uint32_t, 64>& d) { return is_jpeg(d) || is_mpeg2(d); }
+
+// mpeg-2 quantiser matrices, intra then non-intra
+constexpr int M2_QUANT_WORDS = 32;
+
+// slice_type_e of picture_coding_type minus 1 (I, P, B)
+constexpr uint32_t M2_CODING_TYPE[3] = {HV_SLICE_I, HV_SLICE_P, HV_SLICE_B};
+
+// mpeg2_cfg_t flags as flattened by the testbench: intra_dc_precision, q_scale_type, alternate_scan,
+// intra_vlc_format, frame_pred_frame_dct, concealment_motion_vectors, top_field_first, second_field
+uint32_t m2_flags(const std::array<uint32_t, 64>& d) {
+  uint32_t std0 = d[HV_D_STD0];
+  uint32_t v = ((std0 >> 2) & 3) << 7;
+  for (int bit = 4; bit <= 10; ++bit) v |= ((std0 >> bit) & 1) << (10 - bit);
+  return v;
+}
+
+// f_code[s][t] at bit 4 * (2s + t)
+uint32_t m2_f_code(const std::array<uint32_t, 64>& d) {
+  uint32_t v = 0;
+  for (int s = 0; s < 2; ++s)
+    for (int t = 0; t < 2; ++t) v |= ((d[HV_D_STD0] >> (16 + 8 * s + 4 * t)) & 15) << (4 * (2 * s + t));
+  return v;
+}
+
 uint32_t jpeg_sampling(const std::array<uint32_t, 64>& d) { return (d[HV_D_STD0] >> 2) & 3; }
 
 // mcu grid: the crop window rounded up to 8x8, 16x16 (4:2:0) or 16x8 (4:2:2) pixels
@@ -82,6 +110,7 @@ class Bench {
   Pipeline pipe;
   std::array<StreamModel, 16> streams;
   bool in_reset = false;
+  bool avc = false;  // the avc build, which leaves MPEG-2 out
   uint64_t alloc_next = 0x10'0000'0000ull;
 
   // apb requester
@@ -121,6 +150,7 @@ class Bench {
   std::array<uint32_t, 4> mvp_notice_word{};
   uint64_t ref_tables_checked = 0;
   uint64_t jpeg_started = 0;
+  uint64_t mpeg2_started = 0;
 
   explicit Bench(uint64_t seed) : rng(seed) {
     ctx = std::make_unique<VerilatedContext>();
@@ -334,11 +364,11 @@ class Bench {
     // a slice-entry read error during decoding conceals the slice and marks the picture
     // and so does a reference-table read error
     bool entry_read_error = false;
-    for (size_t i = 0; i < p.entries.size(); ++i) {
+    for (size_t i = 0; i < read_entries(p); ++i) {
       if (i >= 4 && mem.hits_error(p.list_addr + 32 * i, 32)) entry_read_error = true;
       if (table_error(p, i)) entry_read_error = true;
     }
-    int code = priority_code(false, false, false, p.axi_seen || entry_read_error, p.fence_seen,
+    int code = priority_code(false, false, false, p.axi_seen || entry_read_error, p.fence_seen || p.ref_fence,
                              p.parse_error || p.vector_seen);
     return {code, p.pic_mbs, p.concealed, -1};
   }
@@ -422,6 +452,9 @@ class Bench {
     flags |= ((ctrl >> 13) & 1) << 9;
     flags |= ((ctrl >> 14) & 1) << 10;
     flags |= ((sm.cfg >> 2) & 1) << 11;
+    // an mpeg-2 picture keeps the interlace, reference, concealment and output flags only
+    bool mpeg2 = is_mpeg2(d);
+    if (mpeg2) flags &= (1u << 1) | (1u << 2) | (1u << 10) | (1u << 11);
     uint32_t crop_x = d[HV_D_CROP_XY] & 0x1FFF, crop_y = (d[HV_D_CROP_XY] >> 16) & 0x1FFF;
     uint32_t crop_w = d[HV_D_CROP_WH] & 0x1FFF, crop_h = (d[HV_D_CROP_WH] >> 16) & 0x1FFF;
     uint64_t out_luma = addr40(d[HV_D_OUT_LUMA_LO], d[HV_D_OUT_LUMA_HI]);
@@ -438,10 +471,10 @@ class Bench {
     }
     eq("standard", top->cfg_standard, ctrl & 3);
     eq("structure", top->cfg_structure, (ctrl >> 2) & 3);
-    eq("chroma", top->cfg_chroma, (ctrl >> 8) & 3);
+    eq("chroma", top->cfg_chroma, mpeg2 ? HV_CHROMA_420 : (ctrl >> 8) & 3);
     eq("flags", top->cfg_flags, flags);
-    eq("cb_qp_offset", top->cfg_cb_qp_offset, d[HV_D_QP_OFFSET] & 0x1F);
-    eq("cr_qp_offset", top->cfg_cr_qp_offset, (d[HV_D_QP_OFFSET] >> 8) & 0x1F);
+    eq("cb_qp_offset", top->cfg_cb_qp_offset, mpeg2 ? 0 : d[HV_D_QP_OFFSET] & 0x1F);
+    eq("cr_qp_offset", top->cfg_cr_qp_offset, mpeg2 ? 0 : (d[HV_D_QP_OFFSET] >> 8) & 0x1F);
     eq("width_mbs", top->cfg_width_mbs, w);
     eq("height_mbs", top->cfg_height_mbs, h);
     eq("pic_mbs", top->cfg_pic_mbs, p.pic_mbs);
@@ -459,10 +492,17 @@ class Bench {
     eq("crop_y", top->cfg_crop_y, crop_y);
     eq("crop_width", top->cfg_crop_width, crop_w);
     eq("crop_height", top->cfg_crop_height, crop_h);
-    eq("poc", top->cfg_poc, d[HV_D_POC]);
-    eq("col_valid", top->cfg_col_valid, (d[HV_D_COLOC] >> 7) & 1);
-    eq("col_dpb", top->cfg_col_dpb, d[HV_D_COLOC] & 0x1F);
+    eq("poc", top->cfg_poc, mpeg2 ? 0 : d[HV_D_POC]);
+    eq("col_valid", top->cfg_col_valid, mpeg2 ? 0 : (d[HV_D_COLOC] >> 7) & 1);
+    eq("col_dpb", top->cfg_col_dpb, mpeg2 ? 0 : d[HV_D_COLOC] & 0x1F);
     eq("jpeg", top->cfg_jpeg, 0);
+    uint32_t coded = d[HV_D_STD0] & 3;
+    eq("mpeg2.coding_type", top->cfg_m2_coding_type, mpeg2 && coded < 3 ? M2_CODING_TYPE[coded] : 0);
+    eq("mpeg2 flags", top->cfg_m2_flags, mpeg2 ? m2_flags(d) : 0);
+    eq("mpeg2.f_code", top->cfg_m2_f_code, mpeg2 ? m2_f_code(d) : 0);
+    eq("mpeg2.forward_dpb", top->cfg_m2_forward_dpb, mpeg2 ? d[HV_D_REFS] & 0x1F : 0);
+    eq("mpeg2.backward_dpb", top->cfg_m2_backward_dpb, mpeg2 ? (d[HV_D_REFS] >> 8) & 0x1F : 0);
+    if (mpeg2) ++mpeg2_started;
 
     uint32_t n_dpb = (sm.cfg >> 4) & 0x1F;
     eq("fence.dpb_valid", top->fence_dpb_valid, (1u << n_dpb) - 1);
@@ -519,6 +559,11 @@ class Bench {
     eq("col_valid", top->cfg_col_valid, 0);
     eq("col_dpb", top->cfg_col_dpb, 0);
     eq("jpeg", top->cfg_jpeg, jpeg_fields(d));
+    eq("mpeg2.coding_type", top->cfg_m2_coding_type, 0);
+    eq("mpeg2 flags", top->cfg_m2_flags, 0);
+    eq("mpeg2.f_code", top->cfg_m2_f_code, 0);
+    eq("mpeg2.forward_dpb", top->cfg_m2_forward_dpb, 0);
+    eq("mpeg2.backward_dpb", top->cfg_m2_backward_dpb, 0);
     ++jpeg_started;
 
     // output planes only, the chroma plane at the rows of the sampling
@@ -553,6 +598,19 @@ class Bench {
       }
       return;
     }
+    if (is_mpeg2(p.desc)) {
+      TB_CHECK(tbl_words.size() == M2_QUANT_WORDS, "stream %d seq %u: %zu table words before start", p.stream,
+               p.seq, tbl_words.size());
+      for (size_t i = 0; i < tbl_words.size() && i < M2_QUANT_WORDS; ++i) {
+        uint32_t want = mem.rd32(p.quant + 4 * i);
+        if (tbl_words[i][0] != TBL_ID_QUANT || tbl_words[i][1] != i || tbl_words[i][2] != want) {
+          fail("stream %d seq %u: table word %zu id %u addr %u data %08x, expected id %u addr %zu data %08x",
+               p.stream, p.seq, i, tbl_words[i][0], tbl_words[i][1], tbl_words[i][2], TBL_ID_QUANT, i, want);
+          break;
+        }
+      }
+      return;
+    }
     TB_CHECK(tbl_words.size() == 56, "stream %d seq %u: %zu table words before start", p.stream, p.seq,
              tbl_words.size());
     for (size_t i = 0; i < tbl_words.size() && i < 56; ++i) {
@@ -563,6 +621,9 @@ class Bench {
     }
   }
 
+  // entries that the block reads, only the first of a jpeg or mpeg-2 list
+  size_t read_entries(const Pic& p) const { return whole_picture_entry(p.desc) ? 1 : p.entries.size(); }
+
   // expected entry error of slice entry i of a started picture
   bool entry_error(const Pic& p, size_t i) const {
     const auto& e = p.entries[i];
@@ -571,7 +632,7 @@ class Bench {
     uint64_t bs = addr40(p.desc[HV_D_BS_ADDR_LO], p.desc[HV_D_BS_ADDR_HI]);
     uint64_t bs_end = bs + p.desc[HV_D_BS_LEN];
     bool read_err = i >= 4 && mem.hits_error(p.list_addr + 32 * i, 32);
-    bool type_err = !is_jpeg(p.desc) && HV_E_SLICE_TYPE(e[HV_E_SLICE]) == 3;
+    bool type_err = !whole_picture_entry(p.desc) && HV_E_SLICE_TYPE(e[HV_E_SLICE]) == 3;
     return read_err || type_err || data < bs || end > bs_end || end <= data || table_error(p, i);
   }
 
@@ -584,7 +645,7 @@ class Bench {
     uint64_t bs_end = bs + p.desc[HV_D_BS_LEN];
     uint32_t type = HV_E_SLICE_TYPE(e[HV_E_SLICE]);
     bool read_err = i >= 4 && mem.hits_error(p.list_addr + 32 * i, 32);
-    if (is_jpeg(p.desc)) return false;
+    if (whole_picture_entry(p.desc)) return false;
     return (type == HV_SLICE_P || type == HV_SLICE_B) && !read_err && data >= bs && end <= bs_end && end > data;
   }
 
@@ -619,15 +680,15 @@ class Bench {
       return;
     }
     size_t i = pipe.slices_taken++;
-    if (i >= p->entries.size()) {
-      fail("stream %d seq %u: slice %zu beyond the list of %zu", p->stream, p->seq, i, p->entries.size());
+    if (i >= read_entries(*p)) {
+      fail("stream %d seq %u: slice %zu beyond the %zu entries read", p->stream, p->seq, i, read_entries(*p));
       return;
     }
     const auto& e = p->entries[i];
     int slot = top->slice_slot;
     TB_CHECK(!pipe.slot_busy[slot], "slice %zu loaded into busy slot %d", i, slot);
     pipe.slot_busy[slot] = true;
-    bool last = (i + 1 == p->entries.size());
+    bool last = (i + 1 == read_entries(*p));
     auto eq = [&](const char* name, uint64_t got, uint64_t want) {
       TB_CHECK(got == want, "stream %d seq %u slice %zu: %s %llx, expected %llx", p->stream, p->seq, i, name,
                (unsigned long long)got, (unsigned long long)want);
@@ -635,11 +696,11 @@ class Bench {
     eq("slice_num", top->slice_num, i);
     eq("last", top->slice_last, last ? 1 : 0);
     eq("entry_error", top->slice_entry_error, entry_error(*p, i) ? 1 : 0);
-    // a jpeg entry is an i slice from macroblock 0
-    bool jpeg = is_jpeg(p->desc);
+    // a jpeg or mpeg-2 entry is an i slice from macroblock 0
+    bool whole = whole_picture_entry(p->desc);
     uint32_t want_word = (e[HV_E_SLICE] & 0x7FFFFFFF);
-    if (jpeg) want_word = (want_word & ~3u) | HV_SLICE_I;
-    eq("first_mb", top->slice_first_mb, jpeg ? 0 : e[HV_E_FIRST_MB] & 0x1FFFF);
+    if (whole) want_word = (want_word & ~3u) | HV_SLICE_I;
+    eq("first_mb", top->slice_first_mb, whole ? 0 : e[HV_E_FIRST_MB] & 0x1FFFF);
     eq("data_addr", top->slice_data_addr, addr40(e[HV_E_DATA_LO], e[HV_E_DATA_HI]));
     eq("data_bit", top->slice_data_bit, (e[HV_E_DATA_HI] >> 8) & 7);
     eq("end_addr", top->slice_end_addr, addr40(e[HV_E_END_LO], e[HV_E_END_HI]));
@@ -712,6 +773,8 @@ class Bench {
     bad |= structure != HV_STRUCT_FRAME && !(sm.cfg & HV_S_CFG_INTERLACED);
     bool field = structure == HV_STRUCT_TOP || structure == HV_STRUCT_BOTTOM;
     bad |= (field || structure == HV_STRUCT_MBAFF) && (h & 1);
+    bool mpeg2 = std_code == HV_STD_MPEG2;
+    bad |= mpeg2 && structure == HV_STRUCT_MBAFF;
     uint64_t mbs = field ? uint64_t(w) * (h / 2) : uint64_t(w) * h;
     bool jpeg = std_code == HV_STD_JPEG;
     if (jpeg) {
@@ -720,7 +783,7 @@ class Bench {
     }
     uint32_t count = d[HV_D_SLICE_COUNT] & 0x1FFFF;
     bad |= count == 0 || count > mbs || (jpeg && count != 1);
-    uint64_t per_mb = std_code == HV_STD_JPEG ? HV_MAX_BYTES_PER_MCU_JPEG : HV_MAX_BYTES_PER_MB_H264;
+    uint64_t per_mb = jpeg ? HV_MAX_BYTES_PER_MCU_JPEG : mpeg2 ? HV_MAX_BYTES_PER_MB_MPEG : HV_MAX_BYTES_PER_MB_H264;
     bad |= d[HV_D_BS_LEN] > mbs * per_mb + HV_MAX_BYTES_SLACK;
     uint32_t cx = d[HV_D_CROP_XY] & 0x1FFF, cy = (d[HV_D_CROP_XY] >> 16) & 0x1FFF;
     uint32_t cw = d[HV_D_CROP_WH] & 0x1FFF, ch = (d[HV_D_CROP_WH] >> 16) & 0x1FFF;
@@ -739,14 +802,19 @@ class Bench {
     }
     bad |= ((d[HV_D_COLOC] >> 7) & 1) && (d[HV_D_COLOC] & 0x1F) >= n_dpb;
     if (bad) return HV_CODE_DESC_ERROR;
-    if (std_code == HV_STD_MPEG2 || std_code == HV_STD_MPEG4) return HV_CODE_UNSUPPORTED;
+    // picture_coding_type 4 (D picture) is not MPEG-2
+    if (mpeg2 && (avc || (d[HV_D_STD0] & 3) == 3)) return HV_CODE_UNSUPPORTED;
+    if (std_code == HV_STD_MPEG4) return HV_CODE_UNSUPPORTED;
     if (std_code == HV_STD_H264 && ((ctrl & HV_D_CTRL_TRANSFORM_BYPASS) || chroma > HV_CHROMA_420)) {
       return HV_CODE_UNSUPPORTED;
     }
     // a jpeg picture reads its 256-byte quantisation and 2048-byte huffman tables before the start
     if (jpeg && (mem.hits_error(p.quant, 256) || mem.hits_error(p.huff, 2048))) return HV_CODE_AXI_ERROR;
+    // an mpeg-2 picture reads its 128-byte matrices and the first entry alone
+    if (mpeg2 && mem.hits_error(p.quant, 128)) return HV_CODE_AXI_ERROR;
+    if (mpeg2) count = 1;
     // the block reads 224 bytes of the scaling table and the first four entries before the start
-    if (!jpeg && p.scaling && mem.hits_error(p.scaling, 224)) return HV_CODE_AXI_ERROR;
+    if (!jpeg && !mpeg2 && p.scaling && mem.hits_error(p.scaling, 224)) return HV_CODE_AXI_ERROR;
     if (mem.hits_error(p.list_addr, 32ull * std::min<uint32_t>(count, 4))) return HV_CODE_AXI_ERROR;
     return HV_CODE_OK;
   }
@@ -949,6 +1017,107 @@ class Bench {
     return p;
   }
 
+  struct Mpeg2Options {
+    double p_field = 0.5;  // chance of a top or bottom field picture in an interlaced stream
+    int max_entries = 1;  // entries in the list, of which only the first is read
+  };
+
+  // a valid mpeg-2 picture for stream s, with noise in the fields that mpeg-2 ignores
+  Pic make_mpeg2_pic(int s, const Mpeg2Options& o) {
+    StreamModel& sm = streams[s];
+    Pic p;
+    p.stream = s;
+    uint32_t w = static_cast<uint32_t>(rng.u(3, sm.width));
+    uint32_t h = static_cast<uint32_t>(rng.u(3, sm.height));
+    uint32_t structure = HV_STRUCT_FRAME;
+    if ((sm.cfg & HV_S_CFG_INTERLACED) && sm.height >= 4 && rng.p(o.p_field)) {
+      structure = rng.p(0.5) ? HV_STRUCT_TOP : HV_STRUCT_BOTTOM;
+      h = 2 * static_cast<uint32_t>(rng.u(2, sm.height / 2));
+    }
+    uint32_t n_dpb = std::max<uint32_t>(1, (sm.cfg >> 4) & 0x1F);
+    uint32_t ctrl = HV_D_CTRL_STD(HV_STD_MPEG2) | HV_D_CTRL_STRUCTURE(structure) | HV_D_CTRL_CHROMA(rng.u(0, 3)) |
+                    HV_D_CTRL_TARGET_DPB(rng.u(0, n_dpb - 1));
+    if (rng.p(0.5)) ctrl |= HV_D_CTRL_REFERENCE;
+    if (rng.p(0.4)) ctrl |= HV_D_CTRL_CONCEAL_REF_VALID | HV_D_CTRL_CONCEAL_REF_DPB(rng.u(0, n_dpb - 1));
+    if (rng.p(0.3)) ctrl |= HV_D_CTRL_CABAC | HV_D_CTRL_TRANSFORM_8X8 | HV_D_CTRL_CONSTRAINED_INTRA;
+    if (rng.p(0.3)) ctrl |= HV_D_CTRL_WEIGHTED_PRED | HV_D_CTRL_WEIGHTED_BIPRED(rng.u(0, 3));
+    if (rng.p(0.3)) ctrl |= HV_D_CTRL_DIRECT_8X8_INFERENCE | HV_D_CTRL_TRANSFORM_BYPASS;
+    auto& d = p.desc;
+    d.fill(0);
+    d[HV_D_CTRL] = ctrl;
+    if (rng.p(0.3)) d[HV_D_COLOC] = 0x80u | static_cast<uint32_t>(rng.u(0, n_dpb - 1)) | (rng.p(0.5) ? 0x20u : 0);
+    d[HV_D_SIZE] = w | (h << 16);
+    uint32_t cx = 2 * static_cast<uint32_t>(rng.u(0, 3)), cy = 2 * static_cast<uint32_t>(rng.u(0, 3));
+    uint32_t cw = static_cast<uint32_t>(rng.u(std::max<uint32_t>(1, 16 * w - cx - 16), 16 * w - cx));
+    uint32_t ch = static_cast<uint32_t>(rng.u(std::max<uint32_t>(1, 16 * h - cy - 16), 16 * h - cy));
+    d[HV_D_CROP_XY] = cx | (cy << 16);
+    d[HV_D_CROP_WH] = cw | (ch << 16);
+    d[HV_D_QP_OFFSET] = static_cast<uint32_t>(rng.u(0, 31) | (rng.u(0, 31) << 8));
+    d[HV_D_POC] = static_cast<uint32_t>(rng.u(0, 0xFFFFFFFF));
+    d[HV_D_FIELD_POC] = static_cast<uint32_t>(rng.u(0, 0xFFFFFFFF));
+
+    // picture coding extension with every flag and f_code at random, references at any index
+    d[HV_D_STD0] = static_cast<uint32_t>(rng.u(0, 2)) | (static_cast<uint32_t>(rng.u(0, 0x1FF)) << 2) |
+                   (static_cast<uint32_t>(rng.u(0, 0xFFFF)) << 16);
+    d[HV_D_REFS] = static_cast<uint32_t>(rng.u(0, 31)) | (static_cast<uint32_t>(rng.u(0, 31)) << 8);
+
+    uint64_t mbs = structure == HV_STRUCT_FRAME ? uint64_t(w) * h : uint64_t(w) * (h / 2);
+    uint32_t bs_len = static_cast<uint32_t>(rng.u(64, mbs * 512 + 1024));
+    uint64_t bs = alloc(bs_len, 1);
+    d[HV_D_BS_ADDR_LO] = static_cast<uint32_t>(bs);
+    d[HV_D_BS_ADDR_HI] = static_cast<uint32_t>(bs >> 32);
+    d[HV_D_BS_LEN] = bs_len;
+    uint32_t count = static_cast<uint32_t>(rng.u(1, std::min<uint64_t>(mbs, o.max_entries)));
+    p.list_addr = alloc_list(32ull * count);
+    d[HV_D_SLICE_LIST_LO] = static_cast<uint32_t>(p.list_addr);
+    d[HV_D_SLICE_LIST_HI] = static_cast<uint32_t>(p.list_addr >> 32);
+    d[HV_D_SLICE_COUNT] = count;
+
+    // matrices, some across a 4 KB boundary, and addresses of tables that mpeg-2 does not read
+    uint64_t quant = alloc_list(128);
+    for (int i = 0; i < 128; ++i) mem.wr8(quant + i, static_cast<uint8_t>(rng.u(1, 255)));
+    d[HV_D_QUANT_LO] = static_cast<uint32_t>(quant);
+    d[HV_D_QUANT_HI] = static_cast<uint32_t>(quant >> 32);
+    if (rng.p(0.5)) {
+      uint64_t scaling = alloc(256, 16), huff = alloc(2048, 16);
+      d[HV_D_SCALING_LO] = static_cast<uint32_t>(scaling);
+      d[HV_D_SCALING_HI] = static_cast<uint32_t>(scaling >> 32);
+      d[HV_D_HUFF_LO] = static_cast<uint32_t>(huff);
+      d[HV_D_HUFF_HI] = static_cast<uint32_t>(huff >> 32);
+      mem.error_ranges.push_back({scaling, scaling + 256});
+      mem.error_ranges.push_back({huff, huff + 2048});
+    }
+
+    uint64_t luma = alloc(65536, 16), chroma = alloc(65536, 16);
+    d[HV_D_OUT_LUMA_LO] = static_cast<uint32_t>(luma);
+    d[HV_D_OUT_LUMA_HI] = static_cast<uint32_t>(luma >> 32);
+    d[HV_D_OUT_CHROMA_LO] = static_cast<uint32_t>(chroma);
+    d[HV_D_OUT_CHROMA_HI] = static_cast<uint32_t>(chroma >> 32);
+    d[HV_D_OUT_PITCH] = ((cw + 15) & ~15u) + 16 * static_cast<uint32_t>(rng.u(0, 2));
+
+    // the first entry covers the data with the initial quantiser_scale_code, the others are never read
+    for (uint32_t i = 0; i < count; ++i) {
+      std::array<uint32_t, 8> e{};
+      uint64_t data = rng.p(0.5) ? bs : bs + rng.u(0, bs_len / 2);
+      uint64_t end = rng.p(0.5) ? bs + bs_len : data + 1 + rng.u(0, bs + bs_len - data - 1);
+      e[HV_E_DATA_LO] = static_cast<uint32_t>(data);
+      e[HV_E_DATA_HI] = HV_E_DATA_HI_VALUE(data >> 32, rng.u(0, 7));
+      e[HV_E_END_LO] = static_cast<uint32_t>(end);
+      e[HV_E_END_HI] = static_cast<uint32_t>(end >> 32) & 0xFF;
+      e[HV_E_SLICE] = HV_E_SLICE_QP(rng.u(1, 31));
+      if (rng.p(0.3)) {
+        e[HV_E_FIRST_MB] = static_cast<uint32_t>(rng.u(0, 0x1FFFF));
+        e[HV_E_SLICE] |= static_cast<uint32_t>(rng.u(0, 0x7FFFFFFF)) & ~0xFCu;
+        uint64_t ref = rng.u(0, ADDR_MASK);
+        e[HV_E_REF_TABLE_LO] = static_cast<uint32_t>(ref);
+        e[HV_E_REF_TABLE_HI] = static_cast<uint32_t>(ref >> 32);
+      }
+      p.entries.push_back(e);
+    }
+    if (count > 1) mem.error_ranges.push_back({p.list_addr + 32, p.list_addr + 32ull * count});
+    return p;
+  }
+
   // writes the picture into the next ring entry and returns its sequence number
   uint32_t submit(int s, Pic p, bool ring_doorbell = true) {
     StreamModel& sm = streams[s];
@@ -969,7 +1138,14 @@ class Bench {
       p.quant = addr40(p.desc[HV_D_QUANT_LO], p.desc[HV_D_QUANT_HI]) & ~15ull;
       p.huff = addr40(p.desc[HV_D_HUFF_LO], p.desc[HV_D_HUFF_HI]) & ~15ull;
     }
+    if (is_mpeg2(p.desc)) p.quant = addr40(p.desc[HV_D_QUANT_LO], p.desc[HV_D_QUANT_HI]) & ~15ull;
     p.static_code = validate(p, sm);
+    if (is_mpeg2(p.desc)) {
+      // a p picture names its forward reference, a b picture both
+      uint32_t coded = p.desc[HV_D_STD0] & 3, n_dpb = (sm.cfg >> 4) & 0x1F;
+      bool forward = (p.desc[HV_D_REFS] & 0x1F) >= n_dpb, backward = ((p.desc[HV_D_REFS] >> 8) & 0x1F) >= n_dpb;
+      p.ref_fence = (coded == 1 && forward) || (coded == 2 && (forward || backward));
+    }
     sm.pics.push_back(p);
     sm.tail = (sm.tail + 1) % sm.ring_size;
     if (ring_doorbell) doorbell(s);
@@ -1161,7 +1337,9 @@ void test_registers(Bench& b) {
   note("registers");
   b.hw_reset(5, true);
   uint32_t build = b.rd(HV_REG_BUILD);
-  TB_CHECK(build == (HV_BUILD_H264 | HV_BUILD_JPEG | (16u << 8) | (16u << 16)), "BUILD %08x", build);
+  uint32_t want_build = b.avc ? HV_BUILD_AVC | HV_BUILD_H264 | HV_BUILD_JPEG | (16u << 8) | (8u << 16)
+                              : HV_BUILD_H264 | HV_BUILD_MPEG2 | HV_BUILD_JPEG | (16u << 8) | (16u << 16);
+  TB_CHECK(build == want_build, "BUILD %08x, expected %08x", build, want_build);
   TB_CHECK(b.rd(HV_REG_ID) == HV_ID_VALUE, "ID");
   for (uint32_t a : {HV_REG_CTRL, HV_REG_STATUS, HV_REG_IRQ_STATUS, HV_REG_IRQ_ENABLE}) {
     TB_CHECK(b.rd(a) == 0, "global register %04x not zero after reset", a);
@@ -1714,7 +1892,7 @@ void test_desc_errors(Bench& b) {
        [](Pic& p) { p.desc[HV_D_CTRL] = (p.desc[HV_D_CTRL] & ~(3u << 8)) | HV_D_CTRL_CHROMA(HV_CHROMA_444); }},
       {"cabac and bad crop", sn, HV_CODE_DESC_ERROR,
        [&](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_CABAC; p.desc[HV_D_CROP_XY] |= 1; }},
-      {"mpeg-2", sm2, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_STD_MPEG2; }},
+      {"mpeg-2", sm2, b.avc ? HV_CODE_UNSUPPORTED : HV_CODE_OK, [](Pic& p) { p.desc[HV_D_CTRL] |= HV_STD_MPEG2; }},
       {"jpeg without tables", sj, HV_CODE_DESC_ERROR,
        [](Pic& p) { p.desc[HV_D_CTRL] |= HV_STD_JPEG; p.desc[HV_D_OUT_PITCH] = 1024; }},
       {"jpeg", sj, HV_CODE_OK,
@@ -1982,6 +2160,204 @@ void test_jpeg(Bench& b) {
        switches);
 }
 
+// mpeg-2 descriptors: frame and field pictures, the matrices, validation, table errors and streams mixed
+// with h.264 and jpeg. The avc build completes every valid one with UNSUPPORTED.
+void test_mpeg2(Bench& b) {
+  note("mpeg-2");
+  b.hw_reset(3, true);
+  const int sp = 6, si = 7, sh = 8, sj = 9;
+  Bench::StreamSetup c;
+  c.std_code = HV_STD_MPEG2;
+  c.width = 22;
+  c.height = 18;
+  c.n_dpb = 3;
+  c.ring_size = 64;
+  c.nv12 = true;
+  b.setup_open(sp, c);
+  c.nv12 = false;
+  c.interlaced = true;
+  c.n_dpb = 6;
+  b.setup_open(si, c);
+  Bench::StreamSetup ch264;
+  ch264.ring_size = 16;
+  ch264.nv12 = true;
+  b.setup_open(sh, ch264);
+  Bench::StreamSetup cj;
+  cj.std_code = HV_STD_JPEG;
+  cj.n_dpb = 0;
+  cj.width = 20;
+  cj.height = 12;
+  cj.ring_size = 16;
+  b.setup_open(sj, cj);
+  const int valid = b.avc ? HV_CODE_UNSUPPORTED : HV_CODE_OK;
+
+  // random frame and field pictures in both streams
+  uint64_t started = b.mpeg2_started;
+  Bench::Mpeg2Options o;
+  o.max_entries = 3;
+  int fields = 0;
+  for (int k = 0; k < 40; ++k) {
+    int s = (k & 1) ? si : sp;
+    uint32_t seq = b.submit(s, b.make_mpeg2_pic(s, o));
+    const Pic& p = b.streams[s].pics[seq];
+    uint32_t structure = (p.desc[HV_D_CTRL] >> 2) & 3;
+    fields += structure != HV_STRUCT_FRAME;
+    TB_CHECK(p.static_code == valid, "mpeg-2 picture %d: reference status %d", k, p.static_code);
+    if (b.ring_room(s) < 8) b.service_until_done({sp, si}, 2000000);
+  }
+  b.service_until_done({sp, si}, 2000000);
+  b.mem.error_ranges.clear();
+  TB_CHECK(fields > 0, "no mpeg-2 field picture made");
+  int fenced = 0;
+  for (int s : {sp, si}) {
+    for (const Pic& p : b.streams[s].pics) fenced += p.ref_fence && p.started;
+  }
+  if (!b.avc) TB_CHECK(fenced > 0, "no mpeg-2 picture with a reference above n_dpb started");
+  if (!b.avc) TB_CHECK(b.mpeg2_started == started + 40, "%llu of 40 mpeg-2 pictures started",
+                       (unsigned long long)(b.mpeg2_started - started));
+
+  // validation, each beside its passing neighbour
+  struct Case {
+    const char* name;
+    int stream;
+    int code;
+    std::function<void(Pic&)> mutate;
+  };
+  auto frame = [](Pic& p) { p.desc[HV_D_CTRL] &= ~(3u << 2); };
+  auto field_mbs = [](const Pic& p) { return (p.desc[HV_D_SIZE] & 0x1FF) * ((p.desc[HV_D_SIZE] >> 16) / 2); };
+  auto frame_mbs = [](const Pic& p) { return (p.desc[HV_D_SIZE] & 0x1FF) * (p.desc[HV_D_SIZE] >> 16); };
+  auto structure = [](Pic& p, uint32_t st, uint32_t h) {
+    p.desc[HV_D_CTRL] = (p.desc[HV_D_CTRL] & ~(3u << 2)) | HV_D_CTRL_STRUCTURE(st);
+    p.desc[HV_D_SIZE] = (p.desc[HV_D_SIZE] & 0x1FF) | (h << 16);
+    p.desc[HV_D_CROP_XY] = 0;
+    p.desc[HV_D_CROP_WH] = 16 | (16u << 16);
+    p.desc[HV_D_BS_LEN] = std::min<uint32_t>(p.desc[HV_D_BS_LEN], 512 * (p.desc[HV_D_SIZE] & 0x1FF) + 1024);
+  };
+  std::vector<Case> cases = {
+      {"frame", sp, valid, [](Pic&) {}},
+      {"frame in an interlaced stream", si, valid, frame},
+      {"top field", si, valid, [&](Pic& p) { structure(p, HV_STRUCT_TOP, 6); }},
+      {"bottom field", si, valid, [&](Pic& p) { structure(p, HV_STRUCT_BOTTOM, 18); }},
+      {"field with an odd height", si, HV_CODE_DESC_ERROR, [&](Pic& p) { structure(p, HV_STRUCT_TOP, 7); }},
+      {"frame with an odd height", si, valid, [&](Pic& p) { structure(p, HV_STRUCT_FRAME, 7); }},
+      {"mbaff", si, HV_CODE_DESC_ERROR, [&](Pic& p) { structure(p, HV_STRUCT_MBAFF, 6); }},
+      {"field in a progressive stream", sp, HV_CODE_DESC_ERROR, [&](Pic& p) { structure(p, HV_STRUCT_BOTTOM, 6); }},
+      {"i picture", sp, valid, [](Pic& p) { p.desc[HV_D_STD0] &= ~3u; }},
+      {"p picture", sp, valid, [](Pic& p) { p.desc[HV_D_STD0] = (p.desc[HV_D_STD0] & ~3u) | 1; }},
+      {"b picture", sp, valid, [](Pic& p) { p.desc[HV_D_STD0] = (p.desc[HV_D_STD0] & ~3u) | 2; }},
+      {"d picture", sp, HV_CODE_UNSUPPORTED, [](Pic& p) { p.desc[HV_D_STD0] |= 3; }},
+      {"d picture with a bad crop", sp, HV_CODE_DESC_ERROR,
+       [](Pic& p) { p.desc[HV_D_STD0] |= 3; p.desc[HV_D_CROP_XY] |= 1; }},
+      {"references above n_dpb", sp, valid, [](Pic& p) { p.desc[HV_D_REFS] = 31 | (17u << 8); }},
+      {"i picture with references above n_dpb", sp, valid,
+       [](Pic& p) { p.desc[HV_D_STD0] &= ~3u; p.desc[HV_D_REFS] = 3 | (3u << 8); }},
+      {"p picture with a backward reference above n_dpb", sp, valid,
+       [](Pic& p) { p.desc[HV_D_STD0] = (p.desc[HV_D_STD0] & ~3u) | 1; p.desc[HV_D_REFS] = 2 | (3u << 8); }},
+      {"b picture with a backward reference above n_dpb", sp, valid,
+       [](Pic& p) { p.desc[HV_D_STD0] = (p.desc[HV_D_STD0] & ~3u) | 2; p.desc[HV_D_REFS] = 2 | (3u << 8); }},
+      {"target dpb", sp, HV_CODE_DESC_ERROR,
+       [](Pic& p) { p.desc[HV_D_CTRL] = (p.desc[HV_D_CTRL] & ~(0x1Fu << 16)) | HV_D_CTRL_TARGET_DPB(3); }},
+      {"conceal dpb", sp, HV_CODE_DESC_ERROR,
+       [](Pic& p) { p.desc[HV_D_CTRL] |= HV_D_CTRL_CONCEAL_REF_VALID | HV_D_CTRL_CONCEAL_REF_DPB(3); }},
+      {"standard of the stream", sh, HV_CODE_DESC_ERROR, [](Pic&) {}},
+      {"matrices at address 0", sp, valid,
+       [&](Pic& p) {
+         p.desc[HV_D_QUANT_LO] = 0;
+         p.desc[HV_D_QUANT_HI] = 0;
+         for (int i = 0; i < 128; ++i) b.mem.wr8(i, static_cast<uint8_t>(b.rng.u(0, 255)));
+       }},
+      {"three entries", sp, valid,
+       [&](Pic& p) {
+         p.list_addr = b.alloc_list(96);
+         p.desc[HV_D_SLICE_LIST_LO] = static_cast<uint32_t>(p.list_addr);
+         p.desc[HV_D_SLICE_LIST_HI] = static_cast<uint32_t>(p.list_addr >> 32);
+         p.entries.resize(3, p.entries[0]);
+         p.desc[HV_D_SLICE_COUNT] = 3;
+         b.mem.error_ranges.push_back({p.list_addr + 32, p.list_addr + 96});
+       }},
+      {"no entry", sp, HV_CODE_DESC_ERROR, [](Pic& p) { p.desc[HV_D_SLICE_COUNT] = 0; }},
+      {"entries over the macroblocks", sp, HV_CODE_DESC_ERROR,
+       [&](Pic& p) { p.desc[HV_D_SLICE_COUNT] = frame_mbs(p) + 1; }},
+      {"entries over the field macroblocks", si, HV_CODE_DESC_ERROR,
+       [&](Pic& p) { structure(p, HV_STRUCT_TOP, 6); p.desc[HV_D_SLICE_COUNT] = field_mbs(p) + 1; }},
+      {"length at the limit", sp, valid, [&](Pic& p) { frame(p); p.desc[HV_D_BS_LEN] = frame_mbs(p) * 512 + 1024; }},
+      {"length over the limit", sp, HV_CODE_DESC_ERROR,
+       [&](Pic& p) { frame(p); p.desc[HV_D_BS_LEN] = frame_mbs(p) * 512 + 1025; }},
+      {"field length over the limit", si, HV_CODE_DESC_ERROR,
+       [&](Pic& p) { structure(p, HV_STRUCT_BOTTOM, 8); p.desc[HV_D_BS_LEN] = field_mbs(p) * 512 + 1025; }},
+      {"entry outside the data", sp, valid,
+       [](Pic& p) { p.entries[0][HV_E_END_LO] = p.desc[HV_D_BS_ADDR_LO] + p.desc[HV_D_BS_LEN] + 1; }},
+      {"pitch small", sp, HV_CODE_DESC_ERROR,
+       [](Pic& p) { p.desc[HV_D_OUT_PITCH] = (p.desc[HV_D_CROP_WH] & 0x1FFF) - 1; }},
+      {"tiled ignores pitch", si, valid, [](Pic& p) { p.desc[HV_D_OUT_PITCH] = 3; }},
+  };
+  Bench::Mpeg2Options one;
+  one.p_field = 0.0;
+  for (int round = 0; round < 2; ++round) {
+    for (const Case& cs : cases) {
+      int make_stream = cs.stream == sh ? sp : cs.stream;
+      Pic p = b.make_mpeg2_pic(make_stream, one);
+      cs.mutate(p);
+      uint32_t seq = b.submit(cs.stream, p);
+      int got = b.streams[cs.stream].pics[seq].static_code;
+      TB_CHECK(got == cs.code, "case %s: reference status %d, intended %d", cs.name, got, cs.code);
+      if (b.ring_room(sp) < 8 || b.ring_room(si) < 8 || b.ring_room(sh) < 4) {
+        b.service_until_done({sp, si, sh}, 2000000);
+      }
+    }
+    b.service_until_done({sp, si, sh}, 2000000);
+    b.mem.error_ranges.clear();
+  }
+
+  // a read error on the matrices completes the picture at once, without a start
+  for (int k = 0; k < 6; ++k) {
+    Pic p = b.make_mpeg2_pic(sp, one);
+    uint64_t quant = addr40(p.desc[HV_D_QUANT_LO], p.desc[HV_D_QUANT_HI]) & ~15ull;
+    uint64_t bad = quant + 16 * b.rng.u(0, 7);
+    b.mem.error_ranges.push_back({bad, bad + 16});
+    uint64_t before = b.mpeg2_started;
+    uint32_t seq = b.submit(sp, p);
+    int want = b.avc ? HV_CODE_UNSUPPORTED : HV_CODE_AXI_ERROR;
+    TB_CHECK(b.streams[sp].pics[seq].static_code == want, "matrix error %d: reference status %d", k,
+             b.streams[sp].pics[seq].static_code);
+    b.service_until_done({sp}, 400000);
+    TB_CHECK(b.mpeg2_started == before, "mpeg-2 picture with a matrix error started");
+    b.mem.error_ranges.clear();
+  }
+
+  // mpeg-2, h.264 and jpeg pictures in turn, each with its own table words
+  size_t mark = b.start_streams.size();
+  Bench::PicOptions ho;
+  for (int k = 0; k < 6; ++k) {
+    b.submit(sh, b.make_pic(sh, ho));
+    b.service_until_done({sh}, 400000);
+    b.submit(sp, b.make_mpeg2_pic(sp, o));
+    b.service_until_done({sp}, 400000);
+    b.submit(sj, b.make_jpeg_pic(sj, Bench::JpegOptions()));
+    b.service_until_done({sj}, 400000);
+    b.submit(si, b.make_mpeg2_pic(si, o));
+    b.service_until_done({si}, 400000);
+  }
+  for (int k = 0; k < 12; ++k) {
+    int s = (k % 3 == 0) ? sh : (k % 3 == 1) ? si : sj;
+    if (s == sh) b.submit(sh, b.make_pic(sh, ho));
+    if (s == si) b.submit(si, b.make_mpeg2_pic(si, o));
+    if (s == sj) b.submit(sj, b.make_jpeg_pic(sj, Bench::JpegOptions()));
+    b.submit(sp, b.make_mpeg2_pic(sp, o));
+  }
+  b.service_until_done({sp, si, sh, sj}, 4000000);
+  b.mem.error_ranges.clear();
+  int switches = 0;
+  for (size_t i = mark + 1; i < b.start_streams.size(); ++i) {
+    int prev = b.start_streams[i - 1], next = b.start_streams[i];
+    bool prev_m2 = prev == sp || prev == si, next_m2 = next == sp || next == si;
+    if (prev_m2 != next_m2) ++switches;
+  }
+  if (!b.avc) TB_CHECK(switches >= 24, "%d switches between mpeg-2 and other pictures", switches);
+  note("%llu mpeg-2 pictures started, %d switches with h.264 and jpeg",
+       (unsigned long long)(b.mpeg2_started - started), switches);
+}
+
 // hardware reset in the middle of traffic
 void test_hw_reset(Bench& b) {
   note("hardware reset");
@@ -2060,11 +2436,15 @@ void test_slots(Bench& b) {
 
 int main(int argc, char** argv) {
   uint64_t seed = 1;
+  bool avc = false;
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (std::strcmp(argv[i], "+avc") == 0) avc = true;
   }
   Verilated::commandArgs(argc, argv);
   Bench b(seed);
+  b.avc = avc;
+  note("%s build", avc ? "avc" : "full");
   test_registers(b);
   test_traffic(b);
   test_cpl_full(b);
@@ -2073,6 +2453,7 @@ int main(int argc, char** argv) {
   test_axi_errors(b);
   test_desc_errors(b);
   test_jpeg(b);
+  test_mpeg2(b);
   test_hw_reset(b);
   test_slots(b);
 
