@@ -484,15 +484,19 @@ of the last one, and every slice entry must lie inside that range. A slice entry
 current macroblock (the last macroblock decoded or concealed) is skipped
 and counts as an error, so no macroblock is decoded twice.
 
-The build takes H.264 CAVLC and CABAC I, P and B slices of 4:2:0 and
+Both builds take H.264 CAVLC and CABAC I, P and B slices of 4:2:0 and
 monochrome frame pictures and, in streams with S_CFG.INTERLACED, of top
 and bottom field pictures and MBAFF frames. Both builds also take
-baseline JPEG pictures of every sampling. A field picture's macroblock
-count is WIDTH_MBS x HEIGHT_MBS / 2, a JPEG picture's is its MCU count,
-and that count applies wherever this specification refers to the
-picture's macroblock count. A descriptor that needs anything else
-(MPEG-2, MPEG-4, H.264 4:2:2 or 4:4:4, TRANSFORM_BYPASS) completes with
-UNSUPPORTED without any write.
+baseline JPEG pictures of every sampling. The full build (BUILD.MPEG2
+set) also takes MPEG-2 Main profile I, P and B pictures, as frame
+pictures and, in streams with S_CFG.INTERLACED, as top and bottom field
+pictures. An MPEG-2 picture is decoded as 4:2:0 whatever D_CTRL.CHROMA
+holds. A field picture's macroblock count is WIDTH_MBS x HEIGHT_MBS / 2,
+a JPEG picture's is its MCU count, and that count applies wherever this
+specification refers to the picture's macroblock count. A descriptor
+that needs anything else completes with UNSUPPORTED without any write.
+That covers MPEG-2 in the avc build, an MPEG-2 D picture (D_STD0[1:0]
+3), MPEG-4, H.264 4:2:2 and 4:4:4, and TRANSFORM_BYPASS.
 
 Validation
 ~~~~~~~~~~
@@ -516,7 +520,12 @@ A descriptor completes with DESC_ERROR, without any write, when:
   address or pitch that is not 16-byte aligned;
 * a JPEG descriptor has no quantisation or Huffman table (address 0),
   CROP_X or CROP_Y is not zero, the component count is not 1 for gray
-  and 3 for the other samplings, or D_SLICE_COUNT is not 1.
+  and 3 for the other samplings, or D_SLICE_COUNT is not 1;
+* an MPEG-2 descriptor has STRUCTURE 3. D_QUANT and D_REFS are not
+  checked. The matrices are read even from address 0, and a P picture
+  whose forward index, or a B picture whose forward or backward index,
+  is not below N_DPB is decoded and completes with FENCE_ERROR. Only the
+  first entry of its slice list is read.
 
 The maximum bytes per macroblock are 512 for H.264, MPEG-2 and MPEG-4 and
 2048 per MCU for JPEG. The same limit bounds every start-code or marker

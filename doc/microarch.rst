@@ -66,13 +66,17 @@ Standard   ``table_id``  ``addr``              Source
 ========== ============= ===================== =================================
 H.264      TBL_SCALING   0 to 55               bytes 0 to 223 of D_SCALING, or
                                                ``0x10101010`` when it is 0
+MPEG-2     TBL_QUANT     0 to 31               the 128 bytes of D_QUANT
 JPEG       TBL_QUANT     0 to 63               the 256 bytes of D_QUANT
 JPEG       TBL_HUFF      0 to 511              the 2048 bytes of D_HUFF
 ========== ============= ===================== =================================
 
-The JPEG words take 576 cycles, 520 more than the scaling table, and a
-switch to a JPEG stream takes that much longer than one to an H.264
-stream. An error response on any
+Word ``a`` of ``TBL_QUANT`` holds bytes ``4a`` to ``4a + 3`` of D_QUANT,
+the lowest in ``data[7:0]``, so the MPEG-2 intra matrix lands in words 0
+to 15 and the non-intra matrix in words 16 to 31. The JPEG words take
+576 cycles, 520 more than the scaling table, and a switch to a JPEG
+stream takes that much longer than one to an H.264 stream. The MPEG-2
+matrices take 32 cycles. An error response on any
 beat of the tables completes the picture with AXI_ERROR without a start
 and without a word on the bus. Every picture writes its own tables, so a
 unit never keeps the tables of a picture of another stream.
@@ -101,6 +105,46 @@ R is 0 for gray, CROP_HEIGHT/2 rounded up for 4:2:0 and CROP_HEIGHT for
 4:2:2 and 4:4:4. The one slice entry is offered with slice type I,
 ``first_mb`` 0 and its other fields as read, so it never loads a
 reference table.
+
+MPEG-2 pictures
+~~~~~~~~~~~~~~~
+
+hv_cmd takes MPEG-2 descriptors only when ``AVC_BUILD`` is 0. In the avc
+build a valid one completes with UNSUPPORTED, and so does a D picture in
+either build. ``mpeg2`` of ``pic_cfg_t`` is filled from the descriptor
+as follows:
+
+====================================== ====================================
+Field                                  Source
+====================================== ====================================
+``coding_type``                        ``SLICE_I``, ``SLICE_P`` or
+                                       ``SLICE_B`` for D_STD0[1:0] of 0, 1
+                                       or 2
+``intra_dc_precision``                 D_STD0[3:2]
+``q_scale_type`` to ``second_field``   D_STD0[4] to D_STD0[10], in the
+                                       order of the record
+``f_code[s][t]``                       the 4 bits of D_STD0 from bit
+                                       16 + 8s + 4t
+``forward_dpb``                        D_REFS[4:0]
+``backward_dpb``                       D_REFS[12:8]
+====================================== ====================================
+
+``structure``, ``interlaced``, ``is_reference``, ``target_dpb``,
+``target``, the concealment reference, the output and crop fields and the
+write fence are set as for an H.264 picture. ``chroma`` is
+``CHROMA_420`` whatever D_CTRL.CHROMA holds. The H.264 coding fields
+(``cabac``, the transform, prediction and weighting flags, the QP
+offsets, ``col_valid``, ``col_dpb``, ``col_bottom`` and
+``field_poc_delta``) and ``cmd_mvp_poc`` are 0, and ``mpeg2`` is 0 in
+every picture of another standard.
+
+Whatever D_SLICE_COUNT holds within its limits, hv_cmd reads the first
+entry of the list only and offers it as the JPEG entry is offered, with
+slice type I, ``first_mb`` 0 and ``last`` set, so E_SLICE[7:2] reaches
+the parse stage as ``slice_qp``. D_SCALING and D_HUFF are not read. A P
+picture whose ``forward_dpb``, or a B picture whose ``forward_dpb`` or
+``backward_dpb``, is not below N_DPB completes with FENCE_ERROR even
+when no macroblock reads the reference.
 
 Slices and slots
 ----------------
