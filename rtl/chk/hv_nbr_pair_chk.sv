@@ -16,7 +16,9 @@ module hv_nbr_pair_chk
     input logic     unf_wr_bottom,
     input nbr_unf_t ipred_nbr_unf_wr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     cfg_jpeg,
+    input logic     cfg_no_row,
+    input logic     cfg_mpeg2,
+    input logic     nbr_mvp_mot_up_valid,
     input logic     nbr_mif_rd_req_valid,
     input logic     nbr_mif_wr_req_valid,
     input logic     nbr_mif_col_rd_req_valid,
@@ -49,11 +51,15 @@ module hv_nbr_pair_chk
       unf_wr_take && cfg_mbaff && unf_wr_bottom |-> ipred_nbr_unf_wr.slice_num == unf_top_slice
       && ipred_nbr_unf_wr.field == unf_top_field);
 
-  // jpeg pictures neither read nor write memory
-  a_jpeg_no_memory :
+  // jpeg and mpeg-2 pictures neither read nor write memory
+  a_no_row_memory :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_jpeg |-> !nbr_mif_rd_req_valid && !nbr_mif_wr_req_valid && !nbr_mif_col_rd_req_valid
+      cfg_no_row |-> !nbr_mif_rd_req_valid && !nbr_mif_wr_req_valid && !nbr_mif_col_rd_req_valid
       && !nbr_mif_mot_wr_req_valid);
+
+  // hv_mvp takes no motion bundle in mpeg-2 pictures
+  a_mpeg2_no_motion :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_mpeg2 |-> !nbr_mvp_mot_up_valid);
 
   // the producer writes kind_prev as zero, hv_nbr fills it in
   a_unf_kind_prev :
@@ -73,7 +79,9 @@ bind hv_nbr hv_nbr_pair_chk u_hv_nbr_pair_chk (
     .unf_wr_take             (unf_wr_take),
     .unf_wr_bottom           (unf_wr_bottom),
     .ipred_nbr_unf_wr        (ipred_nbr_unf_wr),
-    .cfg_jpeg                (cfg_jpeg),
+    .cfg_no_row              (cfg_no_row),
+    .cfg_mpeg2               (cfg_mpeg2),
+    .nbr_mvp_mot_up_valid    (nbr_mvp_mot_up_valid),
     .nbr_mif_rd_req_valid    (nbr_mif_rd_req_valid),
     .nbr_mif_wr_req_valid    (nbr_mif_wr_req_valid),
     .nbr_mif_col_rd_req_valid(nbr_mif_col_rd_req_valid),

@@ -117,16 +117,18 @@ module hv_nbr
   logic                 cfg_bottom;
   logic                 cfg_col_pair;
   logic                 cfg_col_bottom;
-  logic                 cfg_jpeg;
-  logic                 jpeg_run;
+  logic                 cfg_no_row;
+  logic                 cfg_mpeg2;
+  logic                 no_row_run;
   logic                 ctx_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_s1  <= 1'b0;
-      start_s2  <= 1'b0;
-      cfg_valid <= 1'b0;
-      cfg_jpeg  <= 1'b0;
+      start_s1   <= 1'b0;
+      start_s2   <= 1'b0;
+      cfg_valid  <= 1'b0;
+      cfg_no_row <= 1'b0;
+      cfg_mpeg2  <= 1'b0;
     end else begin
       start_s1 <= cmd_pic_start;
       start_s2 <= start_s1 && !cmd_eng_clear;
@@ -136,23 +138,26 @@ module hv_nbr
         cfg_valid <= 1'b1;
       end
       if (cmd_eng_clear) begin
-        cfg_jpeg <= 1'b0;
+        cfg_no_row <= 1'b0;
+        cfg_mpeg2 <= 1'b0;
       end else if (cmd_pic_start) begin
-        cfg_jpeg <= cmd_pic_cfg.standard == STD_JPEG;
+        cfg_no_row <= (cmd_pic_cfg.standard == STD_JPEG) || (cmd_pic_cfg.standard == STD_MPEG2);
+        cfg_mpeg2 <= cmd_pic_cfg.standard == STD_MPEG2;
       end
     end
   end
 
-  // jpeg pictures keep no upper row: every request is answered unavailable and every write dropped
-  assign jpeg_run   = cfg_valid && cfg_jpeg;
-  assign ctx_enable = cfg_valid && !cfg_jpeg;
+  // jpeg and mpeg-2 pictures keep no upper row: every request is answered unavailable and every
+  // write dropped
+  assign no_row_run = cfg_valid && cfg_no_row;
+  assign ctx_enable = cfg_valid && !cfg_no_row;
 
-  // jpeg answers and the context outputs they replace
+  // empty answers and the context outputs they replace
   logic        [NUM_CLASSES-1:0]                ctx_prod_ready;
   logic        [NUM_CLASSES-1:0]                ctx_up_valid;
   logic        [NUM_CLASSES-1:0]                up_ready;
-  logic        [NUM_CLASSES-1:0]                jpeg_up_valid;
-  logic        [NUM_CLASSES-1:0][MB_ADDR_W-1:0] jpeg_sent;
+  logic        [NUM_CLASSES-1:0]                empty_up_valid;
+  logic        [NUM_CLASSES-1:0][MB_ADDR_W-1:0] empty_sent;
   nbr_syn_up_t                                  syn_up;
   nbr_unf_up_t                                  unf_up;
   nbr_flt_up_t                                  flt_up;
@@ -315,11 +320,11 @@ module hv_nbr
       .cfg_rows      (cfg_rows),
       .cfg_mbaff     (cfg_mbaff),
       .cfg_base      (base_syn),
-      .prod_valid    (vld_nbr_syn_wr_valid && !cfg_jpeg),
+      .prod_valid    (vld_nbr_syn_wr_valid && !cfg_no_row),
       .prod_ready    (ctx_prod_ready[CLS_SYN]),
       .prod_rec      (syn_pair_rec),
       .up_valid      (ctx_up_valid[CLS_SYN]),
-      .up_ready      (vld_nbr_syn_up_ready && !cfg_jpeg),
+      .up_ready      (vld_nbr_syn_up_ready && !cfg_no_row),
       .up_above_avail(syn_up.above_avail),
       .up_right_avail(syn_up.above_right_avail),
       .up_above      (syn_up.above),
@@ -358,11 +363,11 @@ module hv_nbr
       .cfg_rows      (cfg_rows),
       .cfg_mbaff     (cfg_mbaff),
       .cfg_base      (base_unf),
-      .prod_valid    (ipred_nbr_unf_wr_valid && !cfg_jpeg),
+      .prod_valid    (ipred_nbr_unf_wr_valid && !cfg_no_row),
       .prod_ready    (ctx_prod_ready[CLS_UNF]),
       .prod_rec      (unf_pair_rec),
       .up_valid      (ctx_up_valid[CLS_UNF]),
-      .up_ready      (ipred_nbr_unf_up_ready && !cfg_jpeg),
+      .up_ready      (ipred_nbr_unf_up_ready && !cfg_no_row),
       .up_above_avail(unf_up.above_avail),
       .up_right_avail(unf_up.above_right_avail),
       .up_above      (unf_up.above),
@@ -402,11 +407,11 @@ module hv_nbr
       .cfg_rows      (cfg_rows),
       .cfg_mbaff     (cfg_mbaff),
       .cfg_base      (base_flt),
-      .prod_valid    (dbf_nbr_flt_wr_valid && !cfg_jpeg),
+      .prod_valid    (dbf_nbr_flt_wr_valid && !cfg_no_row),
       .prod_ready    (ctx_prod_ready[CLS_FLT]),
       .prod_rec      (dbf_nbr_flt_wr),
       .up_valid      (ctx_up_valid[CLS_FLT]),
-      .up_ready      (dbf_nbr_flt_up_ready && !cfg_jpeg),
+      .up_ready      (dbf_nbr_flt_up_ready && !cfg_no_row),
       .up_above_avail(flt_up.above_avail),
       .up_right_avail(flt_right_avail),
       .up_above      (flt_up.above),
@@ -447,11 +452,11 @@ module hv_nbr
       .cfg_rows      (cfg_rows),
       .cfg_mbaff     (cfg_mbaff),
       .cfg_base      (base_mot),
-      .prod_valid    (mvp_nbr_mot_wr_valid && !cfg_jpeg),
+      .prod_valid    (mvp_nbr_mot_wr_valid && !cfg_no_row),
       .prod_ready    (ctx_prod_ready[CLS_MOT]),
       .prod_rec      (mvp_nbr_mot_wr),
       .up_valid      (ctx_up_valid[CLS_MOT]),
-      .up_ready      (mvp_nbr_mot_up_ready && !cfg_jpeg),
+      .up_ready      (mvp_nbr_mot_up_ready && !cfg_no_row),
       .up_above_avail(mot_up.above_avail),
       .up_right_avail(mot_up.above_right_avail),
       .up_above      (mot_up.above),
@@ -481,41 +486,45 @@ module hv_nbr
   assign wr_chunks[CLS_UNF] = MERGE_W'(unf_merge);
   assign wr_chunks[CLS_FLT] = MERGE_W'(flt_merge);
 
-  // jpeg answers, one bundle per macroblock of the picture and class
+  // empty answers, one bundle per macroblock of the picture and class. hv_mvp takes no motion
+  // bundle in mpeg-2 pictures, so none is offered there.
   assign up_ready = {
     mvp_nbr_mot_up_ready, dbf_nbr_flt_up_ready, ipred_nbr_unf_up_ready, vld_nbr_syn_up_ready
   };
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      jpeg_up_valid[c] = jpeg_run && (jpeg_sent[c] != cfg_mbs);
+      empty_up_valid[c] = no_row_run && (empty_sent[c] != cfg_mbs);
+    end
+    if (cfg_mpeg2) begin
+      empty_up_valid[CLS_MOT] = 1'b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      jpeg_sent <= '0;
+      empty_sent <= '0;
     end else if (ctx_clear) begin
-      jpeg_sent <= '0;
+      empty_sent <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (jpeg_up_valid[c] && up_ready[c]) jpeg_sent[c] <= jpeg_sent[c] + 1'b1;
+        if (empty_up_valid[c] && up_ready[c]) empty_sent[c] <= empty_sent[c] + 1'b1;
       end
     end
   end
 
-  assign nbr_vld_syn_up_valid = ctx_up_valid[CLS_SYN] || jpeg_up_valid[CLS_SYN];
-  assign nbr_ipred_unf_up_valid = ctx_up_valid[CLS_UNF] || jpeg_up_valid[CLS_UNF];
-  assign nbr_dbf_flt_up_valid = ctx_up_valid[CLS_FLT] || jpeg_up_valid[CLS_FLT];
-  assign nbr_mvp_mot_up_valid = ctx_up_valid[CLS_MOT] || jpeg_up_valid[CLS_MOT];
-  assign nbr_vld_syn_up = cfg_jpeg ? '0 : syn_up;
-  assign nbr_ipred_unf_up = cfg_jpeg ? '0 : unf_up;
-  assign nbr_dbf_flt_up = cfg_jpeg ? '0 : flt_up;
-  assign nbr_mvp_mot_up = cfg_jpeg ? '0 : mot_up;
-  assign nbr_vld_syn_wr_ready = ctx_prod_ready[CLS_SYN] || jpeg_run;
-  assign nbr_ipred_unf_wr_ready = ctx_prod_ready[CLS_UNF] || jpeg_run;
-  assign nbr_dbf_flt_wr_ready = ctx_prod_ready[CLS_FLT] || jpeg_run;
-  assign nbr_mvp_mot_wr_ready = ctx_prod_ready[CLS_MOT] || jpeg_run;
+  assign nbr_vld_syn_up_valid = ctx_up_valid[CLS_SYN] || empty_up_valid[CLS_SYN];
+  assign nbr_ipred_unf_up_valid = ctx_up_valid[CLS_UNF] || empty_up_valid[CLS_UNF];
+  assign nbr_dbf_flt_up_valid = ctx_up_valid[CLS_FLT] || empty_up_valid[CLS_FLT];
+  assign nbr_mvp_mot_up_valid = ctx_up_valid[CLS_MOT] || empty_up_valid[CLS_MOT];
+  assign nbr_vld_syn_up = cfg_no_row ? '0 : syn_up;
+  assign nbr_ipred_unf_up = cfg_no_row ? '0 : unf_up;
+  assign nbr_dbf_flt_up = cfg_no_row ? '0 : flt_up;
+  assign nbr_mvp_mot_up = cfg_no_row ? '0 : mot_up;
+  assign nbr_vld_syn_wr_ready = ctx_prod_ready[CLS_SYN] || no_row_run;
+  assign nbr_ipred_unf_wr_ready = ctx_prod_ready[CLS_UNF] || no_row_run;
+  assign nbr_dbf_flt_wr_ready = ctx_prod_ready[CLS_FLT] || no_row_run;
+  assign nbr_mvp_mot_wr_ready = ctx_prod_ready[CLS_MOT] || no_row_run;
 
   // memory port, one read and one write request register shared by the classes
   logic port_idle;

@@ -8,6 +8,7 @@ module hv_nbr_tb
     input  logic                          rst_n,
     input  logic                          pic_start,
     input  logic                          jpeg,
+    input  logic                          mpeg2,
     input  logic       [    MB_DIM_W-1:0] width_mbs,
     input  logic       [    MB_DIM_W-1:0] height_mbs,
     input  logic       [   MB_ADDR_W-1:0] pic_mbs,
@@ -144,7 +145,7 @@ module hv_nbr_tb
     pic_cfg.structure = mbaff ? PIC_MBAFF : pic_struct_e'(structure);
     pic_cfg.interlaced = interlaced || mbaff;
     pic_cfg.col_bottom = col_bottom;
-    pic_cfg.standard = jpeg ? STD_JPEG : STD_H264;
+    pic_cfg.standard = jpeg ? STD_JPEG : (mpeg2 ? STD_MPEG2 : STD_H264);
     pic_cfg.is_reference = is_reference;
     pic_cfg.col_valid = col_valid;
     pic_cfg.col_dpb = col_dpb;

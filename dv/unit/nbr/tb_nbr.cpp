@@ -666,20 +666,24 @@ int main(int argc, char** argv) {
     hvu::g_cycle++;
   };
 
-  // a jpeg picture: every bundle of every class at once, unavailable and empty, every write and
-  // store record taken, no co-located record and no memory traffic
-  uint64_t jpeg_bundles = 0, jpeg_writes = 0;
-  int jpeg_pics = 0, jpeg_cuts = 0;
+  // a jpeg or mpeg-2 picture: every bundle of every class at once, unavailable and empty, every
+  // write and store record taken, no co-located record and no memory traffic. An mpeg-2 picture
+  // offers no motion bundle, and its producer writes no motion record. A field picture (structure
+  // 1 or 2) has height rows of the 2 * height of the frame.
+  uint64_t jpeg_bundles = 0, jpeg_writes = 0, m2_bundles = 0, m2_writes = 0;
+  int jpeg_pics = 0, jpeg_cuts = 0, m2_pics = 0, m2_fields = 0, m2_cuts = 0;
   std::function<void()> quiet;
-  auto run_jpeg = [&](int width, int height, bool engine_cut) {
+  auto run_no_row = [&](bool mpeg2, int width, int height, int structure, bool engine_cut) {
     const int mbs = width * height;
-    top->jpeg = 1;
+    const char* name = mpeg2 ? "mpeg-2" : "jpeg";
+    top->jpeg = !mpeg2;
+    top->mpeg2 = mpeg2;
     top->width_mbs = width;
-    top->height_mbs = height;
+    top->height_mbs = structure ? 2 * height : height;
     top->pic_mbs = mbs;
     top->mbaff = 0;
-    top->structure = 0;
-    top->interlaced = 0;
+    top->structure = structure;
+    top->interlaced = mpeg2 && (structure != 0 || pct(50));
     top->col_bottom = 0;
     // the h.264 fields that would cause traffic are set, and hv_nbr must ignore them
     top->is_reference = 1;
@@ -696,17 +700,18 @@ int main(int argc, char** argv) {
     Record rec(256), zero(256, 0);
     for (auto& b : rec) b = static_cast<uint8_t>(rng());
     bool pending[4] = {false, false, false, false}, store_pending = false;
+    const int class_mbs[4] = {mbs, mbs, mbs, mpeg2 ? 0 : mbs};
     while (!hvu::g_failed) {
       bool done = stores == mbs;
-      for (int c = 0; c < 4; c++) done = done && taken[c] == mbs && written[c] == mbs;
+      for (int c = 0; c < 4; c++) done = done && taken[c] == class_mbs[c] && written[c] == class_mbs[c];
       if (done) break;
       if (engine_cut && taken[0] >= mbs / 2) break;
-      HVU_CHECK(hvu::g_cycle - start < 100000, "jpeg picture %dx%d timed out", width, height);
+      HVU_CHECK(hvu::g_cycle - start < 100000, "%s picture %dx%d timed out", name, width, height);
 
       bool ready[4], wr[4];
       for (int c = 0; c < 4; c++) {
         ready[c] = pct(60);
-        wr[c] = pending[c] || (written[c] < mbs && pct(60));
+        wr[c] = pending[c] || (written[c] < class_mbs[c] && pct(60));
       }
       bool store = store_pending || (stores < mbs && pct(60));
       top->syn_wr_valid = wr[0];
@@ -741,9 +746,11 @@ int main(int argc, char** argv) {
                                 static_cast<bool>(top->flt_wr_ready), static_cast<bool>(top->mot_wr_ready)};
       for (int c = 0; c < 4; c++) {
         if (settled) {
-          HVU_CHECK(up_valid[c] == (taken[c] < mbs), "jpeg class %d: bundle %d of %d valid %d", c, taken[c], mbs,
-                    up_valid[c]);
-          HVU_CHECK(wr_ready[c], "jpeg class %d: write %d not taken at once", c, written[c]);
+          HVU_CHECK(up_valid[c] == (taken[c] < class_mbs[c]), "%s class %d: bundle %d of %d valid %d", name, c,
+                    taken[c], class_mbs[c], up_valid[c]);
+          HVU_CHECK(wr_ready[c], "%s class %d: write %d not taken at once", name, c, written[c]);
+        } else {
+          HVU_CHECK(!up_valid[c], "%s class %d: bundle in the cycle after the start", name, c);
         }
       }
       uint8_t buf[6][256];
@@ -767,17 +774,17 @@ int main(int argc, char** argv) {
       for (int k = 0; k < 6; k++) {
         for (int i = 0; i < 64; i++) empty = empty && buf[k][i] == 0;
       }
-      HVU_CHECK(empty, "jpeg picture: a bundle holds an available or non-zero neighbour");
-      HVU_CHECK(!top->col_out_valid, "jpeg picture: co-located record");
-      HVU_CHECK(!top->arvalid && !top->awvalid, "jpeg picture: memory request");
+      HVU_CHECK(empty, "%s picture: a bundle holds an available or non-zero neighbour", name);
+      HVU_CHECK(!top->col_out_valid, "%s picture: co-located record", name);
+      HVU_CHECK(!top->arvalid && !top->awvalid, "%s picture: memory request", name);
       for (int c = 0; c < 4; c++) {
         if (up_valid[c] && ready[c]) {
           taken[c]++;
-          jpeg_bundles++;
+          (mpeg2 ? m2_bundles : jpeg_bundles)++;
         }
         if (wr[c] && wr_ready[c]) {
           written[c]++;
-          jpeg_writes++;
+          (mpeg2 ? m2_writes : jpeg_writes)++;
         }
         pending[c] = wr[c] && !wr_ready[c];
       }
@@ -791,24 +798,35 @@ int main(int argc, char** argv) {
       hvu::g_cycle++;
     }
     quiet();
+    // the motion class stays silent for the rest of an mpeg-2 picture too
+    if (mpeg2 && !engine_cut) {
+      for (int i = 0; i < 20; i++) {
+        HVU_CHECK(!top->mot_up_valid, "mpeg-2 picture: motion bundle after the last macroblock");
+        tick(false);
+      }
+    }
     if (engine_cut) {
-      jpeg_cuts++;
+      (mpeg2 ? m2_cuts : jpeg_cuts)++;
       top->drain = 1;
       tick(false);
-      HVU_CHECK(top->mif_idle, "jpeg picture: memory side busy at the engine reset");
+      HVU_CHECK(top->mif_idle, "%s picture: memory side busy at the engine reset", name);
       top->eng_clear = 1;
       tick(false);
       top->eng_clear = 0;
       top->drain = 0;
     }
     for (int i = 0; i < 4; i++) tick(false);
-    HVU_CHECK(top->nbr_idle && top->mif_idle, "hv_nbr not idle after a jpeg picture");
-    HVU_CHECK(slave->rd_bursts == rd0 && slave->wr_bursts == wr0, "jpeg picture: %llu reads and %llu writes",
+    HVU_CHECK(top->nbr_idle && top->mif_idle, "hv_nbr not idle after a %s picture", name);
+    HVU_CHECK(slave->rd_bursts == rd0 && slave->wr_bursts == wr0, "%s picture: %llu reads and %llu writes", name,
               (unsigned long long)(slave->rd_bursts - rd0), (unsigned long long)(slave->wr_bursts - wr0));
     top->jpeg = 0;
-    jpeg_pics++;
-    std::printf("jpeg picture %dx%d%s: %d bundles per class, %llu cycles\n", width, height,
-                engine_cut ? " cut by an engine reset" : "", taken[0], (unsigned long long)(hvu::g_cycle - start));
+    top->mpeg2 = 0;
+    (mpeg2 ? m2_pics : jpeg_pics)++;
+    m2_fields += mpeg2 && structure != 0;
+    static const char* const kStructure[3] = {"", " top field", " bottom field"};
+    std::printf("%s picture %dx%d%s%s: %d bundles per class, %d motion bundles, %llu cycles\n", name, width, height,
+                kStructure[structure], engine_cut ? " cut by an engine reset" : "", taken[0], taken[3],
+                (unsigned long long)(hvu::g_cycle - start));
   };
 
   auto quiet_inputs = [&]() {
@@ -827,6 +845,7 @@ int main(int argc, char** argv) {
   quiet = quiet_inputs;
   quiet_inputs();
   top->jpeg = 0;
+  top->mpeg2 = 0;
   top->pic_start = 0;
   top->eng_clear = 0;
   top->drain = 0;
@@ -834,10 +853,19 @@ int main(int argc, char** argv) {
 
   for (size_t pi = 0; pi < pics.size() && !hvu::g_failed; pi++) {
     const Picture& p = pics[pi];
-    // jpeg pictures between h.264 ones, whose row scratch must come through unchanged
-    if (pi == 4) run_jpeg(3, 3, false);
-    if (pi == 13) run_jpeg(40, 5, false);
-    if (pi == 14) run_jpeg(7, 6, true);
+    // jpeg and mpeg-2 pictures between h.264 ones, whose row scratch must come through unchanged
+    if (pi == 4) run_no_row(false, 3, 3, 0, false);
+    if (pi == 6) run_no_row(true, 5, 4, 0, false);
+    if (pi == 9) run_no_row(true, 1, 3, 0, false);
+    if (pi == 13) {
+      run_no_row(false, 40, 5, 0, false);
+      run_no_row(true, 45, 2, 1, false);
+      run_no_row(true, 45, 2, 2, false);
+    }
+    if (pi == 14) run_no_row(false, 7, 6, 0, true);
+    if (pi == 16) run_no_row(true, 6, 3, 2, false);
+    if (pi == 18) run_no_row(true, 8, 4, 1, true);
+    if (pi == 20) run_no_row(true, 256, 2, 0, false);
     // stream size at least the picture, odd macroblock counts give a
     // scratch and motion store that are only 128-byte aligned
     int stream_w = p.width + rnd(2);
@@ -1110,6 +1138,8 @@ int main(int argc, char** argv) {
               (unsigned long long)agents[2].top_checks, (unsigned long long)agents[3].top_checks);
   HVU_CHECK(early_starts == 1, "no picture started with responses outstanding");
   HVU_CHECK(jpeg_pics == 3 && jpeg_cuts == 1 && jpeg_bundles > 0 && jpeg_writes > 0, "jpeg pictures did not run");
+  HVU_CHECK(m2_pics == 7 && m2_fields == 4 && m2_cuts == 1 && m2_bundles > 0 && m2_writes > 0,
+            "mpeg-2 pictures did not run");
   HVU_CHECK(fence_errors == 0, "%llu fence errors", (unsigned long long)fence_errors);
   HVU_CHECK(cuts == 1, "the engine reset case did not run");
   HVU_CHECK(resets == 1, "the reset case did not run");
