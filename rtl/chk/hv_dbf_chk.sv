@@ -50,6 +50,7 @@ module hv_dbf_chk
   logic expect_bottom;
   logic pair_field;
   logic jpeg_pic;
+  logic mpeg2_pic;
 
   assign req_fire = dbf_mif_wr_req_valid && mif_dbf_wr_req_ready;
   assign data_fire = dbf_mif_wr_data_valid && mif_dbf_wr_data_ready;
@@ -62,6 +63,7 @@ module hv_dbf_chk
   assign tile_parity = (tile_addr >= cmd_pic_cfg.target.chroma) ? chroma_offset[6] : luma_offset[7];
 
   assign jpeg_pic = (cmd_pic_cfg.standard == STD_JPEG);
+  assign mpeg2_pic = (cmd_pic_cfg.standard == STD_MPEG2);
 
   // MBAFF records come as top and bottom of one pair
   assign mbaff_pic = (cmd_pic_cfg.structure == PIC_MBAFF);
@@ -130,10 +132,11 @@ module hv_dbf_chk
       tile_valid && field_pic && cmd_pic_cfg.interlaced |->
       tile_parity == (cmd_pic_cfg.structure == PIC_BOTTOM));
 
-  // every record of a field picture is a field macroblock, and none of a frame picture
+  // every H.264 record of a field picture is a field macroblock, and no record of a frame
+  // picture is. MPEG-2 records leave the flag clear.
   a_field_record :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
-      ipred_dbf_mb_valid && field_pic |-> ipred_dbf_mb.info.field);
+      ipred_dbf_mb_valid && field_pic && !mpeg2_pic |-> ipred_dbf_mb.info.field);
   a_frame_record :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
       ipred_dbf_mb_valid && (cmd_pic_cfg.structure == PIC_FRAME) |-> !ipred_dbf_mb.info.field);
@@ -152,6 +155,14 @@ module hv_dbf_chk
       jpeg_pic |-> !dbf_nbr_flt_wr_valid);
   a_jpeg_no_tile :
   assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear) jpeg_pic |-> !tile_valid);
+
+  // an MPEG-2 picture is not filtered and keeps no filtered row
+  a_mpeg2_no_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      mpeg2_pic |-> !dbf_nbr_flt_up_ready);
+  a_mpeg2_no_record :
+  assert property (@(posedge clk) disable iff (!rst_n || cmd_eng_clear)
+      mpeg2_pic |-> !dbf_nbr_flt_wr_valid);
 
   // pulses
   a_pic_done_pulse :

@@ -87,11 +87,22 @@ module hv_dbf
   assign rsp_error_unused = mif_dbf_wr_rsp_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // hv_dbf_filt passes mpeg-2 pictures unfiltered by its jpeg path, so it is told they are jpeg
+  // pictures. The writer sees the true standard.
+  pic_cfg_t filt_cfg;
+
+  always_comb begin
+    filt_cfg = cmd_pic_cfg;
+    if (cmd_pic_cfg.standard == STD_MPEG2) begin
+      filt_cfg.standard = STD_JPEG;
+    end
+  end
+
   hv_dbf_filt u_filt (
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (cmd_eng_clear),
-      .pic_cfg         (cmd_pic_cfg),
+      .pic_cfg         (filt_cfg),
       .pix_valid       (ipred_dbf_pix_valid),
       .pix_ready       (dbf_ipred_pix_ready),
       .pix             (ipred_dbf_pix),

@@ -124,6 +124,8 @@ module hv_dbf_wr
   logic bottom_field;
   logic mbaff;
 
+  logic mpeg2;
+
   // JPEG sampling
   logic jpeg;
   logic mcu_narrow;
@@ -143,6 +145,7 @@ module hv_dbf_wr
       field_pic <= 1'b0;
       bottom_field <= 1'b0;
       mbaff <= 1'b0;
+      mpeg2 <= 1'b0;
       jpeg <= 1'b0;
       mcu_narrow <= 1'b0;
       mcu_tall <= 1'b0;
@@ -155,6 +158,7 @@ module hv_dbf_wr
       field_pic <= 1'b0;
       bottom_field <= 1'b0;
       mbaff <= 1'b0;
+      mpeg2 <= 1'b0;
       jpeg <= 1'b0;
       mcu_narrow <= 1'b0;
       mcu_tall <= 1'b0;
@@ -169,6 +173,7 @@ module hv_dbf_wr
           ((pic_cfg.structure == PIC_TOP) || (pic_cfg.structure == PIC_BOTTOM));
       bottom_field <= (pic_cfg.structure == PIC_BOTTOM);
       mbaff <= (pic_cfg.structure == PIC_MBAFF) && (pic_cfg.standard != STD_JPEG);
+      mpeg2 <= (pic_cfg.standard == STD_MPEG2);
       jpeg <= (pic_cfg.standard == STD_JPEG);
       mcu_narrow <= (pic_cfg.standard == STD_JPEG) &&
           ((pic_cfg.chroma == CHROMA_MONO) || (pic_cfg.chroma == CHROMA_444));
@@ -208,9 +213,11 @@ module hv_dbf_wr
       buf_record_top <= snap_record_top;
       buf_mb_x <= snap_mb_x;
       buf_mb_y <= snap_mb_y;
-      buf_above <= snap_above;
       buf_row_end <= snap_row_end;
-      buf_last_row <= (MB_DIM_W'(snap_mb_y) == pic_rows - MB_DIM_W'(1));
+      // nothing filters an mpeg-2 macroblock after it arrives, so it writes all its own rows and
+      // none above, as the last row does
+      buf_above <= snap_above && !mpeg2;
+      buf_last_row <= (MB_DIM_W'(snap_mb_y) == pic_rows - MB_DIM_W'(1)) || mpeg2;
       buf_last_in_pic <= snap_last_in_pic;
     end else if (patch_valid && mbaff) begin
       for (int r = 0; r < 32; r++) begin
@@ -388,7 +395,7 @@ module hv_dbf_wr
       unique case (state)
         ST_EMPTY: begin
           if (snap_valid) begin
-            state <= (snap_row_end || jpeg) ? ST_BUSY : ST_WAIT_PATCH;
+            state <= (snap_row_end || jpeg || mpeg2) ? ST_BUSY : ST_WAIT_PATCH;
           end
         end
         ST_WAIT_PATCH: begin
@@ -401,7 +408,7 @@ module hv_dbf_wr
           if (!job_started) begin
             if (col_ready || !raster_enable) begin
               job_started <= 1'b1;
-              nbr_pending <= jpeg ? 2'd0 : (mbaff ? 2'd2 : 2'd1);
+              nbr_pending <= (jpeg || mpeg2) ? 2'd0 : (mbaff ? 2'd2 : 2'd1);
               parts_done <= 1'b0;
               part <= '0;
               half <= 1'b0;

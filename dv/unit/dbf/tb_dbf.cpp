@@ -11,6 +11,7 @@
 #include "dbf_golden.h"
 #include "hv_driver.h"
 #include "hv_model.h"
+#include "hv_mpeg2.h"
 #include "hv_syntax.h"
 #include "verilated.h"
 
@@ -86,10 +87,12 @@ struct Config {
   int abort_at = -1;      // records taken before an engine clear ends the picture
   bool inter_cases = false;
   bool clip = false;      // a picture of a stream decoded by the reference model
+  bool mpeg2 = false;     // not filtered, no filtered-row bundle or record
   int cycles_per_mb = 4000;  // before the picture counts as hung
 };
 
 constexpr size_t kMemBytes = 0x100000;
+constexpr int kIntraDct = 9;
 constexpr uint8_t kFill = 0xa5;
 
 enum Region : uint8_t { R_NONE = 0, R_TILE = 1, R_NV12 = 2 };
@@ -185,6 +188,13 @@ void make_picture(const Config& cfg, dbf::Picture& pic) {
     mb.alpha_offset_div2 = aoff;
     mb.beta_offset_div2 = boff;
     mb.qp = chance(15) ? rnd(52) : 20 + rnd(32);
+    // MPEG-2 records carry quantiser_scale_code and no flags or motion for the filter
+    if (cfg.mpeg2) {
+      static const int mpeg2_kinds[] = {kIntraDct, dbf::P, dbf::B, dbf::P_SKIP, dbf::B_SKIP, dbf::CONCEAL};
+      mb.kind = cfg.inter ? mpeg2_kinds[rnd(6)] : (chance(5) ? dbf::CONCEAL : kIntraDct);
+      mb.qp = 1 + rnd(31);
+      continue;
+    }
     static const int intra_kinds[] = {dbf::I4X4, dbf::I8X8, dbf::I16X16, dbf::IPCM, dbf::CONCEAL};
     static const int inter_kinds[] = {dbf::P, dbf::B, dbf::P_SKIP, dbf::B_SKIP};
     if (cfg.inter && chance(80)) mb.kind = inter_kinds[rnd(4)];
@@ -435,6 +445,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
 
   // configuration
   top_->cfg_jpeg = 0;
+  top_->cfg_mpeg2 = cfg.mpeg2;
   top_->cfg_structure = cfg.structure;
   top_->cfg_chroma = cfg.mono ? 0 : 1;
   top_->cfg_interlaced = cfg.interlaced;
@@ -489,9 +500,9 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
     if (last_in_slice) expected_slots.push_back(pic.mbs[m].slice_num & 3);
   }
 
-  // golden
+  // golden, the input itself for MPEG-2
   golden = pic;
-  dbf::filter_picture(golden);
+  if (!cfg.mpeg2) dbf::filter_picture(golden);
 
   // a decoded picture is checked against the model's own filter, which must agree with the reference above
   if (model_out) {
@@ -499,7 +510,8 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
     for (size_t i = 0; i < golden.luma.size(); i++) differ += golden.luma[i] != model_out->luma[i];
     for (size_t i = 0; i < golden.cb.size(); i++)
       differ += (golden.cb[i] != model_out->cb[i]) + (golden.cr[i] != model_out->cr[i]);
-    CHECK(differ == 0, "%s: %ld samples of the reference filter differ from the model", cfg.name.c_str(), differ);
+    CHECK(differ == 0, "%s: %ld samples of the %s differ from the model", cfg.name.c_str(), differ,
+          cfg.mpeg2 ? "records" : "reference filter");
     golden = *model_out;
   }
 
@@ -562,7 +574,7 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
         top_->mb_last_in_slice = m == n - 1 || pic.mbs[m + 1].slice_num != mb.slice_num;
         top_->mb_last_in_pic = m == n - 1;
         top_->mb_kind = mb.kind;
-        top_->mb_field = pic.field || mb.field;
+        top_->mb_field = !cfg.mpeg2 && (pic.field || mb.field);
         top_->mb_bottom = pic.mbaff && (m & 1);
         top_->mb_transform_8x8 = mb.transform_8x8;
         top_->mb_qp_y = mb.qp;
@@ -582,8 +594,17 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
       }
     }
 
-    // hv_nbr: a bundle is served once its record has been written, after a delay
-    if (!aborting && !bundle_offered && bundle_next < n) {
+    // hv_nbr: a bundle is served once its record has been written, after a delay. In MPEG-2
+    // pictures every bundle is offered at once, empty, as hv_nbr does, and none may be taken.
+    if (cfg.mpeg2) {
+      bundle_offered = !aborting && bundle_next < n;
+      top_->flt_up_valid = bundle_offered;
+      top_->flt_up_avail = 0;
+      for (int i = 0; i < 64; i++) {
+        top_->flt_up_raw[i] = 0;
+        top_->flt_up_top_raw[i] = 0;
+      }
+    } else if (!aborting && !bundle_offered && bundle_next < n) {
       const int above = above_record(pic, bundle_next);
       if (above < 0) {
         bundle_offered = !chance(stall);
@@ -591,8 +612,8 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
         bundle_offered = true;
       }
     }
-    top_->flt_up_valid = bundle_offered;
-    if (bundle_offered) {
+    if (!cfg.mpeg2) top_->flt_up_valid = bundle_offered;
+    if (bundle_offered && !cfg.mpeg2) {
       const int above = above_record(pic, bundle_next);
       top_->flt_up_avail = above >= 0;
       if (above >= 0) {
@@ -630,10 +651,13 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
       if (mb_fire) record_accept_cycles.push_back(cycle_);
     }
     if (up_fire) {
+      CHECK(!cfg.mpeg2, "%s: filtered-row bundle taken in an MPEG-2 picture", cfg.name.c_str());
       bundle_offered = false;
       bundle_next++;
     }
-    if (wr_fire) {
+    if (wr_fire && cfg.mpeg2) {
+      CHECK(false, "%s: filtered-row record written in an MPEG-2 picture", cfg.name.c_str());
+    } else if (wr_fire) {
       CHECK(records_written < n, "%s: more filtered-row records than macroblocks", cfg.name.c_str());
       if (records_written < n) {
         const int m = records_written;
@@ -767,8 +791,9 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
     std::exit(1);
   }
   CHECK(items.empty(), "%s: %zu input items never taken", cfg.name.c_str(), items.size());
-  CHECK(records_written == n, "%s: %d records written for %d macroblocks", cfg.name.c_str(), records_written, n);
-  CHECK(bundle_next == n, "%s: %d bundles taken", cfg.name.c_str(), bundle_next);
+  CHECK(records_written == (cfg.mpeg2 ? 0 : n), "%s: %d records written for %d macroblocks", cfg.name.c_str(),
+        records_written, n);
+  CHECK(bundle_next == (cfg.mpeg2 ? 0 : n), "%s: %d bundles taken", cfg.name.c_str(), bundle_next);
   CHECK(slot_index == expected_slots.size(), "%s: %zu slot releases, expected %zu", cfg.name.c_str(), slot_index,
         expected_slots.size());
   CHECK(top_->idle, "%s: unit not idle at the end", cfg.name.c_str());
@@ -858,11 +883,35 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
   }
   g_errors += tile_bad + nv_bad;
 
-  // the reference must differ from the input, or the comparison proves little
+  // the reference must differ from the input, or the comparison proves little. An MPEG-2
+  // picture counts what the H.264 filter would have changed, with its quantiser_scale_code
+  // raised by 20 so that the range of QP where the filter acts is reached.
+  dbf::Picture filtered = golden;
+  if (cfg.mpeg2) {
+    for (dbf::MbInfo& mb : filtered.mbs) {
+      if (mb.kind == kIntraDct) mb.kind = dbf::I16X16;
+      mb.qp = std::min(mb.qp + 20, 51);
+    }
+    filtered.field = cfg.structure != 0;
+    // the coverage counts of the H.264 pictures stay as they were
+    const std::vector<int>* ref_frame = dbf::ref_frame;
+    std::vector<dbf::LineTrace>* trace = dbf::line_trace;
+    long saved_bs[5], saved_field[3];
+    std::copy(dbf::bs_lines, dbf::bs_lines + 5, saved_bs);
+    std::copy(dbf::field_rule_lines, dbf::field_rule_lines + 3, saved_field);
+    dbf::ref_frame = nullptr;
+    dbf::line_trace = nullptr;
+    dbf::filter_picture(filtered);
+    dbf::ref_frame = ref_frame;
+    dbf::line_trace = trace;
+    std::copy(saved_bs, saved_bs + 5, dbf::bs_lines);
+    std::copy(saved_field, saved_field + 3, dbf::field_rule_lines);
+  }
   long changed = 0;
-  for (size_t i = 0; i < pic.luma.size(); i++) changed += pic.luma[i] != golden.luma[i];
+  for (size_t i = 0; i < pic.luma.size(); i++) changed += pic.luma[i] != filtered.luma[i];
   long changed_c = 0;
-  for (size_t i = 0; i < pic.cb.size(); i++) changed_c += (pic.cb[i] != golden.cb[i]) + (pic.cr[i] != golden.cr[i]);
+  for (size_t i = 0; i < pic.cb.size(); i++)
+    changed_c += (pic.cb[i] != filtered.cb[i]) + (pic.cr[i] != filtered.cr[i]);
 
   const long cycles = static_cast<long>(done_cycle - start_cycle);
   double interval = 0;
@@ -871,8 +920,9 @@ long Bench::run(const Config& cfg, dbf::Picture& pic, dbf::Picture& golden, cons
     interval = double(record_accept_cycles[b] - record_accept_cycles[a]) / double(b - a);
   }
   std::printf("%-22s %2dx%-2d MBs: %6ld cycles, %6.1f cycles/MB total, %6.1f cycles/MB steady, %ld luma %ld chroma "
-              "samples changed by the filter, %ld bursts%s\n",
-              cfg.name.c_str(), w, h, cycles, double(cycles) / n, interval, changed, changed_c, requests,
+              "samples %s, %ld bursts%s\n",
+              cfg.name.c_str(), w, h, cycles, double(cycles) / n, interval, changed, changed_c,
+              cfg.mpeg2 ? "that the filter would change at QP + 20" : "changed by the filter", requests,
               (tile_bad || nv_bad) ? " MISMATCH" : "");
   return cycles;
 }
@@ -1011,6 +1061,104 @@ bool load_clip(const char* path, std::vector<ClipPicture>& pictures, std::vector
   }
   driver.flush();
   process();
+  return true;
+}
+
+// MPEG-2 pictures as the model reconstructs them from a +m2v=PATH:COUNT argument, each driven
+// with its records and samples and checked against the model's picture. The output format
+// changes from picture to picture.
+bool load_m2_clip(const std::string& arg, std::vector<ClipPicture>& pictures) {
+  const size_t colon = arg.find_last_of(':');
+  if (colon == std::string::npos) return false;
+  const std::string path = arg.substr(0, colon);
+  const int count = std::atoi(arg.c_str() + colon + 1);
+  std::vector<uint8_t> data;
+  if (!read_stream(path.c_str(), data)) return false;
+  std::string name = path.substr(path.find_last_of('/') + 1);
+  name = name.substr(0, name.find('.'));
+  const uint64_t base = 0x10000000;
+  hv::SpanMem mem(data.data(), data.size(), base);
+  hv::mpeg2::Driver driver;
+  std::string error;
+  if (!driver.parse(data.data(), data.size(), base, error)) {
+    std::printf("ERROR: %s: %s\n", name.c_str(), error.c_str());
+    return false;
+  }
+  auto model = std::make_unique<hv::mpeg2::Model>();
+  for (size_t i = 0; i < driver.jobs.size() && static_cast<int>(i) < count; i++) {
+    const hv::mpeg2::Job& job = driver.jobs[i];
+    model->decode_picture(job, mem);
+    ClipPicture cp;
+    Config& c = cp.cfg;
+    c.name = "m2_" + name + "_" + std::to_string(i);
+    c.clip = true;
+    c.mpeg2 = true;
+    c.w = job.width_mbs;
+    c.h = job.height_mbs;
+    c.structure = job.structure;
+    c.interlaced = job.interlaced;
+    c.nv12 = i % 3 != 0;
+    c.reference = i % 3 != 2;
+    c.crop_x = job.crop_x;
+    c.crop_y = job.crop_y;
+    c.crop_w = job.crop_width;
+    c.crop_h = job.crop_height;
+    c.stall = 20;
+    const uint64_t luma_bytes = 256ull * job.width_mbs * job.height_mbs;
+    c.target_luma = 0x10000;
+    c.target_chroma = (c.target_luma + luma_bytes + 0xfff) & ~0xfffull;
+    c.out_luma = (c.target_chroma + luma_bytes / 2 + 0xfff) & ~0xfffull;
+    c.out_chroma = (c.out_luma + luma_bytes + 0xfff) & ~0xfffull;
+    CHECK(c.out_chroma + luma_bytes / 2 <= kMemBytes, "%s: picture too large for the memory model", c.name.c_str());
+
+    dbf::Picture& pic = cp.pic;
+    pic.width_mbs = job.width_mbs;
+    pic.height_mbs = job.field() ? job.height_mbs / 2 : job.height_mbs;
+    pic.field = job.field();
+    pic.luma.assign(pic.width_mbs * pic.height_mbs * 256, 0);
+    pic.cb.assign(pic.width_mbs * pic.height_mbs * 64, 0);
+    pic.cr.assign(pic.width_mbs * pic.height_mbs * 64, 0);
+    const std::vector<hv::MbRecord>& records = model->records();
+    const std::vector<hv::mpeg2::MbInfo>& info = model->info();
+    CHECK(records.size() == static_cast<size_t>(pic.width_mbs * pic.height_mbs) && info.size() == records.size(),
+          "%s: %zu records", c.name.c_str(), records.size());
+    if (records.size() != static_cast<size_t>(pic.width_mbs * pic.height_mbs) || info.size() != records.size()) {
+      return false;
+    }
+    pic.mbs.assign(records.size(), dbf::MbInfo());
+    const int ls = pic.luma_stride(), cs = pic.chroma_stride();
+    for (size_t m = 0; m < records.size(); m++) {
+      const hv::MbRecord& r = records[m];
+      dbf::MbInfo& mb = pic.mbs[m];
+      mb.kind = r.kind;
+      mb.qp = info[m].quantiser_scale_code;
+      mb.slice_num = r.slice_num < 0 ? 0 : r.slice_num;
+      for (int b = 0; b < 16; b++) {
+        const int bx = ((b >> 2) & 1) * 2 + (b & 1), by = (b >> 3) * 2 + ((b >> 1) & 1);
+        for (int k = 0; k < 16; k++)
+          pic.luma[(16 * r.mb_y + 4 * by + k / 4) * ls + 16 * r.mb_x + 4 * bx + k % 4] = r.pix[b][k];
+      }
+      for (int b = 16; b < 24; b++) {
+        const int j = (b - 16) & 3;
+        std::vector<uint8_t>& plane = b < 20 ? pic.cb : pic.cr;
+        for (int k = 0; k < 16; k++)
+          plane[(8 * r.mb_y + 4 * (j >> 1) + k / 4) * cs + 8 * r.mb_x + 4 * (j & 1) + k % 4] = r.pix[b][k];
+      }
+    }
+
+    // the model's picture, the rows of its parity for a field
+    const hv::Frame& frame = model->dpb(job.target_dpb);
+    cp.filtered = pic;
+    const int step = pic.field ? 2 : 1, parity = job.bottom() ? 1 : 0;
+    for (int y = 0; y < 16 * pic.height_mbs; y++)
+      for (int x = 0; x < ls; x++) cp.filtered.luma[y * ls + x] = frame.y[(step * y + parity) * frame.width + x];
+    for (int y = 0; y < 8 * pic.height_mbs; y++)
+      for (int x = 0; x < cs; x++) {
+        cp.filtered.cb[y * cs + x] = frame.cb[(step * y + parity) * frame.cwidth + x];
+        cp.filtered.cr[y * cs + x] = frame.cr[(step * y + parity) * frame.cwidth + x];
+      }
+    pictures.push_back(std::move(cp));
+  }
   return true;
 }
 
@@ -1453,6 +1601,245 @@ int main(int argc, char** argv) {
       CHECK(errors == 0, "the JPEG picture between H.264 pictures failed with %ld errors", errors);
     }
   }
+
+  // MPEG-2 pictures, with H.264 and JPEG pictures between them on the same instance. They draw
+  // from a generator of their own, and the streams below find the generator as it was.
+  const std::mt19937 main_sequence = rng;
+  rng.seed(0x6d706732u);
+  std::vector<Config> m2_cfgs;
+  {
+    Config c;
+    c.name = "m2_tiled_5x3";
+    c.mpeg2 = true;
+    c.w = 5;
+    c.h = 3;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "m2_nv12_ref_crop_9x4";
+    c.mpeg2 = true;
+    c.inter = true;
+    c.w = 9;
+    c.h = 4;
+    c.nv12 = true;
+    c.reference = true;
+    c.crop_x = 6;
+    c.crop_y = 2;
+    c.crop_w = 121;
+    c.crop_h = 57;
+    c.pitch = 0x90;
+    c.out_luma = 0x50ff0;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "h264_between_m2_4x3";
+    c.w = 4;
+    c.h = 3;
+    c.inter = true;
+    c.nv12 = true;
+    c.reference = true;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "m2_interlaced_nv12_7x4";
+    c.mpeg2 = true;
+    c.inter = true;
+    c.w = 7;
+    c.h = 4;
+    c.interlaced = true;
+    c.nv12 = true;
+    c.reference = true;
+    c.crop_x = 2;
+    c.crop_y = 4;
+    c.crop_w = 100;
+    c.crop_h = 60;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "m2_field_top_6x4";
+    c.mpeg2 = true;
+    c.inter = true;
+    c.w = 6;
+    c.h = 4;
+    c.structure = 1;
+    c.interlaced = true;
+    c.reference = true;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "m2_field_bottom_crop_6x4";
+    c.mpeg2 = true;
+    c.inter = true;
+    c.w = 6;
+    c.h = 4;
+    c.structure = 2;
+    c.interlaced = true;
+    c.nv12 = true;
+    c.reference = true;
+    c.crop_x = 10;
+    c.crop_y = 3;
+    c.crop_w = 80;
+    c.crop_h = 57;
+    c.pitch = 0x60;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "m2_field_top_nv12_only_10x2";
+    c.mpeg2 = true;
+    c.w = 10;
+    c.h = 2;
+    c.structure = 1;
+    c.interlaced = true;
+    c.nv12 = true;
+    c.crop_y = 6;
+    c.crop_h = 25;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "m2_engine_clear_6x4";
+    c.mpeg2 = true;
+    c.inter = true;
+    c.w = 6;
+    c.h = 4;
+    c.nv12 = true;
+    c.reference = true;
+    c.abort_at = 10;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "m2_width1_1x3";
+    c.mpeg2 = true;
+    c.w = 1;
+    c.h = 3;
+    c.nv12 = true;
+    c.reference = true;
+    c.crop_x = 2;
+    c.crop_w = 12;
+    m2_cfgs.push_back(c);
+  }
+  for (int i = 0; i < 16; i++) {
+    Config c;
+    c.name = "m2_random_" + std::to_string(i);
+    c.mpeg2 = true;
+    c.inter = chance(70);
+    c.w = 1 + rnd(14);
+    c.structure = chance(40) ? 1 + rnd(2) : 0;
+    c.h = c.structure ? 2 * (1 + rnd(4)) : 1 + rnd(6);
+    c.interlaced = c.structure != 0 || chance(50);
+    c.nv12 = chance(70);
+    c.reference = chance(50);
+    c.crop_x = 2 * rnd(8 * c.w);
+    c.crop_y = rnd(16 * c.h);
+    c.crop_w = 1 + rnd(16 * c.w - c.crop_x);
+    c.crop_h = 1 + rnd(16 * c.h - c.crop_y);
+    c.pitch = 16 * ((c.crop_w + 15) / 16 + rnd(3));
+    c.out_luma = 0x50000 + 16 * rnd(512);
+    c.out_chroma = 0x78000 + 16 * rnd(512);
+    c.stall = rnd(60);
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "h264_after_m2_field_5x4";
+    c.w = 5;
+    c.h = 4;
+    c.structure = 2;
+    c.interlaced = true;
+    c.inter = true;
+    c.nv12 = true;
+    c.reference = true;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "perf_m2_tiled_8x4";
+    c.mpeg2 = true;
+    c.inter = true;
+    c.w = 8;
+    c.h = 4;
+    c.stall = 0;
+    c.max_latency = 20;
+    c.measure = true;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "perf_m2_nv12_ref_8x4";
+    c.mpeg2 = true;
+    c.inter = true;
+    c.w = 8;
+    c.h = 4;
+    c.nv12 = true;
+    c.reference = true;
+    c.stall = 0;
+    c.max_latency = 20;
+    c.measure = true;
+    m2_cfgs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "perf_m2_field_nv12_ref_8x8";
+    c.mpeg2 = true;
+    c.inter = true;
+    c.w = 8;
+    c.h = 8;
+    c.structure = 1;
+    c.interlaced = true;
+    c.nv12 = true;
+    c.reference = true;
+    c.stall = 0;
+    c.max_latency = 20;
+    c.measure = true;
+    m2_cfgs.push_back(c);
+  }
+  int m2_pictures = 0;
+  for (size_t i = 0; i < m2_cfgs.size(); i++) {
+    dbf::Picture pic, golden;
+    Config picture_cfg = m2_cfgs[i];
+    if (picture_cfg.structure) picture_cfg.h /= 2;
+    make_picture(picture_cfg, pic);
+    pic.field = picture_cfg.structure != 0;
+    const long cycles = bench.run(m2_cfgs[i], pic, golden);
+    m2_pictures += m2_cfgs[i].mpeg2;
+    if (m2_cfgs[i].measure) {
+      char line[160];
+      std::snprintf(line, sizeof line, "performance %s: %.1f cycles per macroblock over the picture",
+                    m2_cfgs[i].name.c_str(), double(cycles) / (m2_cfgs[i].w * pic.height_mbs));
+      perf.push_back(line);
+    }
+    // a JPEG picture between two MPEG-2 pictures
+    if (i == 1) {
+      const long errors = run_jpeg_between(top);
+      CHECK(errors == 0, "the JPEG picture between MPEG-2 pictures failed with %ld errors", errors);
+    }
+  }
+
+  // MPEG-2 pictures of the model's streams
+  long m2_clip_pictures = 0, m2_clip_fields = 0;
+  for (int a = 1; a < argc; a++) {
+    const std::string arg = argv[a];
+    if (arg.rfind("+m2v=", 0) != 0) continue;
+    std::vector<ClipPicture> pictures;
+    CHECK(load_m2_clip(arg.substr(5), pictures), "cannot decode MPEG-2 stream %s", arg.c_str() + 5);
+    CHECK(!pictures.empty(), "no pictures in MPEG-2 stream %s", arg.c_str() + 5);
+    for (ClipPicture& cp : pictures) {
+      dbf::Picture golden;
+      bench.run(cp.cfg, cp.pic, golden, &cp.filtered);
+      m2_clip_pictures++;
+      m2_clip_fields += cp.pic.field;
+    }
+  }
+  std::printf("MPEG-2: %d pictures of the bench, %ld pictures of the model's streams, %ld of them fields\n",
+              m2_pictures, m2_clip_pictures, m2_clip_fields);
+  rng = main_sequence;
 
   // pictures of the streams named on the command line, against the model's filter
   int streams = 0;

@@ -7,6 +7,7 @@ module tb_hv_dbf
     input  logic                                                 eng_clear,
     output logic                                                 idle,
     input  logic                                                 cfg_jpeg,
+    input  logic                                                 cfg_mpeg2,
     input  logic        [             1:0]                       cfg_structure,
     input  logic        [             1:0]                       cfg_chroma,
     input  logic                                                 cfg_interlaced,
@@ -95,7 +96,7 @@ module tb_hv_dbf
 
   always_comb begin
     cfg = '0;
-    cfg.standard = cfg_jpeg ? STD_JPEG : STD_H264;
+    cfg.standard = cfg_jpeg ? STD_JPEG : (cfg_mpeg2 ? STD_MPEG2 : STD_H264);
     cfg.structure = pic_struct_e'(cfg_structure);
     cfg.chroma = chroma_fmt_e'(cfg_chroma);
     cfg.interlaced = cfg_interlaced;
