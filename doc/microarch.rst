@@ -338,8 +338,8 @@ a zero vector from the concealment reference when the descriptor names
 one (the same parity in a field picture), as the interface specification
 states for every standard, and is otherwise predicted by the DC rule of a concealed JPEG MCU from the last column of
 its left neighbour. MPEG-2 pictures use no row scratch and no motion
-store. hv_nbr answers as for JPEG, and hv_dbf passes the samples
-unfiltered to the writer, which writes them tiled into the target
+store. hv_nbr answers as for JPEG but offers no motion bundle (Upper-row
+context), and hv_dbf passes the samples unfiltered to the writer, which writes them tiled into the target
 buffer, field-separated in interlaced streams with a field picture on
 the rows of its parity, and in NV12 form when the stream asks for it.
 
@@ -574,6 +574,21 @@ each class offers ``pic_mbs`` bundles, every one with its availability
 flags low and its records zero, and every write is taken in the cycle it
 is offered and dropped. The motion store and the co-located reads stay
 idle, whatever ``is_reference`` and ``col_valid`` hold.
+
+MPEG-2 pictures (``STD_MPEG2``) are answered in the same way, except that
+the motion class offers no bundle at all, because hv_mvp neither takes a
+motion bundle nor writes a motion record in them. A motion record offered
+all the same is taken and dropped. The other classes offer ``pic_mbs``
+bundles, which is the macroblock count of the field in a field picture.
+The bound checker asserts that no memory request is made in JPEG and
+MPEG-2 pictures and that ``nbr_mvp_mot_up_valid`` stays low in MPEG-2
+pictures. ``make unit_nbr`` runs seven MPEG-2 pictures between its H.264
+and JPEG pictures (frames, top and bottom fields, widths of 1 to 256
+macroblocks, one cut by an engine clear) with ``is_reference`` and
+``col_valid`` set. Every bundle must be empty, the motion class must stay
+silent, every write must be taken in the cycle it is offered, no memory
+request may be made, and the H.264 picture after each of them is checked
+as every other.
 
 A record holds the bottom of a macroblock (or, in MBAFF frames, of a
 macroblock pair) as the consumer needs it:
@@ -2670,6 +2685,20 @@ bound checker asserts both. The slot of a restart interval is freed
 after its last MCU as for every record. The writer reads only the
 blocks that the sampling uses, so the others may hold any value.
 
+MPEG-2 pictures
+~~~~~~~~~~~~~~~
+
+An MPEG-2 picture (``standard`` ``STD_MPEG2``) is not filtered either.
+hv_dbf passes it to hv_dbf_filt with the standard of the configuration
+replaced by ``STD_JPEG``, so each macroblock goes through the copy and
+straight to the writer as a JPEG MCU does, without a filtered-row bundle
+and without a filtered-row record. Nothing in the pass waits for hv_nbr.
+Concealed macroblocks arrive already reconstructed from hv_ipred and pass
+like the others. MPEG-2 records of a field picture have ``field`` clear,
+so the bound checker asserts the field flag only in H.264 field pictures,
+and it asserts that ``dbf_nbr_flt_up_ready`` and ``dbf_nbr_flt_wr_valid``
+stay low in MPEG-2 pictures.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -2730,6 +2759,32 @@ Over all JPEG pictures of the run, 89,166 of the 96,004 bursts are 64
 bytes or more (65.1 bytes on average), 5,473 are shorter at the end of a
 row, 1,365 are parts of a burst split at a 4 KB boundary, and none is
 shorter elsewhere.
+
+The run over the streams also drives MPEG-2 pictures, on the instance
+that decodes the H.264 pictures, with an H.264 picture and a JPEG
+picture between them and an H.264 field picture after them. The random
+pictures are progressive and interlaced frames and top and bottom fields
+from 1 to 14 macroblocks wide, written tiled, in NV12 form with and
+without the tiled copy, and with crop windows that need not start on a
+column, and one of them is cut by an engine clear. Their records carry
+the MPEG-2 kinds and quantiser_scale_code with ``field`` clear. The
+expected output is the input itself, so a filtered sample, a byte
+written twice or not at all, a write outside the buffers, a filtered-row
+bundle taken or a filtered-row record written fails the run. The bench
+reports how many samples the H.264 filter would have changed in each
+picture with its QP raised by 20, which is above zero in 76 of the 135
+pictures that complete. The pictures of the MPEG-2 streams of
+``m2_unit_clips.txt`` (109 pictures, 10 of them fields) are decoded by
+the MPEG-2 model and driven with its records and reconstructed samples,
+and the output must equal the model's picture.
+
+========================================= =========
+MPEG-2, no stalls                         Cycles/MB
+========================================= =========
+tiled frame, 8 x 4                        33.4
+NV12 and tiled frame, 8 x 4               61.8
+NV12 and tiled top field, 8 x 8           61.9
+========================================= =========
 
 Output writer
 -------------
@@ -2827,6 +2882,23 @@ after two columns, because a group keeps its last column for the next
 one when the crop window does not start on a column. The row bases start
 8 luma rows above the window and advance by 32 luma and 16 chroma rows
 per pair row.
+
+MPEG-2 pictures
+~~~~~~~~~~~~~~~
+
+An MPEG-2 picture is written as an H.264 frame or field picture: tiled
+into the target buffer when ``out_fmt`` is ``OUT_TILED`` or
+``is_reference`` is set, field-separated in interlaced streams, a field
+picture into the row slots of its parity, and in NV12 form inside the crop
+window when ``out_fmt`` is ``OUT_NV12``. No edge changes a macroblock
+after it leaves hv_dbf_filt, so hv_dbf_wr writes every macroblock as one
+of the last macroblock row: all its own rows, no rows above, and without
+waiting for a left-edge patch. Only the own luma and own chroma parts are
+sent, with the beats of the last row in the table of field pictures
+above (16 and 8, 8 + 8 and 4 + 4 in interlaced frames, 8 + 8 and 4 + 4
+in field pictures). hv_dbf_nv12 receives each column with ``col_above``
+low and ``col_last_row`` high, so it writes luma rows 0 to 15 and chroma
+rows 0 to 7 of every column and nothing from above.
 
 JPEG pictures
 ~~~~~~~~~~~~~
