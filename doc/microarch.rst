@@ -339,9 +339,10 @@ one (the same parity in a field picture), as the interface specification
 states for every standard, and is otherwise predicted by the DC rule of a concealed JPEG MCU from the last column of
 its left neighbour. MPEG-2 pictures use no row scratch and no motion
 store. hv_nbr answers as for JPEG but offers no motion bundle (Upper-row
-context), and hv_dbf passes the samples unfiltered to the writer, which writes them tiled into the target
-buffer, field-separated in interlaced streams with a field picture on
-the rows of its parity, and in NV12 form when the stream asks for it.
+context), and hv_dbf passes the samples unfiltered to the writer, which
+writes them tiled into the target buffer, field-separated in interlaced
+streams with a field picture on the rows of its parity, and in NV12 form
+when the stream asks for it.
 
 The MPEG-2 fields of ``pic_cfg_t`` (``mpeg2_cfg_t``) come from D_STD0
 and D_REFS, and the matrices are written with ``TBL_QUANT`` before
@@ -587,8 +588,8 @@ and JPEG pictures (frames, top and bottom fields, widths of 1 to 256
 macroblocks, one cut by an engine clear) with ``is_reference`` and
 ``col_valid`` set. Every bundle must be empty, the motion class must stay
 silent, every write must be taken in the cycle it is offered, no memory
-request may be made, and the H.264 picture after each of them is checked
-as every other.
+request may be made. The H.264 pictures that follow them are checked as
+usual.
 
 A record holds the bottom of a macroblock (or, in MBAFF frames, of a
 macroblock pair) as the consumer needs it:
