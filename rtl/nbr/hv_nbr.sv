@@ -193,8 +193,8 @@ module hv_nbr
 
   assign ctx_clear = cmd_pic_start || cmd_eng_clear;
 
-  // mbaff pair records: the top macroblock's fields are held until the bottom
-  // one arrives, so the pair row below can take either macroblock
+  // mbaff pair records: the top record's fields are held for the bottom one. They are loaded
+  // while the record is offered, as it holds until taken, so the wide load stays off ready.
   logic                           syn_wr_take;
   logic                           syn_wr_bottom;
   nbr_syn_top_t                   syn_top_hold;
@@ -228,7 +228,7 @@ module hv_nbr
   end
 
   always_ff @(posedge clk) begin
-    if (syn_wr_take && !syn_wr_bottom) begin
+    if (vld_nbr_syn_wr_valid && !syn_wr_bottom) begin
       syn_top_hold.kind <= vld_nbr_syn_wr.kind;
       syn_top_hold.transform_8x8 <= vld_nbr_syn_wr.transform_8x8;
       syn_top_hold.cbp <= vld_nbr_syn_wr.cbp;
@@ -243,7 +243,7 @@ module hv_nbr
       syn_top_hold.cr_coded <= vld_nbr_syn_wr.cr_coded;
       syn_top_cabac <= vld_nbr_syn_wr.cabac.own;
     end
-    if (unf_wr_take && !unf_wr_bottom) begin
+    if (ipred_nbr_unf_wr_valid && !unf_wr_bottom) begin
       unf_top_luma   <= ipred_nbr_unf_wr.luma_last;
       unf_top_chroma <= ipred_nbr_unf_wr.chroma_last;
       unf_top_kind   <= ipred_nbr_unf_wr.kind;
@@ -252,7 +252,7 @@ module hv_nbr
 
   always_comb begin
     syn_pair_rec = vld_nbr_syn_wr;
-    if (cfg_mbaff) begin
+    if (cfg_mbaff && syn_wr_bottom) begin
       syn_pair_rec.cabac.pair_top = syn_top_cabac;
       syn_pair_rec.cabac.pair_top_syn = syn_top_hold;
     end
@@ -262,7 +262,7 @@ module hv_nbr
   // macroblock's last row
   always_comb begin
     unf_pair_rec = ipred_nbr_unf_wr;
-    if (cfg_mbaff) begin
+    if (cfg_mbaff && unf_wr_bottom) begin
       unf_pair_rec.kind_prev = ipred_nbr_unf_wr.kind;
       if (ipred_nbr_unf_wr.field) begin
         unf_pair_rec.luma_prev   = unf_top_luma;
