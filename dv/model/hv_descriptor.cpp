@@ -635,16 +635,15 @@ Completion hw_decode_mpeg2_picture(mpeg2::Model& model, const MemReader& mem, ui
     return c;
   }
 
+  // only a prediction that reads the index completes with FENCE_ERROR, so
+  // naming one that no macroblock uses is not an error
   job.n_dpb = sc.n_dpb;
-  const bool forward = job.picture_coding_type != mpeg2::CODING_I;
-  const bool backward = job.picture_coding_type == mpeg2::CODING_B;
-  const bool fence = (forward && job.forward_dpb >= sc.n_dpb) || (backward && job.backward_dpb >= sc.n_dpb);
   const mpeg2::Mpeg2Result r = model.decode_picture(job, mem);
   c.mbs = r.mbs;
   c.concealed = r.concealed;
   c.errors = r.errors;
-  if (fence) c.errors.push_back("reference DPB index not below N_DPB");
-  c.status = fence ? STATUS_FENCE_ERROR : (r.parse_error || r.concealed) ? STATUS_CONCEALED : STATUS_OK;
+  if (r.fence) c.errors.push_back("reference read of a DPB index not below N_DPB");
+  c.status = r.fence ? STATUS_FENCE_ERROR : (r.parse_error || r.concealed) ? STATUS_CONCEALED : STATUS_OK;
 
   if (out) {
     const Frame& f = model.dpb(job.target_dpb);

@@ -121,6 +121,7 @@ uint8_t& Model::sample(int plane, int x, int y) {
 
 const Frame& Model::reference_frame(int dpb) {
   const int w = width_mbs_ * 16, h = job_->height_mbs * 16;
+  if (dpb >= job_->n_dpb) fence_ = true;
   if (dpb >= 0 && dpb < job_->n_dpb && dpb < 17 && dpb_[dpb].width == w && dpb_[dpb].height == h) return dpb_[dpb];
   if (gray_.width != w || gray_.height != h) {
     gray_.alloc(w, h, w / 2, h / 2);
@@ -138,6 +139,7 @@ Mpeg2Result Model::decode_picture(const Job& job, const MemReader& mem) {
   rows_ = field_ ? job.height_mbs / 2 : job.height_mbs;
   pic_mbs_ = width_mbs_ * rows_;
   slice_num_ = 0;
+  fence_ = false;
 
   Frame& target = dpb_[job.target_dpb];
   const int w = width_mbs_ * 16, h = job.height_mbs * 16;
@@ -154,9 +156,16 @@ Mpeg2Result Model::decode_picture(const Job& job, const MemReader& mem) {
     records_[a].mb_y = a / width_mbs_;
   }
 
-  // the slice entry's bytes, nothing at or beyond its end address
+  // the slice entry's bytes, nothing at or beyond its end address, and none
+  // at all from an entry outside D_BS_ADDR and D_BS_LEN
   std::vector<uint8_t> data;
-  if (job.end_addr > job.data_addr) {
+  previous_failed_ = false;
+  const bool usable = job.data_addr >= job.bs_addr && job.end_addr <= job.bs_addr + job.bs_len;
+  if (!usable) {
+    result.errors.push_back("slice entry outside D_BS_ADDR and D_BS_LEN");
+    result.parse_error = true;
+    previous_failed_ = true;
+  } else if (job.end_addr > job.data_addr) {
     data.resize(job.end_addr - job.data_addr);
     for (size_t k = 0; k < data.size(); ++k) data[k] = mem.read8(job.data_addr + k);
   }
@@ -164,7 +173,6 @@ Mpeg2Result Model::decode_picture(const Job& job, const MemReader& mem) {
 
   int last_mb = -1;
   size_t search = 0;
-  previous_failed_ = false;
   while (search + 4 <= data.size()) {
     size_t at = search;
     while (at + 4 <= data.size() && !(data[at] == 0 && data[at + 1] == 0 && data[at + 2] == 1)) ++at;
@@ -207,6 +215,7 @@ Mpeg2Result Model::decode_picture(const Job& job, const MemReader& mem) {
   for (const auto& r : records_)
     if (r.concealed) result.concealed++;
   result.mbs = pic_mbs_;
+  result.fence = fence_;
   return result;
 }
 

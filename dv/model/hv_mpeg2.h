@@ -180,6 +180,8 @@ struct Mpeg2Result {
   int mbs = 0;
   int concealed = 0;
   bool parse_error = false;
+  // a prediction read a DPB index not below N_DPB and was served samples of 128
+  bool fence = false;
   int slices = 0;
   int skipped_slices = 0;
   std::vector<std::string> errors;
@@ -225,6 +227,7 @@ class Model {
   bool field_ = false, bottom_ = false;
   int width_mbs_ = 0, rows_ = 0, pic_mbs_ = 0;
   int slice_num_ = 0;
+  bool fence_ = false;
   // the last slice ended with an error, so the macroblocks up to the next one are its own
   bool previous_failed_ = false;
   uint8_t quant_table_[256] = {};

@@ -141,25 +141,55 @@ void fence_test() {
   hv::mpeg2::Job job = sample_job();
   job.structure = hv::PIC_FRAME;
   job.picture_coding_type = hv::mpeg2::CODING_P;
+  job.frame_pred_frame_dct = true;
+  job.concealment_motion_vectors = false;
+  job.f_code[0][0] = job.f_code[0][1] = 1;
   job.conceal_ref_valid = false;
   job.target_dpb = 1;
   job.forward_dpb = 6;
   job.data_addr = job.end_addr = 0x8000;
-  hv::MemImage mem;
-  hv::serialise_mpeg2_job(job, mem, 0x2000, 0x3000);
   hv::StreamConfig sc;
   sc.std = 1;
   sc.interlaced = true;
   sc.width_mbs = 45;
   sc.height_mbs = 36;
   sc.n_dpb = 6;
+
+  // no slice, so the forward reference is never read
+  hv::MemImage mem;
+  hv::serialise_mpeg2_job(job, mem, 0x2000, 0x3000);
   hv::mpeg2::Model model;
-  const hv::Completion c = hv::hw_decode_mpeg2_picture(model, mem, 0x2000, sc);
-  expect(c.status == hv::STATUS_FENCE_ERROR, "forward reference 6 of 6 completes with FENCE_ERROR");
+  hv::Completion c = hv::hw_decode_mpeg2_picture(model, mem, 0x2000, sc);
+  expect(c.status == hv::STATUS_CONCEALED, "forward reference 6 of 6 that no macroblock reads completes with CONCEALED");
   expect(c.mbs == 45 * 36 && c.concealed == 45 * 36, "a picture without slices is concealed whole");
   bool gray = true;
   for (uint8_t v : model.dpb(1).y) gray = gray && v == 128;
   expect(gray, "concealment without a reference gives gray");
+
+  // slice 1, quantiser_scale_code 1, macroblock 0 forward with a zero vector and no coded block
+  const uint8_t slice[] = {0x00, 0x00, 0x01, 0x01, 0x0a, 0x70, 0x00, 0x00, 0x00};
+  job.end_addr = job.data_addr + sizeof slice;
+  hv::MemImage coded;
+  coded.write(job.data_addr, slice, sizeof slice);
+  hv::serialise_mpeg2_job(job, coded, 0x2000, 0x3000);
+  hv::mpeg2::Model read;
+  c = hv::hw_decode_mpeg2_picture(read, coded, 0x2000, sc);
+  expect(c.status == hv::STATUS_FENCE_ERROR, "forward reference 6 of 6 read by a macroblock completes with FENCE_ERROR");
+  expect(c.concealed == 45 * 36 - 1, "the rest of the picture after the one macroblock is concealed");
+  expect(!read.records().empty() && read.records()[0].kind == hv::MB_P && !read.records()[0].concealed,
+         "macroblock 0 is predicted");
+  gray = true;
+  for (int row = 0; row < 16; ++row)
+    for (int col = 0; col < 16; ++col) gray = gray && read.dpb(1).y[row * read.dpb(1).width + col] == 128;
+  expect(gray, "a reference not below N_DPB is served samples of 128");
+
+  // D_BS_LEN short of the slice entry's end
+  const uint8_t short_len[4] = {4, 0, 0, 0};
+  coded.write(0x2000 + 32, short_len, 4);
+  hv::mpeg2::Model outside;
+  c = hv::hw_decode_mpeg2_picture(outside, coded, 0x2000, sc);
+  expect(c.status == hv::STATUS_CONCEALED && c.concealed == 45 * 36,
+         "a slice entry outside D_BS_ADDR and D_BS_LEN conceals the whole picture");
 }
 
 }  // namespace
