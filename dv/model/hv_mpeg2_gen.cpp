@@ -13,6 +13,9 @@ namespace {
 
 struct Options {
   int width = 176, height = 144;
+  // horizontal_size and vertical_size, the coded size when 0
+  int display_width = 0, display_height = 0;
+  int matrix_pct = 0;
   int frames = 15;
   int gop = 15;
   int b_frames = 2;
@@ -148,8 +151,8 @@ class Generator {
 
 void Generator::sequence_header() {
   bw_.start_code(0xb3);
-  bw_.put(opt_.width & 0xfff, 12);
-  bw_.put(opt_.height & 0xfff, 12);
+  bw_.put(opt_.display_width & 0xfff, 12);
+  bw_.put(opt_.display_height & 0xfff, 12);
   bw_.put(1, 4);
   bw_.put(3, 4);
   bw_.put(0x3ffff, 18);
@@ -157,18 +160,20 @@ void Generator::sequence_header() {
   bw_.put(112, 10);
   bw_.put(0, 1);
 
-  // a loaded intra matrix with 8 at DC, the non-intra matrix at its default
+  // a loaded intra matrix with 8 at DC, and the non-intra matrix loaded only with --matrix-pct
   bw_.put(1, 1);
   for (int k = 0; k < 64; ++k) bw_.put(k == 0 ? 8 : 12 + (k * 7) % 23, 8);
-  bw_.put(0, 1);
+  bw_.put(opt_.matrix_pct > 0, 1);
+  if (opt_.matrix_pct > 0)
+    for (int k = 0; k < 64; ++k) bw_.put(10 + (k * 5) % 19, 8);
 
   bw_.start_code(0xb5);
   bw_.put(1, 4);
   bw_.put(0x44, 8);
   bw_.put(opt_.progressive, 1);
   bw_.put(1, 2);
-  bw_.put(opt_.width >> 12, 2);
-  bw_.put(opt_.height >> 12, 2);
+  bw_.put(opt_.display_width >> 12, 2);
+  bw_.put(opt_.display_height >> 12, 2);
   bw_.put(0, 12);
   bw_.put(1, 1);
   bw_.put(0, 8);
@@ -226,6 +231,17 @@ void Generator::picture(int type, int temporal_reference, int structure) {
   bw_.put(opt_.progressive, 1);
   bw_.put(opt_.progressive, 1);
   bw_.put(0, 1);
+
+  // new intra and non-intra matrices, which stay in force for the pictures after
+  if (opt_.matrix_pct > 0 && chance(opt_.matrix_pct)) {
+    bw_.start_code(0xb5);
+    bw_.put(3, 4);
+    for (int m = 0; m < 2; ++m) {
+      bw_.put(1, 1);
+      for (int k = 0; k < 64; ++k) bw_.put(m == 0 && k == 0 ? 8 : rand(8, 40), 8);
+    }
+    bw_.put(0, 2);
+  }
 
   width_mbs_ = opt_.width / 16;
   const int rows = structure == CODED_FRAME ? opt_.height / 16 : opt_.height / 32;
@@ -565,7 +581,8 @@ void usage() {
   fprintf(stderr,
           "usage: hv_mpeg2_gen --out FILE [--size WxH] [--frames N] [--gop N] [--b-frames N] [--progressive]\n"
           "                    [--field-pct P] [--bottom-first] [--dual-prime-pct P] [--skip-pct P]\n"
-          "                    [--intra-pct P] [--large-fcode-pct P] [--slices-per-row N] [--seed S]\n");
+          "                    [--intra-pct P] [--large-fcode-pct P] [--slices-per-row N] [--seed S]\n"
+          "                    [--display WxH] [--matrix-pct P]\n");
 }
 
 }  // namespace
@@ -588,6 +605,13 @@ int main(int argc, char** argv) {
         usage();
         return 2;
       }
+    } else if (a == "--display") {
+      if (sscanf(value(), "%dx%d", &opt.display_width, &opt.display_height) != 2) {
+        usage();
+        return 2;
+      }
+    } else if (a == "--matrix-pct") {
+      opt.matrix_pct = atoi(value());
     } else if (a == "--frames") {
       opt.frames = atoi(value());
     } else if (a == "--gop") {
@@ -618,6 +642,14 @@ int main(int argc, char** argv) {
     }
   }
   const int row_height = opt.progressive ? 16 : 32;
+  if (!opt.display_width) opt.display_width = opt.width;
+  if (!opt.display_height) opt.display_height = opt.height;
+  const bool display_fits = (opt.display_width + 15) / 16 * 16 == opt.width &&
+                            (opt.display_height + row_height - 1) / row_height * row_height == opt.height;
+  if (!display_fits) {
+    fprintf(stderr, "hv_mpeg2_gen: --display must round up to the --size in macroblocks\n");
+    return 2;
+  }
   if (opt.out.empty() || opt.width < 48 || opt.width % 16 || opt.height < 48 || opt.height % row_height ||
       opt.frames < 1 || opt.gop < 1 || opt.slices_per_row < 1) {
     usage();

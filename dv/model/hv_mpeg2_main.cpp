@@ -340,7 +340,12 @@ int main(int argc, char** argv) {
               m.field_select[r][0] != same_parity)
             features.insert("second_field_opposite");
       }
+      if (job.field() && !job.second_field && job.picture_coding_type == hv::mpeg2::CODING_P &&
+          (m.macroblock_type & hv::mpeg2::MBT_FORWARD) && !(m.macroblock_type & hv::mpeg2::MBT_INTRA) &&
+          m.motion_type != hv::mpeg2::MOTION_DUAL_PRIME && m.field_select[0][0] != same_parity)
+        features.insert("first_field_opposite");
       if (m.skipped) features.insert("skipped");
+      if (m.skipped && job.picture_coding_type == hv::mpeg2::CODING_B) features.insert("skipped_b");
       if (m.dct_type) features.insert("field_dct");
       if (m.macroblock_type & hv::mpeg2::MBT_INTRA) continue;
       if (m.motion_type == hv::mpeg2::MOTION_FIELD && !job.field()) features.insert("field_motion");

@@ -720,6 +720,9 @@ picture), or without one the Intra16x16 DC rule of luma and the DC rule of
 chroma from the left neighbour alone (per four rows in chroma), and 128 in
 the first column.
 
+A slice entry that does not lie inside D_BS_ADDR and D_BS_LEN is not read,
+and every macroblock of the picture is concealed.
+
 `records()` gives one `MbRecord` per macroblock in the layout of the
 Microarchitecture document, sections "Macroblock records" and "JPEG MCUs",
 and `on_mb` is called with each record in decoding order, once it is
@@ -757,14 +760,17 @@ D_STD0 and D_REFS. `read_mpeg2_job` reads it back with the validation rules
 of the Interface Specification, section "Validation", and
 `hw_decode_mpeg2_picture` decodes a picture from its descriptor as the
 block does and writes its NV12 and tiled output like `hw_decode_picture`.
-A forward or backward reference not below N_DPB is read as samples of 128
-and completes the picture with FENCE_ERROR. D_STD0[10] marks the second
-field of a frame whose first field is a reference.
+A prediction from a forward or backward reference not below N_DPB is
+served samples of 128 and completes the picture with FENCE_ERROR. An index
+that no prediction reads is not an error, so an I picture, or a second P
+field that predicts only from its first field, completes as usual
+whatever D_REFS names. D_STD0[10] marks the second field of a frame whose
+first field is a reference.
 
 | Program | Use |
 | --- | --- |
 | `hv_mpeg2 in.m2v [--out out.yuv] [--compare ref.yuv --min-psnr DB] [--descriptors] [--allow-errors] [--dump-mbs N] [--expect-row F R gray\|left\|N]... [--row-floor DB] [--quiet]` | decodes a stream in display order, cropped to yuv420p, and compares each frame with a reference by the PSNR of each plane |
-| `hv_mpeg2_selftest` | checks the code tables for prefix-free codes, the scans, the descriptor words against values worked out by hand, the read-back, the validation and FENCE_ERROR with gray concealment |
+| `hv_mpeg2_selftest` | checks the code tables for prefix-free codes, the scans, the descriptor words against values worked out by hand, the read-back, the validation, gray concealment, and FENCE_ERROR only for a reference that a macroblock reads |
 | `hv_mpeg2_gen --out out.m2v [options]` | writes a random conforming stream with what ffmpeg's encoder does not write, see below |
 | `mpeg2_edit.py in out op picture slice [arg]` | damages one slice of a stream (drop, repeat, quant0, row, zero_address, escape, truncate), or sets f_code[0][0] of a picture (`fcode`) |
 
@@ -781,7 +787,9 @@ the reference in which the macroblocks that the model concealed are
 replaced by the DC rule from their left neighbour. It prints a `features`
 line naming what the stream exercised (for example `field_dct`,
 `field_motion`, `intra_vlc`, `alternate_scan`, `q_scale_type`, `dc10`,
-`intra_matrix`, `skipped`, `bidirectional`, `second_field_opposite`).
+`intra_matrix`, `skipped`, `skipped_b`, `bidirectional`,
+`second_field_opposite`, and `first_field_opposite` for a P field that is
+not a second field and predicts from the other parity).
 
 The stream writer `hv_mpeg2_gen` codes frames as I, P and B frames in
 GOPs, each frame as a field pair or a frame picture, with random syntax in
@@ -810,6 +818,8 @@ uses the first field, because there is no earlier reference.
 | `--skip-pct P`, `--intra-pct P` | shares of skip runs and of intra macroblocks in P and B pictures |
 | `--large-fcode-pct P` | share of f_codes of 7 to 9 |
 | `--slices-per-row N`, `--seed S` | most slices in a row (3) and the random seed |
+| `--display WxH` | horizontal_size and vertical_size below the coded size, which must round up to it |
+| `--matrix-pct P` | a loaded non-intra matrix in the sequence header, and a quant_matrix_extension with new intra and non-intra matrices in this share of the pictures |
 
 `make model_mpeg2`, part of `make test`, runs `dv/model/run_mpeg2_clips.sh`.
 It encodes every clip of `dv/tests/cases/mpeg2_clips.txt` with ffmpeg's
@@ -837,7 +847,7 @@ of the decoded left neighbour.
 | intra_vlc, alternate_scan, non_linear_quant, intra DC precision 8, 9 and 10, custom matrices, all of them together | 63.57 to 65.70 dB |
 | 1920x1088 progressive and interlaced | 72.27 and 72.37 dB |
 | 4096x2304 (4 frames) and 64x2880 with the vertical position extension | 77.11 and 67.08 dB |
-| `hv_mpeg2_gen`: field pairs, frame pictures of interlaced streams, dual prime in frame and field pictures, both field orders, progressive | 65.38 to 67.78 dB |
+| `hv_mpeg2_gen`: field pairs, frame pictures of interlaced streams, dual prime in frame and field pictures, both field orders, progressive, a display size of 171x100, matrices changed per picture, GOPs of two frames | 64.40 to 67.78 dB |
 
 The run (30 clips and 18 damaged streams) took 118 to 127 s of CPU time
 on a loaded machine, 76 s of it for `build.sh`.
