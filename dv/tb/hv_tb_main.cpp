@@ -29,6 +29,13 @@ using namespace tb;
 
 namespace {
 
+struct DescEdit {
+  int picture = 0;
+  int word = 0;
+  uint32_t mask = 0;
+  uint32_t value = 0;
+};
+
 struct Options {
   std::vector<std::pair<int, std::string>> streams;
   std::map<int, std::string> checks;
@@ -51,6 +58,8 @@ struct Options {
   int64_t data_at = -1;
   bool split_marker = false;
   int max_pics = 0;
+  std::vector<DescEdit> desc_edits;
+  int crop_offset_x = 0, crop_offset_y = 0;
   bool verbose = false;
   bool trace_records = false;
   bool reg_test = false;
@@ -66,7 +75,7 @@ struct Options {
           "              [--hw-reset-at C] [--close-at C[:SID]] [--reopen new|same|permute] [--max-cycles N]\n"
           "              [--switch-limit N] [--data-at ADDR] [--split-marker]"
           "              [--ring N] [--max-pics N] [--reg-test] [--perf-targets CYCLES:BYTES:BEATS] [--verbose]\n"
-          "              [--trace-records]\n",
+          "              [--trace-records] [--desc-edit PIC:WORD:MASK:VALUE] [--crop-offset X:Y]\n",
           why);
   exit(2);
 }
@@ -143,6 +152,28 @@ Options parse(int argc, char** argv) {
       o.ring_entries = atoi(value().c_str());
     } else if (arg == "--max-pics") {
       o.max_pics = atoi(value().c_str());
+    } else if (arg == "--desc-edit") {
+      std::vector<std::string> fields;
+      std::string rest = value();
+      while (split_pair(rest, a, b)) {
+        fields.push_back(a);
+        rest = b;
+      }
+      fields.push_back(rest);
+      DescEdit e;
+      if (fields.size() == 4) {
+        e.picture = atoi(fields[0].c_str());
+        e.word = atoi(fields[1].c_str());
+        e.mask = static_cast<uint32_t>(strtoul(fields[2].c_str(), nullptr, 0));
+        e.value = static_cast<uint32_t>(strtoul(fields[3].c_str(), nullptr, 0));
+      }
+      if (fields.size() != 4 || e.picture < 0 || e.word < 0 || e.word > 63)
+        usage("--desc-edit wants PIC:WORD:MASK:VALUE with a word from 0 to 63");
+      o.desc_edits.push_back(e);
+    } else if (arg == "--crop-offset") {
+      if (!split_pair(value(), a, b)) usage("--crop-offset wants X:Y");
+      o.crop_offset_x = atoi(a.c_str());
+      o.crop_offset_y = atoi(b.c_str());
     } else if (arg == "--reg-test") {
       o.reg_test = true;
     } else if (arg == "--perf-targets") {
@@ -220,6 +251,8 @@ struct Job {
   uint64_t writes = 0;
   bool watchdog = false;
   bool refused = false;
+  // a --desc-edit changed the descriptor, so the picture differs from ffmpeg's
+  bool edited = false;
 
   // JPEG pictures
   bool jpeg = false;
@@ -289,6 +322,8 @@ struct StreamRun {
   std::deque<Mpeg2Event> mpeg2_events;
   int display_frames = 0;
   int frames_compared = 0;
+  // the first picture decoded after an edited reference picture, whose frames no longer follow ffmpeg
+  int drift_from = -1;
 };
 
 class Harness {
@@ -308,6 +343,7 @@ class Harness {
   bool submit_mpeg2(StreamRun& s, Job& j);
   bool advance_mpeg2(StreamRun& s);
   bool compare_mpeg2_output(StreamRun& s, Job& j);
+  void edit_descriptor(StreamRun& s, Job& j);
   bool open_stream(StreamRun& s, bool new_buffers);
   void prepare(StreamRun& s, Job& j);
   bool submit(StreamRun& s, Job& j);
@@ -893,6 +929,10 @@ bool Harness::load_mpeg2_stream(StreamRun& s) {
 // are placed.
 void Harness::prepare_mpeg2(StreamRun& s, Job& j) {
   hv::mpeg2::Job& job = j.mpeg2_job;
+  job.crop_x += opt_.crop_offset_x;
+  job.crop_y += opt_.crop_offset_y;
+  job.crop_width -= opt_.crop_offset_x;
+  job.crop_height -= opt_.crop_offset_y;
   uint64_t lo = job.data_addr, bytes = job.end_addr - job.data_addr;
   bool fixed = opt_.data_at >= 0 && s.sid == opt_.streams.front().first && j.index == 0;
   uint64_t base = fixed ? static_cast<uint64_t>(opt_.data_at) : alloc_.alloc(bytes + 64, 16) + (rng_() % 16);
@@ -926,6 +966,7 @@ void Harness::prepare_mpeg2(StreamRun& s, Job& j) {
   job.out_chroma = j.out_chroma;
   job.out_pitch = j.pitch;
   j.desc = hv::mpeg2_descriptor_bytes(job);
+  edit_descriptor(s, j);
 
   // the fields that the harness reads for every standard
   j.job = hv::PictureJob();
@@ -946,6 +987,23 @@ void Harness::prepare_mpeg2(StreamRun& s, Job& j) {
   j.job.slice_list_addr = job.slice_list_addr;
   j.job.chroma = 1;
   j.prepared = true;
+}
+
+// Descriptor words changed after serialising, for the validation and
+// reference-index rules. The model reads the edited descriptor back from the
+// ring, so its status and output follow the edit.
+void Harness::edit_descriptor(StreamRun& s, Job& j) {
+  if (s.sid != opt_.streams.front().first) return;
+  for (const DescEdit& e : opt_.desc_edits) {
+    if (e.picture != j.index) continue;
+    uint32_t word = 0;
+    memcpy(&word, &j.desc[4 * e.word], 4);
+    word = (word & ~e.mask) | (e.value & e.mask);
+    memcpy(&j.desc[4 * e.word], &word, 4);
+    j.edited = true;
+    printf("stream %d picture %d descriptor word %d set to 0x%08x\n", s.sid, j.index, e.word, word);
+  }
+  if (j.edited && j.mpeg2_job.reference && s.drift_from < 0) s.drift_from = j.index + 1;
 }
 
 bool Harness::submit_mpeg2(StreamRun& s, Job& j) {
@@ -1007,7 +1065,9 @@ bool Harness::submit_mpeg2(StreamRun& s, Job& j) {
   expect->crop_y = job.crop_y;
   expect->crop_w = job.crop_width;
   expect->crop_h = job.crop_height;
-  bool decoded = j.model.status == hv::STATUS_OK || j.model.status == hv::STATUS_CONCEALED;
+  // a picture whose reference index is not below N_DPB is decoded from samples of 128
+  bool decoded = j.model.status == hv::STATUS_OK || j.model.status == hv::STATUS_CONCEALED ||
+                 j.model.status == hv::STATUS_FENCE_ERROR;
   j.refused = !decoded;
   if (decoded) {
     // cbp of the record names block b in bit b, the standard's pattern block 0 in bit 5
@@ -1100,14 +1160,29 @@ bool Harness::compare_mpeg2_output(StreamRun& s, Job& j) {
   int ccw = (cw + 1) / 2, cch = (ch + 1) / 2;
   size_t fy = static_cast<size_t>(cw) * ch, fc = static_cast<size_t>(ccw) * cch;
   std::vector<uint8_t> ref(fy + 2 * fc);
-  if (j.display < 0 || fseek(s.yuv, static_cast<long>(static_cast<size_t>(j.display) * ref.size()), SEEK_SET) != 0 ||
-      fread(ref.data(), 1, ref.size(), s.yuv) != ref.size()) {
+
+  // ffmpeg's frame is the whole sequence size, of which --crop-offset leaves a window
+  const int sw = s.mpeg2_driver.sequence.horizontal_size, sh = s.mpeg2_driver.sequence.vertical_size;
+  const int scw = (sw + 1) / 2, sch = (sh + 1) / 2;
+  std::vector<uint8_t> full(static_cast<size_t>(sw) * sh + 2 * static_cast<size_t>(scw) * sch);
+  if (j.display < 0 || fseek(s.yuv, static_cast<long>(static_cast<size_t>(j.display) * full.size()), SEEK_SET) != 0 ||
+      fread(full.data(), 1, full.size(), s.yuv) != full.size()) {
     fail("stream " + std::to_string(s.sid) + ": reference yuv has no frame " + std::to_string(j.display));
     return false;
   }
+  const int ox = j.job.crop_x, oy = j.job.crop_y;
+  for (int r = 0; r < ch; ++r)
+    memcpy(&ref[static_cast<size_t>(r) * cw], &full[static_cast<size_t>(oy + r) * sw + ox], cw);
+  for (int p = 0; p < 2; ++p) {
+    const size_t plane = static_cast<size_t>(sw) * sh + static_cast<size_t>(p) * scw * sch;
+    for (int r = 0; r < cch; ++r)
+      memcpy(&ref[fy + p * fc + static_cast<size_t>(r) * ccw], &full[plane + static_cast<size_t>(oy / 2 + r) * scw + ox / 2],
+             ccw);
+  }
   s.frames_compared++;
-  auto usable = [](const Job* p) {
-    return p->expect && p->expect->check_pixels && (p->code == HV_CODE_OK || p->code == HV_CODE_AXI_ERROR);
+  auto usable = [&](const Job* p) {
+    return p->expect && p->expect->check_pixels && (p->code == HV_CODE_OK || p->code == HV_CODE_AXI_ERROR) &&
+           !p->edited && (s.drift_from < 0 || p->index < s.drift_from);
   };
   if (!usable(&j) || (j.first_field && !usable(j.first_field))) {
     ++frames_skipped_;
@@ -1593,7 +1668,8 @@ void Harness::on_completion(StreamRun& s, const HvPoll& p) {
     fail(buf);
   }
   if (p.code == HV_CODE_OK || p.code == HV_CODE_CONCEALED || p.code == HV_CODE_AXI_ERROR ||
-      (p.code == HV_CODE_UNSUPPORTED && !j.refused && !j.jpeg && !j.mpeg2)) {
+      (p.code == HV_CODE_UNSUPPORTED && !j.refused && !j.jpeg && !j.mpeg2) ||
+      (p.code == HV_CODE_FENCE_ERROR && !j.refused)) {
     check_output_buffer(s, j);
     check_motion_store(s, j);
     if (!j.jpeg) check_reference_reads(s, j);
@@ -2157,6 +2233,10 @@ int Harness::run() {
     }
     by_sid_[s.first] = run.get();
     streams_.push_back(std::move(run));
+  }
+  if ((!opt_.desc_edits.empty() || opt_.crop_offset_x || opt_.crop_offset_y) && !streams_.front()->mpeg2) {
+    fail("--desc-edit and --crop-offset apply to MPEG-2 streams, and the first stream is not one");
+    return 1;
   }
   if (opt_.reg_test) register_test();
 
