@@ -313,8 +313,12 @@ miss a budget.
        ffmpeg. The reference-read checker requires the samples of the
        first field to be read from the target buffer after its writes.
        ``tb_unit`` fails a second field that takes them from the forward
-       reference. The top-level cases are known failures until MPEG-2 is
-       decoded at the top.
+       reference. In ``mpeg2_desc_refs_unread`` the second field of the
+       first frame, which predicts only from its first field, names a
+       forward reference not below N_DPB, so a read of the forward
+       reference completes it with FENCE_ERROR instead of OK. The
+       top-level cases are known failures until MPEG-2 is decoded at the
+       top.
    * - DR-22
      - major
      - One window shared by the three cursors of a data-partitioned
