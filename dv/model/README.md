@@ -849,8 +849,8 @@ of the decoded left neighbour.
 | 4096x2304 (4 frames) and 64x2880 with the vertical position extension | 77.11 and 67.08 dB |
 | `hv_mpeg2_gen`: field pairs, frame pictures of interlaced streams, dual prime in frame and field pictures, both field orders, progressive, a display size of 171x100, matrices changed per picture, GOPs of two frames | 64.40 to 67.78 dB |
 
-The run (30 clips and 18 damaged streams) took 118 to 127 s of CPU time
-on a loaded machine, 76 s of it for `build.sh`.
+The run (33 clips and 20 damaged streams) took 61 s of CPU time and 48 s
+with two jobs, `build.sh` included.
 
 Not covered yet:
 
