@@ -635,6 +635,10 @@ Completion hw_decode_mpeg2_picture(mpeg2::Model& model, const MemReader& mem, ui
     return c;
   }
 
+  // an entry outside D_BS_ADDR and D_BS_LEN is not read, so every macroblock is concealed
+  const bool usable = job.data_addr >= job.bs_addr && job.end_addr <= job.bs_addr + job.bs_len;
+  if (!usable) job.end_addr = job.data_addr;
+
   // only a prediction that reads the index completes with FENCE_ERROR, so
   // naming one that no macroblock uses is not an error
   job.n_dpb = sc.n_dpb;
@@ -642,6 +646,7 @@ Completion hw_decode_mpeg2_picture(mpeg2::Model& model, const MemReader& mem, ui
   c.mbs = r.mbs;
   c.concealed = r.concealed;
   c.errors = r.errors;
+  if (!usable) c.errors.insert(c.errors.begin(), "slice entry outside D_BS_ADDR and D_BS_LEN");
   if (r.fence) c.errors.push_back("reference read of a DPB index not below N_DPB");
   c.status = r.fence ? STATUS_FENCE_ERROR : (r.parse_error || r.concealed) ? STATUS_CONCEALED : STATUS_OK;
 

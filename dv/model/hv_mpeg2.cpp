@@ -156,16 +156,9 @@ Mpeg2Result Model::decode_picture(const Job& job, const MemReader& mem) {
     records_[a].mb_y = a / width_mbs_;
   }
 
-  // the slice entry's bytes, nothing at or beyond its end address, and none
-  // at all from an entry outside D_BS_ADDR and D_BS_LEN
+  // the slice entry's bytes, nothing at or beyond its end address
   std::vector<uint8_t> data;
-  previous_failed_ = false;
-  const bool usable = job.data_addr >= job.bs_addr && job.end_addr <= job.bs_addr + job.bs_len;
-  if (!usable) {
-    result.errors.push_back("slice entry outside D_BS_ADDR and D_BS_LEN");
-    result.parse_error = true;
-    previous_failed_ = true;
-  } else if (job.end_addr > job.data_addr) {
+  if (job.end_addr > job.data_addr) {
     data.resize(job.end_addr - job.data_addr);
     for (size_t k = 0; k < data.size(); ++k) data[k] = mem.read8(job.data_addr + k);
   }
@@ -173,6 +166,7 @@ Mpeg2Result Model::decode_picture(const Job& job, const MemReader& mem) {
 
   int last_mb = -1;
   size_t search = 0;
+  previous_failed_ = false;
   while (search + 4 <= data.size()) {
     size_t at = search;
     while (at + 4 <= data.size() && !(data[at] == 0 && data[at + 1] == 0 && data[at + 2] == 1)) ++at;

@@ -720,9 +720,6 @@ picture), or without one the Intra16x16 DC rule of luma and the DC rule of
 chroma from the left neighbour alone (per four rows in chroma), and 128 in
 the first column.
 
-A slice entry that does not lie inside D_BS_ADDR and D_BS_LEN is not read,
-and every macroblock of the picture is concealed.
-
 `records()` gives one `MbRecord` per macroblock in the layout of the
 Microarchitecture document, sections "Macroblock records" and "JPEG MCUs",
 and `on_mb` is called with each record in decoding order, once it is
@@ -765,7 +762,9 @@ served samples of 128 and completes the picture with FENCE_ERROR. An index
 that no prediction reads is not an error, so an I picture, or a second P
 field that predicts only from its first field, completes as usual
 whatever D_REFS names. D_STD0[10] marks the second field of a frame whose
-first field is a reference.
+first field is a reference. A slice entry that does not lie inside D_BS_ADDR
+and D_BS_LEN is not read, and every macroblock of the picture is
+concealed.
 
 | Program | Use |
 | --- | --- |
@@ -849,8 +848,8 @@ of the decoded left neighbour.
 | 4096x2304 (4 frames) and 64x2880 with the vertical position extension | 77.11 and 67.08 dB |
 | `hv_mpeg2_gen`: field pairs, frame pictures of interlaced streams, dual prime in frame and field pictures, both field orders, progressive, a display size of 171x100, matrices changed per picture, GOPs of two frames | 64.40 to 67.78 dB |
 
-The run (33 clips and 20 damaged streams) took 61 s of CPU time and 48 s
-with two jobs, `build.sh` included.
+The run (33 clips and 20 damaged streams) took 60 to 62 s of CPU time and
+48 to 51 s with two jobs, `build.sh` included.
 
 Not covered yet:
 
