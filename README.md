@@ -193,11 +193,14 @@ closest being hv_dbf_filt by +71.0 ps and hv_vld by +91.9 ps, and hv_dbf
 with its four blocks linked meets it by +204.0 ps. hv_nbr and hv_mvp
 were synthesised again after the co-located change of field pictures
 (`synth_unit`, +229.4 ps and +320.6 ps, +255.3 ps in the avc build), and
-the whole design was not linked again on that RTL. The avc build links
-its own netlists of hv_cmd, hv_mif, hv_mvp, hv_itq and hv_ipred, the last
-three made with `MPEG2_EN` 0, and the linked timing stops when a black
-box's parameters differ from those of its netlist (`make
-syn_param_check`).
+the whole design was not linked again on that RTL. hv_vld, which now
+holds the MPEG-2 parse path in the full build, meets it by +131.7 ps
+(`synth_unit UNIT=vld`) and by +135.5 ps in the avc build, and the
+whole design has not been linked with these netlists. The avc build
+links its own netlists of hv_vld, hv_cmd, hv_mif, hv_mvp, hv_itq and
+hv_ipred, those of hv_vld, hv_mvp, hv_itq and hv_ipred made with
+`MPEG2_EN` 0, and the linked timing stops when a black box's parameters
+differ from those of its netlist (`make syn_param_check`).
 
 ## Known issues
 

@@ -45,14 +45,15 @@ it, and every other unit runs once for both builds.
 
 | Unit | Parameters set by `hv_top` | Designs |
 |---|---|---|
+| hv_vld | `MPEG2_EN` | `hv_vld_full`, `hv_vld_avc` |
 | hv_cmd | `AVC_BUILD` | `hv_cmd_full`, `hv_cmd_avc` |
 | hv_mif | `AXI_DW` (128 or 64) | `hv_mif_full`, `hv_mif_avc` |
 | hv_mvp | `MPEG2_EN` | `hv_mvp_full`, `hv_mvp_avc` |
 | hv_itq | `MPEG2_EN` | `hv_itq_full`, `hv_itq_avc` |
 | hv_ipred | `INTER_EN` (1 in both builds), `MPEG2_EN` | `hv_ipred_full`, `hv_ipred_avc` |
 
-`MPEG2_EN` is 0 in the avc build. hv_bsf, hv_vld, hv_mcf, hv_nbr,
-hv_interp and hv_dbf take no parameters from `hv_top`, and no unit passes
+`MPEG2_EN` is 0 in the avc build. hv_bsf, hv_mcf, hv_nbr, hv_interp
+and hv_dbf take no parameters from `hv_top`, and no unit passes
 `AVC_BUILD` further down, so their netlists serve both builds. The whole
 run starts hv_dbf_filt first, because it takes longest. hv_cabac is inside hv_vld (`u_vld.u_cabac.u_cabac`) and is synthesised
 with it. hv_dbf is split
@@ -270,7 +271,8 @@ ports of hv_bsf and hv_vld, which take the overrides in
 | Design | Standard cells | Macros | Area | Worst slack | Internal | in2reg | reg2out | in2out | Hold | Worst path |
 |---|---|---|---|---|---|---|---|---|---|---|
 | hv_bsf | 20,138 | 2 | 3,035 | +209.3 | +537.3 | +242.2 | +209.3 | none | +7.2 | `u_window.marker_seen` to `bsf_vld_win[8]` (2 levels) |
-| hv_vld | 296,404 | 34 | 43,116 | +91.9 | +181.5 | +91.9 | +239.1 | +269.9 | -2.3 | `bsf_vld_win[285]` to `u_mb.u_inter.syn[449]` (39 levels) |
+| hv_vld_full | 320,221 | 40 | 47,273 | +131.7 | +206.5 | +131.7 | +178.0 | +223.3 | -2.3 | `bsf_vld_win[590]` to `u_mcu.u_jpeg.u_tbl.u_ac_sym.rd_data[18]` (40 levels) |
+| hv_vld_avc | 297,855 | 34 | 43,372 | +135.5 | +210.0 | +135.5 | +304.0 | +365.1 | -2.3 | `bsf_vld_win[608]` to `u_mcu.u_jpeg.u_tbl.u_ac_sym.rd_data[9]` (35 levels) |
 | hv_mcf | 165,744 | 16 | 24,722 | +443.1 | +687.5 | +443.1 | +484.1 | +613.6 | +19.3 | `cmd_fence_cfg[565]` to `u_setup.s2_plane_base[39]` (22 levels) |
 | hv_nbr | 234,575 | 6 | 33,918 | +229.4 | +654.1 | +450.3 | +229.4 | none | -1.9 | `u_unf.b_done[1]` to `nbr_ipred_unf_wr_ready` (27 levels) |
 | hv_interp | 152,909 | 0 | 20,401 | +914.7 | +914.7 | +1,031.3 | +1,088.8 | none | +48.1 | `u_vfilt.mid_half_s3[192]` to `u_vfilt.half_j_s4[272]` (25 levels) |
@@ -313,9 +315,22 @@ which holds the changed rule, has +620.9 ps. The run times above and the
 whole-design figures below are those of the whole run, which has not
 been repeated.
 
-The sub-blocks with the smallest margins inside their units are u_mb
-(+91.9), u_res (+116.9), u_mcu (+145.4), u_coef (+175.8) and u_cabac
-(+208.3 ps) in hv_vld, and u_jpeg in hv_itq (+248.5 in the full build,
+The rows of `hv_vld_full` and `hv_vld_avc` were measured on the RTL in
+which hv_vld holds the MPEG-2 parse path (`g_mpeg2`, left out with
+`MPEG2_EN` 0). They come from `make synth_unit UNIT=vld` with
+`SYN_CORES=2` and from the report target of `hv_vld_avc` with
+`SYN_CORES=1`, run side by side. The whole run on the RTL before gave
+hv_vld, then one design for both builds, 296,404 cells, 34 macros and
++91.9 ps, with its worst path from `bsf_vld_win[285]` to
+`u_mb.u_inter.syn[449]`. In both new runs the worst path ends in the
+JPEG tables of u_mcu, as the worst path of hv_vld_mcu does, and u_mb has
++186.9 ps in the full build and +160.7 ps in the avc build. The
+difference to the earlier run comes from the netlists that Yosys makes
+of the changed RTL.
+
+The sub-blocks with the smallest margins inside their units are u_mcu
+(+131.7), u_res (+145.7), u_mb (+186.9), `g_mpeg2` (+206.5) and u_coef
+(+225.6 ps) in `hv_vld_full`, and u_jpeg in hv_itq (+248.5 in the full build,
 +231.2 in the avc build), whose worst path is in the column stage of the
 IDCT. The hv_mvp_m2 instance of `hv_mvp_full` (`g_mpeg2`) has +819.6 ps.
 
@@ -346,7 +361,8 @@ the budgets sit at the block's ports.
 The worst paths of hv_vld_jpeg, hv_vld_mcu and hv_vld_m2 start at the
 bitstream view and carry its 706 ps input budget. Inside hv_vld the view
 is a register of `u_bits`, and the paths that end in `u_mcu` have
-+145.4 ps in the unit run above.
++131.7 ps and those that end in `g_mpeg2` +206.5 ps in the run of
+`hv_vld_full` above.
 
 ### Whole design
 
