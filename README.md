@@ -29,7 +29,7 @@ which the testbench's driver includes.
 
 | Build | AXI data | Standards decoded at the top level | File list |
 |---|---|---|---|
-| full | 128 bits | H.264 CAVLC and CABAC I, P and B frame, field and MBAFF pictures, baseline JPEG (gray, 4:2:0, 4:2:2, 4:4:4) | `rtl/hv_full.f` |
+| full | 128 bits | H.264 CAVLC and CABAC I, P and B frame, field and MBAFF pictures, MPEG-2 Main profile I, P and B frame and field pictures, baseline JPEG (gray, 4:2:0, 4:2:2, 4:4:4) | `rtl/hv_full.f` |
 | avc | 64 bits | H.264 CAVLC and CABAC I, P and B frame, field and MBAFF pictures, baseline JPEG (gray, 4:2:0, 4:2:2, 4:4:4) | `rtl/hv_avc.f` |
 
 ## Features that work now
@@ -100,30 +100,26 @@ which the testbench's driver includes.
 - hv_bsf holds a registered window of four 32-bit words refilled in
   whole words, and the consumer in hv_vld keeps the bit offset into it.
   hv_bsf also finds JPEG markers, which the JPEG parse stage uses, and
-  MPEG-2 slice start codes, MPEG-4 start codes and resync markers
-  (unit level, no parser uses them yet).
-- The shared 8x8 IDCT (`hv_itq_idct`, IEEE 1180 accuracy) and the
-  inverse quantiser (`hv_itq_mq`) run at the top in JPEG pictures only.
-- Built and tested at unit level only, not yet used at the top: the
-  MPEG-2 and MPEG-4 modes of `hv_itq_mq` (MPEG-2 mismatch control
-  included), the MPEG half-sample and dual-prime paths of hv_interp with
-  the field rows of MPEG-2 frame pictures, the MPEG-2 vector decoding
-  with its prediction and fetch commands (`hv_mvp_m2`,
-  inside hv_mvp in the full build, with the vector predictors and their
-  resets and range wrap, frame, field, 16x8 and dual-prime prediction,
-  skipped and concealed macroblocks and the second-field reads from the
-  target buffer), and the MPEG-2 slice and macroblock parse path
-  (`hv_vld_m2`, inside hv_vld in the full build, with its own slice
-  start-code search, skipped and concealed records and both coefficient
-  tables and scans).
-- MPEG-2 macroblock records at unit level: hv_itq takes them through its
-  8x8 path with the MPEG-2 quantiser, both matrices and the mismatch
-  control of every coded block, and hv_ipred adds the inter prediction,
-  places the rows of field-DCT macroblocks and conceals by copy or by DC
-  from the left. Both are bit-exact to the MPEG-2 reference model on
-  12 streams of ffmpeg's encoder and the stream writer, three of them
-  damaged (`unit_itq`, `unit_ipred`). No unit sends them MPEG-2 records
-  yet.
+  MPEG-4 start codes and resync markers (unit level, no parser uses
+  them yet).
+- MPEG-2 Main profile in the full build: I, P and B frame pictures and,
+  in streams opened with S_CFG.INTERLACED, top and bottom field pictures
+  of either order, from 48 to 4096 pixels wide. hv_cmd reads the picture
+  coding extension from D_STD0 and D_REFS and writes the two quantiser
+  matrices of every picture. `hv_vld_m2` inside hv_vld finds the slices
+  and parses the macroblocks (both coefficient tables, zigzag and
+  alternate scan, skipped macroblocks, slices starting mid-row),
+  `hv_mvp_m2` inside hv_mvp decodes the vectors (frame, field, 16x8 and
+  dual-prime prediction, concealment vectors, second fields reading the
+  first field from the target buffer), hv_interp predicts at half-sample
+  accuracy, hv_itq dequantises with both matrices, q_scale_type and the
+  mismatch control and transforms with the shared IDCT, hv_ipred
+  reconstructs with field DCT, and hv_dbf writes the pictures unfiltered,
+  tiled and in NV12. Damaged slices are concealed from the concealment
+  reference or by DC from the left. MPEG-2, H.264 and JPEG streams mix
+  on one engine, with engine reset and close and reopen. The avc build
+  completes MPEG-2 descriptors with UNSUPPORTED.
+- The MPEG-4 mode of `hv_itq_mq` is built and tested at unit level only.
 
 The reference model (`dv/model`) decodes CAVLC and CABAC I, P and B
 pictures bit-exact to ffmpeg on every clip of its lists, frame, field
@@ -204,18 +200,11 @@ differ from those of its netlist (`make syn_param_check`).
 
 ## Known issues
 
-- Not built at the top level: MPEG-2, MPEG-4, TRANSFORM_BYPASS and
-  H.264 4:2:2 or 4:4:4. Their descriptors complete with UNSUPPORTED.
-  hv_itq and hv_ipred handle MPEG-2 records at unit level, hv_mvp
-  passes them to `hv_mvp_m2` and hv_vld holds the MPEG-2 parse path, but
-  hv_cmd starts no MPEG-2 picture.
-  No MPEG-4 AC/DC prediction is built, an `MB_INTRA_DCT` record of an
+- Not built: MPEG-4 Simple profile, TRANSFORM_BYPASS, H.264 4:2:2 or
+  4:4:4, and MPEG-2 in the avc build. Their descriptors complete with
+  UNSUPPORTED. No MPEG-4 AC/DC prediction is built, an `MB_INTRA_DCT` record of an
   MPEG-4 picture takes the JPEG quantiser in hv_itq, and the MPEG-4
   data-partitioning cursors of hv_bsf are not built.
-- The MPEG-2 parse path `hv_vld_m2` is instantiated in hv_vld in the
-  full build and runs there in `unit_vld_m2_stage`, but MPEG-2 pictures
-  still complete with UNSUPPORTED, and hv_cmd still fills `mpeg2` of
-  `pic_cfg_t` with zeros.
 - hv_vld_m2 decodes one symbol per cycle, so a macroblock of more than
   about 270 coefficients exceeds the stage budget of 300 cycles. The
   intra pictures of the 176x144 stream at q 1 with noise take 340.1
@@ -228,15 +217,11 @@ differ from those of its netlist (`make syn_param_check`).
   picture at a bit offset other than 0, and alters pictures only in the
   eight ways listed in the microarchitecture document. No stream of the list has
   macroblock_stuffing of its own.
-- No unit sends MPEG-2 records to hv_mvp yet, so its MPEG-2 path is
-  tested only by `unit_mvp` (`unit_mvp_mpeg2`). In MPEG-2 pictures
-  hv_mvp takes no motion bundle from hv_nbr and writes no upper-row
-  motion, while hv_nbr still offers and expects them there as in every
-  other picture. hv_nbr must leave its motion context idle in MPEG-2
-  pictures before they can run at the top level.
 - No unit bench switches one hv_mvp between H.264 and MPEG-2 pictures.
   `unit_mvp` runs the H.264 streams and the MPEG-2 streams on two
-  separate builds of hv_mvp.
+  separate builds of hv_mvp, and only the mixed top-level cases
+  (`mpeg2_mixed_h264`, `mpeg2_mixed_inter`, `mpeg2_mixed_jpeg_h264`)
+  switch it.
 - The MPEG-2 streams of `unit_itq` and `unit_ipred` have no picture with
   intra_dc_precision 3 (11 bits), which Main profile does not allow.
   hv_itq_mq handles it, and `unit_mq` covers it on its own.
