@@ -1771,7 +1771,8 @@ Job* Harness::job_at(uint64_t addr, int& sid, bool& in_flight) {
       return it == s.ring_job.end() ? nullptr : it->second;
     }
     for (Job* j : s.pending) {
-      if (addr + 16 >= j->bs_lo && addr < j->bs_hi) return j;
+      // the 16-byte unit that holds the two bytes before the data is read too
+      if (addr + 18 > j->bs_lo && addr < j->bs_hi) return j;
       if (addr >= j->area_lo && addr < j->area_hi) return j;
     }
     for (int i = 0; i < s.n_dpb; ++i)
@@ -2108,7 +2109,7 @@ int Harness::run() {
           region = "slice list";
         else if (r.addr >= j->area_lo && r.addr < j->area_hi)
           region = "table";
-        else if (r.addr + 16 > j->bs_lo && r.addr < j->bs_hi)
+        else if (r.addr + 18 > j->bs_lo && r.addr < j->bs_hi)
           region = "slice data";
         else
           region = "stream buffer";
