@@ -522,10 +522,11 @@ A descriptor completes with DESC_ERROR, without any write, when:
   CROP_X or CROP_Y is not zero, the component count is not 1 for gray
   and 3 for the other samplings, or D_SLICE_COUNT is not 1;
 * an MPEG-2 descriptor has STRUCTURE 3. D_QUANT and D_REFS are not
-  checked. The matrices are read even from address 0, and a P picture
-  whose forward index, or a B picture whose forward or backward index,
-  is not below N_DPB is decoded and completes with FENCE_ERROR. Only the
-  first entry of its slice list is read.
+  checked. The matrices are read even from address 0, and a picture
+  whose forward or backward index is not below N_DPB is decoded. It
+  completes with FENCE_ERROR only if a prediction reads that reference,
+  as described in Buffers in memory. Only the first entry of its slice
+  list is read.
 
 The maximum bytes per macroblock are 512 for H.264, MPEG-2 and MPEG-4 and
 2048 per MCU for JPEG. The same limit bounds every start-code or marker

@@ -141,10 +141,12 @@ every picture of another standard.
 Whatever D_SLICE_COUNT holds within its limits, hv_cmd reads the first
 entry of the list only and offers it as the JPEG entry is offered, with
 slice type I, ``first_mb`` 0 and ``last`` set, so E_SLICE[7:2] reaches
-the parse stage as ``slice_qp``. D_SCALING and D_HUFF are not read. A P
-picture whose ``forward_dpb``, or a B picture whose ``forward_dpb`` or
-``backward_dpb``, is not below N_DPB completes with FENCE_ERROR even
-when no macroblock reads the reference.
+the parse stage as ``slice_qp``. D_SCALING and D_HUFF are not read.
+hv_cmd does not compare ``forward_dpb`` and ``backward_dpb`` with N_DPB.
+A fetch command of hv_mvp_m2 that names such an index is answered by
+hv_mcf with samples of 128 and ``mcf_cmd_dpb_error``, so a picture
+completes with FENCE_ERROR only when one of its predictions reads the
+reference.
 
 Slices and slots
 ----------------

@@ -150,7 +150,6 @@ module hv_cmd_pic
   /* verilator lint_on UNUSEDSIGNAL */
   logic axi_err_q;
   logic fence_err_q;
-  logic next_ref_fence;
   logic vector_err_q;
   logic all_idle_q;
   logic [STEP_W-1:0] drain_cnt_q;
@@ -282,14 +281,6 @@ module hv_cmd_pic
     end
   end
 
-  // an mpeg-2 p or b picture whose reference index is not below n_dpb completes with FENCE_ERROR,
-  // also when no macroblock reads that reference
-  assign next_ref_fence = (fetch_pic_next.standard == STD_MPEG2) &&
-      ((fetch_pic_next.mpeg2.coding_type != SLICE_I &&
-        N_DPB_W'(fetch_pic_next.mpeg2.forward_dpb) >= fetch_pic_next.n_dpb) ||
-       (fetch_pic_next.mpeg2.coding_type == SLICE_B &&
-        N_DPB_W'(fetch_pic_next.mpeg2.backward_dpb) >= fetch_pic_next.n_dpb));
-
   // results gathered while the picture is in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,7 +300,7 @@ module hv_cmd_pic
         result_seen_q <= 1'b0;
         result_q <= '0;
         axi_err_q <= 1'b0;
-        fence_err_q <= next_ref_fence;
+        fence_err_q <= 1'b0;
         vector_err_q <= 1'b0;
       end else if (active_q) begin
         if (dbf_cmd_pic_done) done_seen_q <= 1'b1;

@@ -368,7 +368,7 @@ class Bench {
       if (i >= 4 && mem.hits_error(p.list_addr + 32 * i, 32)) entry_read_error = true;
       if (table_error(p, i)) entry_read_error = true;
     }
-    int code = priority_code(false, false, false, p.axi_seen || entry_read_error, p.fence_seen || p.ref_fence,
+    int code = priority_code(false, false, false, p.axi_seen || entry_read_error, p.fence_seen,
                              p.parse_error || p.vector_seen);
     return {code, p.pic_mbs, p.concealed, -1};
   }
@@ -1141,7 +1141,8 @@ class Bench {
     if (is_mpeg2(p.desc)) p.quant = addr40(p.desc[HV_D_QUANT_LO], p.desc[HV_D_QUANT_HI]) & ~15ull;
     p.static_code = validate(p, sm);
     if (is_mpeg2(p.desc)) {
-      // a p picture names its forward reference, a b picture both
+      // a p picture names its forward reference, a b picture both. such a picture completes OK
+      // here, because only a reference read of the index in hv_mcf raises FENCE_ERROR
       uint32_t coded = p.desc[HV_D_STD0] & 3, n_dpb = (sm.cfg >> 4) & 0x1F;
       bool forward = (p.desc[HV_D_REFS] & 0x1F) >= n_dpb, backward = ((p.desc[HV_D_REFS] >> 8) & 0x1F) >= n_dpb;
       p.ref_fence = (coded == 1 && forward) || (coded == 2 && (forward || backward));

@@ -104,7 +104,7 @@ struct Pic {
   uint32_t concealed = 0;
   bool axi_seen = false;
   bool fence_seen = false;
-  bool ref_fence = false;  // an mpeg-2 reference index not below N_DPB
+  bool ref_fence = false;  // an mpeg-2 reference index not below N_DPB, not reported by hv_cmd
   bool vector_seen = false;
   uint64_t push_cycle = 0;
   uint64_t start_cycle = 0;
