@@ -168,6 +168,7 @@ case named.
 | Cycles per MCU, 1920x1080 4:2:2 JPEG, AXI latency 60 to 300 (`jpeg_cj_422_1080`, `avc_jpeg_cj_422_1080`, `run_top.sh`) | 124.6 full, 127.8 avc | |
 | Cycles per MCU, 640x360 4:2:0 JPEG beside the usage clip t720, AXI latency 60 to 300, the whole usage command (`usage_t720_cam`, a `make perf` case run alone with `run_top.sh`) and its first three pictures (`usage_t720_cam_pics3`) | 183.6 over 15 pictures (H.264 stream 160.6 per macroblock), 182.8 (168.4) | |
 | Cycles per MCU, 4096x2304 4:4:4 JPEG (147,456 MCUs), AXI latency 60 to 300 (`jpeg_cj_444_2304`, a `make perf` case run alone with `run_top.sh`) | 63.7 (9.40 million cycles, 22.1 ms at 425 MHz) | |
+| Cycles per macroblock, MPEG-2 1920x1088 I, P and B pictures / intra pictures with NV12, AXI latency 60 to 300 (`mpeg2_p1920_1088`, `mpeg2_i1920_1088_nv12`, `make perf`) | 80.1 / 248.7 | at most 400 |
 | Top-level cases, `test_top` in `make ci` | 436 pass, 58 known failures (56 MPEG-2 cases and two ffmpeg JPEG sampling cases), 1,385 s of simulation CPU time | |
 | JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (131 cases, the `make perf` case `jpeg_cj_444_2304` run alone) | 129 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 505 s of simulation CPU time, of which 320 s in `jpeg_cj_444_2304` | |
 | Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 67 of 67 run killed, 4 proved equivalent, 1 waived (72 rows) | every one killed or proved |
@@ -217,6 +218,11 @@ differ from those of its netlist (`make syn_param_check`).
   picture at a bit offset other than 0, and alters pictures only in the
   eight ways listed in the microarchitecture document. No stream of the list has
   macroblock_stuffing of its own.
+- The reference model decodes an MPEG-2 D picture (D_STD0[1:0] 3) with
+  the tables of a B picture, where the specification and the block
+  complete it with UNSUPPORTED, and it does not apply the D_COLOC rule of
+  descriptor validation to MPEG-2 descriptors, which the block does. No
+  case has such a descriptor.
 - No unit bench switches one hv_mvp between H.264 and MPEG-2 pictures.
   `unit_mvp` runs the H.264 streams and the MPEG-2 streams on two
   separate builds of hv_mvp, and only the mixed top-level cases
@@ -758,13 +764,12 @@ syntax that the monitors expect for each motion type, the checker's
 verdicts on MPEG-2 records and the reference-read rule of MPEG-2
 predictions.
 
-The cases are named `mpeg2_*`. Each of them completes with UNSUPPORTED
-today and is listed as a known failure until MPEG-2 is decoded at the
-top. The `avc_mpeg2_*` cases require the avc build to complete every
-MPEG-2 descriptor with UNSUPPORTED without a write, also beside an H.264
-stream, and pass. `mpeg2_p1920_1088` and `mpeg2_i1920_1088_nv12` run
-under `make perf`. The other cases decode about 16,000 macroblocks in
-all, and their CPU time with MPEG-2 at the top is not known yet.
+The cases are named `mpeg2_*`, and every one of them runs in `make ci`
+except `mpeg2_p1920_1088` and `mpeg2_i1920_1088_nv12`, which run under
+`make perf` (80.1 and 248.7 cycles per macroblock, 110 s and 304 s of
+CPU time). The `avc_mpeg2_*` cases require the avc build to complete
+every MPEG-2 descriptor with UNSUPPORTED without a write, also beside an
+H.264 stream.
 
 `make unit_cabac_clips` and `make unit_cabac_pb_clips` run hv_cabac on
 libx264 CABAC intra and P/B clips against the model,
