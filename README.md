@@ -168,7 +168,7 @@ case named.
 | Cycles per MCU, 1920x1080 4:2:2 JPEG, AXI latency 60 to 300 (`jpeg_cj_422_1080`, `avc_jpeg_cj_422_1080`, `run_top.sh`) | 124.6 full, 127.8 avc | |
 | Cycles per MCU, 640x360 4:2:0 JPEG beside the usage clip t720, AXI latency 60 to 300, the whole usage command (`usage_t720_cam`, a `make perf` case run alone with `run_top.sh`) and its first three pictures (`usage_t720_cam_pics3`) | 183.6 over 15 pictures (H.264 stream 160.6 per macroblock), 182.8 (168.4) | |
 | Cycles per MCU, 4096x2304 4:4:4 JPEG (147,456 MCUs), AXI latency 60 to 300 (`jpeg_cj_444_2304`, a `make perf` case run alone with `run_top.sh`) | 63.7 (9.40 million cycles, 22.1 ms at 425 MHz) | |
-| Cycles per macroblock, MPEG-2 1920x1088 I, P and B pictures / intra pictures with NV12, AXI latency 60 to 300 (`mpeg2_p1920_1088`, `mpeg2_i1920_1088_nv12`, `make perf`) | 80.1 / 248.7 | at most 400 |
+| Cycles per macroblock, MPEG-2 1920x1088 I, P and B pictures / intra pictures with NV12, AXI latency 60 to 300 (`mpeg2_p1920_1088`, `mpeg2_i1920_1088_nv12`, `make perf`) | 80.1 / 248.7 | |
 | Top-level cases, `test_top` in `make ci` | 436 pass, 58 known failures (56 MPEG-2 cases and two ffmpeg JPEG sampling cases), 1,385 s of simulation CPU time | |
 | JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (131 cases, the `make perf` case `jpeg_cj_444_2304` run alone) | 129 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 505 s of simulation CPU time, of which 320 s in `jpeg_cj_444_2304` | |
 | Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 67 of 67 run killed, 4 proved equivalent, 1 waived (72 rows) | every one killed or proved |
