@@ -264,6 +264,8 @@ struct Job {
   // MPEG-2 pictures, and the frame of the whole stream's display order that an output shows
   bool mpeg2 = false;
   hv::mpeg2::Job mpeg2_job;
+  // the picture as the block reads it from the ring, after any --desc-edit
+  hv::mpeg2::Job mpeg2_read;
   int display = -1;
   std::unique_ptr<hv::mpeg2::Model> mpeg2_snapshot;
   // bytes of ffmpeg frames before this one whose pictures a --max-pics run does not decode
@@ -341,6 +343,8 @@ class Harness {
   bool load_mpeg2_stream(StreamRun& s);
   void prepare_mpeg2(StreamRun& s, Job& j);
   bool submit_mpeg2(StreamRun& s, Job& j);
+  void model_mpeg2(StreamRun& s, Job& j, uint32_t entry);
+  void drop_mpeg2(StreamRun& s, Job& j);
   bool advance_mpeg2(StreamRun& s);
   bool compare_mpeg2_output(StreamRun& s, Job& j);
   void edit_descriptor(StreamRun& s, Job& j);
@@ -1021,16 +1025,32 @@ bool Harness::submit_mpeg2(StreamRun& s, Job& j) {
   j.writes = 0;
   j.buffer = s.dpb[j.mpeg2_job.target_dpb];
   s.pending.push_back(&j);
-  if (keep_snapshots_ && s.has_inter) {
+  if ((keep_snapshots_ && s.has_inter) || !opt_.err_reads.empty()) {
     if (!j.mpeg2_snapshot)
       j.mpeg2_snapshot.reset(new hv::mpeg2::Model(*s.mpeg2_model));
     else
       *s.mpeg2_model = *j.mpeg2_snapshot;
   }
+  j.expect.reset();
+  model_mpeg2(s, j, entry);
+  checker_.expect(j.expect);
+  if (opt_.verbose || j.model.status != hv::STATUS_OK) {
+    const hv::mpeg2::Job& job = j.mpeg2_job;
+    printf("submit stream %d picture %d seq %u entry %u MPEG-2 %c%s model %s mbs %d concealed %d\n", s.sid, j.index,
+           j.seq, entry, " IPB"[job.picture_coding_type & 3], structure_name(j.job), code_name(j.model.status),
+           j.model.mbs, j.model.concealed);
+    for (const auto& e : j.model.errors) printf("  model: %s\n", e.c_str());
+  }
+  return true;
+}
 
-  // reference decode of the descriptor as the block reads it from the ring
+// Reference decode of the descriptor as the block reads it from the ring.
+// A picture already given to the checker has its expectation replaced in
+// place, so the checker sees the new one.
+void Harness::model_mpeg2(StreamRun& s, Job& j, uint32_t entry) {
   uint64_t desc = drv_->entry_addr(s.sid, entry);
   MemoryReader reader(memory_);
+  j.mpeg2_read = j.mpeg2_job;
   if (avc_build_) {
     hv::mpeg2::Job read_back;
     std::string why;
@@ -1039,10 +1059,11 @@ bool Harness::submit_mpeg2(StreamRun& s, Job& j) {
     j.model.status = status == hv::STATUS_OK ? hv::STATUS_UNSUPPORTED : status;
     j.model.errors.push_back(status == hv::STATUS_OK ? "the avc build does not decode MPEG-2" : why);
   } else {
-    j.model = hv::hw_decode_mpeg2_picture(*s.mpeg2_model, reader, desc, s.sc);
+    j.model = hv::hw_decode_mpeg2_picture(*s.mpeg2_model, reader, desc, s.sc, nullptr, nullptr, &j.mpeg2_read);
   }
   const hv::mpeg2::Job& job = j.mpeg2_job;
-  auto expect = std::make_shared<ExpectedPic>();
+  auto expect = j.expect ? j.expect : std::make_shared<ExpectedPic>();
+  *expect = ExpectedPic();
   expect->stream = s.sid;
   expect->seq = j.seq;
   expect->picture = j.index;
@@ -1085,14 +1106,72 @@ bool Harness::submit_mpeg2(StreamRun& s, Job& j) {
   expect->check_mbs = decoded && !j.unpredictable;
   expect->check_pixels = decoded && !j.unpredictable;
   j.expect = expect;
-  checker_.expect(expect);
-  if (opt_.verbose || j.model.status != hv::STATUS_OK) {
-    printf("submit stream %d picture %d seq %u entry %u MPEG-2 %c%s model %s mbs %d concealed %d\n", s.sid, j.index,
-           j.seq, entry, " IPB"[job.picture_coding_type & 3], structure_name(j.job), code_name(j.model.status),
-           j.model.mbs, j.model.concealed);
-    for (const auto& e : j.model.errors) printf("  model: %s\n", e.c_str());
+}
+
+// A descriptor, table or slice-list read error completes the picture with AXI_ERROR
+// before anything is written, so its target buffer keeps what memory holds.
+// The model goes back to its state before the picture with that buffer
+// content, and every picture submitted after it is decoded again.
+void Harness::drop_mpeg2(StreamRun& s, Job& j) {
+  if (!j.mpeg2_snapshot) {
+    fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
+         ": a read error ends the picture without writes, but the model kept no state from before it");
+    return;
   }
-  return true;
+  *s.mpeg2_model = *j.mpeg2_snapshot;
+
+  // target rows from the tiled buffer
+  const hv::mpeg2::Job& job = j.mpeg2_read;
+  hv::Frame& f = s.mpeg2_model->dpb(job.target_dpb);
+  const int w = job.width_mbs * 16, h = job.height_mbs * 16;
+  if (f.width != w || f.height != h) f.alloc(w, h, w / 2, h / 2);
+  const int parity = job.field() ? job.structure : 0;
+  const int luma_first = parity == 2 ? 8 : 0, luma_end = parity == 1 ? 8 : 16;
+  const uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
+  const uint64_t base = s.dpb[job.target_dpb];
+  uint8_t buf[256];
+  for (int my = 0; my < job.height_mbs; ++my)
+    for (int mx = 0; mx < job.width_mbs; ++mx) {
+      uint64_t m = static_cast<uint64_t>(my) * job.width_mbs + mx;
+      memory_.read(base + 256 * m, buf, 256);
+      for (int k = luma_first; k < luma_end; ++k) {
+        int row = s.interlaced ? (k < 8 ? 2 * k : 2 * (k - 8) + 1) : k;
+        memcpy(&f.y[(my * 16 + row) * f.width + mx * 16], buf + 16 * k, 16);
+      }
+      memory_.read(base + 256 * n + 128 * m, buf, 128);
+      for (int k = luma_first / 2; k < luma_end / 2; ++k) {
+        int row = s.interlaced ? (k < 4 ? 2 * k : 2 * (k - 4) + 1) : k;
+        for (int x = 0; x < 8; ++x) {
+          f.cb[(my * 8 + row) * f.cwidth + mx * 8 + x] = buf[16 * k + 2 * x];
+          f.cr[(my * 8 + row) * f.cwidth + mx * 8 + x] = buf[16 * k + 2 * x + 1];
+        }
+      }
+    }
+  printf("stream %d picture %d ends without writes, model buffer %d taken from memory\n", s.sid, j.index,
+         job.target_dpb);
+  if (job.reference && (s.drift_from < 0 || s.drift_from > j.index + 1)) s.drift_from = j.index + 1;
+
+  // pictures after it in submission order
+  bool after = false;
+  for (Job* k : s.pending) {
+    if (k == &j) {
+      after = true;
+      continue;
+    }
+    if (!after) continue;
+    uint32_t entry = 0;
+    bool found = false;
+    for (const auto& e : s.ring_job)
+      if (e.second == k) entry = e.first, found = true;
+    if (!found) {
+      fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(k->index) + " has no ring entry to decode again");
+      continue;
+    }
+    if (k->mpeg2_snapshot) *k->mpeg2_snapshot = *s.mpeg2_model;
+    model_mpeg2(s, *k, entry);
+    printf("stream %d picture %d decoded again by the model: %s mbs %d concealed %d\n", s.sid, k->index,
+           code_name(k->model.status), k->model.mbs, k->model.concealed);
+  }
 }
 
 bool Harness::advance_mpeg2(StreamRun& s) {
@@ -1552,7 +1631,7 @@ void Harness::check_reference_reads(StreamRun& s, Job& j) {
   layout.stream_w = s.width_mbs;
   layout.stream_h = s.height_mbs;
   layout.interlaced = s.interlaced;
-  std::string why = j.mpeg2 ? cache_check_.check_mpeg2_picture(j.mpeg2_job, j.mpeg2_info, layout, j.started_after)
+  std::string why = j.mpeg2 ? cache_check_.check_mpeg2_picture(j.mpeg2_read, j.mpeg2_info, layout, j.started_after)
                             : cache_check_.check_picture(j.decoded, j.expect->mbs, layout, j.started_after);
   if (!why.empty())
     fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) + structure_name(j.job) +
@@ -2119,9 +2198,15 @@ int Harness::run() {
         j->axi_error = true;
         bool table = r.id == 0 && !(r.addr >= j->bs_lo && r.addr < j->bs_hi);
         bool slice_list = r.addr >= j->job.slice_list_addr && r.addr < j->area_hi;
-        if (table && !slice_list) j->desc_error_read = true;
+        // an MPEG-2 picture has one slice entry, read before any slice data
+        bool dropped = table && (!slice_list || j->mpeg2);
+        bool again = dropped && j->mpeg2 && !j->desc_error_read;
+        if (dropped) j->desc_error_read = true;
         if (r.id == 0) j->unpredictable = true;
         if (j->unpredictable && j->expect) j->expect->check_mbs = j->expect->check_pixels = false;
+        if (again && !avc_build_)
+          for (auto& sp : streams_)
+            if (sp->sid == sid) drop_mpeg2(*sp, *j);
       }
     }
   };
