@@ -215,15 +215,22 @@ is not shortened to make it pass.
 ## Results
 
 Slack is in ps at a 2353 ps period with the 200 ps uncertainty, and area
-is in µm² of standard cells and macros together. Every figure below was
-measured by `make synth SYN_JOBS=4 SYN_CORES=1` on the merged RTL of
-this run, starting from an empty `build/syn`, and the report check
-passes on its reports. The rows of hv_nbr and hv_mvp in the unit table
-are later runs, described below the table. The figures move with the RTL.
+is in µm² of standard cells and macros together. The figures below
+come from two runs of `make synth SYN_JOBS=4 SYN_CORES=1`, and the report
+check passes on the reports of both. The first started from an empty
+`build/syn` on the RTL before MPEG-2 pictures ran at the top level
+(`SYN_JOBS=3`, 1 h 0 min 8 s wall on a machine shared with simulations,
++19.6 ps linked in both builds). The second ran on the current RTL in
+the build folder of the first, so only the designs whose RTL had changed
+were synthesised again (`hv_vld_full`, `hv_vld_avc`, `hv_cmd_full`,
+`hv_cmd_avc`, hv_nbr, hv_dbf_wr, hv_dbf and both tops), and the linked
+timing of both builds was repeated. Every row of the unit table
+and the whole-design figures are those of the current RTL. The figures
+move with the RTL.
 
 ### Run time and memory
 
-The run took 1 h 24 min 20 s wall from the first unit run to the report
+The table is that of an earlier whole run from an empty `build/syn`. It took 1 h 24 min 20 s wall from the first unit run to the report
 check. The machine was shared with other work, at a load average of 2.6
 to 15.2 (9.0 on average, sampled every 30 s), and the memory in use on
 the whole machine peaked at 14.4 GB. hv_dbf_filt sets the run time,
@@ -238,16 +245,16 @@ of all designs together took 210 min of CPU time.
 | hv_mcf | 49.9 | 35.8 | 0.81 |
 | hv_vld | 45.6 | 32.8 | 1.45 |
 | hv_interp | 17.6 | 9.6 | 0.75 |
-| hv_nbr | 14.0 | 9.3 | 1.07 |
+| hv_nbr | 239,238 | 6 | 34,341 | +330.9 | +758.8 | +436.2 | +330.9 | none | -1.9 | `u_syn.b_done[0]` to `nbr_vld_syn_wr_ready` (23 levels) |
 | hv_itq_full | 11.7 | 10.3 | 0.74 |
 | hv_itq_avc | 10.1 | 10.3 | 0.74 |
 | hv_mvp_full | 7.5 | 7.7 | 0.79 |
 | hv_mvp_avc | 7.9 | 6.6 | 0.76 |
-| hv_cmd_full | 6.6 | 5.8 | 0.66 |
-| hv_cmd_avc | 6.7 | 5.4 | 0.65 |
+| hv_cmd_full | 99,214 | 9 | 16,314 | +565.3 | +565.3 | +837.6 | +1,111.2 | none | +11.3 | `u_fetch.fetch_pic_next[631]` to `u_ctx.ctx_seq[287]` (28 levels) |
+| hv_cmd_avc | 98,680 | 9 | 16,197 | +600.4 | +600.4 | +667.2 | +1,119.0 | none | +10.2 | `u_fetch.fetch_pic_next[632]` to `u_ctx.ctx_seq[191]` (27 levels) |
 | hv_ipred_full | 4.8 | 4.1 | 0.55 |
 | hv_ipred_avc | 4.4 | 4.4 | 0.56 |
-| hv_dbf_wr | 2.3 | 2.3 | 0.52 |
+| hv_dbf_wr | 56,770 | 0 | 7,523 | +603.8 | +1,315.2 | +756.3 | +603.8 | +646.2 | +39.0 | `part[1]` to `tile_data[114]` (15 levels) |
 | hv_bsf | 1.9 | 1.9 | 0.36 |
 | hv_mif_full | 1.2 | 1.1 | 0.36 |
 | hv_mif_avc | 1.2 | 1.2 | 0.36 |
@@ -290,30 +297,20 @@ ports of hv_bsf and hv_vld, which take the overrides in
 | hv_dbf_wr | 56,090 | 0 | 7,492 | +564.2 | +1,315.2 | +807.7 | +564.2 | +644.7 | +38.4 | `part[0]` to `tile_data[37]` (17 levels) |
 | hv_dbf_nv12 | 13,062 | 4 | 2,772 | +797.4 | +1,295.1 | +797.4 | +827.4 | none | +7.5 | `pic_cfg[139]` to `chroma_row_base[18]` (14 levels) |
 | hv_dbf_out | 24,011 | 0 | 3,270 | +452.0 | +1,519.9 | +959.6 | +929.0 | +452.0 | +44.1 | `tile_valid` to `tile_ready` (7 levels) |
-| hv_dbf, its four blocks linked | 380,749 | 6 | 47,478 | +204.0 | +728.8 | +204.0 | +543.8 | +236.4 | | `cmd_pic_cfg[485]` to `u_filt/u_bs.pair_s1[38]` (25 levels) |
+| hv_dbf, its four blocks linked | 381,431 | 6 | 47,509 | +204.0 | +736.0 | +204.0 | +543.8 | +236.4 | | `cmd_pic_cfg[485]` to `u_filt/u_bs.pair_s1[38]` (25 levels) |
 
 Every design meets 425 MHz with no failing endpoint. The in2out path of
 hv_dbf_filt starts at `pic_cfg`, which hv_dbf registers, so it carries no
 port budget once the blocks are linked. The blocks inside hv_dbf have
-+204.0 (u_filt), +416.7 (u_wr), +797.4 (u_nv12) and +1,018.6 ps (u_out)
++204.0 (u_filt), +430.3 (u_wr), +797.4 (u_nv12) and +1,018.6 ps (u_out)
 there.
 
-The rows of hv_nbr, `hv_mvp_full` and `hv_mvp_avc` were measured on the
-RTL in which byte 136 [2] of the motion store marks the entries of field
-pictures and a field picture over a field pair of an MBAFF frame takes
-the entry of its own parity. They come from `make synth_unit UNIT=nbr`
-and `make synth_unit UNIT=mvp` with `SYN_CORES=2`, and `hv_mvp_avc` from
-its report target (`build/syn/reports/asap7/hv_mvp_avc/base/hv_sta_synth.txt`)
-with the same settings. The same runs on the RTL before that change give
-exactly the figures of the whole run, +206.8 ps for hv_nbr (worst path
-`u_syn.b_done[2]` to `nbr_vld_syn_wr_ready`) and +169.1 ps for
-`hv_mvp_full` (`cmd_mvp_poc[4]` to `cfg_field_poc[62]`), and the whole
-run gave +209.1 ps for `hv_mvp_avc`. No worst path of the later runs
-passes through the changed logic, so the differences come from the
-netlists that Yosys makes of the changed RTL. The u_col block of hv_nbr,
-which holds the changed rule, has +620.9 ps. The run times above and the
-whole-design figures below are those of the whole run, which has not
-been repeated.
+hv_nbr answers MPEG-2 pictures without row scratch and loads the held top
+records of MBAFF pairs while they are offered, which moved the load off
+the path to `nbr_vld_syn_wr_ready` (+206.8 ps in the run before, +330.9
+ps now). hv_cmd has +565.3 and +600.4 ps on the same path through
+`u_ctx.ctx_seq` as in the run before (+499.2 and +555.9 ps), which the
+MPEG-2 change does not touch.
 
 The rows of `hv_vld_full` and `hv_vld_avc` were measured on the RTL in
 which hv_vld holds the MPEG-2 parse path (`g_mpeg2`, left out with
@@ -367,59 +364,60 @@ is a register of `u_bits`, and the paths that end in `u_mcu` have
 ### Whole design
 
 The parameter check passed in both builds, and the avc build linked
-`hv_cmd_avc`, `hv_mif_avc`, `hv_mvp_avc`, `hv_itq_avc` and
-`hv_ipred_avc`. When `hv_sta_linked.tcl` is run by hand on the avc top
-netlist of this run with the full-build netlists of hv_itq and hv_ipred
-in place of the avc ones, it stops with a message on `MPEG2_EN` for both
+`hv_vld_avc`, `hv_cmd_avc`, `hv_mif_avc`, `hv_mvp_avc`, `hv_itq_avc` and
+`hv_ipred_avc`. When `hv_sta_linked.tcl` was run by hand on an earlier
+avc top netlist with the full-build netlists of hv_itq and hv_ipred in
+place of the avc ones, it stopped with a message on `MPEG2_EN` for both
 instances.
 
 | Item | hv_top_full | hv_top_avc |
 |---|---|---|
-| Standard cells | 1,744,104 | 1,736,473 |
-| Macros | 98 | 98 |
-| Area | 243,188 | 242,335 |
-| Worst setup slack | +19.6 | +19.6 |
+| Standard cells | 1,771,863 | 1,740,190 |
+| Macros | 104 | 98 |
+| Area | 247,692 | 242,793 |
+| Worst setup slack | +206.4 | +161.9 |
 | Total negative slack | 0.0 | 0.0 |
 | Failing endpoints | 0 | 0 |
-| Internal, in2reg, reg2out, in2out | +19.6, +1,203.4, +1,152.3, none | +19.6, +1,233.3, +1,104.3, none |
-| Worst path | `u_vld/u_bits.offset[2]` to `u_bsf/u_scan.live_pos[30]` (40 levels) | the same |
-| Linked timing | 6 min 3 s wall, 6.7 GB | 6 min 6 s wall, 6.7 GB |
+| Internal, in2reg, reg2out, in2out | +206.4, +1,187.8, +1,111.2, none | +161.9, +1,190.9, +1,104.3, none |
+| Worst path | `u_vld/u_bits.offset[4]` to `u_vld/g_mpeg2.u_m2.slice_num[16]` (38 levels) | `u_vld/u_bits.offset[5]` to `u_bsf/u_scan.live_pos[30]` (34 levels) |
+| Linked timing | 4 min 11 s wall, 6.8 GB | 4 min 0 s wall, 6.7 GB |
 
 The worst slack of the paths that end in each unit:
 
 | Unit | hv_top_full | hv_top_avc |
 |---|---|---|
-| u_cmd | +466.8 | +555.9 |
-| u_mif | +1,203.4 | +1,246.5 |
-| u_bsf | +19.6 | +19.6 |
-| u_vld | +181.5 | +181.5 |
+| u_cmd | +557.9 | +600.4 |
+| u_mif | +1,203.4 | +1,224.8 |
+| u_bsf | +263.6 | +161.9 |
+| u_vld | +206.4 | +210.0 |
 | u_itq | +248.5 | +231.2 |
-| u_ipred | +886.6 | +886.5 |
-| u_dbf | +728.8 | +728.8 |
-| u_nbr | +537.0 | +537.0 |
-| u_mvp | +620.6 | +558.0 |
+| u_ipred | +934.7 | +933.7 |
+| u_dbf | +727.6 | +731.8 |
+| u_nbr | +504.1 | +579.4 |
+| u_mvp | +747.1 | +693.7 |
 | u_mcf | +687.5 | +687.5 |
 | u_interp | +914.7 | +914.7 |
 
-The 40 worst paths that leave a unit are the same four groups in both
-builds:
+The 40 worst paths that leave a unit fall into these groups:
 
-| Start points | End points | Slack | Paths |
-|---|---|---|---|
-| `u_vld/u_bits.offset` | `u_bsf/u_scan.live_pos` | +19.6 to +282.7 | 9 |
-| `u_vld/u_bits.offset` | `u_bsf/u_unstuff.beat_addr` | +49.4 to +288.8 | 9 |
-| `u_nbr/u_syn.b_done` | `u_vld/u_slice.concealed` | +248.1 to +298.2 (avc +247.7 to +297.9) | 2 |
-| `u_bsf/u_window.win` | `u_vld/u_mb.u_inter.syn` | +257.7 to +257.9 | 20 |
+| Start points | End points | Slack, hv_top_full | Paths | Slack, hv_top_avc | Paths |
+|---|---|---|---|---|---|
+| `u_vld/u_bits.offset` | `u_bsf/u_scan.live_pos` | +263.6 to +375.1 | 4 | +161.9 to +342.0 | 6 |
+| `u_vld/u_bits.offset` | `u_bsf/u_unstuff.beat_addr` | +293.4 to +368.9 | 4 | +191.7 to +348.5 | 6 |
+| `u_vld/u_bits.offset` | `u_bsf/u_scan.scan_end`, `u_bsf/u_window.tail_near` | +326.7 to +377.7 | 2 | +286.4 to +338.3 | 3 |
+| `u_bsf/u_window.bits` | `u_vld/u_mcu.u_jpeg.u_tbl.u_ac_sym.rd_data` | +278.2 to +291.6 | 20 | +278.8 to +286.8 | 20 |
+| `u_nbr/u_syn.b_done` | `u_vld/u_ctx.above_cb_tc`, `above_cr_tc`, `u_vld/u_slice.concealed` | +365.8 to +365.9 | 10 | +271.2 to +356.0 | 5 |
 
-The worst path is the bitstream loop. It leaves hv_vld on
-`vld_bsf_search_valid`, which is driven 948.9 ps after the clock and
-needs another 1,184.5 ps inside hv_bsf. `hv_port_delays.sdc` has no
-override for that port, so both unit runs time it with the 706 ps
-budget, and the unit figure of hv_bsf (+209.3 ps) is above the +19.6 ps
-that the linked design gives the same logic. The window overrides no
-longer match the linked design either, which measures 104.2 ps at the
-input `bsf_vld_win` of hv_vld (override 260.5) and 1,791.1 ps beyond the
-output `bsf_vld_win` of hv_bsf (override 1,753). The path from hv_nbr
-reaches `nbr_vld_syn_wr_ready` of hv_vld 1,238.5 ps after the clock,
-against the 706 ps budget of the hv_vld run. The linked figures time
-these paths whole and are the ones that count.
+The bitstream loop leaves hv_vld on `vld_bsf_search_valid`, and
+`hv_port_delays.sdc` has no override for that port, so both unit runs
+time it with the 706 ps budget. The window overrides did not match the
+linked design of the earlier run either (104.2 ps measured at the input
+`bsf_vld_win` of hv_vld against the override of 260.5, 1,791.1 ps beyond
+the output of hv_bsf against 1,753), and the path from hv_nbr reached
+`nbr_vld_syn_wr_ready` 1,238.5 ps after the clock against the 706 ps
+budget of the hv_vld run. These arrival times were not measured again
+on the current RTL. The linked figures time these paths whole and are
+the ones that count. The slack of the bitstream loop moved from +19.6 to
++263.6 ps in the full build between the two runs although hv_bsf and the
+offset logic of hv_vld did not change, so that figure varies with the
+netlist that Yosys makes of hv_vld.
