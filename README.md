@@ -184,20 +184,17 @@ cases are known failures.
 
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
 setup uncertainty, is in `syn/README.md` with its make targets. The
-whole design meets it by +19.6 ps in both builds with no failing
-endpoint (`make synth`). Every unit run of `make synth` meets it, the
-closest being hv_dbf_filt by +71.0 ps and hv_vld by +91.9 ps, and hv_dbf
-with its four blocks linked meets it by +204.0 ps. hv_nbr and hv_mvp
-were synthesised again after the co-located change of field pictures
-(`synth_unit`, +229.4 ps and +320.6 ps, +255.3 ps in the avc build), and
-the whole design was not linked again on that RTL. hv_vld, which now
-holds the MPEG-2 parse path in the full build, meets it by +131.7 ps
-(`synth_unit UNIT=vld`) and by +135.5 ps in the avc build, and the
-whole design has not been linked with these netlists. The avc build
-links its own netlists of hv_vld, hv_cmd, hv_mif, hv_mvp, hv_itq and
-hv_ipred, those of hv_vld, hv_mvp, hv_itq and hv_ipred made with
-`MPEG2_EN` 0, and the linked timing stops when a black box's parameters
-differ from those of its netlist (`make syn_param_check`).
+whole design meets it by +206.4 ps in the full build and +161.9 ps in
+the avc build with no failing endpoint (`make synth`, on the current
+RTL, with the netlists of the units that the MPEG-2 change left alone
+taken from a whole run on the RTL before it, which gave +19.6 ps in both
+builds). Every unit run of `make synth` meets it, the closest being
+hv_dbf_filt by +71.0 ps and hv_vld by +131.7 ps (+135.5 ps in the avc
+build), and hv_dbf with its four blocks linked meets it by +204.0 ps.
+The avc build links its own netlists of hv_vld, hv_cmd, hv_mif, hv_mvp,
+hv_itq and hv_ipred, those of hv_vld, hv_mvp, hv_itq and hv_ipred made
+with `MPEG2_EN` 0, and the linked timing stops when a black box's
+parameters differ from those of its netlist (`make syn_param_check`).
 
 ## Known issues
 
@@ -265,24 +262,23 @@ differ from those of its netlist (`make syn_param_check`).
   +145.4 ps (`make synth`).
 - Concealment inside an MBAFF frame steps per macroblock, not per pair.
   An error in a bottom macroblock leaves its top macroblock decoded.
-- The whole design meets 425 MHz before placement by only +19.6 ps in
-  both builds (`make synth`). The worst path is the bitstream loop from
-  the offset register of hv_vld (`u_bits.offset`) through
-  `vld_bsf_search_valid` into the marker search of hv_bsf
-  (`u_scan.live_pos`), 40 levels. The port delays of the constraints
-  have no override for `vld_bsf_search_valid`, so the unit runs of
-  hv_bsf (+209.3 ps) and hv_vld (+91.9 ps) time that path with the 30 %
-  budgets, and the window overrides no longer match the linked design
-  (104.2 ps against 260.5 ps at the window input of hv_vld, 1,791.1 ps
-  against 1,753 ps beyond the window output of hv_bsf). The path from
-  hv_nbr to `nbr_vld_syn_wr_ready` arrives at 1,238.5 ps against the
-  706 ps budget of both unit runs. Only the linked figure covers these
-  paths whole.
-- hv_mvp's worst path, from `cmd_mvp_poc` and `cmd_pic_cfg` into
-  `cfg_field_poc`, has +169.1 ps in `hv_mvp_full` and +209.1 ps in
-  `hv_mvp_avc` (`make synth`). Unit runs of nearly the same RTL gave
-  +146.8 to +336.0 ps on that path (`synth_unit UNIT=mvp`), and the
-  cause of the spread is not known.
+- The slack of the bitstream loop from the offset register of hv_vld
+  (`u_bits.offset`) into hv_bsf moved from +19.6 to +263.6 ps in the
+  full build between two `make synth` runs in which neither end of the
+  loop changed, so the linked margin depends on the netlist that Yosys
+  makes of hv_vld. The port delays of the constraints have no override
+  for `vld_bsf_search_valid`, so the unit runs of hv_bsf and hv_vld time
+  that path with the 30 % budgets, and in the earlier run the window
+  overrides did not match the linked design (104.2 ps against 260.5 ps
+  at the window input of hv_vld, 1,791.1 ps against 1,753 ps beyond the
+  window output of hv_bsf) and the path from hv_nbr reached
+  `nbr_vld_syn_wr_ready` at 1,238.5 ps against the 706 ps budget of
+  both unit runs. Only the linked figure covers these paths whole.
+- hv_mvp's path from `cmd_mvp_poc` and `cmd_pic_cfg` into
+  `cfg_field_poc` has given +146.8 to +336.0 ps in runs of nearly the
+  same RTL (`synth_unit UNIT=mvp`, `make synth`), and the cause of the
+  spread is not known. The current figures are +320.6 ps in
+  `hv_mvp_full` and +255.3 ps in `hv_mvp_avc`.
 - hv_vld takes up to 377 cycles for a B_8x8 macroblock of bi-predicted
   4x4 blocks with every block coded, above the stage budget of 300, and
   up to 304 for an intra 4x4 macroblock with every block coded
