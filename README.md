@@ -750,7 +750,14 @@ at a half position, chroma vectors halved toward zero) in the frames and
 fields that the descriptor names, the first field of a second P field in
 the picture's own target buffer. Engine reset, hardware reset and close
 with reopen run on MPEG-2 streams as on H.264 ones, with the MPEG-2
-model rolled back to its state before each resubmitted picture. What
+model rolled back to its state before each resubmitted picture. A picture
+that an injected error on its descriptor, table or slice-list read ends
+with AXI_ERROR rolls the model back to its state before that picture,
+with the picture's rows of its target buffer taken from memory as the
+block left them, and every later picture of the stream is modelled again
+from its ring entry and compared with the model (not with ffmpeg).
+`--desc-edit` changes descriptor words after the model's driver wrote
+them, and the reference-read checker follows the edited D_REFS. What
 the specification leaves open is not compared: the quantiser, slice
 number and first flag of concealed records, the motion type of intra
 macroblocks, the motion syntax of skipped ones, dct_type where the
