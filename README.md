@@ -180,7 +180,8 @@ case named.
 H.264 and JPEG cases and gave the `make perf` figures above. It ran on
 the RTL before the co-located rule of field pictures over MBAFF field
 pairs was changed, which its frame clips do not reach. Its two MPEG-2
-cases are known failures.
+cases were run alone on the current RTL with `run_top.sh` and pass; the
+whole `make perf` was not run again.
 
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
 setup uncertainty, is in `syn/README.md` with its make targets. The
@@ -362,7 +363,7 @@ make sim_full clips
 obj_full/hv_sim --stream 0:build/clips/hd720_slice40.264 --check 0:build/clips/hd720_slice40.yuv --seed 1 --axi-lat 60:300
 ```
 
-The unit tests of the standards not yet at the top check their units
+The unit tests of the MPEG and JPEG units check them
 against independent references: `unit_idct` runs the IEEE 1180
 procedure on the IDCT's output against a double-precision transform in
 NumPy and compares it bit for bit with the model's integer transform,
