@@ -27,6 +27,9 @@ struct Options {
   int intra_pct = 10;
   int large_fcode_pct = 0;
   int slices_per_row = 3;
+  // field vectors of frame pictures that reach the first or last row of their field
+  int edge_pct = 0;
+  bool directed = false;
   uint32_t seed = 1;
   std::string out;
 };
@@ -102,6 +105,8 @@ class Generator {
 
   void sequence_header();
   void picture(int type, int temporal_reference, int structure);
+  void directed_picture();
+  void copy_macroblock();
   void slice(int row, int first, int last);
   // what a macroblock predicts from, as a skipped B macroblock repeats it
   struct Prediction {
@@ -118,6 +123,7 @@ class Generator {
   void reset_pmv();
   Prediction b_skip_prediction() const;
   int draw_vector(int r, int s, int t, bool halved);
+  int edge_vector(int mb_y);
   void put_vector(int r, int s, int t, int value, bool halved);
   void macroblock(int addr, int increment);
   void block(int b, bool intra);
@@ -208,6 +214,13 @@ void Generator::picture(int type, int temporal_reference, int structure) {
     }
   concealment_vectors_ = type == CODING_I ? chance(50) : chance(20);
   if (type == CODING_I && concealment_vectors_) f_code_[0][0] = f_code_[0][1] = rand(1, 3);
+  if (opt_.edge_pct > 0 && structure == CODED_FRAME)
+    for (int s = 0; s < 2; ++s) {
+      if (f_code_[s][1] == 15) continue;
+      int needed = 1;
+      while (16 * (1 << (needed - 1)) - 1 < opt_.height - 16) ++needed;
+      f_code_[s][1] = std::max(f_code_[s][1], needed);
+    }
   dc_precision_ = rand(0, 2);
   frame_pred_frame_dct_ = opt_.progressive || (structure == CODED_FRAME && chance(20));
   intra_vlc_ = chance(50);
@@ -374,6 +387,14 @@ Generator::Prediction Generator::b_skip_prediction() const {
   return p;
 }
 
+// A field vector of a frame picture whose prediction starts at the first row of
+// its field or ends at the last, at a full or half sample position.
+int Generator::edge_vector(int mb_y) {
+  const int y0 = mb_y * 8, field_height = opt_.height / 2;
+  const int half = rand(0, 1);
+  return chance(50) ? -2 * y0 + half : 2 * (field_height - 8 - y0) - half;
+}
+
 // a vector near its predictor mostly, inside the f_code range
 int Generator::draw_vector(int r, int s, int t, bool halved) {
   const int f = 1 << (f_code_[s][t] - 1);
@@ -445,6 +466,10 @@ void Generator::macroblock(int addr, int increment) {
             p.vector[r][s][t] = attempt >= 30 ? 0 : draw_vector(r, s, t, halved);
           }
         }
+      if (!field_picture && p.motion_type == MOTION_FIELD && opt_.edge_pct > 0 && attempt < 30)
+        for (int s = 0; s < 2; ++s)
+          for (int r = 0; r < 2; ++r)
+            if (chance(opt_.edge_pct)) p.vector[r][s][1] = edge_vector(addr / width_mbs_);
       if (p.motion_type == MOTION_DUAL_PRIME) {
         p.dmv[0] = rand(-1, 1);
         p.dmv[1] = rand(-1, 1);
@@ -544,8 +569,83 @@ void Generator::block(int b, bool intra) {
   bw_.put_code(table == VLC_COEF_ONE ? "0110" : "10");
 }
 
+// The P picture of --directed, after an I picture: macroblock (0, 1) is field
+// predicted from the top field with vector (1, 16) for its top lines and from
+// the bottom field with (7, -3) for its bottom lines, with field DCT and blocks
+// 2 and 4 coded. Every other macroblock copies its frame position.
+void Generator::directed_picture() {
+  type_ = CODING_P;
+  structure_ = CODED_FRAME;
+  bw_.start_code(0x00);
+  bw_.put(1, 10);
+  bw_.put(CODING_P, 3);
+  bw_.put(0xffff, 16);
+  bw_.put(7, 4);
+  bw_.put(0, 1);
+
+  f_code_[0][0] = 1;
+  f_code_[0][1] = 4;
+  f_code_[1][0] = f_code_[1][1] = 15;
+  dc_precision_ = 0;
+  frame_pred_frame_dct_ = false;
+  concealment_vectors_ = false;
+  intra_vlc_ = false;
+  alternate_scan_ = false;
+  bw_.start_code(0xb5);
+  bw_.put(8, 4);
+  for (int s = 0; s < 2; ++s)
+    for (int t = 0; t < 2; ++t) bw_.put(f_code_[s][t], 4);
+  bw_.put(0, 2);
+  bw_.put(CODED_FRAME, 2);
+  // top_field_first, then every other flag clear
+  bw_.put(1, 1);
+  bw_.put(0, 9);
+
+  width_mbs_ = opt_.width / 16;
+  for (int row = 0; row < opt_.height / 16; ++row) {
+    bw_.start_code(1 + row);
+    bw_.put(rand(1, 6), 5);
+    bw_.put(0, 1);
+    reset_pmv();
+    for (int column = 0; column < width_mbs_; ++column) {
+      if (row != 1 || column != 0) {
+        copy_macroblock();
+        continue;
+      }
+      bw_.put_code(find_value(VLC_ADDRESS_INCREMENT, 1)->code);
+      bw_.put_code(find_value(VLC_MB_TYPE_P, MBT_FORWARD | MBT_PATTERN)->code);
+      bw_.put(MOTION_FIELD, 2);
+      bw_.put(1, 1);
+      bw_.put(0, 1);
+      put_vector(0, 0, 0, 1, false);
+      put_vector(0, 0, 1, 16, true);
+      bw_.put(1, 1);
+      put_vector(1, 0, 0, 7, false);
+      put_vector(1, 0, 1, -3, true);
+      bw_.put_code(find_value(VLC_CODED_BLOCK_PATTERN, (32 >> 2) | (32 >> 4))->code);
+      block(2, false);
+      block(4, false);
+    }
+  }
+}
+
+// forward frame prediction with a zero vector and no residual
+void Generator::copy_macroblock() {
+  bw_.put_code(find_value(VLC_ADDRESS_INCREMENT, 1)->code);
+  bw_.put_code(find_value(VLC_MB_TYPE_P, MBT_FORWARD)->code);
+  bw_.put(MOTION_FRAME, 2);
+  for (int t = 0; t < 2; ++t) put_vector(0, 0, t, 0, false);
+  memcpy(pmv_[1][0], pmv_[0][0], sizeof pmv_[1][0]);
+}
+
 void Generator::run() {
   sequence_header();
+  if (opt_.directed) {
+    picture(CODING_I, 0, CODED_FRAME);
+    directed_picture();
+    bw_.start_code(0xb7);
+    return;
+  }
 
   // frames in coding order: I, then P with the B frames before it in display order
   std::vector<std::pair<int, int>> order;  // type, display index
@@ -582,7 +682,7 @@ void usage() {
           "usage: hv_mpeg2_gen --out FILE [--size WxH] [--frames N] [--gop N] [--b-frames N] [--progressive]\n"
           "                    [--field-pct P] [--bottom-first] [--dual-prime-pct P] [--skip-pct P]\n"
           "                    [--intra-pct P] [--large-fcode-pct P] [--slices-per-row N] [--seed S]\n"
-          "                    [--display WxH] [--matrix-pct P]\n");
+          "                    [--display WxH] [--matrix-pct P] [--edge-pct P] [--directed]\n");
 }
 
 }  // namespace
@@ -634,6 +734,10 @@ int main(int argc, char** argv) {
       opt.large_fcode_pct = atoi(value());
     } else if (a == "--slices-per-row") {
       opt.slices_per_row = atoi(value());
+    } else if (a == "--edge-pct") {
+      opt.edge_pct = atoi(value());
+    } else if (a == "--directed") {
+      opt.directed = true;
     } else if (a == "--seed") {
       opt.seed = static_cast<uint32_t>(strtoul(value(), nullptr, 0));
     } else {
@@ -648,6 +752,10 @@ int main(int argc, char** argv) {
                             (opt.display_height + row_height - 1) / row_height * row_height == opt.height;
   if (!display_fits) {
     fprintf(stderr, "hv_mpeg2_gen: --display must round up to the --size in macroblocks\n");
+    return 2;
+  }
+  if (opt.directed && opt.height > 2800) {
+    fprintf(stderr, "hv_mpeg2_gen: --directed writes no slice_vertical_position_extension\n");
     return 2;
   }
   if (opt.out.empty() || opt.width < 48 || opt.width % 16 || opt.height < 48 || opt.height % row_height ||

@@ -60,6 +60,8 @@ struct Options {
   int max_pics = 0;
   std::vector<DescEdit> desc_edits;
   int crop_offset_x = 0, crop_offset_y = 0;
+  // MPEG-2 streams opened without S_CFG.INTERLACED, whose buffers are stored in frame order
+  std::vector<int> no_interlaced_cfg;
   bool verbose = false;
   bool trace_records = false;
   bool reg_test = false;
@@ -75,7 +77,8 @@ struct Options {
           "              [--hw-reset-at C] [--close-at C[:SID]] [--reopen new|same|permute] [--max-cycles N]\n"
           "              [--switch-limit N] [--data-at ADDR] [--split-marker]"
           "              [--ring N] [--max-pics N] [--reg-test] [--perf-targets CYCLES:BYTES:BEATS] [--verbose]\n"
-          "              [--trace-records] [--desc-edit PIC:WORD:MASK:VALUE] [--crop-offset X:Y]\n",
+          "              [--trace-records] [--desc-edit PIC:WORD:MASK:VALUE] [--crop-offset X:Y]\n"
+          "              [--no-interlaced-cfg SID]\n",
           why);
   exit(2);
 }
@@ -174,6 +177,8 @@ Options parse(int argc, char** argv) {
       if (!split_pair(value(), a, b)) usage("--crop-offset wants X:Y");
       o.crop_offset_x = atoi(a.c_str());
       o.crop_offset_y = atoi(b.c_str());
+    } else if (arg == "--no-interlaced-cfg") {
+      o.no_interlaced_cfg.push_back(atoi(value().c_str()));
     } else if (arg == "--reg-test") {
       o.reg_test = true;
     } else if (arg == "--perf-targets") {
@@ -916,15 +921,18 @@ bool Harness::load_mpeg2_stream(StreamRun& s) {
     output(job.output_after);
   }
   output(driver.final_output);
+  // field pictures of such a stream complete with DESC_ERROR, as the model decides
+  const bool frame_order = std::count(opt_.no_interlaced_cfg.begin(), opt_.no_interlaced_cfg.end(), s.sid) > 0;
+  if (frame_order) s.interlaced = false;
   s.decode_events = static_cast<int>(count);
   if (!count) {
     fail("stream " + std::to_string(s.sid) + ": no MPEG-2 picture to decode in " + s.path);
     return false;
   }
-  printf("stream %d: MPEG-2 %dx%d %s, %zu of %zu pictures, %d frames in display order, S_SIZE %dx%d macroblocks\n",
+  printf("stream %d: MPEG-2 %dx%d %s, %zu of %zu pictures, %d frames in display order, S_SIZE %dx%d macroblocks%s\n",
          s.sid, driver.sequence.horizontal_size, driver.sequence.vertical_size,
          driver.sequence.progressive_sequence ? "progressive" : "interlaced", count, jobs.size(), s.display_frames,
-         s.width_mbs, s.height_mbs);
+         s.width_mbs, s.height_mbs, frame_order ? ", opened without S_CFG.INTERLACED" : "");
   return true;
 }
 
@@ -2320,6 +2328,11 @@ int Harness::run() {
     by_sid_[s.first] = run.get();
     streams_.push_back(std::move(run));
   }
+  for (int sid : opt_.no_interlaced_cfg)
+    if (!by_sid_.count(sid) || !by_sid_[sid]->mpeg2) {
+      fail("--no-interlaced-cfg names stream " + std::to_string(sid) + ", which is not an MPEG-2 stream of the run");
+      return 1;
+    }
   if ((!opt_.desc_edits.empty() || opt_.crop_offset_x || opt_.crop_offset_y) && !streams_.front()->mpeg2) {
     fail("--desc-edit and --crop-offset apply to MPEG-2 streams, and the first stream is not one");
     return 1;
