@@ -1697,13 +1697,40 @@ Reference cache
 ~~~~~~~~~~~~~~~
 
 hv_mcf holds 16 KB of reference samples in 256 lines of 64 bytes. A line
-is one 16x4 tile of a luma plane, or 8 Cb/Cr pairs by 4 rows of the chroma
-plane, so it is 64 contiguous bytes of the macroblock-tiled layout. In a
-stream with field-separated macroblocks a line holds four storage rows of
-one parity, and frame and field accesses to the same buffer share its
-lines. Lines are indexed by buffer, plane, line column (the macroblock
-column) and line row. A luma macroblock holds four line rows and a chroma
-macroblock two.
+is four consecutive row slots of one macroblock, 16 luma samples or 8
+Cb/Cr pairs wide, so it is 64 contiguous bytes of the macroblock-tiled
+layout. In a stream with field-separated macroblocks a line holds four
+rows of one parity, and otherwise two rows of each parity. Lines are
+indexed by buffer, plane, line column (the macroblock column) and line
+row. A luma macroblock holds four line rows and a chroma macroblock two.
+
+The rows of a command are frame rows, or with ``field`` set the rows of
+the field that ``bottom_field`` names, in every stream. The clamp stage
+places the command's rows in storage by one of four maps, chosen by
+``field`` and the ``interlaced`` bit of ``cmd_pic_cfg``. In the table,
+row ``y`` of the access, after clamping, lies in macroblock row ``m`` at
+row slot ``s`` (integer division), and ``p`` is 1 for the bottom field
+and 0 otherwise.
+
+============= ====== ================ ============= ======================= =====================
+Map           Access Storage          ``m`` (luma,  ``s``, luma             ``s``, chroma
+                                      chroma)
+============= ====== ================ ============= ======================= =====================
+``MAP_FRAME`` frame  frame order      y/16, y/8     y mod 16                y mod 8
+``MAP_FIELD`` field  field-separated  y/8, y/4      8p + y mod 8            4p + y mod 4
+``MAP_SPLIT`` frame  field-separated  y/16, y/8     8 (y mod 2) +           4 (y mod 2) +
+                                                    (y mod 16)/2            (y mod 8)/2
+``MAP_WEAVE`` field  frame order      y/8, y/4      2 (y mod 8) + p         2 (y mod 4) + p
+============= ====== ================ ============= ======================= =====================
+
+Frame and field accesses to one buffer therefore share its lines. A
+field access is clamped to the rows of its field, 8 ``height_mbs`` luma
+and 4 ``height_mbs`` chroma rows. Field commands of a stream without
+field-separated macroblocks come from the field and dual-prime
+predictions of MPEG-2 frame pictures. A ``MAP_WEAVE`` command also needs
+the row of the other parity beside each of its rows, so its lines are
+filled in long bursts and a prediction from the other field of the same
+rows finds them valid.
 
 The cache is 4-way set-associative with 64 sets. The set index is the
 low two bits of the line column and the low four bits of the line row,
@@ -1766,11 +1793,11 @@ wait ends once the row side has served the commands ahead. A command
 records the fill queue position after its own bursts, and the row side
 starts it only when every burst up to that position has been written.
 It then sends one transfer per cycle. A rectangle of at most 13
-samples a row sends rows y and y + 1 in one transfer. In a frame or
-field access their stored rows differ in the low bit, or are the same
-row after clamping, so both come from the two RAMs of each bank at once.
-In a frame access to a stream with field-separated macroblocks the two
-rows share a RAM, and each transfer of such a rectangle takes two cycles.
+samples a row sends rows y and y + 1 in one transfer. In ``MAP_FRAME``
+and ``MAP_FIELD`` their row slots differ in the low bit, or are the same
+slot after clamping, so both come from the two RAMs of each bank at once.
+In ``MAP_SPLIT`` and ``MAP_WEAVE`` the two rows share a RAM, and each
+transfer of such a rectangle takes two cycles.
 
 The walk takes one cycle for every two lines of a column. A 13x13 luma
 rectangle covers four line rows, so it takes 2 cycles in one line column
@@ -1781,15 +1808,21 @@ In a stream without field-separated macroblocks the row side therefore
 sets the rate for every rectangle size that hv_mvp issues, except a
 chroma rectangle of 2 rows that spans two line columns, which takes 2
 cycles for its single transfer. The figures below are measured by ``make
-unit_mcf`` with every line a hit and the same command repeated.
+unit_mcf`` with every line a hit and the same command repeated. The
+``MAP_WEAVE`` rows are bottom field commands in a picture stored in frame
+order, and 21x13 is the luma rectangle of an MPEG-2 field prediction with
+a half-sample phase in both directions.
 
-============ ============= ==================== ===============
-Rectangle    Line columns  Transfers per cycle  Rows per cycle
-============ ============= ==================== ===============
-21x21 luma   2             1.00                 1.00
-13x13 luma   2             1.00                 1.86
-9x9 luma     1             1.00                 1.80
-============ ============= ==================== ===============
+============ ============= ============= ==================== ===============
+Rectangle    Map           Line columns  Transfers per cycle  Rows per cycle
+============ ============= ============= ==================== ===============
+21x21 luma   ``MAP_FRAME`` 2             1.00                 1.00
+13x13 luma   ``MAP_FRAME`` 2             1.00                 1.86
+9x9 luma     ``MAP_FRAME`` 1             1.00                 1.80
+21x13 luma   ``MAP_WEAVE`` 2             1.00                 1.00
+13x13 luma   ``MAP_WEAVE`` 2             0.54                 1.00
+9x9 luma     ``MAP_WEAVE`` 1             0.56                 1.00
+============ ============= ============= ==================== ===============
 
 ``make unit_mcf`` also measures a bi-predicted macroblock of sixteen 4x4
 partitions with every phase fractional and every line a hit. Each
@@ -1802,8 +1835,7 @@ hv_interp takes for the same macroblock.
 Each row is clamped to the picture before the line address is formed,
 and each sample is clamped in the same way, so a vector far outside the
 picture returns the edge samples and no read leaves the planes of the
-named buffer. A ``field`` command reads field rows only when the picture
-configuration marks the stream interlaced. A row carries ``error`` when
+named buffer. A row carries ``error`` when
 one of the stored rows it used was written from a beat with an error
 response. A command may be up to 24 luma samples or 12 chroma pairs wide
 and up to 24 luma or 12 chroma rows high.

@@ -13,6 +13,12 @@ module hv_mcf_chk
     input logic                                          fetch_valid,
     input logic                                          fetch_ready,
     input fetch_cmd_t                                    fetch,
+    input logic                                          interlaced,
+    input logic                                          setup_take,
+    input logic                                          setup_field,
+    input logic                                          setup_bottom_field,
+    input map_e                                          setup_map,
+    input logic                                          setup_bottom,
     input logic                                          row_valid,
     input logic                                          row_ready,
     input ref_row_t                                      row,
@@ -67,6 +73,34 @@ module hv_mcf_chk
       req_valid && !req_ready |=> req_valid && $stable(
       req
   ));
+
+  // a field command counts field rows of its own parity, and the map follows the storage
+  logic taken;
+  logic taken_field;
+  logic taken_interlaced;
+  logic taken_bottom;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken <= 1'b0;
+    end else begin
+      taken <= setup_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup_take) begin
+      taken_field <= setup_field;
+      taken_interlaced <= interlaced;
+      taken_bottom <= setup_field && setup_bottom_field;
+    end
+  end
+
+  a_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken |-> (setup_map == MAP_FIELD || setup_map == MAP_WEAVE) == taken_field &&
+      (setup_map == MAP_FIELD || setup_map == MAP_SPLIT) == taken_interlaced &&
+      setup_bottom == taken_bottom);
 
   // bursts of whole beats inside one 4 KB page
   a_req_shape :
@@ -297,6 +331,12 @@ bind hv_mcf hv_mcf_chk u_hv_mcf_chk (
     .fetch_valid       (mvp_mcf_fetch_valid),
     .fetch_ready       (mcf_mvp_fetch_ready),
     .fetch             (mvp_mcf_fetch),
+    .interlaced        (cmd_pic_cfg.interlaced),
+    .setup_take        (fifo_out_valid && fifo_out_ready),
+    .setup_field       (fifo_out.field),
+    .setup_bottom_field(fifo_out.bottom_field),
+    .setup_map         (u_setup.s1.map),
+    .setup_bottom      (u_setup.s1.bottom),
     .row_valid         (mcf_interp_row_valid),
     .row_ready         (interp_mcf_row_ready),
     .row               (mcf_interp_row),

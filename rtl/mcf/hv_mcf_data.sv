@@ -59,7 +59,8 @@ module hv_mcf_data
 
   // row issue
   // Narrow rectangles send rows y and y + 1 together. They sit in the two RAMs of a bank
-  // unless the map is split, where both fall in one RAM and are read in two cycles.
+  // unless the access and the storage differ in kind, where both fall in one RAM and are read
+  // in two cycles.
   logic        [SLOT_INDEX_W-1:0]                head;
   logic                                          head_ready;
   logic                                          issue;
@@ -120,7 +121,7 @@ module hv_mcf_data
   assign head_paired = cmds[head].chroma ? ({cmds[head].width, 1'b0} <= 6'(REF_PAIR_SAMPLES)) :
       (cmds[head].width <= 5'(REF_PAIR_SAMPLES));
   assign head_two = head_paired && (row_count + 1'b1 < cmds[head].height);
-  assign head_split = head_two && (cmds[head].map == MAP_SPLIT);
+  assign head_split = head_two && (cmds[head].map == MAP_SPLIT || cmds[head].map == MAP_WEAVE);
   assign row_step = head_two ? 5'd2 : 5'd1;
   assign row_last = (row_count + row_step >= cmds[head].height) && !(head_split && !split_second);
   assign upper_y = (REF_COORD_W + 1)'(cmds[head].y) + (REF_COORD_W + 1)'(row_count);
@@ -196,6 +197,10 @@ module hv_mcf_data
           place.m = MB_Y_W'(y >> 3);
           place.slot_row = {1'b0, y[0], y[2:1]};
         end
+        MAP_WEAVE: begin
+          place.m = MB_Y_W'(y >> 2);
+          place.slot_row = {1'b0, y[1:0], cmd.bottom};
+        end
         default: begin
           place.m = MB_Y_W'(y >> 3);
           place.slot_row = {1'b0, y[2:0]};
@@ -210,6 +215,10 @@ module hv_mcf_data
         MAP_SPLIT: begin
           place.m = MB_Y_W'(y >> 4);
           place.slot_row = {y[0], y[3:1]};
+        end
+        MAP_WEAVE: begin
+          place.m = MB_Y_W'(y >> 3);
+          place.slot_row = {y[2:0], cmd.bottom};
         end
         default: begin
           place.m = MB_Y_W'(y >> 4);

@@ -40,10 +40,12 @@ package hv_mcf_pkg;
   localparam int unsigned ROW_BYTES = REF_ROW_SAMPLES;
   localparam int unsigned WIN_IDX_W = $clog2(WINDOW_BYTES);
 
+  // access rows to stored rows, MAP_WEAVE being a field access to frame-ordered macroblocks
   typedef enum logic [1:0] {
     MAP_FRAME = 2'd0,
     MAP_FIELD = 2'd1,
-    MAP_SPLIT = 2'd2
+    MAP_SPLIT = 2'd2,
+    MAP_WEAVE = 2'd3
   } map_e;
 
   // rows of a buffer that is not assigned are gray

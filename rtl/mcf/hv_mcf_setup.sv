@@ -61,13 +61,21 @@ module hv_mcf_setup
   // clamp limits of the access
   logic                          in_chroma;
   logic                          in_field;
+  map_e                          in_map;
   logic        [  PIX_DIM_W-1:0] in_x_max;
   logic        [  PIX_DIM_W-1:0] in_y_max;
   logic signed [COORD_EXT_W-1:0] in_x_end;
   logic signed [COORD_EXT_W-1:0] in_y_end;
 
   assign in_chroma = (in_cmd.plane == FETCH_CHROMA);
-  assign in_field  = cfg_interlaced && in_cmd.field;
+  assign in_field  = in_cmd.field;
+
+  // A field command reads field rows in every stream, because MPEG-2 frame pictures of a stream
+  // without S_CFG.INTERLACED predict from the fields of frame-ordered buffers.
+  always_comb begin
+    if (in_field) in_map = cfg_interlaced ? MAP_FIELD : MAP_WEAVE;
+    else in_map = cfg_interlaced ? MAP_SPLIT : MAP_FRAME;
+  end
 
   always_comb begin
     in_x_max = PIX_DIM_W'({cfg_width_mbs, 4'b0} - 1'b1);
@@ -106,7 +114,7 @@ module hv_mcf_setup
     if (advance && in_valid) begin
       s1.dpb <= in_cmd.dpb;
       s1.chroma <= in_chroma;
-      s1.map <= !cfg_interlaced ? MAP_FRAME : (in_cmd.field ? MAP_FIELD : MAP_SPLIT);
+      s1.map <= in_map;
       s1.bottom <= in_field && in_cmd.bottom_field;
       s1.x <= in_cmd.x;
       s1.y <= in_cmd.y;
@@ -164,6 +172,12 @@ module hv_mcf_setup
           s1_k_first = 2'd0;
           s1_k_last = 2'd1;
         end
+        MAP_WEAVE: begin
+          s1_m0 = MB_Y_W'(s1.y_lo >> 2);
+          s1_m1 = MB_Y_W'(s1.y_hi >> 2);
+          s1_k_first = {1'b0, s1.y_lo[1]};
+          s1_k_last = {1'b0, s1.y_hi[1]};
+        end
         default: begin
           s1_m0 = MB_Y_W'(s1.y_lo >> 3);
           s1_m1 = MB_Y_W'(s1.y_hi >> 3);
@@ -186,6 +200,12 @@ module hv_mcf_setup
           s1_m1 = MB_Y_W'(s1.y_hi >> 4);
           s1_k_first = 2'd0;
           s1_k_last = 2'd3;
+        end
+        MAP_WEAVE: begin
+          s1_m0 = MB_Y_W'(s1.y_lo >> 3);
+          s1_m1 = MB_Y_W'(s1.y_hi >> 3);
+          s1_k_first = s1.y_lo[2:1];
+          s1_k_last = s1.y_hi[2:1];
         end
         default: begin
           s1_m0 = MB_Y_W'(s1.y_lo >> 4);

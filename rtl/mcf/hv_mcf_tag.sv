@@ -76,6 +76,8 @@ module hv_mcf_tag
   assign mb_bytes = walk.row.chroma ? ADDR_W'(DPB_CHROMA_MB_BYTES) : ADDR_W'(DPB_LUMA_MB_BYTES);
 
   // rows of line k of macroblock row m that the command needs
+  // A field access to frame-ordered storage also takes the other parity's row beside each of its
+  // rows, so its lines fill in long bursts and a prediction from the other field hits them.
   function automatic logic [3:0] line_need(
       input logic chroma, input map_e map, input logic bottom, input logic [PIX_DIM_W-1:0] y_lo,
       input logic [PIX_DIM_W-1:0] y_hi, input logic [MB_Y_W-1:0] m, input logic [1:0] k);
@@ -93,6 +95,7 @@ module hv_mcf_tag
             parity_ok = (slot[2] == bottom);
           end
           MAP_SPLIT: coord = PIX_DIM_W'({m, slot[1:0], slot[2]});
+          MAP_WEAVE: coord = PIX_DIM_W'({m, slot[2:1]});
           default:   coord = PIX_DIM_W'({m, slot[2:0]});
         endcase
       end else begin
@@ -102,6 +105,7 @@ module hv_mcf_tag
             parity_ok = (slot[3] == bottom);
           end
           MAP_SPLIT: coord = PIX_DIM_W'({m, slot[2:0], slot[3]});
+          MAP_WEAVE: coord = PIX_DIM_W'({m, slot[3:1]});
           default:   coord = PIX_DIM_W'({m, slot});
         endcase
       end

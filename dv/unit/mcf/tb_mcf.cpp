@@ -109,11 +109,11 @@ void expect_rows(const Cmd& c, std::deque<Row>& out) {
   }
   int mb_h = c.chroma ? 8 : 16;
   int plane_w = (c.chroma ? 8 : 16) * pic.width_mbs;
-  bool field_access = pic.interlaced && c.field;
-  int access_h = mb_h * pic.height_mbs / (field_access ? 2 : 1);
+  // field row j of either parity is frame row 2j + parity, whatever the storage
+  int access_h = mb_h * pic.height_mbs / (c.field ? 2 : 1);
   for (int t = 0; t < c.height; t++) {
     int yy = clamp(c.y + t, 0, access_h - 1);
-    int frame_row = field_access ? 2 * yy + (c.bottom ? 1 : 0) : yy;
+    int frame_row = c.field ? 2 * yy + (c.bottom ? 1 : 0) : yy;
     int m = frame_row / mb_h;
     int r = frame_row % mb_h;
     int slot = pic.interlaced ? r / 2 + (r % 2) * (mb_h / 2) : r;
@@ -159,6 +159,8 @@ struct Memory {
   int max_out = kMaxFills;
   uint64_t bytes = 0;
   uint64_t count = 0;
+  // accepted bursts, recorded while a case looks at them
+  std::vector<Burst>* log = nullptr;
 
   void reset() {
     bursts.clear();
@@ -198,6 +200,7 @@ struct Memory {
     uint64_t due = cycle + rnd_range(lat_min, lat_max);
     if (!bursts.empty()) due = std::max(due, bursts.back().due + 1);
     bursts.push_back({addr, beats, pic.epoch, due});
+    if (log) log->push_back(bursts.back());
     bytes += 16ull * beats;
     count++;
   }
@@ -482,7 +485,7 @@ struct Mix {
     int largest = pct(10) ? 24 : 21;
     c.width = c.chroma ? rnd_range(2, 12) : rnd_range(4, largest);
     c.height = c.chroma ? rnd_range(2, 12) : rnd_range(4, largest);
-    if (pic.interlaced && pct(50)) {
+    if (pct(pic.interlaced ? 50 : 30)) {
       c.field = true;
       c.bottom = pct(50);
     }
@@ -493,7 +496,6 @@ struct Mix {
     if (kind < 15 && !recent.empty()) {
       c = recent[rnd(static_cast<int>(recent.size()))];
       c.dpb %= pic.num_dpb;
-      c.field = c.field && pic.interlaced;
       if (pct(50)) {
         c.x += rnd_range(-3, 3);
         c.y += rnd_range(-3, 3);
@@ -666,7 +668,7 @@ void run_pair_misses(Bench& bench, int pictures) {
       int tall = c.chroma ? 12 : 24;
       c.width = rnd_range(tall - 6, tall);
       c.height = rnd_range(tall - 4, tall);
-      if (pic.interlaced && pct(50)) {
+      if (pct(50)) {
         c.field = true;
         c.bottom = pct(50);
       }
@@ -693,8 +695,163 @@ void run_pair_misses(Bench& bench, int pictures) {
   CHECK(replaces >= 20, "only %llu steps replacing two lines of the same way", (unsigned long long)replaces);
 }
 
-// transfers and rows per cycle while every line hits, partitions of 16, 8 and 4 with their margins
-void run_hit_rate(Bench& bench, int width, int height, double min_transfers_per_cycle, double min_rows_per_cycle) {
+// Field commands in pictures without field-separated macroblocks, as MPEG-2 field prediction in a
+// frame picture of a stream opened without S_CFG.INTERLACED sends them. The rectangles crowd the
+// picture edges, and half of them are narrow enough to send two rows per transfer.
+void run_weave(Bench& bench, int pictures) {
+  uint64_t total = 0, bottom = 0, chroma = 0, paired = 0, above = 0, below = 0;
+  for (int p = 0; p < pictures; p++) {
+    bool small = pct(50);
+    int w = small ? rnd_range(3, 8) : rnd_range(3, 40);
+    int h = small ? rnd_range(3, 8) : rnd_range(3, 30);
+    new_picture(bench, w, h, false, rnd_range(1, kMaxDpb), pct(50) ? 0 : rnd_range(1, 30));
+    bench.mem.lat_min = 1;
+    bench.mem.lat_max = pct(50) ? 300 : 40;
+    bench.mem.ready_pct = rnd_range(30, 100);
+    bench.mem.gap_pct = rnd(40);
+    bench.row_ready_pct = rnd_range(20, 100);
+    bench.fetch_valid_pct = rnd_range(20, 100);
+    int count = rnd_range(300, 1000);
+    for (int i = 0; i < count; i++) {
+      Cmd c;
+      c.dpb = rnd(pic.num_dpb);
+      c.chroma = pct(35);
+      c.field = true;
+      c.bottom = pct(50);
+      bool narrow = pct(50);
+      int pair_limit = c.chroma ? kPairSamples / 2 : kPairSamples;
+      int widest = c.chroma ? 12 : 24;
+      c.width = narrow ? rnd_range(c.chroma ? 2 : 4, pair_limit) : rnd_range(pair_limit + 1, widest);
+      c.height = c.chroma ? rnd_range(2, 12) : rnd_range(4, 24);
+      int plane_w = (c.chroma ? 8 : 16) * pic.width_mbs;
+      int field_h = (c.chroma ? 4 : 8) * pic.height_mbs;
+      switch (rnd(10)) {
+        case 0: case 1: case 2: c.y = rnd_range(-c.height - 3, 3); break;
+        case 3: case 4: case 5: c.y = rnd_range(field_h - c.height - 3, field_h + 3); break;
+        case 6: c.y = pct(50) ? -rnd_range(1, 30000) : field_h + rnd(30000); break;
+        default: c.y = rnd_range(-4, field_h); break;
+      }
+      switch (rnd(4)) {
+        case 0: c.x = rnd_range(-c.width - 3, 3); break;
+        case 1: c.x = rnd_range(plane_w - c.width - 3, plane_w + 3); break;
+        default: c.x = rnd_range(-4, plane_w); break;
+      }
+      c.y = clamp(c.y, -32768, 32767 - 24);
+      total++;
+      bottom += c.bottom;
+      chroma += c.chroma;
+      paired += narrow && c.height > 1;
+      above += c.y < 0;
+      below += c.y + c.height > field_h;
+      bench.to_send.push_back(c);
+    }
+    if (pct(20)) {
+      uint64_t stop = cycle + rnd_range(50, 3000);
+      while (cycle < stop && !(bench.to_send.empty() && bench.expected.empty())) bench.tick();
+      bench.to_send.clear();
+      bench.start_picture();
+      continue;
+    }
+    bench.drain();
+  }
+  std::printf("weave: %llu field commands in frame-ordered pictures, %llu bottom, %llu chroma, %llu paired, %llu "
+              "above and %llu below the field\n",
+              (unsigned long long)total, (unsigned long long)bottom, (unsigned long long)chroma,
+              (unsigned long long)paired, (unsigned long long)above, (unsigned long long)below);
+  CHECK(bottom >= total / 4 && total - bottom >= total / 4, "%llu of %llu commands of the bottom field",
+        (unsigned long long)bottom, (unsigned long long)total);
+  CHECK(chroma >= total / 5 && paired >= total / 4 && above >= total / 5 && below >= total / 5,
+        "too few chroma, paired or clamped field commands");
+}
+
+// Field commands in a 4x3 picture stored in frame order, each with rows worked out by hand from
+// the storage format: field row j of parity p is frame row 2j + p, slot (2j + p) % 16 of
+// macroblock row (2j + p) / 16 for luma, and % 8 and / 8 for chroma.
+void run_weave_directed(Bench& bench) {
+  new_picture(bench, 4, 3, false, 2, 0);
+  bench.row_ready_pct = 100;
+  bench.fetch_valid_pct = 100;
+  bench.mem.ready_pct = 100;
+  bench.mem.gap_pct = 0;
+  bench.mem.lat_min = 1;
+  bench.mem.lat_max = 40;
+  struct Probe {
+    int row;
+    int mb;
+    int slot;
+    int byte;
+  };
+  struct Case {
+    Cmd cmd;
+    std::vector<Probe> probes;
+  };
+  auto make = [](bool chroma, bool bottom, int x, int y, int width, int height) {
+    Cmd c;
+    c.dpb = 1;
+    c.chroma = chroma;
+    c.field = true;
+    c.bottom = bottom;
+    c.x = x;
+    c.y = y;
+    c.width = width;
+    c.height = height;
+    return c;
+  };
+  const std::vector<Case> cases = {
+      // top field of macroblock column 1, as a field prediction without a vertical phase
+      {make(false, false, 16, 0, 16, 8), {{0, 1, 0, 0}, {3, 1, 6, 0}, {7, 1, 14, 0}}},
+      // bottom field with a half-sample margin, over three macroblock rows
+      {make(false, true, 16, 4, 21, 13), {{0, 1, 9, 0}, {4, 5, 1, 0}, {12, 9, 1, 0}}},
+      // paired rows clamped at the last bottom field row (frame row 47)
+      {make(false, true, 40, 20, 9, 9), {{0, 10, 9, 8}, {3, 10, 15, 8}, {4, 10, 15, 8}, {8, 10, 15, 8}}},
+      // paired rows clamped at the first top field row
+      {make(false, false, 60, -3, 8, 6), {{0, 3, 0, 12}, {3, 3, 0, 12}, {5, 3, 4, 12}}},
+      // chroma top field over two chroma macroblock rows
+      {make(true, false, 8, 2, 8, 5), {{0, 1, 4, 0}, {2, 5, 0, 0}, {4, 5, 4, 0}}},
+      // paired chroma rows clamped at the last bottom field row (frame row 23)
+      {make(true, true, 0, 9, 5, 5), {{0, 8, 3, 0}, {2, 8, 7, 0}, {4, 8, 7, 0}}},
+      // paired chroma rows clamped at the top left corner
+      {make(true, true, -1, -2, 3, 3), {{0, 0, 1, 0}, {2, 0, 1, 0}}},
+  };
+  for (const Case& k : cases) {
+    std::deque<Row> rows;
+    expect_rows(k.cmd, rows);
+    for (const Probe& probe : k.probes) {
+      uint64_t plane = pic.base[k.cmd.dpb] + (k.cmd.chroma ? pic.chroma_offset : 0);
+      uint64_t addr = plane + (k.cmd.chroma ? 128 : 256) * uint64_t(probe.mb) + 16 * probe.slot + probe.byte;
+      CHECK(rows[probe.row].pix[0] == mem_byte(addr, pic.epoch),
+            "model row %d of field command y %d is not macroblock %d slot %d", probe.row, k.cmd.y, probe.mb,
+            probe.slot);
+    }
+  }
+
+  // the first case alone reads only the macroblock that holds its rows, and at least its eight rows
+  std::vector<Burst> log;
+  bench.mem.log = &log;
+  uint64_t bytes_before = bench.mem.bytes;
+  bench.to_send.push_back(cases[0].cmd);
+  bench.drain();
+  bench.mem.log = nullptr;
+  uint64_t mb = pic.base[1] + 256;
+  for (const Burst& b : log) {
+    CHECK(b.addr >= mb && b.addr + 16ull * b.beats <= mb + 256, "fill at %llx of %d beats outside macroblock 1",
+          (unsigned long long)b.addr, b.beats);
+  }
+  uint64_t bytes = bench.mem.bytes - bytes_before;
+  CHECK(bytes >= 128 && bytes <= 256, "%llu bytes read for the eight top field rows of one macroblock",
+        (unsigned long long)bytes);
+
+  for (const Case& k : cases) bench.to_send.push_back(k.cmd);
+  bench.drain();
+  std::printf("weave directed: %zu field commands in a 4x3 frame-ordered picture, %llu bytes in %zu bursts for the "
+              "first\n",
+              cases.size(), (unsigned long long)bytes, log.size());
+}
+
+// transfers and rows per cycle while every line hits, partitions of 16, 8 and 4 with their margins,
+// as frame rows or as bottom field rows of a frame-ordered picture
+void run_hit_rate(Bench& bench, int width, int height, double min_transfers_per_cycle, double min_rows_per_cycle,
+                  bool field = false) {
   new_picture(bench, 80, 45, false, 2, 0);
   bench.row_ready_pct = 100;
   bench.fetch_valid_pct = 100;
@@ -706,6 +863,8 @@ void run_hit_rate(Bench& bench, int width, int height, double min_transfers_per_
   c.y = 21;
   c.width = width;
   c.height = height;
+  c.field = field;
+  c.bottom = field;
   bench.to_send.push_back(c);
   bench.drain();
   const int blocks = 64;
@@ -722,9 +881,10 @@ void run_hit_rate(Bench& bench, int width, int height, double min_transfers_per_
   double cycles = double(bench.last_row_cycle - first);
   double transfer_rate = double(transfers - 1) / cycles;
   double row_rate = double(rows - first_rows) / cycles;
-  std::printf("hit %dx%d: %.3f transfers and %.3f rows per cycle (%llu rows, first row %llu cycles after the first "
-              "command)\n",
-              width, height, transfer_rate, row_rate, (unsigned long long)rows, (unsigned long long)(first - start));
+  std::printf("hit %dx%d%s: %.3f transfers and %.3f rows per cycle (%llu rows, first row %llu cycles after the "
+              "first command)\n",
+              width, height, field ? " field" : "", transfer_rate, row_rate, (unsigned long long)rows,
+              (unsigned long long)(first - start));
   CHECK(transfer_rate >= min_transfers_per_cycle, "hits give %.3f transfers per cycle, %.2f needed", transfer_rate,
         min_transfers_per_cycle);
   CHECK(row_rate >= min_rows_per_cycle, "hits give %.3f rows per cycle, %.2f needed", row_rate, min_rows_per_cycle);
@@ -882,6 +1042,65 @@ void run_perf(Bench& bench, uint32_t seed_tag, bool mixed, bool simple = false) 
               16.0 * picture_rows.size() / (256.0 * mbs), double(mb_row_bytes) / (256.0 * mbs));
 }
 
+// 720p frame picture of MPEG-2 field predictions: every macroblock takes its top and bottom lines from
+// a field of its own choice per list, with half-sample vectors in field units. The same commands read
+// a frame-ordered picture or one of field-separated macroblocks.
+void run_perf_field(Bench& bench, uint32_t seed_tag, bool interlaced) {
+  new_picture(bench, 80, 45, interlaced, 4, 0);
+  bench.row_ready_pct = 100;
+  bench.fetch_valid_pct = 100;
+  bench.mem.lat_min = 60;
+  bench.mem.lat_max = 300;
+  bench.mem.ready_pct = 100;
+  bench.mem.gap_pct = 10;
+  uint64_t bytes0 = bench.top->bytes_read;
+  uint64_t bursts0 = bench.top->bursts;
+  uint64_t start = cycle;
+  int gx = rnd_range(-24, 24), gy = rnd_range(-6, 6);
+  int mbs = 0;
+  for (int my = 0; my < pic.height_mbs; my++) {
+    for (int mx = 0; mx < pic.width_mbs; mx++) {
+      bool bi = pct(50);
+      for (int list = 0; list < (bi ? 2 : 1); list++) {
+        for (int lines = 0; lines < 2; lines++) {
+          int vx = 2 * gx + rnd_range(-4, 4);
+          int vy = 2 * gy + rnd_range(-4, 4);
+          Cmd l;
+          l.dpb = list == 0 ? 0 : 2;
+          l.field = true;
+          l.bottom = pct(50);
+          l.x = mx * 16 + (vx >> 1) - ((vx & 1) ? 2 : 0);
+          l.y = my * 8 + (vy >> 1) - ((vy & 1) ? 2 : 0);
+          l.width = 16 + ((vx & 1) ? 5 : 0);
+          l.height = 8 + ((vy & 1) ? 5 : 0);
+          int cvx = vx / 2, cvy = vy / 2;
+          Cmd ch = l;
+          ch.chroma = true;
+          ch.x = mx * 8 + (cvx >> 1);
+          ch.y = my * 4 + (cvy >> 1);
+          ch.width = 8 + (cvx & 1);
+          ch.height = 4 + (cvy & 1);
+          bench.to_send.push_back(l);
+          bench.to_send.push_back(ch);
+        }
+      }
+      mbs++;
+      if (bench.to_send.size() > 256) {
+        while (bench.to_send.size() > 64) bench.tick();
+      }
+    }
+  }
+  bench.drain(4000000);
+  uint64_t bytes = bench.top->bytes_read - bytes0;
+  uint64_t bursts = bench.top->bursts - bursts0;
+  std::printf("perf seed %u, field prediction stream, %s macroblocks: 1280x720, %d macroblocks, %llu bytes in %llu "
+              "bursts\n",
+              seed_tag, interlaced ? "field-separated" : "frame-ordered", mbs, (unsigned long long)bytes,
+              (unsigned long long)bursts);
+  std::printf("perf bytes per output luma pixel %.3f, mean burst %.2f beats, %.1f cycles per macroblock\n",
+              double(bytes) / (256.0 * mbs), double(bytes) / 16.0 / double(bursts), double(cycle - start) / mbs);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -901,7 +1120,9 @@ int main(int argc, char** argv) {
   pic.height_mbs = 3;
   bench.reset(4);
 
-  if (perf) {
+  if (perf >= 4) {
+    run_perf_field(bench, static_cast<uint32_t>(seed), perf == 5);
+  } else if (perf) {
     run_perf(bench, static_cast<uint32_t>(seed), perf == 2, perf == 3);
   } else {
     run_random(bench, 12);
@@ -910,10 +1131,16 @@ int main(int argc, char** argv) {
     run_engine_clear(bench);
     run_reassign(bench);
     run_pair_misses(bench, 6);
+    run_weave_directed(bench);
+    run_weave(bench, 8);
     // an 8x8 partition predicts eight luma samples per cycle when its 13 rows arrive in 8 cycles
     run_hit_rate(bench, 21, 21, 0.99, 0.99);
     run_hit_rate(bench, 13, 13, 0.99, 13.0 / 8.0);
     run_hit_rate(bench, 9, 9, 0.99, 9.0 / 6.0);
+    // field rows of a frame-ordered picture: paired rows share a RAM and take two cycles
+    run_hit_rate(bench, 21, 13, 0.99, 0.99, true);
+    run_hit_rate(bench, 13, 13, 0.5, 0.99, true);
+    run_hit_rate(bench, 9, 9, 0.5, 0.99, true);
     run_mb_rate(bench, 16, 300.0);
     run_random(bench, 4);
     CHECK(bench.top->bytes_read == bench.mem.bytes, "byte counter %u, memory saw %llu", bench.top->bytes_read,
