@@ -601,6 +601,7 @@ int read_mpeg2_job(const MemReader& m, uint64_t da, const StreamConfig& sc, mpeg
     return bad("picture size out of range");
   if (j.target_dpb >= sc.n_dpb) return bad("TARGET_DPB not below N_DPB");
   if (j.conceal_ref_valid && j.conceal_ref_dpb >= sc.n_dpb) return bad("CONCEAL_REF_DPB not below N_DPB");
+  if ((w[28] & 0x80) && (int)(w[28] & 31) >= sc.n_dpb) return bad("D_COLOC DPB index not below N_DPB");
   if (j.structure != PIC_FRAME && !sc.interlaced) return bad("field structure in a progressive stream");
   if (j.structure == PIC_MBAFF) return bad("MBAFF structure in an MPEG-2 picture");
   if (j.field() && (j.height_mbs & 1)) return bad("field picture with an odd HEIGHT_MBS");
@@ -619,6 +620,12 @@ int read_mpeg2_job(const MemReader& m, uint64_t da, const StreamConfig& sc, mpeg
   j.data_addr = e[0] | ((uint64_t)(e[1] & 0xff) << 32);
   j.end_addr = e[2] | ((uint64_t)(e[3] & 0xff) << 32);
   j.initial_quant = (e[5] >> 2) & 63;
+
+  // after validation, because DESC_ERROR ranks above UNSUPPORTED
+  if (j.picture_coding_type == mpeg2::CODING_D) {
+    err = "D picture";
+    return STATUS_UNSUPPORTED;
+  }
   return STATUS_OK;
 }
 

@@ -126,7 +126,8 @@ std::vector<uint8_t> mpeg2_slice_entry_bytes(const mpeg2::Job& job);
 std::vector<uint8_t> mpeg2_quant_table_bytes(const mpeg2::Job& job);
 uint64_t serialise_mpeg2_job(mpeg2::Job& job, MemImage& mem, uint64_t desc_addr, uint64_t area_addr);
 
-// Returns STATUS_OK or STATUS_DESC_ERROR with the reason in err.
+// Returns STATUS_OK, or STATUS_DESC_ERROR or STATUS_UNSUPPORTED (a D picture)
+// with the reason in err.
 int read_mpeg2_job(const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc, mpeg2::Job& job,
                    std::string& err);
 

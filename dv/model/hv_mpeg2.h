@@ -12,7 +12,7 @@ namespace hv::mpeg2 {
 // mb_kind_e of hv_pkg for an intra macroblock of MPEG-2, MPEG-4 and JPEG
 constexpr int MB_INTRA_DCT = 9;
 
-enum PictureCodingType { CODING_I = 1, CODING_P = 2, CODING_B = 3 };
+enum PictureCodingType { CODING_I = 1, CODING_P = 2, CODING_B = 3, CODING_D = 4 };
 
 // picture_structure as coded
 enum { CODED_TOP = 1, CODED_BOTTOM = 2, CODED_FRAME = 3 };

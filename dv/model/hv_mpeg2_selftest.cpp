@@ -134,6 +134,30 @@ void descriptor_test() {
   large.end_addr = large.data_addr + 45 * 18 * 512 + 1024;
   hv::serialise_mpeg2_job(large, mem, 0x2000, 0x3008);
   expect(hv::read_mpeg2_job(mem, 0x2000, sc, back, err) == hv::STATUS_OK, "D_BS_LEN at the limit accepted");
+
+  // D_COLOC
+  hv::mpeg2::Job plain = sample_job();
+  hv::serialise_mpeg2_job(plain, mem, 0x2000, 0x3008);
+  hv::StreamConfig six = sc;
+  six.n_dpb = 6;
+  mem.write32(0x2000 + 4 * 28, 0x86);
+  expect(hv::read_mpeg2_job(mem, 0x2000, six, back, err) == hv::STATUS_DESC_ERROR, "valid D_COLOC 6 of 6 rejected");
+  mem.write32(0x2000 + 4 * 28, 0x85);
+  expect(hv::read_mpeg2_job(mem, 0x2000, six, back, err) == hv::STATUS_OK, "valid D_COLOC 5 of 6 accepted: " + err);
+  mem.write32(0x2000 + 4 * 28, 0x1f);
+  expect(hv::read_mpeg2_job(mem, 0x2000, six, back, err) == hv::STATUS_OK, "D_COLOC 31 without valid accepted: " + err);
+
+  // D pictures
+  hv::mpeg2::Job dc = sample_job();
+  dc.picture_coding_type = hv::mpeg2::CODING_D;
+  hv::serialise_mpeg2_job(dc, mem, 0x2000, 0x3008);
+  expect(hv::read_mpeg2_job(mem, 0x2000, sc, back, err) == hv::STATUS_UNSUPPORTED, "D picture unsupported");
+  expect(hv::read_mpeg2_job(mem, 0x2000, small, back, err) == hv::STATUS_DESC_ERROR,
+         "D picture with TARGET_DPB 5 of 5 rejected");
+  hv::mpeg2::Model unused;
+  hv::Completion c = hv::hw_decode_mpeg2_picture(unused, mem, 0x2000, sc);
+  expect(c.status == hv::STATUS_UNSUPPORTED && c.mbs == 0 && c.concealed == 0,
+         "D picture completes with UNSUPPORTED and no macroblock");
 }
 
 // a P picture without slice data whose forward reference is not below N_DPB

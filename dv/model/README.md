@@ -754,7 +754,10 @@ The descriptor functions are in `hv_descriptor.cpp`.
 non-intra, raster order), the one slice entry (E_SLICE[7:2] the first
 slice's quantiser_scale_code, first macroblock 0) and the descriptor with
 D_STD0 and D_REFS. `read_mpeg2_job` reads it back with the validation rules
-of the Interface Specification, section "Validation", and
+of the Interface Specification, section "Validation", the D_COLOC rule
+included, and completes a D picture (D_STD0[1:0] 3) with UNSUPPORTED. The D
+picture is checked after validation, because DESC_ERROR ranks above
+UNSUPPORTED, and it reports no macroblock.
 `hw_decode_mpeg2_picture` decodes a picture from its descriptor as the
 block does and writes its NV12 and tiled output like `hw_decode_picture`.
 A prediction from a forward or backward reference not below N_DPB is
@@ -769,7 +772,7 @@ concealed.
 | Program | Use |
 | --- | --- |
 | `hv_mpeg2 in.m2v [--out out.yuv] [--compare ref.yuv --min-psnr DB] [--descriptors] [--allow-errors] [--dump-mbs N] [--expect-row F R gray\|left\|N]... [--row-floor DB] [--quiet]` | decodes a stream in display order, cropped to yuv420p, and compares each frame with a reference by the PSNR of each plane |
-| `hv_mpeg2_selftest` | checks the code tables for prefix-free codes, the scans, the descriptor words against values worked out by hand, the read-back, the validation, gray concealment, and FENCE_ERROR only for a reference that a macroblock reads |
+| `hv_mpeg2_selftest` | checks the code tables for prefix-free codes, the scans, the descriptor words against values worked out by hand, the read-back, the validation (D_COLOC and D pictures included), gray concealment, and FENCE_ERROR only for a reference that a macroblock reads |
 | `hv_mpeg2_gen --out out.m2v [options]` | writes a random conforming stream with what ffmpeg's encoder does not write, see below |
 | `mpeg2_edit.py in out op picture slice [arg]` | damages one slice of a stream (drop, repeat, quant0, row, zero_address, escape, truncate), or sets f_code[0][0] of a picture (`fcode`) |
 
