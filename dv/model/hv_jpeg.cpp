@@ -504,4 +504,33 @@ ScanResult decode_scan(const Picture& picture, const std::vector<uint8_t>& store
   return result;
 }
 
+size_t cut_after_stuffed_ff(const Picture& picture, const std::vector<uint8_t>& stored) {
+  // the data up to the first marker, stuffing removed
+  std::vector<uint8_t> kept;
+  std::vector<size_t> kept_at;
+  for (size_t i = 0; i < stored.size(); i++) {
+    if (stored[i] == 0x00 && i > 0 && stored[i - 1] == 0xFF) continue;
+    if (stored[i] == 0xFF && (i + 1 >= stored.size() || stored[i + 1] != 0x00)) break;
+    kept.push_back(stored[i]);
+    kept_at.push_back(i);
+  }
+
+  int columns = 0;
+  int rows = 0;
+  std::vector<BlockSlot> slots = mcu_blocks(picture, columns, rows);
+  const int total = columns * rows;
+  const int count = picture.restart_interval ? std::min(picture.restart_interval, total) : total;
+  EntropyDecoder decoder(picture);
+  size_t bit_pos = 0;
+  for (int mcu = 0; mcu < count; mcu++) {
+    for (const BlockSlot& slot : slots) {
+      Block block;
+      if (!decoder.decode_block(kept, bit_pos, slot, block) || bit_pos > 8 * kept.size()) return 0;
+    }
+    size_t last = (bit_pos - 1) / 8;
+    if (kept[last] == 0xFF) return kept_at[last] + 1;
+  }
+  return 0;
+}
+
 }  // namespace hv::jpeg

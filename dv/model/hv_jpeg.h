@@ -109,6 +109,11 @@ struct ScanResult {
 std::vector<BlockSlot> mcu_blocks(const Picture& picture, int& columns, int& rows);
 ScanResult decode_scan(const Picture& picture, const std::vector<uint8_t>& stored);
 
+// One past the first stuffed FF of the first restart interval that holds the last bit of an MCU,
+// or 0 when there is none. An end address there cuts the FF from its 00, so the MCU decodes only
+// when the FF is taken as data.
+size_t cut_after_stuffed_ff(const Picture& picture, const std::vector<uint8_t>& stored);
+
 // code lengths and codes of a table, clause C.2 of ITU-T T.81, for building test data
 struct CodeBook {
   std::array<int, 256> length{};

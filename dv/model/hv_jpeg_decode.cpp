@@ -41,9 +41,10 @@ struct Segment {
 // A marker is FF followed by a byte other than 00 and FF, with any FF fill
 // bytes before it. Every run of FF bytes other than a stuffed FF ends the
 // data at its first FF, so two or more FF bytes before 00 end it as well and
-// the search passes over them as over a marker other than RSTn and EOI. A
-// final run cut by the end of the data is dropped, because no marker can
-// follow it.
+// the search passes over them as over a marker other than RSTn and EOI. The
+// end address cuts a marker, so a single FF in the last byte is no marker
+// and stays data, while a final run of two or more ends the data at its
+// first FF as any FF followed by FF does.
 std::vector<Segment> split_segments(const std::vector<uint8_t>& data) {
   std::vector<Segment> segments(1);
   size_t pos = 0;
@@ -56,7 +57,10 @@ std::vector<Segment> split_segments(const std::vector<uint8_t>& data) {
     }
     size_t last = pos;
     while (last + 1 < data.size() && data[last + 1] == 0xFF) ++last;
-    if (last + 1 >= data.size()) break;
+    if (last + 1 >= data.size()) {
+      if (last == pos) segments.back().bytes.push_back(0xFF);
+      break;
+    }
     uint8_t next = data[last + 1];
     if (next == 0x00 && last == pos) {
       segments.back().bytes.push_back(0xFF);

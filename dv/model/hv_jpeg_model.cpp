@@ -67,7 +67,8 @@ struct Decoded {
   Completion completion;
 };
 
-bool decode_file(const std::string& path, std::vector<Decoded>& out, std::string& error) {
+// cut_first, when not zero, ends the first picture's data that many bytes after its data address
+bool decode_file(const std::string& path, std::vector<Decoded>& out, std::string& error, size_t cut_first = 0) {
   std::vector<uint8_t> file;
   if (!read_file(path, file)) {
     error = "cannot read " + path;
@@ -86,7 +87,7 @@ bool decode_file(const std::string& path, std::vector<Decoded>& out, std::string
       return false;
     }
     d.job.data_addr = kFileBase + pictures[p].data;
-    d.job.end_addr = kFileBase + pictures[p].end;
+    d.job.end_addr = kFileBase + (p == 0 && cut_first ? pictures[p].data + cut_first : pictures[p].end);
     d.job.out_pitch = static_cast<uint32_t>((std::max(d.job.width, d.job.chroma_row_bytes()) + 15) & ~15);
     d.job.out_luma = outputs;
     d.job.out_chroma = outputs + static_cast<uint64_t>(d.job.out_pitch) * d.job.height;
@@ -159,6 +160,31 @@ bool compare_pnm(const Decoded& d, const std::string& path, double min_psnr, std
     return false;
   }
   return true;
+}
+
+// The scan decoder that the unit bench of hv_vld_mcu uses must read the data
+// as the descriptor decoder does, MCU by MCU.
+std::string compare_scan(const jpeg::Picture& parsed, const std::vector<uint8_t>& stored, const Decoded& d) {
+  jpeg::ScanResult scan = jpeg::decode_scan(parsed, stored);
+  const auto& records = d.picture.records;
+  char buf[160];
+  if (scan.mcus.size() != records.size()) {
+    snprintf(buf, sizeof buf, "the scan decoder gives %zu MCUs, the descriptor decoder %zu", scan.mcus.size(),
+             records.size());
+    return buf;
+  }
+  for (size_t m = 0; m < records.size(); ++m)
+    if (scan.mcus[m].concealed != (records[m].kind == MB_CONCEAL)) {
+      snprintf(buf, sizeof buf, "MCU %zu is %s by the scan decoder and %s by the descriptor decoder", m,
+               scan.mcus[m].concealed ? "concealed" : "decoded", scan.mcus[m].concealed ? "decoded" : "concealed");
+      return buf;
+    }
+  if (scan.concealed != d.completion.concealed || scan.error != (d.completion.status == STATUS_CONCEALED)) {
+    snprintf(buf, sizeof buf, "the scan decoder conceals %d MCUs%s, the descriptor decoder %d with status %d",
+             scan.concealed, scan.error ? " with an error" : "", d.completion.concealed, d.completion.status);
+    return buf;
+  }
+  return "";
 }
 
 int run(const Options& o) {
@@ -234,6 +260,38 @@ int run(const Options& o) {
   }
   if (out) fclose(out);
   if (!o.pnm.empty() && !compare_pnm(pictures.front(), o.pnm, o.min_psnr, error)) fail(error);
+
+  // both decoders on the data as given, and on the first picture cut after a stuffed FF that ends an MCU,
+  // where the FF is data because the end address cuts it from its 00
+  std::vector<uint8_t> file;
+  std::vector<jpeg::FilePicture> where;
+  if (!read_file(o.file, file) || !jpeg::split_pictures(file, where, error) || where.size() != pictures.size()) {
+    fail("cannot split the file again for the scan decoder");
+  } else {
+    for (size_t p = 0; p < where.size(); ++p) {
+      std::vector<uint8_t> one(file.begin() + static_cast<long>(where[p].start), file.begin() + static_cast<long>(where[p].end));
+      std::vector<uint8_t> stored(file.begin() + static_cast<long>(where[p].data), file.begin() + static_cast<long>(where[p].end));
+      jpeg::Picture parsed;
+      if (!jpeg::parse(one, parsed, error)) {
+        fail("picture " + std::to_string(p) + ": the scan decoder cannot parse it: " + error);
+        continue;
+      }
+      std::string why = compare_scan(parsed, stored, pictures[p]);
+      if (!why.empty()) fail("picture " + std::to_string(p) + ": " + why);
+      size_t cut = p == 0 ? jpeg::cut_after_stuffed_ff(parsed, stored) : 0;
+      std::vector<Decoded> cut_pictures;
+      if (!cut) continue;
+      if (!decode_file(o.file, cut_pictures, error, cut)) {
+        fail(error);
+        continue;
+      }
+      stored.resize(cut);
+      why = compare_scan(parsed, stored, cut_pictures.front());
+      if (!why.empty()) fail("picture 0 cut after the stuffed FF at byte " + std::to_string(cut - 1) + ": " + why);
+      printf("picture 0 cut after the stuffed FF at byte %zu: %d of %d MCUs concealed\n", cut - 1,
+             cut_pictures.front().completion.concealed, cut_pictures.front().completion.mbs);
+    }
+  }
 
   // outside the damaged restart intervals the picture must be decoded as if it were whole
   if (!o.clean.empty()) {

@@ -57,6 +57,7 @@ struct Options {
   int ring_entries = 16;
   int64_t data_at = -1;
   bool split_marker = false;
+  bool cut_after_ff = false;
   int max_pics = 0;
   std::vector<DescEdit> desc_edits;
   int crop_offset_x = 0, crop_offset_y = 0;
@@ -73,7 +74,7 @@ struct Options {
           "usage: hv_sim --stream SID:FILE [--check SID:YUV] [--seed N] [--axi-lat MIN:MAX] [--ready-pct N]\n"
           "              [--err-read CLASS:N] [--err-write N] [--err-addr LO:HI] [--out nv12|tiled] [--eng-reset-at C]\n"
           "              [--hw-reset-at C] [--close-at C[:SID]] [--reopen new|same|permute] [--max-cycles N]\n"
-          "              [--switch-limit N] [--data-at ADDR] [--split-marker]"
+          "              [--switch-limit N] [--data-at ADDR] [--split-marker] [--cut-after-ff]\n"
           "              [--ring N] [--max-pics N] [--reg-test] [--perf-targets CYCLES:BYTES:BEATS] [--verbose]\n"
           "              [--trace-records] [--desc-edit PIC:WORD:MASK:VALUE] [--crop-offset X:Y]\n",
           why);
@@ -144,6 +145,8 @@ Options parse(int argc, char** argv) {
       if (o.data_at < 0 || o.data_at > 4096) usage("--data-at wants an address from 0 to 4096");
     } else if (arg == "--split-marker") {
       o.split_marker = true;
+    } else if (arg == "--cut-after-ff") {
+      o.cut_after_ff = true;
     } else if (arg == "--max-cycles") {
       o.max_cycles = strtoull(value().c_str(), nullptr, 0);
     } else if (arg == "--switch-limit") {
@@ -670,7 +673,27 @@ void Harness::prepare_jpeg(StreamRun& s, Job& j) {
   hv::jpeg::JpegJob& job = j.jpeg_job;
   const hv::jpeg::FilePicture& where = s.jpeg_pictures[static_cast<size_t>(j.index)];
   uint64_t bytes = where.end - where.data;
+  const uint64_t placed = bytes;
   bool first = s.sid == opt_.streams.front().first && j.index == 0;
+
+  // With --cut-after-ff the end address falls between a stuffed FF and its 00, where an MCU ends
+  // inside the FF. The bytes after it stay in memory.
+  if (first && opt_.cut_after_ff) {
+    std::vector<uint8_t> file(s.file.begin() + static_cast<long>(where.start), s.file.begin() + static_cast<long>(where.end));
+    std::vector<uint8_t> stored(s.file.begin() + static_cast<long>(where.data), s.file.begin() + static_cast<long>(where.end));
+    hv::jpeg::Picture picture;
+    std::string error;
+    if (!hv::jpeg::parse(file, picture, error)) error = "--cut-after-ff cannot parse the picture: " + error;
+    size_t cut = error.empty() ? hv::jpeg::cut_after_stuffed_ff(picture, stored) : 0;
+    if (!cut) {
+      fail("stream " + std::to_string(s.sid) + " picture 0: " +
+           (error.empty() ? "--cut-after-ff finds no stuffed FF in which an MCU ends" : error));
+    } else {
+      bytes = cut;
+      printf("stream %d picture 0: end address one past the stuffed FF at byte %zu of %" PRIu64 " of the scan data\n",
+             s.sid, cut - 1, placed);
+    }
+  }
   uint64_t base = 0;
   if (first && opt_.split_marker) {
     // fill bytes belong to the marker, so a run of them is split after its first FF
@@ -688,9 +711,9 @@ void Harness::prepare_jpeg(StreamRun& s, Job& j) {
   } else if (first && opt_.data_at >= 0) {
     base = static_cast<uint64_t>(opt_.data_at);
   } else {
-    base = alloc_.alloc(bytes + 64, 16) + (rng_() % 16);
+    base = alloc_.alloc(placed + 64, 16) + (rng_() % 16);
   }
-  memory_.write(base, s.file.data() + where.data, bytes);
+  memory_.write(base, s.file.data() + where.data, placed);
   if (first && !opt_.split_marker && opt_.data_at >= 0)
     for (uint64_t k = 1; k <= base && k <= where.data; ++k) memory_.write8(base - k, s.file[where.data - k]);
   job.data_addr = base;

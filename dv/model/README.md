@@ -571,6 +571,7 @@ takes these readings:
 | Search start | the marker that ends the data in which the error was found, which is the marker itself when an MCU reaches it. A wrong RST number at the end of an interval is itself resolved by the resynchronisation rule, as the Microarchitecture document's section "Errors and resync" states for a search after a complete interval |
 | Markers beyond the picture | an RSTn that names an interval after the last ends the search and conceals every MCU to the end of the picture, even when a correct RSTn follows |
 | End of the search | EOI or the end of the data, after which the rest of the picture is concealed. Any other marker is passed over |
+| Cut by the end address | a marker cut by the end address is not found, so a single FF in the last byte before it is data, and an MCU whose last bit lies in that byte is decoded. Two or more FF bytes there end the data at their first FF, as an FF followed by FF does anywhere |
 | Concealed MCUs | from the MCU in error (or the one after the current MCU) up to the first MCU of the named interval, each counted once |
 | Concealment | luma by the Intra16x16 DC rule over the MCU's rows of the left neighbour's last column, each chroma component by the chroma DC rule (one value per 4x4 block from its four left samples), 128 at the left edge |
 | Padding | the bits after the last code of an interval are not checked |
@@ -589,6 +590,12 @@ or PPM (`--pnm`, with chroma repeated as `djpeg -nosmooth` does and the
 JFIF colour equations). It also checks MCU and concealed counts, the
 status and, for damaged pictures, that every MCU outside the damaged
 restart intervals matches the undamaged picture (`--clean`, `--damaged`).
+Every picture is also decoded by `decode_scan`, the scan decoder of the
+hv_vld_mcu bench, which must conceal the same MCUs. Where an MCU of the
+first picture ends inside a stuffed FF (`cut_after_stuffed_ff`), the
+picture is decoded by both once more with its end address between that FF
+and its 00, which tells the readings of a cut FF apart
+(`cj_gray_noise_q100` and `cj_420_noise_q100` have such an MCU).
 `make test_jpeg_model` runs it on every clip of
 `dv/tests/cases/jpeg_clips.txt`.
 
