@@ -395,6 +395,15 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
   return STATUS_OK;
 }
 
+Completion read_error_before_start(const Completion& decoded, bool descriptor_lost) {
+  Completion c;
+  const bool refused = decoded.status == STATUS_DESC_ERROR || decoded.status == STATUS_UNSUPPORTED;
+  c.status = refused && !descriptor_lost ? decoded.status : STATUS_AXI_ERROR;
+  c.errors.push_back(descriptor_lost ? "AXI error on the descriptor read"
+                                     : "AXI error on a table or slice-list read before the picture starts");
+  return c;
+}
+
 uint64_t dpb_buffer_bytes(int w, int h) { return 640ull * w * h + 832ull * w; }
 
 void write_tiled(const Frame& f, int width_mbs, int height_mbs, int stream_w, int stream_h, bool interlaced,

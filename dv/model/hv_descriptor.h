@@ -93,6 +93,13 @@ struct Completion {
   std::vector<std::string> errors;
 };
 
+// The completion of a picture whose descriptor, slice-list or table read before
+// its start gets an AXI error, from the completion of its decode. The picture
+// never starts, so it reports no macroblock. DESC_ERROR and UNSUPPORTED of a
+// descriptor that was read rank above AXI_ERROR and stay, while a descriptor
+// that was never read completes with AXI_ERROR.
+Completion read_error_before_start(const Completion& decoded, bool descriptor_lost);
+
 struct OutputConfig {
   uint64_t dpb_base[17] = {};
   bool write_dpb = false;

@@ -250,6 +250,7 @@ struct Job {
   uint64_t read_bursts = 0, read_beats = 0, ref_bytes = 0, ref_bursts = 0, ref_beats = 0;
   bool axi_error = false;
   bool desc_error_read = false;
+  bool lost_descriptor = false;
   bool unpredictable = false;
   uint64_t writes = 0;
   bool watchdog = false;
@@ -1192,6 +1193,7 @@ void Harness::drop_mpeg2(StreamRun& s, Job& j) {
     }
     if (k->mpeg2_snapshot) *k->mpeg2_snapshot = *s.mpeg2_model;
     model_mpeg2(s, *k, entry);
+    if (k->desc_error_read) k->model = hv::read_error_before_start(k->model, k->lost_descriptor);
     printf("stream %d picture %d decoded again by the model: %s mbs %d concealed %d\n", s.sid, k->index,
            code_name(k->model.status), k->model.mbs, k->model.concealed);
   }
@@ -2219,14 +2221,30 @@ int Harness::run() {
       printf("injected SLVERR on read ARID %d #%d at 0x%010" PRIx64 " (%s)\n", r.id, r.index_in_class, r.addr, region);
       if (j) {
         j->axi_error = true;
-        bool table = r.id == 0 && !(r.addr >= j->bs_lo && r.addr < j->bs_hi);
-        bool slice_list = r.addr >= j->job.slice_list_addr && r.addr < j->area_hi;
-        // an MPEG-2 picture has one slice entry, read before any slice data
-        bool dropped = table && (!slice_list || j->mpeg2);
+
+        // The descriptor, the tables and single slice entry of MPEG-2 and JPEG pictures, and the scaling
+        // table and first four slice entries of H.264 pictures are read before the picture starts, so an
+        // error there ends it at once. A later H.264 entry or a reference table conceals its slice.
+        bool dropped = false;
+        if (r.id == 0) {
+          const uint64_t end = r.addr + static_cast<uint64_t>(r.beats) * sim_->axi().data_bytes();
+          auto overlaps = [&](uint64_t lo, uint64_t bytes) { return r.addr < lo + bytes && lo < end; };
+          const hv::PictureJob& job = j->job;
+          const uint64_t entries = std::min<uint64_t>(4, job.slices.size()) * HV_SLICE_ENTRY_BYTES;
+          dropped = j->mpeg2 || j->jpeg || !strcmp(region, "descriptor") ||
+                    (job.scaling_addr && overlaps(job.scaling_addr, HV_SCALING_TABLE_BYTES)) ||
+                    overlaps(job.slice_list_addr, entries);
+        }
         bool again = dropped && j->mpeg2 && !j->desc_error_read;
-        if (dropped) j->desc_error_read = true;
-        if (r.id == 0) j->unpredictable = true;
-        if (j->unpredictable && j->expect) j->expect->check_mbs = j->expect->check_pixels = false;
+        if (dropped) {
+          j->desc_error_read = true;
+          j->lost_descriptor |= !strcmp(region, "descriptor");
+          j->model = hv::read_error_before_start(j->model, j->lost_descriptor);
+          printf("stream %d picture %d ends before its start, model %s mbs 0 concealed 0\n", sid, j->index,
+                 code_name(j->model.status));
+        }
+        if (r.id == 0 && !dropped) j->unpredictable = true;
+        if ((dropped || j->unpredictable) && j->expect) j->expect->check_mbs = j->expect->check_pixels = false;
         if (again && !avc_build_)
           for (auto& sp : streams_)
             if (sp->sid == sid) drop_mpeg2(*sp, *j);

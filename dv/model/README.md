@@ -28,7 +28,11 @@ for one picture. It reads the descriptor back with `read_job`, validates it,
 decodes the slices with `H264Model` and returns the completion record. A
 descriptor that fails validation completes with DESC_ERROR, and one that
 needs a feature the build does not decode completes with UNSUPPORTED, both
-without decoding.
+without decoding. `read_error_before_start` gives the completion of a
+picture of any standard whose descriptor, slice-list or table read before
+its start gets an AXI error. The picture never starts, so it reports no
+macroblock and nothing concealed, with AXI_ERROR, or with the DESC_ERROR or
+UNSUPPORTED of a descriptor that was read, which rank above it.
 
 `H264Model` decodes from the slice data on and never parses headers. The
 start of slice data, syntax errors, skipped slice entries and concealment
