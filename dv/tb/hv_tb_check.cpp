@@ -100,6 +100,57 @@ bool ExpectedPic::expected_byte(uint64_t addr, uint8_t& value, int& mb_x, int& m
   return false;
 }
 
+void SampleDiffs::add(const std::string& place, int mb_x, int mb_y, bool mcu, int expected, int seen) {
+  // the plane is the first two words of the place
+  size_t space = place.find(' ');
+  size_t end = space == std::string::npos ? place.size() : place.find(' ', space + 1);
+  if (end == std::string::npos) end = place.size();
+  Plane* plane = find(place.substr(0, end));
+  ++plane->checked;
+  if (expected == seen) return;
+  ++plane->differ;
+  if (plane->shown.size() >= kShown && !first_.empty()) return;
+  char buf[200];
+  snprintf(buf, sizeof buf, "%s (%d, %d) %s: expected %d seen %d", mcu ? "MCU" : "mb", mb_x, mb_y, place.c_str(), expected,
+           seen);
+  if (first_.empty()) first_ = buf;
+  if (plane->shown.size() >= kShown) return;
+
+  // the plane's line names the plane once
+  const std::string rest = end < place.size() ? place.substr(end) : std::string();
+  snprintf(buf, sizeof buf, "%s (%d, %d)%s: expected %d seen %d", mcu ? "MCU" : "mb", mb_x, mb_y, rest.c_str(), expected,
+           seen);
+  plane->shown.push_back(buf);
+}
+
+SampleDiffs::Plane* SampleDiffs::find(const std::string& name) {
+  for (auto& p : planes_)
+    if (p.name == name) return &p;
+  planes_.push_back(Plane());
+  planes_.back().name = name;
+  return &planes_.back();
+}
+
+void SampleDiffs::matched(const std::string& plane, uint64_t samples) { find(plane)->checked += samples; }
+
+uint64_t SampleDiffs::differ() const {
+  uint64_t n = 0;
+  for (const auto& p : planes_) n += p.differ;
+  return n;
+}
+
+std::vector<std::string> SampleDiffs::lines() const {
+  std::vector<std::string> out;
+  for (const auto& p : planes_) {
+    if (!p.differ) continue;
+    std::string line = p.name + ": " + std::to_string(p.differ) + " of " + std::to_string(p.checked) + " samples differ: ";
+    for (size_t k = 0; k < p.shown.size(); ++k) line += (k ? "; " : "") + p.shown[k];
+    if (p.differ > p.shown.size()) line += "; ...";
+    out.push_back(line);
+  }
+  return out;
+}
+
 // The syntax of each macroblock as the record table of the microarchitecture
 // carries it: only vectors and field selects that the macroblock codes are
 // compared, and the partition of intra macroblocks is left open.
@@ -156,9 +207,13 @@ void MbChecker::reset_transfers() {
     l.count = 0;
   }
   wr_reqs_.clear();
+  write_diffs_.clear();
 }
 
-void MbChecker::expect(std::shared_ptr<ExpectedPic> pic) { pics_[{pic->stream, pic->seq}] = pic; }
+void MbChecker::expect(std::shared_ptr<ExpectedPic> pic) {
+  pics_[{pic->stream, pic->seq}] = pic;
+  write_diffs_.erase({pic->stream, pic->seq});
+}
 
 ExpectedPic* MbChecker::find(uint32_t stream, uint32_t seq) {
   auto it = pics_.find({stream, seq});
@@ -262,6 +317,7 @@ void MbChecker::record(int link, uint32_t stream, uint32_t seq, const hv::MbReco
   ++records_checked_;
   std::string ln = kLinkName[link];
   uint64_t before = mismatches_;
+  const int printed_before = printed_;
   auto cmp = [&](const char* field, long long e, long long s) {
     if (e != s && mismatches_ == before) mismatch(pic, want.mb_x, want.mb_y, ln + " " + field, e, s);
   };
@@ -347,6 +403,8 @@ void MbChecker::record(int link, uint32_t stream, uint32_t seq, const hv::MbReco
     }
   } else {
     int nblk = pic->chroma ? hv::NUM_PIX_BLKS : 16;
+    // differing samples per plane (luma, cb, cr) and those compared
+    int differ[3] = {}, compared[3] = {};
     for (int b = 0; b < hv::NUM_PIX_BLKS; ++b) {
       // an MCU fills the luma blocks of its sampling, and the chroma blocks unless it is gray
       if (pic->jpeg && (b < 16 ? b >= 4 * pic->luma_blocks : pic->sampling == 0)) continue;
@@ -355,12 +413,25 @@ void MbChecker::record(int link, uint32_t stream, uint32_t seq, const hv::MbReco
         if (b < nblk) cmp("pixel block missing", b, -1);
         continue;
       }
+      const int plane = b < hv::BLK_CB ? 0 : b < hv::BLK_CR ? 1 : 2;
       for (int k = 0; k < 16; ++k) {
         char f[48];
         snprintf(f, sizeof f, "pix[%d][%d]", b, k);
-        cmp(f, want.pix[b][k], static_cast<uint8_t>(it->second[k]));
+        const uint8_t seen_pix = static_cast<uint8_t>(it->second[k]);
+        cmp(f, want.pix[b][k], seen_pix);
+        ++compared[plane];
+        if (want.pix[b][k] != seen_pix) ++differ[plane];
       }
       ++blocks_checked_;
+    }
+    if ((differ[0] || differ[1] || differ[2]) && printed_ > printed_before) {
+      static const char* names[3] = {"luma", "cb", "cr"};
+      std::string counts;
+      for (int p = 0; p < 3; ++p)
+        if (compared[p])
+          counts += std::string(counts.empty() ? "" : ", ") + names[p] + " " + std::to_string(differ[p]) + " of " +
+                    std::to_string(compared[p]);
+      printf("  %s samples that differ: %s\n", ln.c_str(), counts.c_str());
     }
   }
 }
@@ -444,6 +515,9 @@ void MbChecker::wr_beat(const uint8_t data[16], uint32_t strb, bool last) {
   bool want_last = r.done + 1 == r.beats;
   if (last != want_last) mismatch(pic, -1, -1, "hv_dbf write last flag", want_last, last);
   if (pic && pic->check_pixels) {
+    // every byte of the beat is counted, and the first that differs is reported
+    SampleDiffs& diffs = write_diffs_[{r.stream, r.seq}];
+    bool reported = false;
     for (int i = 0; i < 16; ++i) {
       if (!(strb & (1u << i))) continue;
       uint8_t want = 0;
@@ -457,9 +531,10 @@ void MbChecker::wr_beat(const uint8_t data[16], uint32_t strb, bool last) {
         break;
       }
       ++bytes_checked_;
-      if (want != data[i]) {
+      diffs.add(where, mx, my, pic->jpeg, want, data[i]);
+      if (want != data[i] && !reported) {
         mismatch(pic, mx, my, "hv_dbf write " + where, want, data[i]);
-        break;
+        reported = true;
       }
     }
   }
@@ -468,6 +543,13 @@ void MbChecker::wr_beat(const uint8_t data[16], uint32_t strb, bool last) {
 
 void MbChecker::picture_done(uint32_t stream, uint32_t seq, bool aborted) {
   ExpectedPic* pic = find(stream, seq);
+  auto diffs = write_diffs_.find({stream, seq});
+  if (diffs != write_diffs_.end()) {
+    if (diffs->second.differ())
+      for (const auto& line : diffs->second.lines())
+        printf("  hv_dbf writes of stream %u picture %d %s\n", stream, pic ? pic->picture : -1, line.c_str());
+    write_diffs_.erase(diffs);
+  }
   if (!pic || aborted || !pic->check_mbs) return;
   for (int k = 0; k < NUM_LINKS; ++k) {
     const Link& l = links_[k];

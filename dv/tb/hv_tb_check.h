@@ -88,6 +88,33 @@ struct ExpectedPic {
   bool expected_byte(uint64_t addr, uint8_t& value, int& mb_x, int& mb_y, std::string& where) const;
 };
 
+// Differing samples per plane with the first few of each, so that a pixel
+// failure shows how far it reaches in one line per plane. The plane is the
+// start of an expected_byte place ("tiled luma", "nv12 cb", "jpeg cr").
+class SampleDiffs {
+ public:
+  static constexpr size_t kShown = 4;
+  void add(const std::string& place, int mb_x, int mb_y, bool mcu, int expected, int seen);
+  // samples of a plane that match, counted by the caller
+  void matched(const std::string& plane, uint64_t samples);
+  uint64_t differ() const;
+  // the first differing sample as "mb (x, y) PLACE: expected E seen S"
+  const std::string& first() const { return first_; }
+  // "PLANE: N of M samples differ: SAMPLE; SAMPLE" for each plane with a difference
+  std::vector<std::string> lines() const;
+
+ private:
+  struct Plane {
+    std::string name;
+    uint64_t checked = 0;
+    uint64_t differ = 0;
+    std::vector<std::string> shown;
+  };
+  Plane* find(const std::string& name);
+  std::vector<Plane> planes_;
+  std::string first_;
+};
+
 // compares the transfers seen at the unit boundaries with the reference model, macroblock by macroblock
 class MbChecker {
  public:
@@ -141,6 +168,7 @@ class MbChecker {
                      uint32_t flags, const Link& link_state, int link);
 
   std::map<std::pair<uint32_t, uint32_t>, std::shared_ptr<ExpectedPic>> pics_;
+  std::map<std::pair<uint32_t, uint32_t>, SampleDiffs> write_diffs_;
   Link links_[NUM_LINKS];
   std::deque<WrReq> wr_reqs_;
   uint64_t mismatches_ = 0;

@@ -1519,68 +1519,83 @@ bool Harness::compare_output(StreamRun& s, Job& j) {
   read_picture(s, j, y, u, v);
   const uint8_t* planes[3] = {y.data(), u.data(), v.data()};
   const uint8_t* refs[3] = {ref.data(), ref.data() + fy, ref.data() + fy + fc};
-  static const char* names[3] = {"luma", "cb", "cr"};
+  static const char* names[3] = {"frame luma", "frame cb", "frame cr"};
+  tb::SampleDiffs diffs;
   for (int p = 0; p < 3; ++p) {
     int pw = p ? ccw : cw, ph = p ? cch : ch;
+    uint64_t same = 0;
+    diffs.matched(names[p], 0);
     for (int r = 0; r < ph; ++r)
-      for (int c = 0; c < pw; ++c)
-        if (planes[p][r * pw + c] != refs[p][r * pw + c]) {
-          int sub = p ? 2 : 1;
-          int frame_row = (p ? j.job.crop_y / 2 : j.job.crop_y) + r;
-          int mb_x = (j.job.crop_x + c * sub) / 16, mb_y = (j.job.crop_y + r * sub) / 16;
-
-          // a frame of two field pictures names the field that holds the row
-          const Job* writer = &j;
-          if (j.first_field && (j.first_field->job.structure == hv::PIC_BOTTOM) == (frame_row % 2 == 1))
-            writer = j.first_field;
-          if (writer->job.field()) mb_y /= 2;
-          char buf[320];
-          snprintf(buf, sizeof buf,
-                   "stream %d output frame %d (picture %d%s) mb (%d, %d) %s x %d y %d: expected %d (ffmpeg) seen %d",
-                   s.sid, frame, writer->index, structure_name(writer->job), mb_x, mb_y, names[p], c, r,
-                   refs[p][r * pw + c], planes[p][r * pw + c]);
-          fail(buf);
-          return false;
+      for (int c = 0; c < pw; ++c) {
+        const int want = refs[p][r * pw + c], seen = planes[p][r * pw + c];
+        if (want == seen) {
+          ++same;
+          continue;
         }
+        int sub = p ? 2 : 1;
+        int frame_row = (p ? j.job.crop_y / 2 : j.job.crop_y) + r;
+        int mb_x = (j.job.crop_x + c * sub) / 16, mb_y = (j.job.crop_y + r * sub) / 16;
+
+        // a frame of two field pictures names the field that holds the row
+        const Job* writer = &j;
+        if (j.first_field && (j.first_field->job.structure == hv::PIC_BOTTOM) == (frame_row % 2 == 1))
+          writer = j.first_field;
+        if (writer->job.field()) mb_y /= 2;
+        char place[96];
+        snprintf(place, sizeof place, "%s x %d y %d (picture %d%s)", names[p], c, r, writer->index,
+                 structure_name(writer->job));
+        diffs.add(place, mb_x, mb_y, false, want, seen);
+      }
+    diffs.matched(names[p], same);
+  }
+  if (diffs.differ()) {
+    char buf[400];
+    snprintf(buf, sizeof buf, "stream %d output frame %d (picture %d%s) differs from ffmpeg in %" PRIu64 " samples, first %s",
+             s.sid, frame, j.index, structure_name(j.job), diffs.differ(), diffs.first().c_str());
+    fail(buf);
+    for (const auto& line : diffs.lines()) printf("  %s\n", line.c_str());
+    return false;
   }
   ++frames_checked_;
   return true;
 }
 
+// A picture whose output differs from the model gives one failure with the
+// count of differing samples and the first of them, and one line per plane
+// with its count and first few samples.
 void Harness::check_output_buffer(StreamRun& s, Job& j) {
   if (!j.expect->check_pixels) return;
-  bool failed = false;
-  auto check_range = [&](const ExpectedPic& e, uint64_t base, uint64_t bytes, const char* note) {
-    for (uint64_t a = base; a < base + bytes && !failed; ++a) {
+  auto check_range = [&](const ExpectedPic& e, uint64_t base, uint64_t bytes, tb::SampleDiffs& diffs) {
+    for (uint64_t a = base; a < base + bytes; ++a) {
       uint8_t want;
       int mx, my;
       std::string where;
       if (!e.expected_byte(a, want, mx, my, where)) continue;
-      uint8_t seen = memory_.read8(a);
-      if (seen != want) {
-        char buf[320];
-        if (j.jpeg)
-          snprintf(buf, sizeof buf, "stream %d seed %" PRIu64 " JPEG picture %d MCU (%d, %d) output %s: expected %d (model) seen %d",
-                   s.sid, opt_.seed, j.index, mx, my, where.c_str(), want, seen);
-        else
-          snprintf(buf, sizeof buf, "stream %d picture %d%s mb (%d, %d) output %s: expected %d (model) seen %d", s.sid,
-                   j.index, note, mx, my, where.c_str(), want, seen);
-        fail(buf);
-        failed = true;
-      }
+      diffs.add(where, mx, my, j.jpeg, want, memory_.read8(a));
     }
   };
   uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
   auto check_picture = [&](const ExpectedPic& e, const char* note) {
+    tb::SampleDiffs diffs;
     if (e.jpeg) {
-      check_range(e, j.out_luma, static_cast<uint64_t>(j.pitch) * j.luma_rows(), note);
-      check_range(e, j.out_chroma, static_cast<uint64_t>(j.pitch) * j.chroma_rows(), note);
+      check_range(e, j.out_luma, static_cast<uint64_t>(j.pitch) * j.luma_rows(), diffs);
+      check_range(e, j.out_chroma, static_cast<uint64_t>(j.pitch) * j.chroma_rows(), diffs);
     }
-    if (e.tiled) check_range(e, j.buffer, 384 * n, note);
+    if (e.tiled) check_range(e, j.buffer, 384 * n, diffs);
     if (e.nv12) {
-      check_range(e, j.out_luma, static_cast<uint64_t>(j.pitch) * j.job.crop_height, note);
-      check_range(e, j.out_chroma, static_cast<uint64_t>(j.pitch) * ((j.job.crop_height + 1) / 2), note);
+      check_range(e, j.out_luma, static_cast<uint64_t>(j.pitch) * j.job.crop_height, diffs);
+      check_range(e, j.out_chroma, static_cast<uint64_t>(j.pitch) * ((j.job.crop_height + 1) / 2), diffs);
     }
+    if (!diffs.differ()) return;
+    char buf[400];
+    if (j.jpeg)
+      snprintf(buf, sizeof buf, "stream %d seed %" PRIu64 " JPEG picture %d output differs from the model in %" PRIu64
+               " samples, first %s", s.sid, opt_.seed, j.index, diffs.differ(), diffs.first().c_str());
+    else
+      snprintf(buf, sizeof buf, "stream %d picture %d%s output differs from the model in %" PRIu64 " samples, first %s",
+               s.sid, j.index, note, diffs.differ(), diffs.first().c_str());
+    fail(buf);
+    for (const auto& line : diffs.lines()) printf("  %s\n", line.c_str());
   };
   check_picture(*j.expect, "");
 
@@ -2464,7 +2479,8 @@ int Harness::run() {
     fail("no slice-data read covered address " + std::to_string(opt_.data_at) + ", where the first slice's data starts");
   if (split_addr_ && !split_read_)
     fail("no slice-data read covered the split marker at address " + std::to_string(split_addr_));
-  if (checker_.failed()) fail("unit boundary mismatch: " + checker_.first());
+  if (checker_.failed())
+    fail("unit boundary mismatches: " + std::to_string(checker_.mismatches()) + ", the first: " + checker_.first());
   bool mpeg2 = false;
   for (auto& sp : streams_) mpeg2 |= sp->mpeg2;
   if (mpeg2 && !avc_build_ && !(build_ & HV_BUILD_MPEG2)) fail("BUILD.MPEG2 is clear in the full build");
