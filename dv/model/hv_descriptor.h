@@ -93,6 +93,13 @@ struct Completion {
   std::vector<std::string> errors;
 };
 
+// The completion of a picture whose descriptor, slice-list or table read before
+// its start gets an AXI error, from the completion of its decode. The picture
+// never starts, so it reports no macroblock. DESC_ERROR and UNSUPPORTED of a
+// descriptor that was read rank above AXI_ERROR and stay, while a descriptor
+// that was never read completes with AXI_ERROR.
+Completion read_error_before_start(const Completion& decoded, bool descriptor_lost);
+
 struct OutputConfig {
   uint64_t dpb_base[17] = {};
   bool write_dpb = false;
@@ -126,7 +133,8 @@ std::vector<uint8_t> mpeg2_slice_entry_bytes(const mpeg2::Job& job);
 std::vector<uint8_t> mpeg2_quant_table_bytes(const mpeg2::Job& job);
 uint64_t serialise_mpeg2_job(mpeg2::Job& job, MemImage& mem, uint64_t desc_addr, uint64_t area_addr);
 
-// Returns STATUS_OK or STATUS_DESC_ERROR with the reason in err.
+// Returns STATUS_OK, or STATUS_DESC_ERROR or STATUS_UNSUPPORTED (a D picture)
+// with the reason in err.
 int read_mpeg2_job(const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc, mpeg2::Job& job,
                    std::string& err);
 

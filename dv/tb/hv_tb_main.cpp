@@ -57,6 +57,7 @@ struct Options {
   int ring_entries = 16;
   int64_t data_at = -1;
   bool split_marker = false;
+  bool cut_after_ff = false;
   int max_pics = 0;
   std::vector<DescEdit> desc_edits;
   int crop_offset_x = 0, crop_offset_y = 0;
@@ -75,7 +76,7 @@ struct Options {
           "usage: hv_sim --stream SID:FILE [--check SID:YUV] [--seed N] [--axi-lat MIN:MAX] [--ready-pct N]\n"
           "              [--err-read CLASS:N] [--err-write N] [--err-addr LO:HI] [--out nv12|tiled] [--eng-reset-at C]\n"
           "              [--hw-reset-at C] [--close-at C[:SID]] [--reopen new|same|permute] [--max-cycles N]\n"
-          "              [--switch-limit N] [--data-at ADDR] [--split-marker]"
+          "              [--switch-limit N] [--data-at ADDR] [--split-marker] [--cut-after-ff]\n"
           "              [--ring N] [--max-pics N] [--reg-test] [--perf-targets CYCLES:BYTES:BEATS] [--verbose]\n"
           "              [--trace-records] [--desc-edit PIC:WORD:MASK:VALUE] [--crop-offset X:Y]\n"
           "              [--no-interlaced-cfg SID]\n",
@@ -147,6 +148,8 @@ Options parse(int argc, char** argv) {
       if (o.data_at < 0 || o.data_at > 4096) usage("--data-at wants an address from 0 to 4096");
     } else if (arg == "--split-marker") {
       o.split_marker = true;
+    } else if (arg == "--cut-after-ff") {
+      o.cut_after_ff = true;
     } else if (arg == "--max-cycles") {
       o.max_cycles = strtoull(value().c_str(), nullptr, 0);
     } else if (arg == "--switch-limit") {
@@ -252,6 +255,7 @@ struct Job {
   uint64_t read_bursts = 0, read_beats = 0, ref_bytes = 0, ref_bursts = 0, ref_beats = 0;
   bool axi_error = false;
   bool desc_error_read = false;
+  bool lost_descriptor = false;
   bool unpredictable = false;
   uint64_t writes = 0;
   bool watchdog = false;
@@ -675,7 +679,27 @@ void Harness::prepare_jpeg(StreamRun& s, Job& j) {
   hv::jpeg::JpegJob& job = j.jpeg_job;
   const hv::jpeg::FilePicture& where = s.jpeg_pictures[static_cast<size_t>(j.index)];
   uint64_t bytes = where.end - where.data;
+  const uint64_t placed = bytes;
   bool first = s.sid == opt_.streams.front().first && j.index == 0;
+
+  // With --cut-after-ff the end address falls between a stuffed FF and its 00, where an MCU ends
+  // inside the FF. The bytes after it stay in memory.
+  if (first && opt_.cut_after_ff) {
+    std::vector<uint8_t> file(s.file.begin() + static_cast<long>(where.start), s.file.begin() + static_cast<long>(where.end));
+    std::vector<uint8_t> stored(s.file.begin() + static_cast<long>(where.data), s.file.begin() + static_cast<long>(where.end));
+    hv::jpeg::Picture picture;
+    std::string error;
+    if (!hv::jpeg::parse(file, picture, error)) error = "--cut-after-ff cannot parse the picture: " + error;
+    size_t cut = error.empty() ? hv::jpeg::cut_after_stuffed_ff(picture, stored) : 0;
+    if (!cut) {
+      fail("stream " + std::to_string(s.sid) + " picture 0: " +
+           (error.empty() ? "--cut-after-ff finds no stuffed FF in which an MCU ends" : error));
+    } else {
+      bytes = cut;
+      printf("stream %d picture 0: end address one past the stuffed FF at byte %zu of %" PRIu64 " of the scan data\n",
+             s.sid, cut - 1, placed);
+    }
+  }
   uint64_t base = 0;
   if (first && opt_.split_marker) {
     // fill bytes belong to the marker, so a run of them is split after its first FF
@@ -693,9 +717,9 @@ void Harness::prepare_jpeg(StreamRun& s, Job& j) {
   } else if (first && opt_.data_at >= 0) {
     base = static_cast<uint64_t>(opt_.data_at);
   } else {
-    base = alloc_.alloc(bytes + 64, 16) + (rng_() % 16);
+    base = alloc_.alloc(placed + 64, 16) + (rng_() % 16);
   }
-  memory_.write(base, s.file.data() + where.data, bytes);
+  memory_.write(base, s.file.data() + where.data, placed);
   if (first && !opt_.split_marker && opt_.data_at >= 0)
     for (uint64_t k = 1; k <= base && k <= where.data; ++k) memory_.write8(base - k, s.file[where.data - k]);
   job.data_addr = base;
@@ -1177,6 +1201,7 @@ void Harness::drop_mpeg2(StreamRun& s, Job& j) {
     }
     if (k->mpeg2_snapshot) *k->mpeg2_snapshot = *s.mpeg2_model;
     model_mpeg2(s, *k, entry);
+    if (k->desc_error_read) k->model = hv::read_error_before_start(k->model, k->lost_descriptor);
     printf("stream %d picture %d decoded again by the model: %s mbs %d concealed %d\n", s.sid, k->index,
            code_name(k->model.status), k->model.mbs, k->model.concealed);
   }
@@ -1502,68 +1527,83 @@ bool Harness::compare_output(StreamRun& s, Job& j) {
   read_picture(s, j, y, u, v);
   const uint8_t* planes[3] = {y.data(), u.data(), v.data()};
   const uint8_t* refs[3] = {ref.data(), ref.data() + fy, ref.data() + fy + fc};
-  static const char* names[3] = {"luma", "cb", "cr"};
+  static const char* names[3] = {"frame luma", "frame cb", "frame cr"};
+  tb::SampleDiffs diffs;
   for (int p = 0; p < 3; ++p) {
     int pw = p ? ccw : cw, ph = p ? cch : ch;
+    uint64_t same = 0;
+    diffs.matched(names[p], 0);
     for (int r = 0; r < ph; ++r)
-      for (int c = 0; c < pw; ++c)
-        if (planes[p][r * pw + c] != refs[p][r * pw + c]) {
-          int sub = p ? 2 : 1;
-          int frame_row = (p ? j.job.crop_y / 2 : j.job.crop_y) + r;
-          int mb_x = (j.job.crop_x + c * sub) / 16, mb_y = (j.job.crop_y + r * sub) / 16;
-
-          // a frame of two field pictures names the field that holds the row
-          const Job* writer = &j;
-          if (j.first_field && (j.first_field->job.structure == hv::PIC_BOTTOM) == (frame_row % 2 == 1))
-            writer = j.first_field;
-          if (writer->job.field()) mb_y /= 2;
-          char buf[320];
-          snprintf(buf, sizeof buf,
-                   "stream %d output frame %d (picture %d%s) mb (%d, %d) %s x %d y %d: expected %d (ffmpeg) seen %d",
-                   s.sid, frame, writer->index, structure_name(writer->job), mb_x, mb_y, names[p], c, r,
-                   refs[p][r * pw + c], planes[p][r * pw + c]);
-          fail(buf);
-          return false;
+      for (int c = 0; c < pw; ++c) {
+        const int want = refs[p][r * pw + c], seen = planes[p][r * pw + c];
+        if (want == seen) {
+          ++same;
+          continue;
         }
+        int sub = p ? 2 : 1;
+        int frame_row = (p ? j.job.crop_y / 2 : j.job.crop_y) + r;
+        int mb_x = (j.job.crop_x + c * sub) / 16, mb_y = (j.job.crop_y + r * sub) / 16;
+
+        // a frame of two field pictures names the field that holds the row
+        const Job* writer = &j;
+        if (j.first_field && (j.first_field->job.structure == hv::PIC_BOTTOM) == (frame_row % 2 == 1))
+          writer = j.first_field;
+        if (writer->job.field()) mb_y /= 2;
+        char place[96];
+        snprintf(place, sizeof place, "%s x %d y %d (picture %d%s)", names[p], c, r, writer->index,
+                 structure_name(writer->job));
+        diffs.add(place, mb_x, mb_y, false, want, seen);
+      }
+    diffs.matched(names[p], same);
+  }
+  if (diffs.differ()) {
+    char buf[400];
+    snprintf(buf, sizeof buf, "stream %d output frame %d (picture %d%s) differs from ffmpeg in %" PRIu64 " samples, first %s",
+             s.sid, frame, j.index, structure_name(j.job), diffs.differ(), diffs.first().c_str());
+    fail(buf);
+    for (const auto& line : diffs.lines()) printf("  %s\n", line.c_str());
+    return false;
   }
   ++frames_checked_;
   return true;
 }
 
+// A picture whose output differs from the model gives one failure with the
+// count of differing samples and the first of them, and one line per plane
+// with its count and first few samples.
 void Harness::check_output_buffer(StreamRun& s, Job& j) {
   if (!j.expect->check_pixels) return;
-  bool failed = false;
-  auto check_range = [&](const ExpectedPic& e, uint64_t base, uint64_t bytes, const char* note) {
-    for (uint64_t a = base; a < base + bytes && !failed; ++a) {
+  auto check_range = [&](const ExpectedPic& e, uint64_t base, uint64_t bytes, tb::SampleDiffs& diffs) {
+    for (uint64_t a = base; a < base + bytes; ++a) {
       uint8_t want;
       int mx, my;
       std::string where;
       if (!e.expected_byte(a, want, mx, my, where)) continue;
-      uint8_t seen = memory_.read8(a);
-      if (seen != want) {
-        char buf[320];
-        if (j.jpeg)
-          snprintf(buf, sizeof buf, "stream %d seed %" PRIu64 " JPEG picture %d MCU (%d, %d) output %s: expected %d (model) seen %d",
-                   s.sid, opt_.seed, j.index, mx, my, where.c_str(), want, seen);
-        else
-          snprintf(buf, sizeof buf, "stream %d picture %d%s mb (%d, %d) output %s: expected %d (model) seen %d", s.sid,
-                   j.index, note, mx, my, where.c_str(), want, seen);
-        fail(buf);
-        failed = true;
-      }
+      diffs.add(where, mx, my, j.jpeg, want, memory_.read8(a));
     }
   };
   uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
   auto check_picture = [&](const ExpectedPic& e, const char* note) {
+    tb::SampleDiffs diffs;
     if (e.jpeg) {
-      check_range(e, j.out_luma, static_cast<uint64_t>(j.pitch) * j.luma_rows(), note);
-      check_range(e, j.out_chroma, static_cast<uint64_t>(j.pitch) * j.chroma_rows(), note);
+      check_range(e, j.out_luma, static_cast<uint64_t>(j.pitch) * j.luma_rows(), diffs);
+      check_range(e, j.out_chroma, static_cast<uint64_t>(j.pitch) * j.chroma_rows(), diffs);
     }
-    if (e.tiled) check_range(e, j.buffer, 384 * n, note);
+    if (e.tiled) check_range(e, j.buffer, 384 * n, diffs);
     if (e.nv12) {
-      check_range(e, j.out_luma, static_cast<uint64_t>(j.pitch) * j.job.crop_height, note);
-      check_range(e, j.out_chroma, static_cast<uint64_t>(j.pitch) * ((j.job.crop_height + 1) / 2), note);
+      check_range(e, j.out_luma, static_cast<uint64_t>(j.pitch) * j.job.crop_height, diffs);
+      check_range(e, j.out_chroma, static_cast<uint64_t>(j.pitch) * ((j.job.crop_height + 1) / 2), diffs);
     }
+    if (!diffs.differ()) return;
+    char buf[400];
+    if (j.jpeg)
+      snprintf(buf, sizeof buf, "stream %d seed %" PRIu64 " JPEG picture %d output differs from the model in %" PRIu64
+               " samples, first %s", s.sid, opt_.seed, j.index, diffs.differ(), diffs.first().c_str());
+    else
+      snprintf(buf, sizeof buf, "stream %d picture %d%s output differs from the model in %" PRIu64 " samples, first %s",
+               s.sid, j.index, note, diffs.differ(), diffs.first().c_str());
+    fail(buf);
+    for (const auto& line : diffs.lines()) printf("  %s\n", line.c_str());
   };
   check_picture(*j.expect, "");
 
@@ -2204,14 +2244,30 @@ int Harness::run() {
       printf("injected SLVERR on read ARID %d #%d at 0x%010" PRIx64 " (%s)\n", r.id, r.index_in_class, r.addr, region);
       if (j) {
         j->axi_error = true;
-        bool table = r.id == 0 && !(r.addr >= j->bs_lo && r.addr < j->bs_hi);
-        bool slice_list = r.addr >= j->job.slice_list_addr && r.addr < j->area_hi;
-        // an MPEG-2 picture has one slice entry, read before any slice data
-        bool dropped = table && (!slice_list || j->mpeg2);
+
+        // The descriptor, the tables and single slice entry of MPEG-2 and JPEG pictures, and the scaling
+        // table and first four slice entries of H.264 pictures are read before the picture starts, so an
+        // error there ends it at once. A later H.264 entry or a reference table conceals its slice.
+        bool dropped = false;
+        if (r.id == 0) {
+          const uint64_t end = r.addr + static_cast<uint64_t>(r.beats) * sim_->axi().data_bytes();
+          auto overlaps = [&](uint64_t lo, uint64_t bytes) { return r.addr < lo + bytes && lo < end; };
+          const hv::PictureJob& job = j->job;
+          const uint64_t entries = std::min<uint64_t>(4, job.slices.size()) * HV_SLICE_ENTRY_BYTES;
+          dropped = j->mpeg2 || j->jpeg || !strcmp(region, "descriptor") ||
+                    (job.scaling_addr && overlaps(job.scaling_addr, HV_SCALING_TABLE_BYTES)) ||
+                    overlaps(job.slice_list_addr, entries);
+        }
         bool again = dropped && j->mpeg2 && !j->desc_error_read;
-        if (dropped) j->desc_error_read = true;
-        if (r.id == 0) j->unpredictable = true;
-        if (j->unpredictable && j->expect) j->expect->check_mbs = j->expect->check_pixels = false;
+        if (dropped) {
+          j->desc_error_read = true;
+          j->lost_descriptor |= !strcmp(region, "descriptor");
+          j->model = hv::read_error_before_start(j->model, j->lost_descriptor);
+          printf("stream %d picture %d ends before its start, model %s mbs 0 concealed 0\n", sid, j->index,
+                 code_name(j->model.status));
+        }
+        if (r.id == 0 && !dropped) j->unpredictable = true;
+        if ((dropped || j->unpredictable) && j->expect) j->expect->check_mbs = j->expect->check_pixels = false;
         if (again && !avc_build_)
           for (auto& sp : streams_)
             if (sp->sid == sid) drop_mpeg2(*sp, *j);
@@ -2436,7 +2492,8 @@ int Harness::run() {
     fail("no slice-data read covered address " + std::to_string(opt_.data_at) + ", where the first slice's data starts");
   if (split_addr_ && !split_read_)
     fail("no slice-data read covered the split marker at address " + std::to_string(split_addr_));
-  if (checker_.failed()) fail("unit boundary mismatch: " + checker_.first());
+  if (checker_.failed())
+    fail("unit boundary mismatches: " + std::to_string(checker_.mismatches()) + ", the first: " + checker_.first());
   bool mpeg2 = false;
   for (auto& sp : streams_) mpeg2 |= sp->mpeg2;
   if (mpeg2 && !avc_build_ && !(build_ & HV_BUILD_MPEG2)) fail("BUILD.MPEG2 is clear in the full build");

@@ -28,7 +28,11 @@ for one picture. It reads the descriptor back with `read_job`, validates it,
 decodes the slices with `H264Model` and returns the completion record. A
 descriptor that fails validation completes with DESC_ERROR, and one that
 needs a feature the build does not decode completes with UNSUPPORTED, both
-without decoding.
+without decoding. `read_error_before_start` gives the completion of a
+picture of any standard whose descriptor, slice-list or table read before
+its start gets an AXI error. The picture never starts, so it reports no
+macroblock and nothing concealed, with AXI_ERROR, or with the DESC_ERROR or
+UNSUPPORTED of a descriptor that was read, which rank above it.
 
 `H264Model` decodes from the slice data on and never parses headers. The
 start of slice data, syntax errors, skipped slice entries and concealment
@@ -571,6 +575,7 @@ takes these readings:
 | Search start | the marker that ends the data in which the error was found, which is the marker itself when an MCU reaches it. A wrong RST number at the end of an interval is itself resolved by the resynchronisation rule, as the Microarchitecture document's section "Errors and resync" states for a search after a complete interval |
 | Markers beyond the picture | an RSTn that names an interval after the last ends the search and conceals every MCU to the end of the picture, even when a correct RSTn follows |
 | End of the search | EOI or the end of the data, after which the rest of the picture is concealed. Any other marker is passed over |
+| Cut by the end address | a marker cut by the end address is not found, so a single FF in the last byte before it is data, and an MCU whose last bit lies in that byte is decoded. Two or more FF bytes there end the data at their first FF, as an FF followed by FF does anywhere |
 | Concealed MCUs | from the MCU in error (or the one after the current MCU) up to the first MCU of the named interval, each counted once |
 | Concealment | luma by the Intra16x16 DC rule over the MCU's rows of the left neighbour's last column, each chroma component by the chroma DC rule (one value per 4x4 block from its four left samples), 128 at the left edge |
 | Padding | the bits after the last code of an interval are not checked |
@@ -589,6 +594,12 @@ or PPM (`--pnm`, with chroma repeated as `djpeg -nosmooth` does and the
 JFIF colour equations). It also checks MCU and concealed counts, the
 status and, for damaged pictures, that every MCU outside the damaged
 restart intervals matches the undamaged picture (`--clean`, `--damaged`).
+Every picture is also decoded by `decode_scan`, the scan decoder of the
+hv_vld_mcu bench, which must conceal the same MCUs. Where an MCU of the
+first picture ends inside a stuffed FF (`cut_after_stuffed_ff`), the
+picture is decoded by both once more with its end address between that FF
+and its 00, which tells the readings of a cut FF apart
+(`cj_gray_noise_q100` and `cj_420_noise_q100` have such an MCU).
 `make test_jpeg_model` runs it on every clip of
 `dv/tests/cases/jpeg_clips.txt`.
 
@@ -754,7 +765,10 @@ The descriptor functions are in `hv_descriptor.cpp`.
 non-intra, raster order), the one slice entry (E_SLICE[7:2] the first
 slice's quantiser_scale_code, first macroblock 0) and the descriptor with
 D_STD0 and D_REFS. `read_mpeg2_job` reads it back with the validation rules
-of the Interface Specification, section "Validation", and
+of the Interface Specification, section "Validation", the D_COLOC rule
+included, and completes a D picture (D_STD0[1:0] 3) with UNSUPPORTED. The D
+picture is checked after validation, because DESC_ERROR ranks above
+UNSUPPORTED, and it reports no macroblock.
 `hw_decode_mpeg2_picture` decodes a picture from its descriptor as the
 block does and writes its NV12 and tiled output like `hw_decode_picture`.
 A prediction from a forward or backward reference not below N_DPB is
@@ -769,7 +783,7 @@ concealed.
 | Program | Use |
 | --- | --- |
 | `hv_mpeg2 in.m2v [--out out.yuv] [--compare ref.yuv --min-psnr DB] [--descriptors] [--allow-errors] [--dump-mbs N] [--expect-row F R gray\|left\|N]... [--row-floor DB] [--quiet]` | decodes a stream in display order, cropped to yuv420p, and compares each frame with a reference by the PSNR of each plane |
-| `hv_mpeg2_selftest` | checks the code tables for prefix-free codes, the scans, the descriptor words against values worked out by hand, the read-back, the validation, gray concealment, and FENCE_ERROR only for a reference that a macroblock reads |
+| `hv_mpeg2_selftest` | checks the code tables for prefix-free codes, the scans, the descriptor words against values worked out by hand, the read-back, the validation (D_COLOC and D pictures included), gray concealment, and FENCE_ERROR only for a reference that a macroblock reads |
 | `hv_mpeg2_gen --out out.m2v [options]` | writes a random conforming stream with what ffmpeg's encoder does not write, see below |
 | `mpeg2_edit.py in out op picture slice [arg]` | damages one slice of a stream (drop, repeat, quant0, row, zero_address, escape, truncate), or sets f_code[0][0] of a picture (`fcode`) |
 
