@@ -898,8 +898,9 @@ list 0 and list 1 rectangles of one command can differ in size. The
 position may lie anywhere, far outside the picture included. hv_mcf
 clamps every row and column to the picture (``pic_cfg_t`` width and
 height in macroblocks), so samples outside it repeat the edge. ``field``
-and ``bottom_field`` select field lines of the reference and are zero in
-frame pictures.
+and ``bottom_field`` select field lines of the reference. They are zero
+in H.264 frame pictures outside MBAFF field macroblocks, and MPEG-2 frame
+pictures set them for field and dual-prime predictions.
 
 A row holds the rectangle's samples from sample 0, left-aligned, and
 zeros after the width. Chroma rows hold Cb and Cr interleaved (Cb of

@@ -44,6 +44,10 @@ magnitude of a motion vector difference), each with the first operator
 of the draw's list that its line holds. Their unit column is vld, the
 unit that holds the path, and they name `unit_vld_m2`, whose quick target
 runs the whole stream list because that takes only seconds.
+Rows m80 and m81 were placed by hand on the lines of `hv_mcf_data.sv`
+that serve a field access to a buffer stored in frame order (the
+two-cycle read of a row pair and the macroblock row of a chroma row), one
+in control logic and one in the datapath. They name `unit_mcf`.
 
 `scripts/mutants.sh run` applies each row of the units listed in
 `enabled_units.txt` to a copy of the repository under `build/mutants/`,
