@@ -268,6 +268,7 @@ int read_job(const MemReader& m, uint64_t da, const StreamConfig& sc, PictureJob
   j.out_pitch = w[23] & 0xffff;
   j.pic_mbs = j.width_mbs * j.height_mbs / (j.field() ? 2 : 1);
   j.interlaced = sc.interlaced;
+  j.n_dpb = sc.n_dpb;
   j.poc_top = j.poc_bottom = j.poc;
   if (sc.interlaced && !j.field()) {
     // PicOrderCnt of a frame is the smaller of its field order counts
@@ -477,7 +478,9 @@ Completion hw_decode_picture(H264Model& model, const MemReader& mem, uint64_t de
   c.concealed = r.concealed;
   c.errors = r.errors;
   if (vector_range) c.errors.push_back("motion vector component outside [-8192, 8191]");
+  if (r.fence) c.errors.push_back("reference read of a DPB index not below N_DPB");
   c.status = r.unsupported                                     ? STATUS_UNSUPPORTED
+             : r.fence                                         ? STATUS_FENCE_ERROR
              : (r.parse_error || r.concealed || vector_range) ? STATUS_CONCEALED
                                                                : STATUS_OK;
 

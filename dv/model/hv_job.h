@@ -74,6 +74,8 @@ struct PictureJob {
   int height_mbs = 0;  // of the frame, also for a field
   int pic_mbs = 0;     // half the frame for a field
   int target_dpb = 0;
+  // S_CFG.N_DPB, no buffer is assigned to a DPB index from here on
+  int n_dpb = 17;
   bool conceal_ref_valid = false;
   int conceal_ref_dpb = 0;
   int crop_x = 0, crop_y = 0, crop_width = 0, crop_height = 0;

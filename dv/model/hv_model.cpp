@@ -268,6 +268,7 @@ PictureResult H264Model::decode_picture(const PictureJob& job, const MemReader& 
     mbs_[a].mb_y = mbaff_ ? 2 * ((a / 2) / W_) + a % 2 : a / W_;
   }
   for (bool& v : field_view_valid_) v = false;
+  fence_ = false;
 
   // LevelScale, clause 8.5.9
   for (int l = 0; l < 6; ++l)
@@ -321,6 +322,7 @@ PictureResult H264Model::decode_picture(const PictureJob& job, const MemReader& 
   }
   if (pic_mbs > 0) mbs_[pic_mbs - 1].last_in_pic = true;
   if (res.skipped_slices) res.parse_error = true;
+  res.fence = fence_;
   if (on_mb)
     for (auto& m : mbs_) on_mb(m);
 

@@ -94,6 +94,7 @@ struct PictureResult {
   int concealed = 0;
   bool parse_error = false;  // CONCEALED unless a higher status applies
   bool unsupported = false;  // a P or B slice entry was met
+  bool fence = false;        // a prediction named a DPB index not below N_DPB
   int skipped_slices = 0;
   std::vector<std::string> errors;
 };
@@ -217,6 +218,7 @@ class H264Model {
 
   const PictureJob* job_ = nullptr;
   bool mbaff_ = false;
+  bool fence_ = false;
   int W_ = 0, H_ = 0;  // macroblocks
   // field views of DPB frames for MBAFF field macroblocks, by 2 * buffer + parity
   Frame field_view_[34];

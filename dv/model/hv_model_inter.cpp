@@ -448,7 +448,8 @@ void H264Model::derive_motion(const JobSlice& s, MbRecord& mb) {
   // co-located motion of 4x4 block b, clause 8.4.1.2.1
   const RefEntry& col_ref = s.ref_list[1][0];
   const std::vector<MbMotion>* col_store = nullptr;
-  if (s.slice_type == SLICE_B && col_ref.valid && motion_[col_ref.dpb].size() == (size_t)W_ * job.height_mbs)
+  if (s.slice_type == SLICE_B && col_ref.valid && col_ref.dpb < job.n_dpb &&
+      motion_[col_ref.dpb].size() == (size_t)W_ * job.height_mbs)
     col_store = &motion_[col_ref.dpb];
   // col_field is set when the co-located macroblock is a field macroblock of an MBAFF frame
   bool col_field = false;
@@ -714,16 +715,19 @@ void H264Model::reconstruct_inter(const JobSlice& s, MbRecord& mb) {
   };
 
   // Samples outside the reference repeat its edge. A buffer that holds no
-  // frame of this size reads as 128.
+  // frame of this size reads as 128, and so does a DPB index not below
+  // N_DPB, which also completes the picture with FENCE_ERROR.
   auto predict_block = [&](int bx, int by, int w, int h) {
     int b = blk_index(bx, by), q = quadrant(bx, by);
     int ref[2] = {mb.ref_idx[0][q], mb.ref_idx[1][q]};
     uint8_t luma[2][256], cb[2][64], cr[2][64];
     for (int l = 0; l < 2; ++l) {
       if (ref[l] < 0) continue;
-      const Frame& frame = dpb_[s.ref_list[l][field_mb ? ref[l] >> 1 : ref[l]].dpb];
-      bool present = frame.width == job.width_mbs * 16 && frame.height == job.height_mbs * 16;
       const RefEntry& e = s.ref_list[l][field_mb ? ref[l] >> 1 : ref[l]];
+      const bool assigned = e.dpb < job.n_dpb;
+      fence_ |= !assigned;
+      const Frame& frame = dpb_[assigned ? e.dpb : 0];
+      bool present = assigned && frame.width == job.width_mbs * 16 && frame.height == job.height_mbs * 16;
       int field_parity = field_mb ? ref_parity(ref[l]) : e.parity == 2;
       bool field_ref = field_mb || job.field();
       const Frame& f = field_ref && present ? reference_field(e.dpb, field_parity) : frame;

@@ -36,6 +36,14 @@ struct DescEdit {
   uint32_t value = 0;
 };
 
+// DPB index of one reference-table entry of every P and B slice of an H.264 picture
+struct RefEdit {
+  int picture = 0;
+  int list = 0;
+  int index = 0;
+  int dpb = 0;
+};
+
 struct Options {
   std::vector<std::pair<int, std::string>> streams;
   std::map<int, std::string> checks;
@@ -59,6 +67,7 @@ struct Options {
   bool split_marker = false;
   int max_pics = 0;
   std::vector<DescEdit> desc_edits;
+  std::vector<RefEdit> ref_edits;
   int crop_offset_x = 0, crop_offset_y = 0;
   bool verbose = false;
   bool trace_records = false;
@@ -75,7 +84,8 @@ struct Options {
           "              [--hw-reset-at C] [--close-at C[:SID]] [--reopen new|same|permute] [--max-cycles N]\n"
           "              [--switch-limit N] [--data-at ADDR] [--split-marker]"
           "              [--ring N] [--max-pics N] [--reg-test] [--perf-targets CYCLES:BYTES:BEATS] [--verbose]\n"
-          "              [--trace-records] [--desc-edit PIC:WORD:MASK:VALUE] [--crop-offset X:Y]\n",
+          "              [--trace-records] [--desc-edit PIC:WORD:MASK:VALUE] [--crop-offset X:Y]\n"
+          "              [--ref-edit PIC:LIST:INDEX:DPB]\n",
           why);
   exit(2);
 }
@@ -170,6 +180,12 @@ Options parse(int argc, char** argv) {
       if (fields.size() != 4 || e.picture < 0 || e.word < 0 || e.word > 63)
         usage("--desc-edit wants PIC:WORD:MASK:VALUE with a word from 0 to 63");
       o.desc_edits.push_back(e);
+    } else if (arg == "--ref-edit") {
+      RefEdit e;
+      if (sscanf(value().c_str(), "%d:%d:%d:%d", &e.picture, &e.list, &e.index, &e.dpb) != 4 || e.picture < 0 ||
+          e.list < 0 || e.list > 1 || e.index < 0 || e.index > 31 || e.dpb < 0 || e.dpb > 31)
+        usage("--ref-edit wants PIC:LIST:INDEX:DPB with a list of 0 or 1, an index and a DPB index from 0 to 31");
+      o.ref_edits.push_back(e);
     } else if (arg == "--crop-offset") {
       if (!split_pair(value(), a, b)) usage("--crop-offset wants X:Y");
       o.crop_offset_x = atoi(a.c_str());
@@ -621,6 +637,24 @@ void Harness::prepare(StreamRun& s, Job& j) {
     j.job.out_chroma = j.out_chroma;
     j.job.out_pitch = j.pitch;
   }
+  // reference-table edits, which the co-located map and D_COLOC follow
+  for (const RefEdit& e : opt_.ref_edits) {
+    if (e.picture != j.index || s.sid != opt_.streams.front().first) continue;
+    int edited = 0;
+    for (auto& sl : j.job.slices) {
+      hv::RefEntry& entry = sl.ref_list[e.list][e.index];
+      if (sl.slice_type == hv::SLICE_I || (e.list == 1 && sl.slice_type != hv::SLICE_B) || !entry.valid) continue;
+      printf("stream %d picture %d slice %d RefPicList%d[%d] DPB index %d set to %d\n", s.sid, j.index, sl.slice_num,
+             e.list, e.index, entry.dpb, e.dpb);
+      entry.dpb = e.dpb;
+      ++edited;
+    }
+    if (!edited)
+      fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) + " has no RefPicList" +
+           std::to_string(e.list) + "[" + std::to_string(e.index) + "] for --ref-edit");
+    j.edited = true;
+  }
+
   uint64_t a = j.area_lo;
   if (j.job.scaling_flat()) {
     j.job.scaling_addr = 0;
@@ -1354,8 +1388,9 @@ bool Harness::submit(StreamRun& s, Job& j) {
   expect->crop_y = j.job.crop_y;
   expect->crop_w = j.job.crop_width;
   expect->crop_h = j.job.crop_height;
-  // a picture refused at its descriptor has no records
+  // a picture refused at its descriptor has no records, one that reads an unassigned DPB index is decoded
   bool decoded = j.model.status == hv::STATUS_OK || j.model.status == hv::STATUS_CONCEALED ||
+                 j.model.status == hv::STATUS_FENCE_ERROR ||
                  (j.model.status == hv::STATUS_UNSUPPORTED && !expect->mbs.empty());
   j.refused = !decoded;
   expect->check_mbs = decoded && !j.unpredictable;
@@ -1365,7 +1400,7 @@ bool Harness::submit(StreamRun& s, Job& j) {
   if (decoded && s.has_inter && j.job.reference) j.motion = s.model.motion(j.job.target_dpb);
   j.expect = expect;
   checker_.expect(expect);
-  if (opt_.verbose)
+  if (opt_.verbose || j.edited)
     printf("submit stream %d picture %d seq %u entry %u D_CTRL 0x%08x slices %zu model %s mbs %d concealed %d\n", s.sid,
            j.index, j.seq, entry, memory_.read32(drv_->entry_addr(s.sid, entry)), j.job.slices.size(),
            code_name(j.model.status), j.model.mbs, j.model.concealed);
@@ -2324,6 +2359,15 @@ int Harness::run() {
     fail("--desc-edit and --crop-offset apply to MPEG-2 streams, and the first stream is not one");
     return 1;
   }
+  if (!opt_.ref_edits.empty() && (streams_.front()->mpeg2 || streams_.front()->jpeg)) {
+    fail("--ref-edit applies to H.264 streams, and the first stream is not one");
+    return 1;
+  }
+  for (const RefEdit& e : opt_.ref_edits)
+    if (e.picture >= streams_.front()->decode_events) {
+      fail("--ref-edit names picture " + std::to_string(e.picture) + ", which the first stream does not decode");
+      return 1;
+    }
   if (opt_.reg_test) register_test();
 
   // zeros at the top of the address space, which a lead-in wrapping below address 0 would count
