@@ -430,6 +430,9 @@ class Harness {
   int pictures_checked_ = 0;
   uint64_t last_completion_ = 0;
   uint64_t last_axi_activity_ = 0;
+  // a FENCE_ERROR record popped in the last service, and one whose IRQ_STATUS.ERROR is still to be seen
+  bool fence_popped_ = false;
+  bool fence_unflagged_ = false;
   // a decode that moves no data for this long is stuck, far beyond the parse stage's limit per macroblock
   static constexpr uint64_t kQuietLimit = 200000;
   bool stop_ = false;
@@ -1860,17 +1863,26 @@ bool Harness::service_completions(bool force) {
   // every source is enabled, so a set bit must hold irq high until it is cleared
   if ((status & 0x1FFFFu) && !sim_->irq()) fail("IRQ_STATUS has a bit set while irq is low");
   if (status) sim_->write(HV_REG_IRQ_STATUS, status);
-  bool any = false;
+  bool any = false, fence = false;
   for (auto& sp : streams_) {
     StreamRun& s = *sp;
     if (!force && !(status & HV_IRQ_CPL(s.sid))) continue;
     for (;;) {
       HvPoll p = drv_->poll(s.sid);
       if (!p.done) break;
+      fence |= p.code == HV_CODE_FENCE_ERROR;
       on_completion(s, p);
       any = true;
     }
   }
+
+  // A FENCE_ERROR record sets ERROR with its CPL bit, so the bit shows in this read, or in the
+  // next one when the record was pushed between the read and the poll.
+  bool error = status & HV_IRQ_ERROR;
+  if (error && !fence && !fence_popped_) fail("IRQ_STATUS.ERROR set with no FENCE_ERROR completion");
+  if (fence_unflagged_ && !error) fail("a FENCE_ERROR completion did not set IRQ_STATUS.ERROR");
+  fence_unflagged_ = fence && !error;
+  fence_popped_ = fence;
   return any;
 }
 
@@ -2057,6 +2069,7 @@ void Harness::do_hw_reset() {
   b_owner_.clear();
   cache_check_.reset();
   checker_.reset_transfers();
+  fence_popped_ = fence_unflagged_ = false;
   uint32_t id = 0;
   if (!sim_->read(HV_REG_ID, id) || id != HV_ID_VALUE) fail("ID read in the first cycle after reset failed");
   uint32_t irq_status = 0;
@@ -2422,6 +2435,11 @@ int Harness::run() {
     }
   }
   if (!done() && failures_.empty()) fail("run ended with pictures outstanding");
+  if (fence_unflagged_) {
+    uint32_t status = 0;
+    sim_->read(HV_REG_IRQ_STATUS, status);
+    if (!(status & HV_IRQ_ERROR)) fail("the last FENCE_ERROR completion did not set IRQ_STATUS.ERROR");
+  }
   for (auto& sp : streams_) {
     StreamRun& s = *sp;
     if (!s.pending.empty()) {
