@@ -237,7 +237,12 @@ int main(int argc, char** argv) {
       } else {
         // cropped yuv420p, chroma 128 for monochrome
         const OutputPicture& o = ev.out;
-        if (verbose) fprintf(stderr, "output dpb %d poc %d\n", o.dpb, o.poc);
+        const bool one_field = o.fields_missing[0] || o.fields_missing[1];
+        if (verbose)
+          fprintf(stderr, "output dpb %d poc %d%s\n", o.dpb, o.poc, one_field ? ", one field, not written" : "");
+
+        // ffmpeg writes no frame for an unpaired field, so the model writes none either
+        if (one_field) continue;
         const Frame& f = model.dpb(o.dpb);
         for (int y = 0; y < o.crop_height; ++y) fwrite(&f.y[(o.crop_y + y) * f.width + o.crop_x], 1, o.crop_width, out);
         for (int c = 0; c < 2; ++c) {

@@ -35,6 +35,14 @@ struct FieldOptions {
   int intra_pair_pct = 0;
   int direct_pct = 0;
   std::string add_weights;
+  // single fields after coded frame index, parity 1 top or 2 bottom
+  struct Lone {
+    int after = 0;
+    int parity = 1;
+    bool reference = true;
+  };
+  std::vector<Lone> lone_fields;
+  bool colocated_tie = false;
 };
 
 [[noreturn]] void field_usage(const char* why) {
@@ -46,6 +54,7 @@ struct FieldOptions {
           "                   [--deblock 0|1|2] [--reorder] [--frame-pct P] [--frames-only] [--mbaff] [--cabac]\n"
           "                   [--all-kinds] [--b-second-field [--older-frame]]\n"
           "                   [--b-fields-over-frames] [--field-pct P] [--intra-pair-pct P] [--direct-pct P]\n"
+          "                   [--lone-field K:top|bottom[:nonref]]... [--colocated-tie]\n"
           "       hv_fieldgen --out FILE --add-weights IN [--seed N]\n",
           why);
   exit(2);
@@ -77,6 +86,13 @@ class FieldWriter {
   std::vector<uint8_t> pps();
   std::vector<uint8_t> picture(int type, bool idr, int frame_num, int parity, int poc);
   void b_second_field(std::vector<uint8_t>& out);
+  void lone_field(std::vector<uint8_t>& out, const FieldOptions::Lone& lone, int poc);
+  void colocated_tie(std::vector<uint8_t>& out);
+  void mark(int frame_num, int parity, bool second_field);
+  bool marked(int frame_num, int parity) const;
+  void unmark(int frame_num, int parity);
+  int ref_frames() const;
+  int ref_fields() const;
   void pred_weight_table(BitWriter& bw, int type);
   void write_mb(BitWriter& bw, int cur, int type, int& qp);
   void write_ref_idx(BitWriter& bw, int list);
@@ -101,6 +117,25 @@ class FieldWriter {
   int pic_init_qp_ = 28;
   int chroma_qp_offset_ = 0;
   bool force_intra_ = false;
+
+  // short-term reference frames by frame_num and field, sliding window marking
+  struct RefFrame {
+    int frame_num = 0;
+    bool marked[2] = {false, false};
+  };
+  std::vector<RefFrame> refs_;
+  int frame_num_ = 0;
+  bool reference_ = true;
+  // delta_pic_order_cnt_bottom of frame pictures, 0 for the default of 2
+  int bottom_delta_ = 0;
+  // abs_diff_pic_num of a list 1 modification of B frames, 0 for none
+  int l1_front_ = 0;
+  // parity of a non-reference lone field just written, which the next field must share
+  int nonref_parity_ = 0;
+  // a reference lone field still marked, and the memory_management_control_operation 1 of the next picture
+  bool lone_marked_ = false;
+  int lone_frame_num_ = 0, lone_parity_ = 0;
+  int unmark_difference_ = 0;
 };
 
 // start code, NAL header byte and the RBSP with emulation prevention
@@ -539,7 +574,7 @@ std::vector<uint8_t> FieldWriter::picture(int type, bool idr, int frame_num, int
   if (parity) bw.u(1, parity == 2);
   if (idr) bw.ue(0);
   bw.u(8, static_cast<uint32_t>(poc & 255));
-  if (!parity) bw.se(opt_.bottom_first ? -2 : 2);
+  if (!parity) bw.se(bottom_delta_ ? bottom_delta_ : opt_.bottom_first ? -2 : 2);
   if (b) {
     bool spatial = opt_.direct == "spatial" || (opt_.direct == "random" && chance(50));
     bw.u(1, spatial);
@@ -556,15 +591,25 @@ std::vector<uint8_t> FieldWriter::picture(int type, bool idr, int frame_num, int
       bw.ue(0);
       bw.ue(2);
       bw.ue(3);
+    } else if (b && l1_front_ && !parity) {
+      bw.u(1, 1);
+      bw.ue(0);
+      bw.ue(static_cast<uint32_t>(l1_front_ - 1));
+      bw.ue(3);
     } else if (b) {
       bw.u(1, 0);
     }
   }
   if ((opt_.weights == "explicit" && type != PIC_I)) pred_weight_table(bw, type);
-  if (idr) {
+  if (reference_ && idr) {
     bw.u(1, 0);
     bw.u(1, 0);
-  } else {
+  } else if (reference_ && unmark_difference_) {
+    bw.u(1, 1);
+    bw.ue(1);
+    bw.ue(static_cast<uint32_t>(unmark_difference_ - 1));
+    bw.ue(0);
+  } else if (reference_) {
     bw.u(1, 0);
   }
   bw.se(qp - pic_init_qp_);
@@ -606,7 +651,13 @@ std::vector<uint8_t> FieldWriter::picture(int type, bool idr, int frame_num, int
 // option or as one frame picture. The second field of the first frame is a
 // P field that refers to the first. With --b-fields-over-frames every P
 // frame is a frame picture and every B frame a field pair, so each B field
-// takes its co-located motion from a frame.
+// takes its co-located motion from a frame. A lone field follows the frame
+// of its option in decoding order and lies four order counts before it in
+// output order, so it can be the first entry of list 1 for the B field of
+// its parity in the frame before. A reference lone field is followed by a
+// field pair whose second field drops it with memory_management_control_operation 1.
+// Clause 8.2.4.2.1 leaves such a field out of the lists of frame pictures,
+// while ffmpeg puts its frame store in them.
 std::vector<uint8_t> FieldWriter::run() {
   std::vector<uint8_t> out;
   pic_init_qp_ = rnd(22, 30);
@@ -617,27 +668,40 @@ std::vector<uint8_t> FieldWriter::run() {
     b_second_field(out);
     return out;
   }
+  if (opt_.colocated_tie) {
+    colocated_tie(out);
+    return out;
+  }
+  const int step = opt_.lone_fields.empty() ? 4 : 8;
   for (int k = 0; k < opt_.frames; ++k) {
     int display = k == 0 ? 0 : k % 2 ? k + 1 : k - 1;
     int type = k == 0 ? PIC_I : k % 2 ? PIC_P : PIC_B;
+    int frame_num = frame_num_++;
 
     // a frame picture of the same stream, whose bottom field follows the top one by 2 in order count
     bool frame = opt_.b_fields_over_frames ? type == PIC_P : opt_.frames_only || (k > 0 && chance(opt_.frame_pct));
+    if (lone_marked_) frame = false;
     if (frame) {
-      int frames_before = std::min(k, opt_.refs);
+      // lone fields count in the sliding window and may leave a frame picture no reference frame
+      int frames_before = ref_frames();
+      if (frames_before == 0) type = PIC_I;
       num_ref_[0] = type == PIC_I ? 0 : rnd(1, std::min(frames_before, 8));
       num_ref_[1] = type == PIC_B ? rnd(1, std::min(frames_before, 8)) : 0;
-      nal(out, 1, k == 0 ? 5 : 1, picture(type, k == 0, k, 0, 4 * display + (opt_.bottom_first ? 2 : 0)));
-      continue;
+      nal(out, 1, k == 0 ? 5 : 1, picture(type, k == 0, frame_num, 0, step * display + (opt_.bottom_first ? 2 : 0)));
+      mark(frame_num, 0, false);
     }
-    for (int f = 0; f < 2; ++f) {
+    for (int f = 0; f < 2 && !frame; ++f) {
       int bottom = opt_.bottom_first ? 1 - f : f;
       int field_type = k == 0 && f == 1 ? PIC_P : type;
       bool idr = k == 0 && f == 0;
+      if (f == 0 && nonref_parity_ && nonref_parity_ != bottom + 1) {
+        fprintf(stderr, "error: a non-reference lone field after frame %d comes before a field of the other parity\n",
+                k - 1);
+        exit(2);
+      }
 
-      // reference fields in the DPB, after the sliding window of the first field
-      int frames_before = f == 0 ? std::min(k, opt_.refs) : (k >= opt_.refs ? opt_.refs - 1 : k);
-      int fields = 2 * frames_before + f;
+      // reference fields after the sliding window of the first field
+      int fields = ref_fields();
       for (int l = 0; l < 2; ++l) num_ref_[l] = 0;
       if (field_type != PIC_I) num_ref_[0] = rnd(1, std::min(fields, 8));
       if (field_type == PIC_B) num_ref_[1] = rnd(1, std::min(fields, 8));
@@ -645,11 +709,141 @@ std::vector<uint8_t> FieldWriter::run() {
       // Temporal direct finds every field that the co-located frame refers to in list 0.
       if (field_type == PIC_B && opt_.b_fields_over_frames) num_ref_[0] = std::min(fields, 8);
 
-      std::vector<uint8_t> rbsp = picture(field_type, idr, k, bottom + 1, 4 * display + 2 * f);
+      // the second field drops a reference lone field before it
+      unmark_difference_ = 0;
+      if (f == 1 && lone_marked_ && marked(lone_frame_num_, lone_parity_)) {
+        int wrap = (lone_frame_num_ & 15) > (frame_num & 15) ? (lone_frame_num_ & 15) - 16 : lone_frame_num_ & 15;
+        int lone_pic_num = 2 * wrap + (lone_parity_ == bottom + 1 ? 1 : 0);
+        unmark_difference_ = 2 * (frame_num & 15) + 1 - lone_pic_num;
+      }
+      std::vector<uint8_t> rbsp = picture(field_type, idr, frame_num, bottom + 1, step * display + 2 * f);
       nal(out, 1, idr ? 5 : 1, rbsp);
+      mark(frame_num, bottom + 1, f == 1);
+      if (f == 1 && lone_marked_) {
+        unmark(lone_frame_num_, lone_parity_);
+        lone_marked_ = false;
+      }
+      unmark_difference_ = 0;
     }
+    nonref_parity_ = 0;
+    for (const FieldOptions::Lone& lone : opt_.lone_fields)
+      if (lone.after == k) lone_field(out, lone, display > 0 ? step * display - 4 : 4);
   }
   return out;
+}
+
+// A P field, or an I field when no reference field is left. A non-reference
+// field keeps the frame_num of the next reference picture. ffmpeg takes a
+// field of the other parity with the same frame_num as its second field and
+// then fails on the mixed reference flags, so a non-reference lone field is
+// never followed by one.
+void FieldWriter::lone_field(std::vector<uint8_t>& out, const FieldOptions::Lone& lone, int poc) {
+  if (nonref_parity_ && nonref_parity_ != lone.parity) {
+    fprintf(stderr, "error: a non-reference lone field is followed by a lone field of the other parity\n");
+    exit(2);
+  }
+  nonref_parity_ = lone.reference ? 0 : lone.parity;
+  int fields = ref_fields();
+  int type = fields ? PIC_P : PIC_I;
+  num_ref_[0] = fields ? rnd(1, std::min(fields, 8)) : 0;
+  num_ref_[1] = 0;
+  int frame_num = lone.reference ? frame_num_++ : frame_num_;
+  reference_ = lone.reference;
+  nal(out, lone.reference ? 1 : 0, 1, picture(type, false, frame_num, lone.parity, poc));
+  mark(frame_num, lone.parity, false);
+  reference_ = true;
+  if (lone.reference) {
+    lone_marked_ = true;
+    lone_frame_num_ = frame_num;
+    lone_parity_ = lone.parity;
+  }
+}
+
+// Table 8-6 takes the bottom field of a complementary field pair as the
+// co-located field of a frame macroblock when the two fields are equally far
+// from the current picture in order count. An IDR frame comes first, then a
+// P field pair (with --mbaff a P MBAFF frame) whose fields have the order
+// counts 4 and 12, then a B frame with 8 and 10 that names the pair first in
+// list 1 by ref_pic_list_modification.
+void FieldWriter::colocated_tie(std::vector<uint8_t>& out) {
+  const bool bff = opt_.bottom_first;
+  num_ref_[0] = num_ref_[1] = 0;
+  nal(out, 1, 5, picture(PIC_I, true, 0, 0, bff ? 2 : 0));
+  mark(0, 0, false);
+
+  const int near = 4, far = 12;
+  if (opt_.mbaff) {
+    bottom_delta_ = bff ? near - far : far - near;
+    num_ref_[0] = rnd(1, std::min(ref_frames(), 8));
+    nal(out, 1, 1, picture(PIC_P, false, 1, 0, bff ? far : near));
+    mark(1, 0, false);
+  } else {
+    for (int f = 0; f < 2; ++f) {
+      int parity = (f == 0) != bff ? 1 : 2;
+      num_ref_[0] = rnd(1, std::min(ref_fields(), 8));
+      nal(out, 1, 1, picture(PIC_P, false, 1, parity, f == 0 ? near : far));
+      mark(1, parity, f == 1);
+    }
+  }
+
+  bottom_delta_ = bff ? -2 : 2;
+  l1_front_ = 1;
+  num_ref_[0] = std::min(ref_frames(), 8);
+  num_ref_[1] = rnd(1, num_ref_[0]);
+  nal(out, 1, 1, picture(PIC_B, false, 2, 0, bff ? 10 : 8));
+  l1_front_ = 0;
+  bottom_delta_ = 0;
+}
+
+// Sliding window marking of clause 8.2.5.3. The second field of a reference
+// frame joins its first field, and every other reference picture first
+// drops the frame with the lowest FrameNumWrap when the window is full.
+void FieldWriter::mark(int frame_num, int parity, bool second_field) {
+  if (!reference_) return;
+  frame_num &= 15;
+  if (second_field && !refs_.empty() && refs_.back().frame_num == frame_num) {
+    refs_.back().marked[parity - 1] = true;
+    return;
+  }
+  auto wrap = [&](const RefFrame& r) { return r.frame_num > frame_num ? r.frame_num - 16 : r.frame_num; };
+  if (static_cast<int>(refs_.size()) >= opt_.refs) {
+    auto oldest = std::min_element(refs_.begin(), refs_.end(),
+                                   [&](const RefFrame& a, const RefFrame& b) { return wrap(a) < wrap(b); });
+    refs_.erase(oldest);
+  }
+  RefFrame r;
+  r.frame_num = frame_num;
+  r.marked[0] = parity != 2;
+  r.marked[1] = parity != 1;
+  refs_.push_back(r);
+}
+
+bool FieldWriter::marked(int frame_num, int parity) const {
+  for (const RefFrame& r : refs_)
+    if (r.frame_num == (frame_num & 15) && r.marked[parity - 1]) return true;
+  return false;
+}
+
+void FieldWriter::unmark(int frame_num, int parity) {
+  for (size_t i = 0; i < refs_.size(); ++i) {
+    RefFrame& r = refs_[i];
+    if (r.frame_num != (frame_num & 15)) continue;
+    r.marked[parity - 1] = false;
+    if (!r.marked[0] && !r.marked[1]) refs_.erase(refs_.begin() + static_cast<long>(i));
+    return;
+  }
+}
+
+int FieldWriter::ref_frames() const {
+  int n = 0;
+  for (const RefFrame& r : refs_) n += r.marked[0] && r.marked[1];
+  return n;
+}
+
+int FieldWriter::ref_fields() const {
+  int n = 0;
+  for (const RefFrame& r : refs_) n += r.marked[0] + r.marked[1];
+  return n;
 }
 
 // One frame of an I field and a B second field over it, every macroblock of
@@ -932,6 +1126,17 @@ int main(int argc, char** argv) {
     else if (a == "--intra-pair-pct") o.intra_pair_pct = atoi(value().c_str());
     else if (a == "--direct-pct") o.direct_pct = atoi(value().c_str());
     else if (a == "--add-weights") o.add_weights = value();
+    else if (a == "--lone-field") {
+      std::string v = value();
+      char parity[16] = {}, kind[16] = {};
+      FieldOptions::Lone lone;
+      int n = sscanf(v.c_str(), "%d:%15[a-z]:%15[a-z]", &lone.after, parity, kind);
+      if (n < 2 || (strcmp(parity, "top") && strcmp(parity, "bottom")) || (n == 3 && strcmp(kind, "nonref")))
+        field_usage("--lone-field wants K:top or K:bottom, with :nonref for a non-reference field");
+      lone.parity = strcmp(parity, "top") ? 2 : 1;
+      lone.reference = n < 3;
+      o.lone_fields.push_back(lone);
+    } else if (a == "--colocated-tie") o.colocated_tie = true;
     else if (a == "--cabac-mbaff") cabac_mbaff = true;
     else if (a == "--layout") mo.layout = value();
     else if (a == "--p-layout") {
@@ -999,6 +1204,16 @@ int main(int argc, char** argv) {
   if (o.width < 48 || o.width % 16 || o.height < 64 || o.height % 32) field_usage("--size wants whole macroblock pairs");
   if (o.refs < 1 || o.refs > 15) field_usage("--refs must be 1 to 15");
   if (o.b_second_field && o.refs != 1) field_usage("--b-second-field wants --refs 1");
+  for (size_t i = 0; i < o.lone_fields.size(); ++i) {
+    int after = o.lone_fields[i].after;
+    if (after < 0 || after >= o.frames) field_usage("--lone-field wants K below --frames");
+    for (size_t j = 0; j < i; ++j)
+      if (o.lone_fields[j].after == after) field_usage("--lone-field takes one field after each frame");
+  }
+  if ((!o.lone_fields.empty() || o.colocated_tie) &&
+      (cabac_mbaff || o.cabac || o.all_kinds || o.b_second_field || o.b_fields_over_frames || !o.add_weights.empty()))
+    field_usage("--lone-field and --colocated-tie take the CAVLC field writer only");
+  if (!o.lone_fields.empty() && o.colocated_tie) field_usage("--lone-field and --colocated-tie are separate streams");
   if (o.frames < (cabac_mbaff && mo.lead_plain ? 0 : 1) || o.frames > 60) field_usage("--frames must be 1 to 60");
   if (o.mvd_max < 0 || o.mvd_max > 300) field_usage("--mvd-max must be 0 to 300");
   if (o.weights != "none" && o.weights != "explicit" && o.weights != "implicit") field_usage("bad --weights");

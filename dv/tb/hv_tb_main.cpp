@@ -493,6 +493,8 @@ bool Harness::load_stream(StreamRun& s) {
   for (const auto& line : parser.log) printf("stream %d parser: %s\n", s.sid, line.c_str());
   int decodes = 0;
   for (auto& ev : parser.events) {
+    // ffmpeg writes no frame for an unpaired field
+    if (ev.kind == hv::DriverEvent::OUTPUT && (ev.out.fields_missing[0] || ev.out.fields_missing[1])) continue;
     if (ev.kind == hv::DriverEvent::DECODE) {
       if (opt_.max_pics && decodes >= opt_.max_pics) continue;
       ++decodes;
