@@ -36,6 +36,14 @@ struct DescEdit {
   uint32_t value = 0;
 };
 
+// DPB index of one reference-table entry of every P and B slice of an H.264 picture
+struct RefEdit {
+  int picture = 0;
+  int list = 0;
+  int index = 0;
+  int dpb = 0;
+};
+
 struct Options {
   std::vector<std::pair<int, std::string>> streams;
   std::map<int, std::string> checks;
@@ -60,6 +68,7 @@ struct Options {
   bool cut_after_ff = false;
   int max_pics = 0;
   std::vector<DescEdit> desc_edits;
+  std::vector<RefEdit> ref_edits;
   int crop_offset_x = 0, crop_offset_y = 0;
   // MPEG-2 streams opened without S_CFG.INTERLACED, whose buffers are stored in frame order
   std::vector<int> no_interlaced_cfg;
@@ -79,7 +88,7 @@ struct Options {
           "              [--switch-limit N] [--data-at ADDR] [--split-marker] [--cut-after-ff]\n"
           "              [--ring N] [--max-pics N] [--reg-test] [--perf-targets CYCLES:BYTES:BEATS] [--verbose]\n"
           "              [--trace-records] [--desc-edit PIC:WORD:MASK:VALUE] [--crop-offset X:Y]\n"
-          "              [--no-interlaced-cfg SID]\n",
+          "              [--no-interlaced-cfg SID] [--ref-edit PIC:LIST:INDEX:DPB]\n",
           why);
   exit(2);
 }
@@ -176,6 +185,12 @@ Options parse(int argc, char** argv) {
       if (fields.size() != 4 || e.picture < 0 || e.word < 0 || e.word > 63)
         usage("--desc-edit wants PIC:WORD:MASK:VALUE with a word from 0 to 63");
       o.desc_edits.push_back(e);
+    } else if (arg == "--ref-edit") {
+      RefEdit e;
+      if (sscanf(value().c_str(), "%d:%d:%d:%d", &e.picture, &e.list, &e.index, &e.dpb) != 4 || e.picture < 0 ||
+          e.list < 0 || e.list > 1 || e.index < 0 || e.index > 31 || e.dpb < 0 || e.dpb > 31)
+        usage("--ref-edit wants PIC:LIST:INDEX:DPB with a list of 0 or 1, an index and a DPB index from 0 to 31");
+      o.ref_edits.push_back(e);
     } else if (arg == "--crop-offset") {
       if (!split_pair(value(), a, b)) usage("--crop-offset wants X:Y");
       o.crop_offset_x = atoi(a.c_str());
@@ -423,6 +438,9 @@ class Harness {
   int pictures_checked_ = 0;
   uint64_t last_completion_ = 0;
   uint64_t last_axi_activity_ = 0;
+  // a FENCE_ERROR record popped in the last service, and one whose IRQ_STATUS.ERROR is still to be seen
+  bool fence_popped_ = false;
+  bool fence_unflagged_ = false;
   // a decode that moves no data for this long is stuck, far beyond the parse stage's limit per macroblock
   static constexpr uint64_t kQuietLimit = 200000;
   bool stop_ = false;
@@ -483,6 +501,8 @@ bool Harness::load_stream(StreamRun& s) {
   for (const auto& line : parser.log) printf("stream %d parser: %s\n", s.sid, line.c_str());
   int decodes = 0;
   for (auto& ev : parser.events) {
+    // ffmpeg writes no frame for an unpaired field
+    if (ev.kind == hv::DriverEvent::OUTPUT && (ev.out.fields_missing[0] || ev.out.fields_missing[1])) continue;
     if (ev.kind == hv::DriverEvent::DECODE) {
       if (opt_.max_pics && decodes >= opt_.max_pics) continue;
       ++decodes;
@@ -630,6 +650,24 @@ void Harness::prepare(StreamRun& s, Job& j) {
     j.job.out_chroma = j.out_chroma;
     j.job.out_pitch = j.pitch;
   }
+  // reference-table edits, which the co-located map and D_COLOC follow
+  for (const RefEdit& e : opt_.ref_edits) {
+    if (e.picture != j.index || s.sid != opt_.streams.front().first) continue;
+    int edited = 0;
+    for (auto& sl : j.job.slices) {
+      hv::RefEntry& entry = sl.ref_list[e.list][e.index];
+      if (sl.slice_type == hv::SLICE_I || (e.list == 1 && sl.slice_type != hv::SLICE_B) || !entry.valid) continue;
+      printf("stream %d picture %d slice %d RefPicList%d[%d] DPB index %d set to %d\n", s.sid, j.index, sl.slice_num,
+             e.list, e.index, entry.dpb, e.dpb);
+      entry.dpb = e.dpb;
+      ++edited;
+    }
+    if (!edited)
+      fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) + " has no RefPicList" +
+           std::to_string(e.list) + "[" + std::to_string(e.index) + "] for --ref-edit");
+    j.edited = true;
+  }
+
   uint64_t a = j.area_lo;
   if (j.job.scaling_flat()) {
     j.job.scaling_addr = 0;
@@ -1387,8 +1425,9 @@ bool Harness::submit(StreamRun& s, Job& j) {
   expect->crop_y = j.job.crop_y;
   expect->crop_w = j.job.crop_width;
   expect->crop_h = j.job.crop_height;
-  // a picture refused at its descriptor has no records
+  // a picture refused at its descriptor has no records, one that reads an unassigned DPB index is decoded
   bool decoded = j.model.status == hv::STATUS_OK || j.model.status == hv::STATUS_CONCEALED ||
+                 j.model.status == hv::STATUS_FENCE_ERROR ||
                  (j.model.status == hv::STATUS_UNSUPPORTED && !expect->mbs.empty());
   j.refused = !decoded;
   expect->check_mbs = decoded && !j.unpredictable;
@@ -1398,7 +1437,7 @@ bool Harness::submit(StreamRun& s, Job& j) {
   if (decoded && s.has_inter && j.job.reference) j.motion = s.model.motion(j.job.target_dpb);
   j.expect = expect;
   checker_.expect(expect);
-  if (opt_.verbose)
+  if (opt_.verbose || j.edited)
     printf("submit stream %d picture %d seq %u entry %u D_CTRL 0x%08x slices %zu model %s mbs %d concealed %d\n", s.sid,
            j.index, j.seq, entry, memory_.read32(drv_->entry_addr(s.sid, entry)), j.job.slices.size(),
            code_name(j.model.status), j.model.mbs, j.model.concealed);
@@ -1873,17 +1912,26 @@ bool Harness::service_completions(bool force) {
   // every source is enabled, so a set bit must hold irq high until it is cleared
   if ((status & 0x1FFFFu) && !sim_->irq()) fail("IRQ_STATUS has a bit set while irq is low");
   if (status) sim_->write(HV_REG_IRQ_STATUS, status);
-  bool any = false;
+  bool any = false, fence = false;
   for (auto& sp : streams_) {
     StreamRun& s = *sp;
     if (!force && !(status & HV_IRQ_CPL(s.sid))) continue;
     for (;;) {
       HvPoll p = drv_->poll(s.sid);
       if (!p.done) break;
+      fence |= p.code == HV_CODE_FENCE_ERROR;
       on_completion(s, p);
       any = true;
     }
   }
+
+  // A FENCE_ERROR record sets ERROR with its CPL bit, so the bit shows in this read, or in the
+  // next one when the record was pushed between the read and the poll.
+  bool error = status & HV_IRQ_ERROR;
+  if (error && !fence && !fence_popped_) fail("IRQ_STATUS.ERROR set with no FENCE_ERROR completion");
+  if (fence_unflagged_ && !error) fail("a FENCE_ERROR completion did not set IRQ_STATUS.ERROR");
+  fence_unflagged_ = fence && !error;
+  fence_popped_ = fence;
   return any;
 }
 
@@ -2070,6 +2118,7 @@ void Harness::do_hw_reset() {
   b_owner_.clear();
   cache_check_.reset();
   checker_.reset_transfers();
+  fence_popped_ = fence_unflagged_ = false;
   uint32_t id = 0;
   if (!sim_->read(HV_REG_ID, id) || id != HV_ID_VALUE) fail("ID read in the first cycle after reset failed");
   uint32_t irq_status = 0;
@@ -2393,6 +2442,15 @@ int Harness::run() {
     fail("--desc-edit and --crop-offset apply to MPEG-2 streams, and the first stream is not one");
     return 1;
   }
+  if (!opt_.ref_edits.empty() && (streams_.front()->mpeg2 || streams_.front()->jpeg)) {
+    fail("--ref-edit applies to H.264 streams, and the first stream is not one");
+    return 1;
+  }
+  for (const RefEdit& e : opt_.ref_edits)
+    if (e.picture >= streams_.front()->decode_events) {
+      fail("--ref-edit names picture " + std::to_string(e.picture) + ", which the first stream does not decode");
+      return 1;
+    }
   if (opt_.reg_test) register_test();
 
   // zeros at the top of the address space, which a lead-in wrapping below address 0 would count
@@ -2447,6 +2505,11 @@ int Harness::run() {
     }
   }
   if (!done() && failures_.empty()) fail("run ended with pictures outstanding");
+  if (fence_unflagged_) {
+    uint32_t status = 0;
+    sim_->read(HV_REG_IRQ_STATUS, status);
+    if (!(status & HV_IRQ_ERROR)) fail("the last FENCE_ERROR completion did not set IRQ_STATUS.ERROR");
+  }
   for (auto& sp : streams_) {
     StreamRun& s = *sp;
     if (!s.pending.empty()) {
