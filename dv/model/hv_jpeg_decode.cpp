@@ -570,6 +570,9 @@ int read_job(const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc, J
   for (int i = 0; i < 64; ++i) w[i] = read32(mem, desc_addr + 4 * i);
   auto address = [&](int word) { return w[word] | (static_cast<uint64_t>(w[word + 1] & 0xff) << 32); };
   int standard = w[0] & 3;
+  int structure = (w[0] >> 2) & 3;
+  bool conceal_ref_valid = (w[0] >> 14) & 1;
+  int conceal_ref_dpb = (w[0] >> 21) & 31;
   job.width_mbs = w[1] & 0x1ff;
   job.height_mbs = (w[1] >> 16) & 0x1ff;
   int crop_x = w[2] & 0x1fff, crop_y = (w[2] >> 16) & 0x1fff;
@@ -602,6 +605,12 @@ int read_job(const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc, J
   if (standard != sc.std) return bad("D_CTRL.STD differs from S_CFG.STD");
   if (job.width_mbs < 3 || job.height_mbs < 3 || job.width_mbs > sc.width_mbs || job.height_mbs > sc.height_mbs)
     return bad("picture size out of range");
+
+  // only TARGET_DPB is exempt for JPEG
+  if (conceal_ref_valid && conceal_ref_dpb >= sc.n_dpb) return bad("CONCEAL_REF_DPB not below N_DPB");
+  if ((w[28] & 0x80) && static_cast<int>(w[28] & 31) >= sc.n_dpb) return bad("D_COLOC DPB index not below N_DPB");
+  if (structure != 0 && !sc.interlaced) return bad("field or MBAFF structure in a progressive stream");
+  if (structure != 0 && (job.height_mbs & 1)) return bad("field or MBAFF structure with an odd HEIGHT_MBS");
   if (job.components != (job.sampling == SAMPLING_GRAY ? 1 : 3)) return bad("component count does not fit the sampling");
   int mcus = job.width && job.height ? job.mcus() : 0;
   if (job.slice_count == 0 || static_cast<int64_t>(job.slice_count) > mcus) return bad("D_SLICE_COUNT out of range");
@@ -613,6 +622,7 @@ int read_job(const MemReader& mem, uint64_t desc_addr, const StreamConfig& sc, J
       (job.out_luma & 15) || (job.out_chroma & 15))
     return bad("output pitch or alignment");
   if (!job.quant_addr || !job.huff_addr) return bad("no quantisation or Huffman table");
+  if (job.slice_count != 1) return bad("D_SLICE_COUNT is not 1");
 
   // tables and the slice entry
   for (int k = 0; k < QUANT_TABLE_BYTES; ++k) job.quant[k] = mem.read8(job.quant_addr + k);

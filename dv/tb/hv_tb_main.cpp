@@ -748,6 +748,7 @@ void Harness::prepare_jpeg(StreamRun& s, Job& j) {
   job.out_chroma = j.out_chroma;
   job.out_pitch = j.pitch;
   j.desc = hv::jpeg::descriptor_bytes(job);
+  edit_descriptor(s, j);
 
   // the fields that the harness reads for every standard, counted in MCUs
   j.job = hv::PictureJob();
@@ -808,6 +809,15 @@ bool Harness::submit_jpeg(StreamRun& s, Job& j) {
   expect->crop_h = j.jpeg_job.height;
   bool decoded_ok = j.model.status == hv::STATUS_OK || j.model.status == hv::STATUS_CONCEALED;
   j.refused = !decoded_ok;
+
+  // the expectation, the write checks and the ffmpeg comparison follow the picture as placed
+  const hv::jpeg::JpegJob& placed = j.jpeg_job;
+  if (j.edited && decoded_ok &&
+      (read_back.width != placed.width || read_back.height != placed.height || read_back.sampling != placed.sampling ||
+       read_back.out_luma != placed.out_luma || read_back.out_chroma != placed.out_chroma ||
+       read_back.out_pitch != placed.out_pitch))
+    fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
+         ": --desc-edit changed the size, sampling or output of a JPEG picture that the model decodes");
   expect->check_mbs = decoded_ok && !j.unpredictable;
   expect->check_pixels = decoded_ok && !j.unpredictable;
   expect->mbs = std::move(decoded.records);
@@ -864,7 +874,7 @@ bool Harness::compare_jpeg_output(StreamRun& s, Job& j) {
     fail("stream " + std::to_string(s.sid) + ": reference yuv ends before output picture " + std::to_string(frame));
     return false;
   }
-  if (!j.expect->check_pixels || (j.code != HV_CODE_OK && j.code != HV_CODE_AXI_ERROR)) {
+  if (!j.expect->check_pixels || (j.code != HV_CODE_OK && j.code != HV_CODE_AXI_ERROR) || j.edited) {
     ++frames_skipped_;
     return true;
   }
@@ -1039,7 +1049,7 @@ void Harness::edit_descriptor(StreamRun& s, Job& j) {
     j.edited = true;
     printf("stream %d picture %d descriptor word %d set to 0x%08x\n", s.sid, j.index, e.word, word);
   }
-  if (j.edited && j.mpeg2_job.reference && s.drift_from < 0) s.drift_from = j.index + 1;
+  if (j.edited && j.mpeg2 && j.mpeg2_job.reference && s.drift_from < 0) s.drift_from = j.index + 1;
 }
 
 bool Harness::submit_mpeg2(StreamRun& s, Job& j) {
@@ -2389,8 +2399,12 @@ int Harness::run() {
       fail("--no-interlaced-cfg names stream " + std::to_string(sid) + ", which is not an MPEG-2 stream of the run");
       return 1;
     }
-  if ((!opt_.desc_edits.empty() || opt_.crop_offset_x || opt_.crop_offset_y) && !streams_.front()->mpeg2) {
-    fail("--desc-edit and --crop-offset apply to MPEG-2 streams, and the first stream is not one");
+  if (!opt_.desc_edits.empty() && !streams_.front()->mpeg2 && !streams_.front()->jpeg) {
+    fail("--desc-edit applies to MPEG-2 and JPEG streams, and the first stream is neither");
+    return 1;
+  }
+  if ((opt_.crop_offset_x || opt_.crop_offset_y) && !streams_.front()->mpeg2) {
+    fail("--crop-offset applies to MPEG-2 streams, and the first stream is not one");
     return 1;
   }
   if (opt_.reg_test) register_test();
