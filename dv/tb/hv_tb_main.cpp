@@ -354,6 +354,7 @@ class Harness {
   bool submit_mpeg2(StreamRun& s, Job& j);
   void model_mpeg2(StreamRun& s, Job& j, uint32_t entry);
   void drop_mpeg2(StreamRun& s, Job& j);
+  void model_buffer_from_memory(StreamRun& s, const Job& j, const hv::mpeg2::Job& job);
   bool advance_mpeg2(StreamRun& s);
   bool compare_mpeg2_output(StreamRun& s, Job& j);
   void edit_descriptor(StreamRun& s, Job& j);
@@ -1148,29 +1149,34 @@ void Harness::model_mpeg2(StreamRun& s, Job& j, uint32_t entry) {
   expect->check_mbs = decoded && !j.unpredictable;
   expect->check_pixels = decoded && !j.unpredictable;
   j.expect = expect;
+  if (j.refused && !avc_build_) model_buffer_from_memory(s, j, job);
 }
 
-// A descriptor, table or slice-list read error completes the picture with AXI_ERROR
-// before anything is written, so its target buffer keeps what memory holds.
-// The model goes back to its state before the picture with that buffer
-// content, and every picture submitted after it is decoded again.
-void Harness::drop_mpeg2(StreamRun& s, Job& j) {
-  if (!j.mpeg2_snapshot) {
-    fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
-         ": a read error ends the picture without writes, but the model kept no state from before it");
-    return;
+// A picture that ends without writes leaves its target buffer as memory
+// holds it, and a later prediction from that buffer reads those samples. The
+// model takes the rows that the picture would have written from memory,
+// because it has none of its own for a buffer that no picture wrote.
+void Harness::model_buffer_from_memory(StreamRun& s, const Job& j, const hv::mpeg2::Job& job) {
+  const std::string picture = "stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index);
+  if (job.target_dpb < 0 || job.target_dpb >= s.n_dpb) return;
+  const uint64_t base = s.dpb[job.target_dpb];
+  for (const Job* k : s.pending) {
+    if (k == &j) break;
+    const bool rows = !k->mpeg2_job.field() || !job.field() || k->mpeg2_job.structure == job.structure;
+    if (k->buffer == base && rows && !k->refused && !k->desc_error_read && (!opt_.nv12 || k->mpeg2_job.reference)) {
+      fail(picture + ": buffer " + std::to_string(job.target_dpb) + " is taken from memory while picture " +
+           std::to_string(k->index) + " may still write it");
+      return;
+    }
   }
-  *s.mpeg2_model = *j.mpeg2_snapshot;
 
   // target rows from the tiled buffer
-  const hv::mpeg2::Job& job = j.mpeg2_read;
   hv::Frame& f = s.mpeg2_model->dpb(job.target_dpb);
   const int w = job.width_mbs * 16, h = job.height_mbs * 16;
   if (f.width != w || f.height != h) f.alloc(w, h, w / 2, h / 2);
   const int parity = job.field() ? job.structure : 0;
   const int luma_first = parity == 2 ? 8 : 0, luma_end = parity == 1 ? 8 : 16;
   const uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
-  const uint64_t base = s.dpb[job.target_dpb];
   uint8_t buf[256];
   for (int my = 0; my < job.height_mbs; ++my)
     for (int mx = 0; mx < job.width_mbs; ++mx) {
@@ -1189,9 +1195,22 @@ void Harness::drop_mpeg2(StreamRun& s, Job& j) {
         }
       }
     }
-  printf("stream %d picture %d ends without writes, model buffer %d taken from memory\n", s.sid, j.index,
-         job.target_dpb);
+  printf("%s ends without writes, model buffer %d taken from memory\n", picture.c_str(), job.target_dpb);
   if (job.reference && (s.drift_from < 0 || s.drift_from > j.index + 1)) s.drift_from = j.index + 1;
+}
+
+// A descriptor, table or slice-list read error completes the picture with AXI_ERROR
+// before anything is written, so its target buffer keeps what memory holds.
+// The model goes back to its state before the picture with that buffer
+// content, and every picture submitted after it is decoded again.
+void Harness::drop_mpeg2(StreamRun& s, Job& j) {
+  if (!j.mpeg2_snapshot) {
+    fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
+         ": a read error ends the picture without writes, but the model kept no state from before it");
+    return;
+  }
+  *s.mpeg2_model = *j.mpeg2_snapshot;
+  model_buffer_from_memory(s, j, j.mpeg2_read);
 
   // pictures after it in submission order
   bool after = false;
