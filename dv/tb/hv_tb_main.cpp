@@ -369,6 +369,7 @@ class Harness {
   bool submit_mpeg2(StreamRun& s, Job& j);
   void model_mpeg2(StreamRun& s, Job& j, uint32_t entry);
   void drop_mpeg2(StreamRun& s, Job& j);
+  void model_buffer_from_memory(StreamRun& s, const Job& j, const hv::mpeg2::Job& job);
   bool advance_mpeg2(StreamRun& s);
   bool compare_mpeg2_output(StreamRun& s, Job& j);
   void edit_descriptor(StreamRun& s, Job& j);
@@ -786,6 +787,7 @@ void Harness::prepare_jpeg(StreamRun& s, Job& j) {
   job.out_chroma = j.out_chroma;
   job.out_pitch = j.pitch;
   j.desc = hv::jpeg::descriptor_bytes(job);
+  edit_descriptor(s, j);
 
   // the fields that the harness reads for every standard, counted in MCUs
   j.job = hv::PictureJob();
@@ -846,6 +848,15 @@ bool Harness::submit_jpeg(StreamRun& s, Job& j) {
   expect->crop_h = j.jpeg_job.height;
   bool decoded_ok = j.model.status == hv::STATUS_OK || j.model.status == hv::STATUS_CONCEALED;
   j.refused = !decoded_ok;
+
+  // the expectation, the write checks and the ffmpeg comparison follow the picture as placed
+  const hv::jpeg::JpegJob& placed = j.jpeg_job;
+  if (j.edited && decoded_ok &&
+      (read_back.width != placed.width || read_back.height != placed.height || read_back.sampling != placed.sampling ||
+       read_back.out_luma != placed.out_luma || read_back.out_chroma != placed.out_chroma ||
+       read_back.out_pitch != placed.out_pitch))
+    fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
+         ": --desc-edit changed the size, sampling or output of a JPEG picture that the model decodes");
   expect->check_mbs = decoded_ok && !j.unpredictable;
   expect->check_pixels = decoded_ok && !j.unpredictable;
   expect->mbs = std::move(decoded.records);
@@ -902,7 +913,7 @@ bool Harness::compare_jpeg_output(StreamRun& s, Job& j) {
     fail("stream " + std::to_string(s.sid) + ": reference yuv ends before output picture " + std::to_string(frame));
     return false;
   }
-  if (!j.expect->check_pixels || (j.code != HV_CODE_OK && j.code != HV_CODE_AXI_ERROR)) {
+  if (!j.expect->check_pixels || (j.code != HV_CODE_OK && j.code != HV_CODE_AXI_ERROR) || j.edited) {
     ++frames_skipped_;
     return true;
   }
@@ -1077,7 +1088,7 @@ void Harness::edit_descriptor(StreamRun& s, Job& j) {
     j.edited = true;
     printf("stream %d picture %d descriptor word %d set to 0x%08x\n", s.sid, j.index, e.word, word);
   }
-  if (j.edited && j.mpeg2_job.reference && s.drift_from < 0) s.drift_from = j.index + 1;
+  if (j.edited && j.mpeg2 && j.mpeg2_job.reference && s.drift_from < 0) s.drift_from = j.index + 1;
 }
 
 bool Harness::submit_mpeg2(StreamRun& s, Job& j) {
@@ -1176,29 +1187,34 @@ void Harness::model_mpeg2(StreamRun& s, Job& j, uint32_t entry) {
   expect->check_mbs = decoded && !j.unpredictable;
   expect->check_pixels = decoded && !j.unpredictable;
   j.expect = expect;
+  if (j.refused && !avc_build_) model_buffer_from_memory(s, j, job);
 }
 
-// A descriptor, table or slice-list read error completes the picture with AXI_ERROR
-// before anything is written, so its target buffer keeps what memory holds.
-// The model goes back to its state before the picture with that buffer
-// content, and every picture submitted after it is decoded again.
-void Harness::drop_mpeg2(StreamRun& s, Job& j) {
-  if (!j.mpeg2_snapshot) {
-    fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
-         ": a read error ends the picture without writes, but the model kept no state from before it");
-    return;
+// A picture that ends without writes leaves its target buffer as memory
+// holds it, and a later prediction from that buffer reads those samples. The
+// model takes the rows that the picture would have written from memory,
+// because it has none of its own for a buffer that no picture wrote.
+void Harness::model_buffer_from_memory(StreamRun& s, const Job& j, const hv::mpeg2::Job& job) {
+  const std::string picture = "stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index);
+  if (job.target_dpb < 0 || job.target_dpb >= s.n_dpb) return;
+  const uint64_t base = s.dpb[job.target_dpb];
+  for (const Job* k : s.pending) {
+    if (k == &j) break;
+    const bool rows = !k->mpeg2_job.field() || !job.field() || k->mpeg2_job.structure == job.structure;
+    if (k->buffer == base && rows && !k->refused && !k->desc_error_read && (!opt_.nv12 || k->mpeg2_job.reference)) {
+      fail(picture + ": buffer " + std::to_string(job.target_dpb) + " is taken from memory while picture " +
+           std::to_string(k->index) + " may still write it");
+      return;
+    }
   }
-  *s.mpeg2_model = *j.mpeg2_snapshot;
 
   // target rows from the tiled buffer
-  const hv::mpeg2::Job& job = j.mpeg2_read;
   hv::Frame& f = s.mpeg2_model->dpb(job.target_dpb);
   const int w = job.width_mbs * 16, h = job.height_mbs * 16;
   if (f.width != w || f.height != h) f.alloc(w, h, w / 2, h / 2);
   const int parity = job.field() ? job.structure : 0;
   const int luma_first = parity == 2 ? 8 : 0, luma_end = parity == 1 ? 8 : 16;
   const uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
-  const uint64_t base = s.dpb[job.target_dpb];
   uint8_t buf[256];
   for (int my = 0; my < job.height_mbs; ++my)
     for (int mx = 0; mx < job.width_mbs; ++mx) {
@@ -1217,9 +1233,22 @@ void Harness::drop_mpeg2(StreamRun& s, Job& j) {
         }
       }
     }
-  printf("stream %d picture %d ends without writes, model buffer %d taken from memory\n", s.sid, j.index,
-         job.target_dpb);
+  printf("%s ends without writes, model buffer %d taken from memory\n", picture.c_str(), job.target_dpb);
   if (job.reference && (s.drift_from < 0 || s.drift_from > j.index + 1)) s.drift_from = j.index + 1;
+}
+
+// A descriptor, table or slice-list read error completes the picture with AXI_ERROR
+// before anything is written, so its target buffer keeps what memory holds.
+// The model goes back to its state before the picture with that buffer
+// content, and every picture submitted after it is decoded again.
+void Harness::drop_mpeg2(StreamRun& s, Job& j) {
+  if (!j.mpeg2_snapshot) {
+    fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
+         ": a read error ends the picture without writes, but the model kept no state from before it");
+    return;
+  }
+  *s.mpeg2_model = *j.mpeg2_snapshot;
+  model_buffer_from_memory(s, j, j.mpeg2_read);
 
   // pictures after it in submission order
   bool after = false;
@@ -2438,8 +2467,12 @@ int Harness::run() {
       fail("--no-interlaced-cfg names stream " + std::to_string(sid) + ", which is not an MPEG-2 stream of the run");
       return 1;
     }
-  if ((!opt_.desc_edits.empty() || opt_.crop_offset_x || opt_.crop_offset_y) && !streams_.front()->mpeg2) {
-    fail("--desc-edit and --crop-offset apply to MPEG-2 streams, and the first stream is not one");
+  if (!opt_.desc_edits.empty() && !streams_.front()->mpeg2 && !streams_.front()->jpeg) {
+    fail("--desc-edit applies to MPEG-2 and JPEG streams, and the first stream is neither");
+    return 1;
+  }
+  if ((opt_.crop_offset_x || opt_.crop_offset_y) && !streams_.front()->mpeg2) {
+    fail("--crop-offset applies to MPEG-2 streams, and the first stream is not one");
     return 1;
   }
   if (!opt_.ref_edits.empty() && (streams_.front()->mpeg2 || streams_.front()->jpeg)) {
