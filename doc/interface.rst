@@ -490,7 +490,8 @@ and bottom field pictures and MBAFF frames. Both builds also take
 baseline JPEG pictures of every sampling. The full build (BUILD.MPEG2
 set) also takes MPEG-2 Main profile I, P and B pictures, as frame
 pictures and, in streams with S_CFG.INTERLACED, as top and bottom field
-pictures. An MPEG-2 picture is decoded as 4:2:0 whatever D_CTRL.CHROMA
+pictures. The field and dual-prime predictions of a frame picture read
+the named fields of the reference in both buffer layouts. An MPEG-2 picture is decoded as 4:2:0 whatever D_CTRL.CHROMA
 holds. A field picture's macroblock count is WIDTH_MBS x HEIGHT_MBS / 2,
 a JPEG picture's is its MCU count, and that count applies wherever this
 specification refers to the picture's macroblock count. A descriptor
