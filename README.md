@@ -104,7 +104,11 @@ which the testbench's driver includes.
   them yet).
 - MPEG-2 Main profile in the full build: I, P and B frame pictures and,
   in streams opened with S_CFG.INTERLACED, top and bottom field pictures
-  of either order, from 48 to 4096 pixels wide. hv_cmd reads the picture
+  of either order, from 48 to 4096 pixels wide. Frame pictures with
+  field and dual-prime prediction also decode in streams opened without
+  S_CFG.INTERLACED, whose buffers are stored in frame order, because
+  hv_mcf serves a field access to such a buffer from the rows of its
+  parity. hv_cmd reads the picture
   coding extension from D_STD0 and D_REFS and writes the two quantiser
   matrices of every picture. `hv_vld_m2` inside hv_vld finds the slices
   and parses the macroblocks (both coefficient tables, zigzag and
@@ -160,6 +164,7 @@ case named.
 | hv_mvp_m2, MPEG-2 bi-predicted frame prediction / field prediction in a frame / dual prime in a frame / bi-predicted 16x8 in a field, each further macroblock, `unit_mvp_m2_perf` (the same through hv_mvp in `unit_mvp`) | 7 / 12 / 12 / 12 cycles | at most 300 |
 | hv_interp, predicted luma samples per cycle on 8x8 partitions, `unit_interp` | 9.1 | at least 8 |
 | hv_mcf, rows per cycle on 13x13 rectangles (two 13-sample rows per transfer), `unit_mcf` | 1.86 | at least 8 samples per cycle |
+| hv_mcf, rows per cycle of field accesses to a buffer stored in frame order, 21x13 / 13x13 / 9x9 rectangles, `unit_mcf` | 1.00 / 1.00 / 1.00 | at least 8 samples per cycle |
 | hv_mcf, bi-predicted 16 x 4x4 with every line a hit, `unit_mcf` | 224 cycles | at most 300 |
 | hv_itq_idct, IEEE 1180 over 6 x 10,000 blocks, `unit_idct`: peak error, worst per-coefficient and overall mean square error, worst per-coefficient and overall mean error | 1, 0.0149, 0.0123, 0.0036, 0.00023 | 1, 0.06, 0.02, 0.015, 0.0015 |
 | hv_itq_idct and hv_itq_mq, cycles per 8x8 block without stalls, `unit_idct`, `unit_mq` | 8.04, 8.01 | |
@@ -216,11 +221,6 @@ parameters differ from those of its netlist (`make syn_param_check`).
   picture at a bit offset other than 0, and alters pictures only in the
   eight ways listed in the microarchitecture document. No stream of the list has
   macroblock_stuffing of its own.
-- The reference model decodes an MPEG-2 D picture (D_STD0[1:0] 3) with
-  the tables of a B picture, where the specification and the block
-  complete it with UNSUPPORTED, and it does not apply the D_COLOC rule of
-  descriptor validation to MPEG-2 descriptors, which the block does. No
-  case has such a descriptor.
 - No unit bench switches one hv_mvp between H.264 and MPEG-2 pictures.
   `unit_mvp` runs the H.264 streams and the MPEG-2 streams on two
   separate builds of hv_mvp, and only the mixed top-level cases
@@ -301,13 +301,19 @@ parameters differ from those of its netlist (`make syn_param_check`).
   20 beats instead of 10, because the co-located picture's structure is
   known only from its entries.
 - A reference-table entry whose DPB index is not below N_DPB is not
-  rejected by descriptor validation. hv_mcf then reads gray samples and
-  the picture completes with FENCE_ERROR, which no top-level case covers
-  and the reference model does not predict.
+  rejected by descriptor validation. A prediction from it reads samples
+  of 128 and the picture completes with FENCE_ERROR, as the
+  specification states. The `ref_unassigned_*` cases (`--ref-edit`)
+  compare such pictures with the model only, because the edit makes the
+  later pictures differ from ffmpeg.
 - A picture stopped by an engine reset reports its full macroblock count
   in its completion record. The specification does not state the value.
-- Not tested at the top: single unpaired fields, and the tie of the
-  co-located field choice (no stream has them).
+- ffmpeg outputs no frame for an unpaired field, so the samples of a
+  non-reference unpaired field are compared with the model only, and a
+  reference one with ffmpeg only through the pictures that predict from
+  it. The field writer drops each reference unpaired field in the next
+  field pair, so no frame picture is decoded while one is marked. The
+  co-located tie is covered in CAVLC B frame pictures only.
 - For constrained intra prediction beside an MBAFF pair of the other
   structure whose macroblocks differ in kind, hv_ipred follows the
   standard's rule per sample. The reference model decides by the first
@@ -637,6 +643,17 @@ parity, and `cabac_field_b_over_mbaff_*` are their CABAC forms.
 `field_b_over_frame_opposite_temporal` places such B fields over frame
 pictures that are not MBAFF frames.
 
+`--ref-edit PIC:LIST:INDEX:DPB` sets the DPB index of one reference-table
+entry of a picture's P and B slices. The `ref_unassigned_*` cases name a
+DPB index from N_DPB to 31, read by predictions (FENCE_ERROR, samples of
+128) or present but never read (`*_unread`, which complete OK and are
+also compared with ffmpeg). `hv_fieldgen --lone-field K:top|bottom`
+writes a single field after frame K, as a reference of later P and B
+fields or not, and `--colocated-tie` writes a B frame whose co-located
+choice between the two fields of a frame is a tie of the order-count
+distances (the `field_lone_*` and `*_tie_*` cases). IRQ_STATUS.ERROR is
+required with every FENCE_ERROR completion and with no other.
+
 ### JPEG tests
 
 `make clips` also makes the JPEG clips of `dv/tests/cases/jpeg_clips.txt`
@@ -708,7 +725,11 @@ builds. A marker behind fill bytes starts at the first of them, so in
 beat boundary falls inside the fill run. `--data-at 0` and `--data-at 1`
 place a picture's scan data at byte address 0 or 1, with the header
 bytes below it placed as they lie in the file (`jpeg_zero_*_at0`,
-`jpeg_zero_*_at1` and their `avc_` forms). The JPEG cases are named
+`jpeg_zero_*_at1` and their `avc_` forms). `--cut-after-ff` ends the
+first picture's data right after a stuffed FF byte inside an MCU, so the
+lone FF that the end address cuts is decoded as data
+(`jpeg_cut_ff_*`), and `--desc-edit` reaches JPEG descriptors for the
+validation cases `jpeg_desc_*`. The JPEG cases are named
 `jpeg_*` and `avc_jpeg_*`, with `usage_t720_cam` running the usage
 command of the requirements with `cam.mjpg` (`make perf`) and
 `usage_t720_cam_pics3` its first three pictures of each stream.
@@ -761,7 +782,19 @@ with the picture's rows of its target buffer taken from memory as the
 block left them, and every later picture of the stream is modelled again
 from its ring entry and compared with the model (not with ffmpeg).
 `--desc-edit` changes descriptor words after the model's driver wrote
-them, and the reference-read checker follows the edited D_REFS. What
+them (MPEG-2 and JPEG streams), and the reference-read checker follows
+the edited D_REFS. A picture refused with DESC_ERROR or UNSUPPORTED
+leaves its target buffer as memory holds it, and the model takes those
+rows for the later pictures that predict from it
+(`mpeg2_desc_refused_*`). `--no-interlaced-cfg SID` opens an MPEG-2
+stream of interlaced frame pictures without S_CFG.INTERLACED, so its
+buffers are stored in frame order and its field and dual-prime
+predictions read fields of frame-ordered macroblocks (`mpeg2_nointl_*`,
+from ffmpeg's clips with field motion and from `hv_mpeg2_gen` with
+`--edge-pct`, which takes field vectors to the first and last rows of
+their field, and `--directed`), also under engine reset, close and
+reopen, buffer permutation and read errors, and beside a stream opened
+with the flag. What
 the specification leaves open is not compared: the quantiser, slice
 number and first flag of concealed records, the motion type of intra
 macroblocks, the motion syntax of skipped ones, dct_type where the
