@@ -191,10 +191,10 @@ whole `make perf` was not run again.
 Timing before placement at the slow corner, 2,353 ps period with 200 ps
 setup uncertainty, is in `syn/README.md` with its make targets. The
 whole design meets it by +206.4 ps in the full build and +161.9 ps in
-the avc build with no failing endpoint (`make synth`, on the current
-RTL, with the netlists of the units that the MPEG-2 change left alone
-taken from a whole run on the RTL before it, which gave +19.6 ps in both
-builds). Every unit run of `make synth` meets it, the closest being
+the avc build with no failing endpoint (`make synth` on the current RTL,
+with the netlists of every unit but hv_mcf taken from a whole run from
+an empty build folder on the RTL before the change of hv_mcf, which gave
+the same two figures). Every unit run of `make synth` meets it, the closest being
 hv_dbf_filt by +71.0 ps and hv_vld by +131.7 ps (+135.5 ps in the avc
 build), and hv_dbf with its four blocks linked meets it by +204.0 ps.
 The avc build links its own netlists of hv_vld, hv_cmd, hv_mif, hv_mvp,

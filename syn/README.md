@@ -216,16 +216,16 @@ is not shortened to make it pass.
 
 Slack is in ps at a 2353 ps period with the 200 ps uncertainty, and area
 is in µm² of standard cells and macros together. The figures below
-come from two runs of `make synth SYN_JOBS=4 SYN_CORES=1`, and the report
-check passes on the reports of both. The first started from an empty
-`build/syn` on the RTL before MPEG-2 pictures ran at the top level
-(`SYN_JOBS=3`, 1 h 0 min 8 s wall on a machine shared with simulations,
-+19.6 ps linked in both builds). The second ran on the current RTL in
-the build folder of the first, so only the designs whose RTL had changed
-were synthesised again (`hv_vld_full`, `hv_vld_avc`, `hv_cmd_full`,
-`hv_cmd_avc`, hv_nbr, hv_dbf_wr, hv_dbf and both tops), and the linked
-timing of both builds was repeated. Every row of the unit table
-and the whole-design figures are those of the current RTL. The figures
+come from two runs of `make synth SYN_CORES=1`, and the report check
+passes on the reports of both. The first started from an empty
+`build/syn` on the RTL before the field access of hv_mcf to buffers
+stored in frame order (`SYN_JOBS=4`, 59 min 2 s wall on a machine shared
+with simulations, +206.4 ps linked in the full build and +161.9 ps in
+the avc build). The second ran on the current RTL in a copy of the first
+run's build folder, so only hv_mcf was synthesised again, and the linked
+timing of both builds was repeated (`SYN_JOBS=3`, 25 min 27 s wall).
+Every row of the unit table and the whole-design figures are those of
+the current RTL. The figures
 move with the RTL.
 
 ### Run time and memory
@@ -245,16 +245,16 @@ of all designs together took 210 min of CPU time.
 | hv_mcf | 49.9 | 35.8 | 0.81 |
 | hv_vld | 45.6 | 32.8 | 1.45 |
 | hv_interp | 17.6 | 9.6 | 0.75 |
-| hv_nbr | 239,238 | 6 | 34,341 | +330.9 | +758.8 | +436.2 | +330.9 | none | -1.9 | `u_syn.b_done[0]` to `nbr_vld_syn_wr_ready` (23 levels) |
+| hv_nbr | 14.0 | 9.3 | 1.07 |
 | hv_itq_full | 11.7 | 10.3 | 0.74 |
 | hv_itq_avc | 10.1 | 10.3 | 0.74 |
 | hv_mvp_full | 7.5 | 7.7 | 0.79 |
 | hv_mvp_avc | 7.9 | 6.6 | 0.76 |
-| hv_cmd_full | 99,214 | 9 | 16,314 | +565.3 | +565.3 | +837.6 | +1,111.2 | none | +11.3 | `u_fetch.fetch_pic_next[631]` to `u_ctx.ctx_seq[287]` (28 levels) |
-| hv_cmd_avc | 98,680 | 9 | 16,197 | +600.4 | +600.4 | +667.2 | +1,119.0 | none | +10.2 | `u_fetch.fetch_pic_next[632]` to `u_ctx.ctx_seq[191]` (27 levels) |
+| hv_cmd_full | 6.6 | 5.8 | 0.66 |
+| hv_cmd_avc | 6.7 | 5.4 | 0.65 |
 | hv_ipred_full | 4.8 | 4.1 | 0.55 |
 | hv_ipred_avc | 4.4 | 4.4 | 0.56 |
-| hv_dbf_wr | 56,770 | 0 | 7,523 | +603.8 | +1,315.2 | +756.3 | +603.8 | +646.2 | +39.0 | `part[1]` to `tile_data[114]` (15 levels) |
+| hv_dbf_wr | 2.3 | 2.3 | 0.52 |
 | hv_bsf | 1.9 | 1.9 | 0.36 |
 | hv_mif_full | 1.2 | 1.1 | 0.36 |
 | hv_mif_avc | 1.2 | 1.2 | 0.36 |
@@ -280,8 +280,8 @@ ports of hv_bsf and hv_vld, which take the overrides in
 | hv_bsf | 20,138 | 2 | 3,035 | +209.3 | +537.3 | +242.2 | +209.3 | none | +7.2 | `u_window.marker_seen` to `bsf_vld_win[8]` (2 levels) |
 | hv_vld_full | 320,221 | 40 | 47,273 | +131.7 | +206.5 | +131.7 | +178.0 | +223.3 | -2.3 | `bsf_vld_win[590]` to `u_mcu.u_jpeg.u_tbl.u_ac_sym.rd_data[18]` (40 levels) |
 | hv_vld_avc | 297,855 | 34 | 43,372 | +135.5 | +210.0 | +135.5 | +304.0 | +365.1 | -2.3 | `bsf_vld_win[608]` to `u_mcu.u_jpeg.u_tbl.u_ac_sym.rd_data[9]` (35 levels) |
-| hv_mcf | 165,744 | 16 | 24,722 | +443.1 | +687.5 | +443.1 | +484.1 | +613.6 | +19.3 | `cmd_fence_cfg[565]` to `u_setup.s2_plane_base[39]` (22 levels) |
-| hv_nbr | 234,575 | 6 | 33,918 | +229.4 | +654.1 | +450.3 | +229.4 | none | -1.9 | `u_unf.b_done[1]` to `nbr_ipred_unf_wr_ready` (27 levels) |
+| hv_mcf | 167,283 | 16 | 24,786 | +409.9 | +653.1 | +409.9 | +436.6 | +598.7 | +19.3 | `cmd_pic_cfg[455]` to `u_setup.s2_mb_index[17]` (21 levels) |
+| hv_nbr | 239,238 | 6 | 34,341 | +330.9 | +758.8 | +436.2 | +330.9 | none | -1.9 | `u_syn.b_done[0]` to `nbr_vld_syn_wr_ready` (23 levels) |
 | hv_interp | 152,909 | 0 | 20,401 | +914.7 | +914.7 | +1,031.3 | +1,088.8 | none | +48.1 | `u_vfilt.mid_half_s3[192]` to `u_vfilt.half_j_s4[272]` (25 levels) |
 | hv_mvp_full | 148,408 | 5 | 21,626 | +320.6 | +761.8 | +327.0 | +800.5 | +320.6 | -0.6 | `vld_mvp_mb_valid` to `mvp_nbr_mot_up_ready` (8 levels) |
 | hv_mvp_avc | 138,386 | 5 | 20,392 | +255.3 | +693.7 | +255.3 | +921.6 | +421.8 | -1.9 | `cmd_pic_cfg[216]` to `cfg_field_poc[62]` (26 levels) |
@@ -289,12 +289,12 @@ ports of hv_bsf and hv_vld, which take the overrides in
 | hv_itq_avc | 149,282 | 12 | 20,591 | +231.2 | +231.2 | +951.4 | +966.0 | none | +13.4 | `u_jpeg.u_idct.u_tp.col_data[126]` to `u_jpeg.u_idct.u_col.odd_s1[29]` (38 levels) |
 | hv_ipred_full | 78,770 | 8 | 11,029 | +476.5 | +988.8 | +996.4 | +692.5 | +476.5 | +13.4 | `nbr_ipred_unf_up_valid` to `ipred_nbr_unf_up_ready` (6 levels) |
 | hv_ipred_avc | 79,345 | 8 | 11,127 | +433.9 | +1,135.5 | +996.4 | +659.7 | +433.9 | +13.4 | `nbr_ipred_unf_up_valid` to `ipred_nbr_unf_up_ready` (7 levels) |
-| hv_cmd_full | 98,963 | 9 | 16,218 | +499.2 | +499.2 | +840.9 | +1,171.0 | none | +10.4 | `u_fetch.fetch_pic_next[594]` to `u_ctx.ctx_seq[191]` (28 levels) |
-| hv_cmd_avc | 98,755 | 9 | 16,205 | +555.9 | +555.9 | +848.5 | +1,171.0 | none | +11.2 | `u_fetch.fetch_pic_next[594]` to `u_ctx.ctx_seq[287]` (24 levels) |
+| hv_cmd_full | 99,214 | 9 | 16,314 | +565.3 | +565.3 | +837.6 | +1,111.2 | none | +11.3 | `u_fetch.fetch_pic_next[631]` to `u_ctx.ctx_seq[287]` (28 levels) |
+| hv_cmd_avc | 98,680 | 9 | 16,197 | +600.4 | +600.4 | +667.2 | +1,119.0 | none | +10.2 | `u_fetch.fetch_pic_next[632]` to `u_ctx.ctx_seq[191]` (27 levels) |
 | hv_mif_full | 16,250 | 0 | 2,218 | +452.5 | +1,327.7 | +695.8 | +817.4 | +452.5 | +36.4 | `cmd_mif_drain` to `mif_cli_rd_req_ready[3]` (7 levels) |
 | hv_mif_avc | 17,162 | 0 | 2,378 | +407.9 | +1,318.8 | +659.6 | +926.8 | +407.9 | +34.5 | `cmd_mif_drain` to `mif_cli_rd_req_ready[3]` (8 levels) |
 | hv_dbf_filt | 287,576 | 2 | 33,975 | +71.0 | +800.0 | +217.5 | +307.0 | +71.0 | +7.2 | `pic_cfg[486]` to `patch_valid` (14 levels) |
-| hv_dbf_wr | 56,090 | 0 | 7,492 | +564.2 | +1,315.2 | +807.7 | +564.2 | +644.7 | +38.4 | `part[0]` to `tile_data[37]` (17 levels) |
+| hv_dbf_wr | 56,770 | 0 | 7,523 | +603.8 | +1,315.2 | +756.3 | +603.8 | +646.2 | +39.0 | `part[1]` to `tile_data[114]` (15 levels) |
 | hv_dbf_nv12 | 13,062 | 4 | 2,772 | +797.4 | +1,295.1 | +797.4 | +827.4 | none | +7.5 | `pic_cfg[139]` to `chroma_row_base[18]` (14 levels) |
 | hv_dbf_out | 24,011 | 0 | 3,270 | +452.0 | +1,519.9 | +959.6 | +929.0 | +452.0 | +44.1 | `tile_valid` to `tile_ready` (7 levels) |
 | hv_dbf, its four blocks linked | 381,431 | 6 | 47,509 | +204.0 | +736.0 | +204.0 | +543.8 | +236.4 | | `cmd_pic_cfg[485]` to `u_filt/u_bs.pair_s1[38]` (25 levels) |
@@ -372,9 +372,9 @@ instances.
 
 | Item | hv_top_full | hv_top_avc |
 |---|---|---|
-| Standard cells | 1,771,863 | 1,740,190 |
+| Standard cells | 1,773,402 | 1,741,729 |
 | Macros | 104 | 98 |
-| Area | 247,692 | 242,793 |
+| Area | 247,756 | 242,857 |
 | Worst setup slack | +206.4 | +161.9 |
 | Total negative slack | 0.0 | 0.0 |
 | Failing endpoints | 0 | 0 |
@@ -386,7 +386,7 @@ The worst slack of the paths that end in each unit:
 
 | Unit | hv_top_full | hv_top_avc |
 |---|---|---|
-| u_cmd | +557.9 | +600.4 |
+| u_cmd | +565.2 | +600.4 |
 | u_mif | +1,203.4 | +1,224.8 |
 | u_bsf | +263.6 | +161.9 |
 | u_vld | +206.4 | +210.0 |
@@ -395,7 +395,7 @@ The worst slack of the paths that end in each unit:
 | u_dbf | +727.6 | +731.8 |
 | u_nbr | +504.1 | +579.4 |
 | u_mvp | +747.1 | +693.7 |
-| u_mcf | +687.5 | +687.5 |
+| u_mcf | +653.1 | +653.1 |
 | u_interp | +914.7 | +914.7 |
 
 The 40 worst paths that leave a unit fall into these groups:
