@@ -216,7 +216,7 @@ is not shortened to make it pass.
 
 Slack is in ps at a 2353 ps period with the 200 ps uncertainty, and area
 is in µm² of standard cells and macros together. The figures below
-come from two runs of `make synth SYN_CORES=1`, and the report check
+come from two runs of `make synth` (`SYN_CORES` 2), and the report check
 passes on the reports of both. The first started from an empty
 `build/syn` on the RTL before the field access of hv_mcf to buffers
 stored in frame order (`SYN_JOBS=4`, 59 min 2 s wall on a machine shared
