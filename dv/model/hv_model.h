@@ -128,6 +128,8 @@ struct MbMotion {
 
 // the first 148 bytes of a macroblock's motion store entry, blocks in luma4x4BlkIdx order
 void motion_store_bytes(const MbMotion& m, uint8_t* out);
+// the entry back from those bytes, vectors of an intra entry left zero
+MbMotion motion_from_bytes(const uint8_t* in);
 
 void idct4x4(const int* d, int* r);
 // one line of samples across an edge, clause 8.7.2.3 and 8.7.2.4
@@ -160,6 +162,9 @@ class H264Model {
   Frame& dpb(int i) { return dpb_[i]; }
   const Frame& dpb(int i) const { return dpb_[i]; }
   const std::vector<MbMotion>& motion(int i) const { return motion_[i]; }
+  // A store as memory holds it, for a buffer that a picture left unwritten.
+  // An empty store reads as intra.
+  void load_motion(int i, const std::vector<MbMotion>& store, bool fields, int parities);
 
  private:
   friend class CabacSliceDecoder;

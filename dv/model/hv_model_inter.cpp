@@ -1000,6 +1000,31 @@ void motion_store_bytes(const MbMotion& m, uint8_t* out) {
   out[136] = (uint8_t)((m.intra ? 1 : 0) | (m.field ? 2 : 0) | (m.field_pic ? 4 : 0));
 }
 
+MbMotion motion_from_bytes(const uint8_t* in) {
+  MbMotion m;
+  m.intra = in[136] & 1;
+  m.field = (in[136] >> 1) & 1;
+  m.field_pic = (in[136] >> 2) & 1;
+  if (m.intra) return m;
+  for (int l = 0; l < 2; ++l) {
+    for (int b = 0; b < 16; ++b)
+      for (int c = 0; c < 2; ++c)
+        m.mv[l][b][c] = (int16_t)(in[64 * l + 4 * b + 2 * c] | (in[64 * l + 4 * b + 2 * c + 1] << 8));
+    for (int q = 0; q < 4; ++q) {
+      m.ref[l][q] = in[128 + 4 * l + q];
+      const uint8_t index = in[140 + 4 * l + q];
+      m.ref_idx[l][q] = index == 255 ? -1 : (int8_t)index;
+    }
+  }
+  return m;
+}
+
+void H264Model::load_motion(int i, const std::vector<MbMotion>& store, bool fields, int parities) {
+  motion_[i] = store;
+  motion_fields_[i] = fields;
+  motion_parities_[i] = parities;
+}
+
 std::string format_motion(const MbRecord& m) {
   std::string out;
   char b[64];

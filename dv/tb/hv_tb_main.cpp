@@ -275,8 +275,9 @@ struct Job {
   uint64_t writes = 0;
   bool watchdog = false;
   bool refused = false;
-  // a --desc-edit changed the descriptor, so the picture differs from ffmpeg's
+  // a --desc-edit or --ref-edit changed the picture, so it differs from ffmpeg's
   bool edited = false;
+  bool desc_edited = false;
 
   // JPEG pictures
   bool jpeg = false;
@@ -350,6 +351,9 @@ struct StreamRun {
   int frames_compared = 0;
   // the first picture decoded after an edited reference picture, whose frames no longer follow ffmpeg
   int drift_from = -1;
+  // frame rows of each H.264 motion store (bit 0 even, bit 1 odd) that a refused picture left as memory
+  // that no reference picture wrote
+  int colocated_undefined[17] = {};
 };
 
 class Harness {
@@ -370,6 +374,11 @@ class Harness {
   void model_mpeg2(StreamRun& s, Job& j, uint32_t entry);
   void drop_mpeg2(StreamRun& s, Job& j);
   void model_buffer_from_memory(StreamRun& s, const Job& j, const hv::mpeg2::Job& job);
+  void load_planes(const StreamRun& s, uint64_t base, int width_mbs, int height_mbs, int parity, hv::Frame& f);
+  bool buffer_still_written(StreamRun& s, const Job& j, uint64_t base, bool field, int structure, bool reference_only);
+  void model_h264(StreamRun& s, Job& j, uint32_t entry);
+  void h264_buffer_from_memory(StreamRun& s, const Job& j);
+  void drop_h264(StreamRun& s, Job& j);
   bool advance_mpeg2(StreamRun& s);
   bool compare_mpeg2_output(StreamRun& s, Job& j);
   void edit_descriptor(StreamRun& s, Job& j);
@@ -699,6 +708,7 @@ void Harness::prepare(StreamRun& s, Job& j) {
   j.job.bs_len = static_cast<uint32_t>(j.bs_hi - j.bs_lo);
   j.job.bs_bit = 0;
   j.desc = hv::descriptor_bytes(j.job);
+  edit_descriptor(s, j);
   std::string picture = "stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index);
   if (!hv::colocated_word(j.job, j.colocated))
     fail(picture + ": B slices name different RefPicList1[0] pictures, D_COLOC holds the first");
@@ -1085,10 +1095,11 @@ void Harness::edit_descriptor(StreamRun& s, Job& j) {
     memcpy(&word, &j.desc[4 * e.word], 4);
     word = (word & ~e.mask) | (e.value & e.mask);
     memcpy(&j.desc[4 * e.word], &word, 4);
-    j.edited = true;
+    j.edited = j.desc_edited = true;
     printf("stream %d picture %d descriptor word %d set to 0x%08x\n", s.sid, j.index, e.word, word);
   }
-  if (j.edited && j.mpeg2 && j.mpeg2_job.reference && s.drift_from < 0) s.drift_from = j.index + 1;
+  const bool reference = j.mpeg2 ? j.mpeg2_job.reference : !j.jpeg && j.job.reference;
+  if (j.desc_edited && reference && s.drift_from < 0) s.drift_from = j.index + 1;
 }
 
 bool Harness::submit_mpeg2(StreamRun& s, Job& j) {
@@ -1198,27 +1209,39 @@ void Harness::model_buffer_from_memory(StreamRun& s, const Job& j, const hv::mpe
   const std::string picture = "stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index);
   if (job.target_dpb < 0 || job.target_dpb >= s.n_dpb) return;
   const uint64_t base = s.dpb[job.target_dpb];
+  if (buffer_still_written(s, j, base, job.field(), job.structure, opt_.nv12)) return;
+  const int parity = job.field() ? job.structure : 0;
+  load_planes(s, base, job.width_mbs, job.height_mbs, parity, s.mpeg2_model->dpb(job.target_dpb));
+  printf("%s ends without writes, model buffer %d taken from memory\n", picture.c_str(), job.target_dpb);
+  if (job.reference && (s.drift_from < 0 || s.drift_from > j.index + 1)) s.drift_from = j.index + 1;
+}
+
+// An earlier picture that is still in flight may yet write the rows that a
+// picture without writes leaves to the model, and then memory is not final.
+bool Harness::buffer_still_written(StreamRun& s, const Job& j, uint64_t base, bool field, int structure,
+                                   bool reference_only) {
   for (const Job* k : s.pending) {
     if (k == &j) break;
-    const bool rows = !k->mpeg2_job.field() || !job.field() || k->mpeg2_job.structure == job.structure;
-    if (k->buffer == base && rows && !k->refused && !k->desc_error_read && (!opt_.nv12 || k->mpeg2_job.reference)) {
-      fail(picture + ": buffer " + std::to_string(job.target_dpb) + " is taken from memory while picture " +
-           std::to_string(k->index) + " may still write it");
-      return;
+    const bool rows = !k->job.field() || !field || k->job.structure == structure;
+    if (k->buffer == base && rows && !k->refused && !k->desc_error_read && (!reference_only || k->job.reference)) {
+      fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
+           ": its buffer is taken from memory while picture " + std::to_string(k->index) + " may still write it");
+      return true;
     }
   }
+  return false;
+}
 
-  // target rows from the tiled buffer
-  hv::Frame& f = s.mpeg2_model->dpb(job.target_dpb);
-  const int w = job.width_mbs * 16, h = job.height_mbs * 16;
+// rows of one parity (0 for every row) from a tiled buffer
+void Harness::load_planes(const StreamRun& s, uint64_t base, int width_mbs, int height_mbs, int parity, hv::Frame& f) {
+  const int w = width_mbs * 16, h = height_mbs * 16;
   if (f.width != w || f.height != h) f.alloc(w, h, w / 2, h / 2);
-  const int parity = job.field() ? job.structure : 0;
   const int luma_first = parity == 2 ? 8 : 0, luma_end = parity == 1 ? 8 : 16;
   const uint64_t n = static_cast<uint64_t>(s.width_mbs) * s.height_mbs;
   uint8_t buf[256];
-  for (int my = 0; my < job.height_mbs; ++my)
-    for (int mx = 0; mx < job.width_mbs; ++mx) {
-      uint64_t m = static_cast<uint64_t>(my) * job.width_mbs + mx;
+  for (int my = 0; my < height_mbs; ++my)
+    for (int mx = 0; mx < width_mbs; ++mx) {
+      uint64_t m = static_cast<uint64_t>(my) * width_mbs + mx;
       memory_.read(base + 256 * m, buf, 256);
       for (int k = luma_first; k < luma_end; ++k) {
         int row = s.interlaced ? (k < 8 ? 2 * k : 2 * (k - 8) + 1) : k;
@@ -1233,8 +1256,6 @@ void Harness::model_buffer_from_memory(StreamRun& s, const Job& j, const hv::mpe
         }
       }
     }
-  printf("%s ends without writes, model buffer %d taken from memory\n", picture.c_str(), job.target_dpb);
-  if (job.reference && (s.drift_from < 0 || s.drift_from > j.index + 1)) s.drift_from = j.index + 1;
 }
 
 // A descriptor, table or slice-list read error completes the picture with AXI_ERROR
@@ -1417,15 +1438,28 @@ bool Harness::submit(StreamRun& s, Job& j) {
 
   // A resubmitted picture of a P/B stream is decoded again from the model
   // state it first met, because every picture after it was aborted as well.
-  if (keep_snapshots_ && s.has_inter) {
+  // A read error before a picture's start takes the model back there too.
+  if ((keep_snapshots_ && s.has_inter) || !opt_.err_reads.empty()) {
     if (!j.snapshot)
       j.snapshot.reset(new hv::H264Model(s.model));
     else
       s.model = *j.snapshot;
   }
+  j.expect.reset();
+  model_h264(s, j, entry);
+  checker_.expect(j.expect);
+  if (opt_.verbose || j.edited)
+    printf("submit stream %d picture %d seq %u entry %u D_CTRL 0x%08x slices %zu model %s mbs %d concealed %d\n", s.sid,
+           j.index, j.seq, entry, memory_.read32(drv_->entry_addr(s.sid, entry)), j.job.slices.size(),
+           code_name(j.model.status), j.model.mbs, j.model.concealed);
+  return true;
+}
 
-  // reference decode of exactly the bytes the block will read
-  auto expect = std::make_shared<ExpectedPic>();
+// Reference decode of exactly the bytes the block will read. A picture
+// already given to the checker has its expectation replaced in place.
+void Harness::model_h264(StreamRun& s, Job& j, uint32_t entry) {
+  auto expect = j.expect ? j.expect : std::make_shared<ExpectedPic>();
+  *expect = ExpectedPic();
   expect->stream = s.sid;
   expect->seq = j.seq;
   expect->picture = j.index;
@@ -1459,18 +1493,112 @@ bool Harness::submit(StreamRun& s, Job& j) {
                  j.model.status == hv::STATUS_FENCE_ERROR ||
                  (j.model.status == hv::STATUS_UNSUPPORTED && !expect->mbs.empty());
   j.refused = !decoded;
-  expect->check_mbs = decoded && !j.unpredictable;
-  expect->check_pixels = decoded && !j.unpredictable;
+  expect->check_mbs = decoded && !j.unpredictable && !j.desc_error_read;
+  expect->check_pixels = decoded && !j.unpredictable && !j.desc_error_read;
   if (decoded) expect->frame = s.model.dpb(j.job.target_dpb);
   j.motion.clear();
   if (decoded && s.has_inter && j.job.reference) j.motion = s.model.motion(j.job.target_dpb);
   j.expect = expect;
-  checker_.expect(expect);
-  if (opt_.verbose || j.edited)
-    printf("submit stream %d picture %d seq %u entry %u D_CTRL 0x%08x slices %zu model %s mbs %d concealed %d\n", s.sid,
-           j.index, j.seq, entry, memory_.read32(drv_->entry_addr(s.sid, entry)), j.job.slices.size(),
-           code_name(j.model.status), j.model.mbs, j.model.concealed);
-  return true;
+
+  const std::string picture = "stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index);
+  if (j.desc_edited && decoded)
+    fail(picture + ": --desc-edit of an H.264 picture must make it DESC_ERROR or UNSUPPORTED, the harness follows the "
+                   "unedited descriptor otherwise");
+  // a field picture takes its co-located motion from the rows of the field that D_COLOC names
+  const int colocated = HV_D_COLOC_DPB(j.colocated);
+  const int needed = !j.job.field() ? 3 : (j.colocated & HV_D_COLOC_BOTTOM) ? 2 : 1;
+  if (decoded && (j.colocated & HV_D_COLOC_VALID) && colocated < s.n_dpb && (s.colocated_undefined[colocated] & needed))
+    fail(picture + ": D_COLOC names buffer " + std::to_string(colocated) +
+         ", whose motion store no reference picture wrote, so its co-located motion is not defined");
+  if (decoded && j.job.reference)
+    s.colocated_undefined[j.job.target_dpb] &= ~(!j.job.field() ? 3 : j.job.bottom() ? 2 : 1);
+  if (j.refused) h264_buffer_from_memory(s, j);
+}
+
+// A refused or dropped picture leaves its target buffer as memory holds it,
+// and later predictions read those samples. The model takes the picture's
+// rows from memory, and the motion store entries where an earlier reference
+// picture of the buffer wrote them. Entries that no picture wrote have no
+// defined meaning as co-located motion.
+void Harness::h264_buffer_from_memory(StreamRun& s, const Job& j) {
+  const hv::PictureJob& job = j.job;
+  const std::string picture = "stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index);
+  const int target = job.target_dpb;
+  if (target < 0 || target >= s.n_dpb) return;
+  const uint64_t base = s.dpb[target];
+  if (buffer_still_written(s, j, base, job.field(), job.structure, opt_.nv12)) return;
+  const int parity = job.field() ? job.structure : 0;
+  load_planes(s, base, job.width_mbs, job.height_mbs, parity, s.model.dpb(target));
+
+  // frame rows of the store, bit 0 the even rows and bit 1 the odd ones
+  const int own = parity == 1 ? 1 : parity == 2 ? 2 : 3;
+  int written = 0;
+  for (const auto& k : s.jobs) {
+    if (k.get() == &j) break;
+    if (k->job.target_dpb != target || !k->job.reference || k->refused || k->desc_error_read) continue;
+    written |= k->job.field() ? (k->job.bottom() ? 2 : 1) : 3;
+  }
+  const size_t frame_mbs = static_cast<size_t>(job.width_mbs) * job.height_mbs;
+  std::vector<hv::MbMotion> store = s.model.motion(target);
+  if (store.size() != frame_mbs) store.assign(frame_mbs, hv::MbMotion());
+  const uint64_t area = base + HV_DPB_MOTION_OFFSET(static_cast<uint64_t>(s.width_mbs), s.height_mbs);
+  bool fields = true;
+  uint8_t entry[256];
+  for (size_t m = 0; m < frame_mbs; ++m) {
+    const int row = static_cast<int>(m / job.width_mbs);
+    if (!(own & (row % 2 ? 2 : 1))) continue;
+    memory_.read(area + 256 * m, entry, sizeof entry);
+    store[m] = hv::motion_from_bytes(entry);
+    fields = fields && store[m].field_pic;
+  }
+  const bool defined = (written & own) == own;
+  if (defined) {
+    s.colocated_undefined[target] &= ~own;
+  } else {
+    s.colocated_undefined[target] |= own & ~written;
+    fields = job.field();
+  }
+  s.model.load_motion(target, store, fields, fields ? own : 0);
+  printf("%s ends without writes, model buffer %d taken from memory%s\n", picture.c_str(), target,
+         defined ? " with its motion store" : ", its motion store rows left undefined");
+
+  // intra streams never predict from another picture
+  if (job.reference && s.has_inter && (s.drift_from < 0 || s.drift_from > j.index + 1)) s.drift_from = j.index + 1;
+}
+
+// The H.264 form of drop_mpeg2: the model goes back to its state before the
+// picture, takes the buffer from memory and decodes every later picture again.
+void Harness::drop_h264(StreamRun& s, Job& j) {
+  if (!j.snapshot) {
+    fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(j.index) +
+         ": a read error ends the picture without writes, but the model kept no state from before it");
+    return;
+  }
+  s.model = *j.snapshot;
+  h264_buffer_from_memory(s, j);
+
+  // pictures after it in submission order
+  bool after = false;
+  for (Job* k : s.pending) {
+    if (k == &j) {
+      after = true;
+      continue;
+    }
+    if (!after) continue;
+    uint32_t entry = 0;
+    bool found = false;
+    for (const auto& e : s.ring_job)
+      if (e.second == k) entry = e.first, found = true;
+    if (!found) {
+      fail("stream " + std::to_string(s.sid) + " picture " + std::to_string(k->index) + " has no ring entry to decode again");
+      continue;
+    }
+    if (k->snapshot) *k->snapshot = s.model;
+    model_h264(s, *k, entry);
+    if (k->desc_error_read) k->model = hv::read_error_before_start(k->model, k->lost_descriptor);
+    printf("stream %d picture %d decoded again by the model: %s mbs %d concealed %d\n", s.sid, k->index,
+           code_name(k->model.status), k->model.mbs, k->model.concealed);
+  }
 }
 
 bool Harness::advance(StreamRun& s) {
@@ -1587,7 +1715,8 @@ bool Harness::compare_output(StreamRun& s, Job& j) {
     fail("stream " + std::to_string(s.sid) + ": reference yuv ends before output frame " + std::to_string(frame));
     return false;
   }
-  if (!j.expect->check_pixels || (j.code != HV_CODE_OK && j.code != HV_CODE_AXI_ERROR)) {
+  if (!j.expect->check_pixels || (j.code != HV_CODE_OK && j.code != HV_CODE_AXI_ERROR) || j.desc_edited ||
+      (s.drift_from >= 0 && j.index >= s.drift_from)) {
     ++frames_skipped_;
     return true;
   }
@@ -2336,7 +2465,7 @@ int Harness::run() {
                     (job.scaling_addr && overlaps(job.scaling_addr, HV_SCALING_TABLE_BYTES)) ||
                     overlaps(job.slice_list_addr, entries);
         }
-        bool again = dropped && j->mpeg2 && !j->desc_error_read;
+        bool again = dropped && !j->jpeg && !j->desc_error_read;
         if (dropped) {
           j->desc_error_read = true;
           j->lost_descriptor |= !strcmp(region, "descriptor");
@@ -2346,9 +2475,13 @@ int Harness::run() {
         }
         if (r.id == 0 && !dropped) j->unpredictable = true;
         if ((dropped || j->unpredictable) && j->expect) j->expect->check_mbs = j->expect->check_pixels = false;
-        if (again && !avc_build_)
-          for (auto& sp : streams_)
-            if (sp->sid == sid) drop_mpeg2(*sp, *j);
+        for (auto& sp : streams_) {
+          if (!again || sp->sid != sid) continue;
+          if (!j->mpeg2)
+            drop_h264(*sp, *j);
+          else if (!avc_build_)
+            drop_mpeg2(*sp, *j);
+        }
       }
     }
   };
@@ -2467,10 +2600,6 @@ int Harness::run() {
       fail("--no-interlaced-cfg names stream " + std::to_string(sid) + ", which is not an MPEG-2 stream of the run");
       return 1;
     }
-  if (!opt_.desc_edits.empty() && !streams_.front()->mpeg2 && !streams_.front()->jpeg) {
-    fail("--desc-edit applies to MPEG-2 and JPEG streams, and the first stream is neither");
-    return 1;
-  }
   if ((opt_.crop_offset_x || opt_.crop_offset_y) && !streams_.front()->mpeg2) {
     fail("--crop-offset applies to MPEG-2 streams, and the first stream is not one");
     return 1;
