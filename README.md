@@ -306,6 +306,11 @@ parameters differ from those of its netlist (`make syn_param_check`).
   specification states. The `ref_unassigned_*` cases (`--ref-edit`)
   compare such pictures with the model only, because the edit makes the
   later pictures differ from ffmpeg.
+- A reference-table read error in the middle of an H.264 picture marks
+  only that picture as not predictable. The later pictures that predict
+  from its concealed slices are still compared with a model that decoded
+  it without the error, so such a case on a P or B clip fails in the
+  harness. The read-error cases on reference tables use intra clips.
 - A picture stopped by an engine reset reports its full macroblock count
   in its completion record. The specification does not state the value.
 - ffmpeg outputs no frame for an unpaired field, so the samples of a
@@ -654,6 +659,14 @@ choice between the two fields of a frame is a tie of the order-count
 distances (the `field_lone_*` and `*_tie_*` cases). IRQ_STATUS.ERROR is
 required with every FENCE_ERROR completion and with no other.
 
+A refused H.264 picture (`--desc-edit`, which must make the picture
+DESC_ERROR or UNSUPPORTED) or one dropped by a read error before its
+start leaves its target buffer, pixels and motion store, as memory
+holds it, and the model takes both from memory for the later pictures
+(`desc_refused_*`, `err_read_arid0_drop_*`). A picture whose co-located
+read would reach motion-store rows that no reference picture wrote
+fails the run, because the specification gives such rows no meaning.
+
 ### JPEG tests
 
 `make clips` also makes the JPEG clips of `dv/tests/cases/jpeg_clips.txt`
@@ -782,7 +795,7 @@ with the picture's rows of its target buffer taken from memory as the
 block left them, and every later picture of the stream is modelled again
 from its ring entry and compared with the model (not with ffmpeg).
 `--desc-edit` changes descriptor words after the model's driver wrote
-them (MPEG-2 and JPEG streams), and the reference-read checker follows
+them, and the reference-read checker follows
 the edited D_REFS. A picture refused with DESC_ERROR or UNSUPPORTED
 leaves its target buffer as memory holds it, and the model takes those
 rows for the later pictures that predict from it
