@@ -174,12 +174,12 @@ case named.
 | Cycles per MCU, 640x360 4:2:0 JPEG beside the usage clip t720, AXI latency 60 to 300, the whole usage command (`usage_t720_cam`, a `make perf` case run alone with `run_top.sh`) and its first three pictures (`usage_t720_cam_pics3`) | 183.6 over 15 pictures (H.264 stream 160.6 per macroblock), 182.8 (168.4) | |
 | Cycles per MCU, 4096x2304 4:4:4 JPEG (147,456 MCUs), AXI latency 60 to 300 (`jpeg_cj_444_2304`, a `make perf` case run alone with `run_top.sh`) | 63.7 (9.40 million cycles, 22.1 ms at 425 MHz) | |
 | Cycles per macroblock, MPEG-2 1920x1088 I, P and B pictures / intra pictures with NV12, AXI latency 60 to 300 (`mpeg2_p1920_1088`, `mpeg2_i1920_1088_nv12`, `make perf`) | 80.1 / 248.7 | |
-| Top-level cases, `test_top` in `make ci` | 511 pass, 2 known failures (the ffmpeg JPEG sampling cases), 1,731 s of simulation CPU time | |
+| Top-level cases, `test_top` in `make ci` | 614 pass, 2 known failures (the ffmpeg JPEG sampling cases), 1,782 s of simulation CPU time | |
 | JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (131 cases, the `make perf` case `jpeg_cj_444_2304` run alone) | 129 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 505 s of simulation CPU time, of which 320 s in `jpeg_cj_444_2304` | |
-| Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 71 of 71 run killed, 4 proved equivalent, 1 waived (76 rows) | every one killed or proved |
+| Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 73 of 73 run killed, 4 proved equivalent, 1 waived (78 rows) | every one killed or proved |
 | `make synth SYN_JOBS=4 SYN_CORES=1` from an empty `build/syn`, on a machine shared with simulations (load 2.6 to 15.2) | 1 h 24 min 20 s wall, 210 min of synthesis CPU time, 4.71 GB in the largest synthesis process (hv_dbf_filt), 6.7 GB in each linked run | |
-| `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores | 14 min 11 s wall, 6.6 GB of disk at most in the clone | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
-| `make ci` through `.ci/run` on a clean clone, limited to 2 cores with `taskset`, on a slower machine and an RTL two commits before the measured one above | 88 min 9 s wall, 160 min of CPU time | under 75 minutes with `CI_JOBS=2` |
+| `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores | 13 min 20 s wall (6.6 GB of disk at most in the clone, measured on the RTL before) | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
+| `make ci` through `.ci/run` on a clean clone with an empty HOME, limited to 2 cores with `taskset` while other work ran on the other cores, on the RTL and test list before the frame-order field access and its cases | 55 min 41 s wall | under 75 minutes with `CI_JOBS=2` |
 
 `make perf` (`HV_TEST_JOBS=3`, 10 min 28 s on 8 cores) passed its five
 H.264 and JPEG cases and gave the `make perf` figures above. It ran on
@@ -334,13 +334,10 @@ parameters differ from those of its netlist (`make syn_param_check`).
   off at slice edges (see `dv/model/README.md`).
 - The units `hv_itq_idct`, `hv_itq_mq` and `hv_vld_jpeg` have no mutant
   rows.
-- `make ci` missed its 2-core aim of 75 minutes in the one run limited
-  to 2 cores (88 min 9 s, `taskset` on a machine slower than the one of
-  the 8-core figure, which took 21 min 15 s there and 10 min 51 s on the
-  current one, on an RTL without MPEG-2 at the top). With the MPEG-2
-  cases running in full the 8-core run takes 14 min 11 s, 31 % more. The
-  2-core run was not repeated, so its time on the current RTL is not
-  known.
+- The 2-core figure of `make ci` was measured before the 103 top-level
+  cases added since, which add about 50 s of simulation CPU time, and on
+  this machine. An earlier 2-core run on a slower machine took 88 min 9 s
+  where the 8-core run took 21 min 15 s there.
   A mutant's rebuild gains little from the object cache: in m02 nearly
   every generated file of `tb_vld` compiled again, so only the Verilator
   runtime and the model were taken from the cache. Unit benches that go
