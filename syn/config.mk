@@ -82,5 +82,7 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
-# the reset exception in the constraints is lifted when the clock tree is built
-export PRE_CTS_TCL = $(HV_SYN_DIR)/hv_time_resets.tcl
+# the reset exception in the constraints is lifted when the clock tree is built, and
+# the hold buffers are allowed from then on, in both stages that repair hold
+export PRE_CTS_TCL = $(HV_SYN_DIR)/hv_pre_cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(HV_SYN_DIR)/hv_hold_cells.tcl
