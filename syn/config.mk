@@ -82,6 +82,16 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# units whose ports outnumber the pin positions on the edge of the die that the
+# utilization gives, which is two tracks apart on M4 and M5, take pins on M6 and M7
+# as well and one track apart
+HV_WIDE_UNITS := dbf_wr nbr
+ifneq ($(filter $(HV_UNIT),$(HV_WIDE_UNITS)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # the reset exception in the constraints is lifted when the clock tree is built, and
 # the hold buffers are allowed from then on, in both stages that repair hold
 export PRE_CTS_TCL = $(HV_SYN_DIR)/hv_pre_cts.tcl
