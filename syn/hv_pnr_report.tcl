@@ -65,6 +65,19 @@ if {![file exists $drc_file]} {
 set drc_channel [open $drc_file]
 set violations [regexp -all -line {^\s*violation type:} [read $drc_channel]]
 close $drc_channel
+
+# the router's log gives the same count after its last iteration, and a report
+# whose form has changed shows up as a difference
+set log_file [file join $::env(LOG_DIR) 5_2_route.log]
+set log_channel [open $log_file]
+set logged [regexp -all -inline -line {Number of violations = (\d+)} [read $log_channel]]
+close $log_channel
+if {[llength $logged] == 0} {
+  error "no violation count in $log_file"
+}
+if {[lindex $logged end] != $violations} {
+  error "$drc_file lists $violations violations, $log_file ends with [lindex $logged end]"
+}
 puts $report "drc $violations"
 
 # setup and hold at both corners
@@ -77,16 +90,18 @@ proc worst_path {corner delay} {
   }
   return $worst
 }
+# path objects die with the next search, so each path is read out before the totals
 foreach {check delay} {setup max hold min} {
   foreach corner {WC BC} {
     set path [worst_path $corner $delay]
     if {$path eq ""} {
       error "no constrained $check path at $corner in $::env(DESIGN_NAME)"
     }
-    puts $report [format "%s %s slack %.1f tns %.1f failing %d from %s to %s" $check $corner \
-      [get_property $path slack] [total_negative_slack -corner $corner -$delay] \
-      [sta::endpoint_violation_count $delay] \
-      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    set slack [get_property $path slack]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    puts $report [format "%s %s slack %.1f tns %.1f failing %d from %s to %s" $check $corner $slack \
+      [total_negative_slack -corner $corner -$delay] [sta::endpoint_violation_count $delay] $start $end]
   }
 }
 close $report
