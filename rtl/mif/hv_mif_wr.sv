@@ -337,7 +337,8 @@ module hv_mif_wr
     assign wvalid = wbeat_out_valid;
     assign wdata = wbeat_out.data;
     assign wstrb = wbeat_out.strb;
-    assign wlast = wbeat_out.last;
+    // the beat fifo has no reset, so wlast is gated to be known while no beat is offered
+    assign wlast = wbeat_out_valid && wbeat_out.last;
     assign wbeat_pop = wready;
   end else begin : g_narrow
     logic high_q;
