@@ -550,7 +550,7 @@ void MbChecker::picture_done(uint32_t stream, uint32_t seq, bool aborted) {
         printf("  hv_dbf writes of stream %u picture %d %s\n", stream, pic ? pic->picture : -1, line.c_str());
     write_diffs_.erase(diffs);
   }
-  if (!pic || aborted || !pic->check_mbs) return;
+  if (!pic || aborted || !pic->check_mbs || !monitors) return;
   for (int k = 0; k < NUM_LINKS; ++k) {
     const Link& l = links_[k];
     int count = (l.stream == static_cast<int>(stream) && l.seq == seq) ? l.count : 0;

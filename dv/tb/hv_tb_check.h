@@ -132,6 +132,9 @@ class MbChecker {
   // record counts of a completed picture
   void picture_done(uint32_t stream, uint32_t seq, bool aborted);
 
+  // a simulator built without the monitors sees no records, so a picture's counts are not compared
+  bool monitors = true;
+
   bool failed() const { return mismatches_ > 0; }
   uint64_t mismatches() const { return mismatches_; }
   const std::string& first() const { return first_; }

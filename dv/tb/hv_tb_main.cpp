@@ -474,6 +474,9 @@ Harness::Harness(const Options& opt, VerilatedContext* context) : opt_(opt), rng
   drv_.reset(new HvDriver(*sim_, memory_, alloc_));
   g_checker = &checker_;
   checker_.trace = opt.trace_records;
+#ifdef HV_TB_NO_MONITORS
+  checker_.monitors = false;
+#endif
   for (auto& e : opt.err_reads) sim_->axi().inject_read_error(e.first, e.second);
   for (int n : opt.err_writes) sim_->axi().inject_write_error(n);
   for (auto& r : opt.err_ranges) {
