@@ -202,8 +202,37 @@ hv_itq and hv_ipred, those of hv_vld, hv_mvp, hv_itq and hv_ipred made
 with `MPEG2_EN` 0, and the linked timing stops when a black box's
 parameters differ from those of its netlist (`make syn_param_check`).
 
+The layout flow (`make pnr`, described in `syn/README.md`) places and
+routes each unit on its own. hv_bsf, hv_mif_full, hv_mif_avc,
+hv_dbf_nv12 and hv_dbf_out are laid out and pass with every net routed,
+no router violation and no negative setup or hold slack at either
+corner. The larger units are not laid out (see the known issues). The
+netlist of `make synth` leaves reset in Icarus with every control output
+known in both builds (`make gl_reset`), and passes the top-level case
+`clip_i48_q26` in Verilator (`make gl_test`).
+
 ## Known issues
 
+- `make pnr` fails. Of the 20 unit designs that `make synth` runs on
+  its own, only hv_bsf, hv_mif_full, hv_mif_avc, hv_dbf_nv12 and
+  hv_dbf_out (13,062 to 24,011 cells) are laid out, and they pass every
+  check of the layout: every net routed, no router violation, and no
+  negative setup or hold slack at WC or BC (`make pnr_check`, figures in
+  `syn/README.md`). The other fifteen have 56,770 to 320,221 cells.
+  hv_dbf_wr, the smallest of them, was started, and its clock tree
+  stage stopped when the hold repair reached the resizer's limit on
+  buffers with 13,786 inserted and hold still failing by up to 244.8 ps
+  at the fast corner (9,211 endpoints failed before the repair, most of
+  them on its 10,890 input bits and its reset pins, whose 50 ps minimum
+  delay lies far below the clock insertion delay). The repair of that
+  stage also left one setup endpoint at -10.8 ps. The
+  detailed route of the others would need 23 to 84 GB by the estimate
+  of `make pnr`, so on a 24 GB machine hv_ipred_full and hv_ipred_avc
+  (23 GB) are started in the serial pass and the rest fail at once
+  without a layout. Their best figures are those of `make synth`. No
+  form of these units at reduced sizes is built, no unit is split into
+  blocks for layout, and the cells that `hv_top` and `hv_dbf` hold
+  between their units are not laid out.
 - Not built: MPEG-4 Simple profile, TRANSFORM_BYPASS, H.264 4:2:2 or
   4:4:4, and MPEG-2 in the avc build. Their descriptors complete with
   UNSUPPORTED. No MPEG-4 AC/DC prediction is built, an `MB_INTRA_DCT` record of an

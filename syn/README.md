@@ -104,12 +104,26 @@ a top run holds `hv_sta_linked.txt`, `hv_sta_linked_paths.txt`,
 | `ADDITIONAL_LEFS`, `ADDITIONAL_LIBS` | every macro the wrappers can select | |
 | `MACRO_PLACE_HALO` | 2 2 | µm around each macro |
 | `GDS_ALLOW_EMPTY` | `fake.*` | the macros have no layout |
-| `PRE_CTS_TCL` | `syn/hv_time_resets.tcl` | restores reset timing once the reset net is buffered |
+| `CORE_UTILIZATION`, `CORE_ASPECT_RATIO`, `PLACE_DENSITY` | 40, 1, 0.55 | a square core, used only for unit runs |
+| `PRE_CTS_TCL` | `syn/hv_pre_cts.tcl` | restores reset timing once the reset net is buffered (`syn/hv_time_resets.tcl`) and allows the hold buffers (`syn/hv_hold_cells.tcl`) |
+| `PRE_GLOBAL_ROUTE_TCL` | `syn/hv_hold_cells.tcl` | allows the hold buffers in the hold repair after global routing |
+| `IO_PLACER_H`, `IO_PLACER_V`, `PLACE_PINS_ARGS` | M4 M6, M5 M7, one track apart, hv_dbf_wr and hv_nbr only | these units have more ports than the edge of their die holds on M4 and M5 two tracks apart |
 
 The liberty mapping by ABC runs with or without `-noabc`. With the
 generic pass (`SYN_NOABC=0`, before the setup uncertainty was added),
 hv_itq gained 67 ps of slack and hv_bsf 203 ps, area fell by less than
 2 %, and the Yosys time of hv_itq grew from 328 s to 775 s.
+
+The platform leaves every cell with `xp` in its name out of the flow,
+which takes in the hold buffers `HB1xp67` to `HB4xp67`. Without them the
+hold repair after clock tree synthesis pads the input paths, whose 50 ps
+minimum delay is far below the clock insertion delay at the fast corner,
+with chains of `BUFx2`. In hv_mif, whose hold failed at 1,426 endpoints
+by up to 169 ps after clock tree synthesis, the repair reached its buffer
+limit and the stage stopped with an error. With the hold buffers it
+inserts 1,930 of them and meets hold. The two stages
+that repair hold therefore rewrite the list of cells to leave out without
+the hold buffers before they apply it. Synthesis still leaves them out.
 
 The macro Liberty files have one characterisation (0.7 V, 25 °C), which
 is read for both corners. Every macro has a clock-to-output delay of
@@ -291,7 +305,7 @@ ports of hv_bsf and hv_vld, which take the overrides in
 | hv_ipred_avc | 79,345 | 8 | 11,127 | +433.9 | +1,135.5 | +996.4 | +659.7 | +433.9 | +13.4 | `nbr_ipred_unf_up_valid` to `ipred_nbr_unf_up_ready` (7 levels) |
 | hv_cmd_full | 99,214 | 9 | 16,314 | +565.3 | +565.3 | +837.6 | +1,111.2 | none | +11.3 | `u_fetch.fetch_pic_next[631]` to `u_ctx.ctx_seq[287]` (28 levels) |
 | hv_cmd_avc | 98,680 | 9 | 16,197 | +600.4 | +600.4 | +667.2 | +1,119.0 | none | +10.2 | `u_fetch.fetch_pic_next[632]` to `u_ctx.ctx_seq[191]` (27 levels) |
-| hv_mif_full | 16,250 | 0 | 2,218 | +452.5 | +1,327.7 | +695.8 | +817.4 | +452.5 | +36.4 | `cmd_mif_drain` to `mif_cli_rd_req_ready[3]` (7 levels) |
+| hv_mif_full | 16,437 | 0 | 2,243 | +405.7 | +1,298.2 | +690.6 | +859.4 | +405.7 | +34.5 | `cmd_mif_drain` to `mif_cli_rd_req_ready[4]` (9 levels) |
 | hv_mif_avc | 17,162 | 0 | 2,378 | +407.9 | +1,318.8 | +659.6 | +926.8 | +407.9 | +34.5 | `cmd_mif_drain` to `mif_cli_rd_req_ready[3]` (8 levels) |
 | hv_dbf_filt | 287,576 | 2 | 33,975 | +71.0 | +800.0 | +217.5 | +307.0 | +71.0 | +7.2 | `pic_cfg[486]` to `patch_valid` (14 levels) |
 | hv_dbf_wr | 56,770 | 0 | 7,523 | +603.8 | +1,315.2 | +756.3 | +603.8 | +646.2 | +39.0 | `part[1]` to `tile_data[114]` (15 levels) |
@@ -304,6 +318,12 @@ hv_dbf_filt starts at `pic_cfg`, which hv_dbf registers, so it carries no
 port budget once the blocks are linked. The blocks inside hv_dbf have
 +204.0 (u_filt), +430.3 (u_wr), +797.4 (u_nv12) and +1,018.6 ps (u_out)
 there.
+
+The row of `hv_mif_full` comes from `make synth_unit UNIT=mif` on the
+current RTL, in which `wlast` is gated with the beat valid. The linked
+figures below were made with its netlist from before that change (16,250
+cells, +452.5 ps). The change leaves `hv_mif_avc` as it was, which a new
+run of its report confirmed.
 
 hv_nbr answers MPEG-2 pictures without row scratch and loads the held top
 records of MBAFF pairs while they are offered, which moved the load off
@@ -421,3 +441,284 @@ the ones that count. The slack of the bitstream loop moved from +19.6 to
 +263.6 ps in the full build between the two runs although hv_bsf and the
 offset logic of hv_vld did not change, so that figure varies with the
 netlist that Yosys makes of hv_vld.
+
+## Layout
+
+`make pnr` lays out the design unit by unit with the stock ORFS flow,
+from floorplan to the final report, and then runs the two gate-level
+checks on the netlist of `make synth`. Every design that `make synth`
+synthesises on its own (`SYN_DESIGNS`, the blocks of hv_dbf in place of
+hv_dbf) is placed and routed whole, from the netlist of its synthesis
+run, with `syn/config.mk` and `syn/constraint.sdc` as they are. The whole
+block has about 1.77 million cells, far past the 40,000 cells up to which
+it would be laid out in one piece, so no layout of `hv_top` is made, and
+the cells that `hv_top` and `hv_dbf` hold between their units are not
+laid out.
+
+The detailed router sets the memory of a layout, which `make pnr` takes
+as 3 GB and 0.25 GB for every thousand cells of the netlist, above the
+peaks of 5.1 to 8.0 GB measured on 13,062 to 24,011 cells. A first pass runs the designs that fit in an even share
+of the memory (`PNR_MEMORY_GB` / `PNR_JOBS`) side by side, and a second
+pass runs the rest one at a time. A design that needs more memory than
+`PNR_MEMORY_GB` is not started and fails with a message that gives its
+cell count.
+
+`syn/hv_pnr_report.tcl` loads the final database with the parasitics that
+the final stage extracted, propagates the clocks and writes
+`hv_pnr.txt` to the reports folder of the design:
+
+* standard cell count and area, macro count and area, core area and
+  utilization;
+* signal nets with two or more pins and how many of them carry no
+  routed wire, with the first ten by name;
+* the violations in the detailed router's final report
+  (`5_route_drc.rpt`);
+* the worst setup and hold slack at WC and at BC, with total negative
+  slack, failing endpoints, start point and end point.
+
+`syn/hv_pnr_check.py` prints the table and fails when a report is
+missing, a line cannot be parsed or is absent, a net is unrouted, the
+router left a violation, or any setup or hold slack is negative at
+either corner.
+
+| Target | Action |
+|---|---|
+| `pnr` | both passes of `pnr_layouts`, `pnr_check`, `gl_reset` and `gl_test`; every step runs and any failure fails the target |
+| `pnr_layouts` | the layout and report of every design in `PNR_DESIGNS` |
+| `pnr_check` | the check of the layout reports |
+
+| Variable | Default | Meaning |
+|---|---|---|
+| `PNR_DESIGNS` | `SYN_DESIGNS` | designs laid out |
+| `PNR_JOBS` | 2 | layouts side by side in the first pass |
+| `PNR_CORES` | 2 | threads of each layout |
+| `PNR_MEMORY_GB` | the machine's memory | memory that the layouts may use |
+
+### Layout results
+
+The layouts below ran with `PNR_CORES` 2, started outside `make pnr`
+with the same ORFS calls as its rule, three or four side by side on a
+machine shared with `make synth` and the gate-level runs, and their
+reports were then written and checked by the rules of `make pnr`
+(`make pnr_check`). hv_mif_full and hv_mif_avc were laid out on the
+current RTL, hv_bsf, hv_dbf_nv12 and hv_dbf_out on the RTL before the
+gate on `wlast` in hv_mif, which they do not contain. Slack is in ps at
+the 2353 ps period, with propagated clocks and the extracted
+parasitics, and area is in µm² of standard cells and macros together.
+
+| Design | Cells | Macros | Area | Utilization | Unrouted nets | Router violations | Setup WC | Setup BC | Hold WC | Hold BC | Wall, min | Peak, GB |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+ROWS
+
+The worst setup path of each design is a port path with the 706 ps
+budget at its port. The hold repair after clock tree synthesis inserted
+330 buffers in hv_bsf and 895 in hv_dbf_nv12 and NOTE_MIF.
+
+hv_dbf_wr (56,770 cells, 16,759 port bits) was started in the same way.
+Its ports did not fit on the edge of the die on M4 and M5, which is why
+it takes pins on M6 and M7 as well. Placement then passed, and clock
+tree synthesis stopped with an error: 9,211 endpoints failed hold at
+the fast corner, the worst being the removal check of an asynchronous
+reset pin at -312.1 ps, and the repair inserted 13,786 hold buffers
+(+16.4 % area) before it reached the resizer's limit on buffers, with
+the worst hold slack at -244.8 ps. The setup repair of the same stage
+left one endpoint at -10.8 ps (`tile_data[64]`). No later stage was run.
+The other fourteen designs were not started, because their routes need
+more memory than the machine has (see the known issues of the README).
+
+## Gate-level reset check
+
+`make gl_reset` simulates the synthesized netlist of `hv_top` in Icarus
+Verilog and checks that the block leaves reset with every control output
+known. The netlist of a build is the one that `syn_link_<build>` links,
+that is the top netlist of the build with the unit netlists that
+`syn_netlists` lists for it, so the target runs after `make synth` and
+reads the results under `SYN_BUILD`. The ASAP7 cell models are read from
+`$(FLOW_HOME)/platforms/asap7/verilog/stdcell` and the macro models from
+`rtl/common/asap7`. No storage element is initialised, so every flop and
+every macro word starts at x.
+
+| Target | Action |
+|---|---|
+| `gl_reset` | the check of every build in `GL_RESET_BUILDS`, one after the other |
+| `gl_reset_<build>` | the check of one build |
+
+| Variable | Default | Meaning |
+|---|---|---|
+| `GL_RESET_DIR` | build/gl_reset | build folder, with one folder per build |
+| `GL_RESET_BUILDS` | `SYN_TOP_BUILDS` | builds that `gl_reset` checks |
+| `GL_VMEM_KB` | 9000000 | virtual memory limit of `iverilog` and `vvp`, in kB |
+
+### Netlist preparation
+
+Icarus needs about 10 kB per module instance while it elaborates, which
+puts 1.8 million cell instances beyond one process.
+`syn/hv_gl_join.py` therefore joins the netlists into one file with no
+cell left as a module instance. Each combinational cell becomes one
+user-defined primitive per output, whose table is computed from the gate
+primitives of the cell's model for every input at 0, 1 and x. Each flop
+is replaced by the primitives of its model under names of its own. Both
+give the same values as the models, x included, because Icarus ignores the
+timing sections of the models and a primitive reads z as x, as the gates
+do. The parameter overrides on the unit instances are dropped, because a
+unit netlist has no parameters. They are compared with the parameters of
+each unit netlist when the design is linked for timing.
+
+### Stimulus
+
+The clock period is 10 ns. `rst_n` falls 1 ns after the start, before the
+first rising edge of `clk`, is held low for 8 rising edges and rises on a
+falling edge, so the logic leaves reset on the second rising edge after
+that. The inputs change only on falling edges. While idle, `psel`,
+`penable`, `pwrite`, `bvalid` and `rvalid` are low, `awready`, `wready`
+and `arready` are high, and every data input is 0. After 32 idle cycles
+out of reset the testbench makes the APB reads below, one after the
+other, and ends with 32 more idle cycles.
+
+| Offset | Register | Expected `prdata` | Expected `pslverr` |
+|---|---|---|---|
+| 0x0000 | ID | 0x48564443 | 0 |
+| 0x000C | STATUS | 0 | 0 |
+| 0x0010 | IRQ_STATUS | 0 | 0 |
+| 0x0014 | IRQ_ENABLE | 0 | 0 |
+| 0x0118 | S_HEAD of stream 0 | 0 | 0 |
+| 0x04D8 | S_HEAD of stream 15 | 0 | 0 |
+| 0x0018 | not mapped | 0 | 1 |
+
+### Checks
+
+The control outputs are checked 1 ns after `rst_n` falls, and then on
+every falling edge and 1 ns before every rising edge to the end of the
+run, in reset as well as out of it. The control outputs are those that
+the interconnect samples in every cycle, which are the AXI valid and
+ready outputs and `irq`, together with `pready`, `pslverr` and `wlast`,
+whose x would spread into the transfer and beat counting of the slave
+side. Each must be 0 or 1, and some must also have the value that the
+interface document gives.
+
+| Output | Value in reset | Value out of reset |
+|---|---|---|
+| `pready` | 0 | known |
+| `pslverr` | known | known |
+| `awvalid`, `wvalid`, `arvalid` | 0 | 0 |
+| `wlast` | known | known |
+| `bready`, `rready` | known | 1 |
+| `irq` | 0 | 0 |
+
+The data outputs (`prdata`, the AW and AR payloads, `wdata` and `wstrb`)
+carry meaning only while their valid or `pready` is high, and are
+checked only then. `prdata` and `pslverr` must be known in the cycle
+that completes each read and equal the values in the table above. A read
+must complete within 16 cycles of its access phase. An AXI valid that
+rises requires its payload to be known.
+
+Every failure is printed with the output, its value, the number of rising
+edges so far and the simulation time, and the testbench then ends with
+`$fatal`. The target fails when a netlist is missing, when `iverilog`
+reports an error or a warning (a port width that differs from the
+testbench among them), when `vvp` exits with an error or is stopped, or
+when the log holds no PASS line.
+
+The macro models of `rtl/common/asap7` take an unknown enable or address
+as no access, so the check cannot see an unknown that reaches a macro's
+control pins. Their outputs stay x until the first read.
+
+### Reset check results
+
+The checks ran on the netlists of one `make synth` run, with `hv_mif_full`
+synthesised again after `wlast` was gated with the beat valid. Before that
+change, `wlast` of the full build was x at every sample, because it came
+straight from the storage of the W beat FIFO, which has no reset.
+
+| Item | hv_top_full | hv_top_avc |
+|---|---|---|
+| Cells in the joined netlist | 1,773,589 in 16 netlists | 1,741,729 in 16 netlists |
+| `iverilog` | 25 min 12 s wall, 6.2 GB | 19 min 40 s wall, 6.1 GB |
+| `vvp` | 1 min 29 s wall, 1.7 GB | 1 min 6 s wall, 1.7 GB |
+| Cycles, samples, reads | 114, 228, 7 | 114, 228, 7 |
+| Result | PASS | PASS |
+
+## Gate-level test
+
+`make gl_test` runs one top-level case on the synthesised netlist of the
+full build, with the harness of `test_top` and its pass criterion. It
+reads the netlists that `make synth` leaves in `SYN_BUILD`, the top
+netlist and every unit netlist that `syn_netlists` lists for the build,
+and never starts synthesis itself. The target fails when a netlist is
+missing, when a parameter check or a build step fails, when the
+simulator crashes or runs past the time limit of `run_top.sh`, and when
+the log of the case has no `RESULT PASS` line.
+
+The netlists are prepared in four steps, all in `build/gl_test`:
+
+1. Yosys reads the Liberty files of the slow corner that the flow uses
+   and writes a functional model of every standard cell (`cells.il`,
+   `cells.v`). The fakeram7 and fakeregfile macros stay black boxes and
+   are simulated with the models in `rtl/common/asap7`. A cell without
+   a function in its Liberty file, such as a clock gate, gets no model,
+   so a netlist that uses one does not build. Before the models are
+   used, `syn/hv_gl_cells_tb.sv` simulates the two flops that synthesis
+   uses, `DFFHQx4` and `DFFASRHQNx1`, the asynchronous set and reset of
+   the second one included.
+2. `syn/hv_gl_flatten.py` checks every black box of the top netlist and
+   of hv_dbf against the parameters that its unit netlist was made with
+   (`hv_params.v`), as the linked timing does, removes the parameter
+   lists and has Yosys flatten the cell models into each netlist, one
+   netlist at a time.
+3. Verilator compiles each unit instance of `hv_top` into a library of
+   its own (`--lib-create`), hv_dbf together with its four blocks.
+   Verilator took about 12 kB per cell in these runs, so one run over
+   the whole design would need about 20 GB.
+4. Verilator compiles the top netlist, the libraries and the C++
+   harness into `build/gl_test/<build>/obj/hv_sim`, and
+   `dv/tests/run_top.sh` runs the case on it as on an RTL simulator,
+   with its log in `build/gl_test/<build>/logs`.
+
+| Target | Action |
+|---|---|
+| `gl_test` | the four steps, `make clips`, then the case `GL_TEST_CASE` |
+
+| Variable | Default | Meaning |
+|---|---|---|
+| `GL_TEST_BUILD` | full | build whose netlists are simulated |
+| `GL_TEST_CASE` | clip_i48_q26 | case of `dv/tests/top_tests.txt` that is run |
+| `GL_TEST_JOBS` | 2 | compile jobs of each library and of the simulator |
+| `SYN_BUILD` | build/syn | ORFS work folder that holds the netlists |
+
+`clip_i48_q26` decodes three 48x48 High profile intra pictures from
+libx264 in 5,410 cycles, and each output picture is compared with the
+reference model and with ffmpeg. Its data passes through hv_cmd,
+hv_mif, hv_bsf, hv_vld, hv_itq, hv_ipred, hv_nbr and hv_dbf, loop
+filter included, so it covers the H.264 intra path from the descriptor
+read to the picture write. The shorter JPEG cases use neither intra
+prediction nor the loop filter.
+
+The checkers of `rtl/hv_chk.f` bind to signals inside the units, which a
+netlist no longer has, and the SystemVerilog monitors at the hv_itq and
+hv_dbf boundaries bind into units that are compiled libraries here. Both
+are left out of the gate-level simulator. The harness is compiled with
+`HV_TB_NO_MONITORS`, which stops it from expecting their records, and
+the case is judged at the ports of `hv_top`: the output pictures, the
+completion status of every picture, the interrupt and the AXI and APB
+protocol checks.
+
+The figures below were measured on the netlists of one `make synth`
+run, with every step started alone and `GL_TEST_JOBS` at 2. The
+libraries were built with the commands of the make rules as the netlists
+of that run appeared, and `make gl_test` then found them up to date. It
+has not been run from an empty build folder. After `hv_mif_full` was
+synthesised again with the gated `wlast`, `make gl_test` rebuilt its
+library and the case passed again. Memory is
+the largest resident size of a step and its compile jobs together.
+
+| Step, full build | Time | Peak memory |
+|---|---|---|
+| Flattening of 16 netlists (1,773,402 cells, 104 macros) | 12 min | 4.0 GB (hv_vld_full) |
+| Compile of the 11 libraries | 64 min | 4.4 GB (hv_dbf) |
+| Compile of the simulator | 1 min | 0.9 GB |
+| Run of `clip_i48_q26` | 36 s | 0.1 GB |
+
+The largest libraries take 15 min (hv_vld, 320,221 cells) and 13 min
+(hv_dbf, 381,431 cells). The gate-level run takes the same 5,410 cycles
+as the RTL run, and each picture takes as many cycles as in the RTL
+run.
