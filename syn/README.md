@@ -121,7 +121,7 @@ minimum delay is far below the clock insertion delay at the fast corner,
 with chains of `BUFx2`. In hv_mif, whose hold failed at 1,426 endpoints
 by up to 169 ps after clock tree synthesis, the repair reached its buffer
 limit and the stage stopped with an error. With the hold buffers it
-inserts 1,930 of them and meets hold. The two stages
+inserts 1,957 of them and meets hold. The two stages
 that repair hold therefore rewrite the list of cells to leave out without
 the hold buffers before they apply it. Synthesis still leaves them out.
 
@@ -508,11 +508,20 @@ parasitics, and area is in µm² of standard cells and macros together.
 
 | Design | Cells | Macros | Area | Utilization | Unrouted nets | Router violations | Setup WC | Setup BC | Hold WC | Hold BC | Wall, min | Peak, GB |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-ROWS
+| hv_bsf | 21,394 | 2 | 3,209 | 0.424 | 0 | 0 | +225.2 | +1,022.7 | +82.2 | +24.6 | 108 | 6.87 |
+| hv_mif_full | 20,292 | 0 | 2,647 | 0.475 | 0 | 0 | +324.7 | +666.1 | +30.7 | +20.4 | 71 | 6.37 |
+| hv_mif_avc | 20,928 | 0 | 2,778 | 0.470 | 0 | 0 | +345.3 | +667.5 | +50.1 | +30.3 | 70 | 6.92 |
+| hv_dbf_nv12 | 14,018 | 4 | 2,901 | 0.421 | 0 | 0 | +605.1 | +1,144.2 | +48.0 | +8.4 | 63 | 5.10 |
+| hv_dbf_out | 23,930 | 0 | 3,409 | 0.418 | 0 | 0 | +393.9 | +732.7 | +56.6 | +35.2 | 107 | 7.96 |
 
-The worst setup path of each design is a port path with the 706 ps
-budget at its port. The hold repair after clock tree synthesis inserted
-330 buffers in hv_bsf and 895 in hv_dbf_nv12 and NOTE_MIF.
+The cell counts include the buffers that placement and the repairs
+insert. Wall time is the sum of the stage logs from floorplan to the
+final report, and the peak is that of the largest stage, always the
+detailed route. The worst setup path at WC of every design starts or
+ends at a port and so carries the 706 ps budget there.
+The hold repair after clock tree synthesis found 706, 1,385, 1,370, 660
+and 3,950 failing endpoints in the five designs in the order of the
+table and inserted 330, 1,957, 1,770, 895 and 552 hold buffers.
 
 hv_dbf_wr (56,770 cells, 16,759 port bits) was started in the same way.
 Its ports did not fit on the edge of the die on M4 and M5, which is why
