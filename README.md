@@ -855,4 +855,5 @@ libx264 CABAC intra and P/B clips against the model,
 `dv/model/run_field_clips.sh` checks the model's MBAFF and field-picture
 decoding against ffmpeg, and `make perf_mcf` measures the cache. None of
 them is in `make ci`. Synthesis and timing (`make synth`, `make synth_unit
-UNIT=<unit>`) are described in `syn/README.md`.
+UNIT=<unit>`), the layouts and the gate-level checks (`make pnr`,
+`make gl_reset`, `make gl_test`) are described in `syn/README.md`.
