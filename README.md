@@ -178,7 +178,7 @@ case named.
 | JPEG top-level cases in both builds, `run_top.sh` on every case whose name contains `jpeg` (131 cases, the `make perf` case `jpeg_cj_444_2304` run alone) | 129 pass, 2 known failures (`jpeg_ff422`, `jpeg_ff444`), 505 s of simulation CPU time, of which 320 s in `jpeg_cj_444_2304` | |
 | Mutants (deliberate test bugs), all twelve units in the run, `mutants` in `make ci` | 73 of 73 run killed, 4 proved equivalent, 1 waived (78 rows) | every one killed or proved |
 | `make synth SYN_JOBS=4 SYN_CORES=1` from an empty `build/syn`, on a machine shared with simulations (load 2.6 to 15.2) | 1 h 24 min 20 s wall, 210 min of synthesis CPU time, 4.71 GB in the largest synthesis process (hv_dbf_filt), 6.7 GB in each linked run | |
-| `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores | 13 min 20 s wall (6.6 GB of disk at most in the clone, measured on the RTL before) | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
+| `make ci` through `.ci/run` on a clean clone with an empty HOME, 8 cores | 20 min 57 s wall on the current RTL and tests (an earlier run on the RTL before took 13 min 20 s and 6.6 GB of disk at most in the clone) | under 20 minutes on 8 cores, and under 75 minutes with `CI_JOBS=2` |
 | `make ci` through `.ci/run` on a clean clone with an empty HOME, limited to 2 cores with `taskset` while other work ran on the other cores, on the RTL and test list before the frame-order field access and its cases | 55 min 41 s wall | under 75 minutes with `CI_JOBS=2` |
 
 `make perf` (`HV_TEST_JOBS=3`, 10 min 28 s on 8 cores) passed its five
@@ -363,6 +363,9 @@ known in both builds (`make gl_reset`), and passes the top-level case
   off at slice edges (see `dv/model/README.md`).
 - The units `hv_itq_idct`, `hv_itq_mq` and `hv_vld_jpeg` have no mutant
   rows.
+- The last 8-core run of `make ci` took 20 min 57 s, above the aim of
+  20 minutes, where an earlier run took 13 min 20 s. The cause was not
+  looked into.
 - The 2-core figure of `make ci` was measured before the 103 top-level
   cases added since, which add about 50 s of simulation CPU time, and on
   this machine. An earlier 2-core run on a slower machine took 88 min 9 s
